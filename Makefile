@@ -1,0 +1,35 @@
+# Nottoway-ACC build, lint and test entry points
+BUILD ?= build
+BUILDS := large small
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+export TMPDIR ?= /tmp
+
+.PHONY: all lint elab test model synth pnr coverage formal mutants clean
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/ntw_$*.f --top-module ntw_$*
+	$(SLANG) -f rtl/ntw_$*.f --top ntw_$*
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -f rtl/ntw_$*.f --top ntw_$*; \
+	  hierarchy -check -top ntw_$*; proc; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab ntw_$*: no latch, loop, undriven or multiply driven net"
+
+test:
+	$(PYTHON) dv/run_tests.py
+
+# unit and top-level test builds add their rules here
+include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
+
+clean:
+	rm -rf $(BUILD)

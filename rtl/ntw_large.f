@@ -1,0 +1,2 @@
+-f rtl/ntw.f
+rtl/builds/ntw_large.sv
