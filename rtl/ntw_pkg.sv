@@ -516,4 +516,13 @@ package ntw_pkg;
     return mask;
   endfunction
 
+  // atomic alu operation kinds and the fp32 adder's fixed latency (s5 to result)
+  typedef enum logic [1:0] {
+    ALU_MAP  = 2'd0,
+    ALU_CAS  = 2'd1,
+    ALU_FADD = 2'd2
+  } alu_kind_e;
+
+  localparam int unsigned FaddLatency = 3;
+
 endpackage
