@@ -1,0 +1,929 @@
+====================================
+Nottoway-ACC interface specification
+====================================
+
+Nottoway-ACC is a banked cache between the compute clusters, the card's device
+memory (HBM) and a coherent host link. Clusters send line reads, line writes and
+32- or 64-bit atomics on the request ports. Lines of host memory are held under a
+MESI protocol with the host, and lines of device memory are held either for the
+host (host bias) or for the device (device bias), page by page. Device memory is
+reached through AXI4 managers, the host through four message channels, and
+software sees the block through an APB register map.
+
+This document specifies everything that is visible at the ports and registers.
+A testbench and a reference model can be written from it alone. Field layouts
+are those of the package ``ntw_pkg``, and every struct is packed with its first
+field in the most significant bits.
+
+The block has one clock (``clk``, 320 MHz) and one active-low asynchronous reset
+(``rst_n``). Every port is sampled on the rising edge of ``clk``.
+
+Builds
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Parameter
+     - Large (``ntw_large``)
+     - Small (``ntw_small``)
+   * - Capacity
+     - 4 MiB
+     - 512 KiB
+   * - Request ports
+     - 8
+     - 4
+   * - Banks
+     - 16
+     - 4
+   * - Ways
+     - 16
+     - 8
+   * - Sets per bank
+     - 256
+     - 256
+   * - MSHRs per bank
+     - 24
+     - 24
+   * - AXI4 managers
+     - 4
+     - 1
+   * - Bank input queue depth
+     - 8
+     - 16
+
+Top-level ports
+===============
+
+Request and response ports, and the AXI4 managers, are packed arrays with one
+element per port or manager. Element ``i`` of ``port_req`` is
+``port_req[i]``, and it pairs with bit ``i`` of ``port_req_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``
+     - in
+     - logic
+     - Clock
+   * - ``rst_n``
+     - in
+     - logic
+     - Asynchronous reset, active low
+   * - ``port_req_valid``
+     - in
+     - ``[ports-1:0]``
+     - Request valid, per port
+   * - ``port_req_ready``
+     - out
+     - ``[ports-1:0]``
+     - Request ready, per port
+   * - ``port_req``
+     - in
+     - ``req_t [ports-1:0]``
+     - Request payload
+   * - ``port_rsp_valid``
+     - out
+     - ``[ports-1:0]``
+     - Response valid, per port
+   * - ``port_rsp_ready``
+     - in
+     - ``[ports-1:0]``
+     - Response ready, per port
+   * - ``port_rsp``
+     - out
+     - ``rsp_t [ports-1:0]``
+     - Response payload
+   * - ``host_req_valid``, ``host_req_ready``, ``host_req``
+     - out, in, out
+     - ``host_req_t``
+     - Host link request channel, device to host
+   * - ``host_rsp_valid``, ``host_rsp_ready``, ``host_rsp``
+     - in, out, in
+     - ``host_rsp_t``
+     - Host link response channel, host to device
+   * - ``host_snp_valid``, ``host_snp_ready``, ``host_snp``
+     - in, out, in
+     - ``host_snp_t``
+     - Host link snoop channel, host to device
+   * - ``host_snp_rsp_valid``, ``host_snp_rsp_ready``, ``host_snp_rsp``
+     - out, in, out
+     - ``host_snp_rsp_t``
+     - Host link snoop response channel, device to host
+   * - ``axi_aw_valid``, ``axi_aw_ready``, ``axi_aw``
+     - out, in, out
+     - ``axi_ax_t [managers-1:0]``
+     - AXI4 write address
+   * - ``axi_w_valid``, ``axi_w_ready``, ``axi_w``
+     - out, in, out
+     - ``axi_w_t [managers-1:0]``
+     - AXI4 write data
+   * - ``axi_b_valid``, ``axi_b_ready``, ``axi_b``
+     - in, out, in
+     - ``axi_b_t [managers-1:0]``
+     - AXI4 write response
+   * - ``axi_ar_valid``, ``axi_ar_ready``, ``axi_ar``
+     - out, in, out
+     - ``axi_ax_t [managers-1:0]``
+     - AXI4 read address
+   * - ``axi_r_valid``, ``axi_r_ready``, ``axi_r``
+     - in, out, in
+     - ``axi_r_t [managers-1:0]``
+     - AXI4 read data
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - logic
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - ``[11:0]``
+     - APB4 byte address
+   * - ``apb_pwdata``, ``apb_pstrb``
+     - in
+     - ``[31:0]``, ``[3:0]``
+     - APB4 write data and strobes
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - ``[31:0]``, logic, logic
+     - APB4 read data, ready and error
+   * - ``irq``
+     - out
+     - logic
+     - Interrupt, active high, level
+
+Every channel of the request ports, the host link and AXI4 uses the same
+valid/ready handshake. A transfer happens in a cycle where valid and ready are
+both high. Once valid is asserted, it stays high and the payload stays stable
+until the transfer. The block never makes a ready depend combinationally on
+the valid of the same channel, and never lowers a valid it has asserted before
+the transfer.
+
+Request and response ports
+==========================
+
+Request
+-------
+
+.. list-table:: ``req_t`` (639 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - [638:635]
+     - Opcode, ``opcode_e``
+   * - ``size64``
+     - [634]
+     - Atomic size: 1 for 64 bits, 0 for 32 bits. Ignored for READ and WRITE.
+   * - ``addr``
+     - [633:586]
+     - Byte address
+   * - ``tag``
+     - [585:576]
+     - Requester's tag, returned in the response
+   * - ``data``
+     - [575:64]
+     - Write data or atomic operands. Byte ``b`` of the line is ``data[8b+7:8b]``.
+   * - ``be``
+     - [63:0]
+     - Byte enables for WRITE. Bit ``b`` enables byte ``b``.
+
+The line address is ``addr[47:6]``. Within ``data``, byte ``b`` belongs to byte
+address ``{addr[47:6], b}``, so 64-bit word ``w`` of the line is
+``data[64w+63:64w]`` and every value is little-endian.
+
+.. list-table:: Opcodes (``opcode_e``)
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Code
+     - Name
+     - New value of the location (``x`` is the old value, ``v`` the operand)
+   * - 0
+     - READ
+     - Unchanged. Reads the whole line.
+   * - 1
+     - WRITE
+     - Each byte whose ``be`` bit is set takes the byte of ``data``. Any pattern
+       of byte enables is allowed, including none.
+   * - 2
+     - LOAD
+     - ``x``
+   * - 3
+     - STORE
+     - ``v``
+   * - 4
+     - SWAP
+     - ``v``
+   * - 5
+     - ADD
+     - ``x + v`` modulo 2^32 or 2^64
+   * - 6
+     - AND
+     - ``x & v``
+   * - 7
+     - OR
+     - ``x | v``
+   * - 8
+     - XOR
+     - ``x ^ v``
+   * - 9
+     - SMIN
+     - Smaller of ``x`` and ``v`` as signed integers
+   * - 10
+     - SMAX
+     - Larger of ``x`` and ``v`` as signed integers
+   * - 11
+     - UMIN
+     - Smaller of ``x`` and ``v`` as unsigned integers
+   * - 12
+     - UMAX
+     - Larger of ``x`` and ``v`` as unsigned integers
+   * - 13
+     - CAS
+     - ``v`` if ``x`` equals the compare value ``c``, otherwise ``x``
+   * - 14
+     - FADD
+     - FP32 sum ``x + v``, 32-bit only
+   * - 15
+     - reserved
+     - Answered ERROR
+
+READ and WRITE act on the whole line ``addr[47:6]``, and ``addr[5:0]`` is
+ignored for them. Opcodes 2 to 14 are atomics. An atomic acts on the 4 bytes
+(``size64`` = 0) or 8 bytes (``size64`` = 1) at byte offset ``o = addr[5:0]``
+of the line. Its operand ``v`` is taken from ``data`` at the same offset, that
+is ``data[8o+31:8o]`` or ``data[8o+63:8o]``. LOAD has no operand. Byte enables
+are ignored for atomics.
+
+CAS carries two values. The swap value ``v`` sits at the atomic's own offset
+``o``, and the compare value ``c`` sits at offset ``o XOR 32``, in the other
+half of the line. The location is written with ``v`` when ``x`` equals ``c``.
+
+FADD adds two IEEE 754 binary32 values with round to nearest even. Subnormal
+inputs and results are kept as they are, with no flush to zero. When the result
+is a NaN, for any NaN input or for the sum of opposite infinities, the stored
+value is the default quiet NaN ``0x7FC00000``. A zero sum of operands with
+opposite signs is +0. No exception flags are reported.
+
+The following requests are answered ERROR with no side effect:
+
+* an atomic whose address is not a multiple of its size (``addr[1:0]`` not zero
+  for 32 bits, ``addr[2:0]`` not zero for 64 bits),
+* FADD with ``size64`` = 1,
+* opcode 15.
+
+Every address is legal. Addresses inside the device memory window (see
+`Address placement`_) are device memory, and all others are host memory.
+
+Response
+--------
+
+.. list-table:: ``rsp_t`` (524 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - [523:514]
+     - Tag of the request
+   * - ``status``
+     - [513:512]
+     - ``status_e``: 0 OK, 1 POISON, 2 ERROR. Code 3 is never sent.
+   * - ``data``
+     - [511:0]
+     - Reply data, laid out as the request's ``data``
+
+Every accepted request gets exactly one response, on the response channel of
+the port that accepted it, carrying the request's tag.
+
+.. list-table:: Reply data
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Request
+     - ``data``
+   * - READ
+     - The line
+   * - WRITE
+     - Zero
+   * - Atomic
+     - The old value ``x`` at the request's own offset and width, with every
+       other bit zero. For CAS, the write took place exactly when this value
+       equals the compare value.
+   * - Any request answered ERROR
+     - Zero
+
+The status is OK for a normal reply, ERROR for the requests listed above, and
+POISON when the reply depends on a poisoned word (see `Poison`_). With POISON,
+the reply data is unspecified and must not be checked.
+
+A requester must not reuse a tag on a port until the response carrying it has
+been taken. The block does not check this. A port may have any number of
+requests outstanding. Responses on a port return in any order.
+
+The request and response channels of one port are coupled. Every bank reserves
+a response slot for each request before it issues it, so a port that holds
+``port_rsp_ready`` low will, after some time, stop the acceptance of requests
+on every port. Host snoops, fills and maintenance keep making progress while
+this happens.
+
+Ordering
+--------
+
+For each line there is one serial order in which every request to the line
+takes effect, each request atomically at one point. Every reply and every
+final value equal those of that serial order. The order obeys these rules:
+
+* Requests of one port to the same line take effect in the order the port
+  issued them.
+* A request issued after the response of another request has been taken
+  takes effect after it.
+* Requests of different ports, and requests of one port to different lines,
+  are otherwise unordered.
+* Combinable atomics (LOAD to UMAX) from different ports to one 64-bit word
+  that enter the router in the same cycle form a group of at most one request
+  per port. A group takes effect in ascending port number, with nothing else
+  on the word between its members. A testbench that presents such requests in
+  one cycle to an idle block sees them grouped. CAS and FADD are never grouped.
+
+Responses return in any order, and requesters match them by tag. The order
+checker in the testbench must therefore search for a serial order per line that
+explains every returned old value and the final value, rather than assume one.
+
+Address placement
+-----------------
+
+The bank, set and stored tag of a line follow from its line address
+``A = addr[47:6]``, with ``k = log2(banks)`` bank bits (4 for the large build,
+2 for the small build).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Index
+     - Function (``ntw_pkg``)
+   * - Bank
+     - ``bank_of``: bit ``j`` of the bank is the XOR of every bit ``A[i]`` with
+       ``i mod k = j``
+   * - Set
+     - ``set_of``: ``A[k+7:k]``
+   * - Tag
+     - ``tag_of``: ``A[41:k+8]``
+
+Device memory is the window from ``DEVMEM_BASE`` to ``DEVMEM_BASE +
+DEVMEM_SIZE - 1``, both set in the register map. Everything else is host
+memory. A device memory line is in host bias or device bias according to the
+bias table (see `Bias table`_). Bank, set and class are not visible at the
+request ports, but the error log reports bank and set, and tests use them to
+fill a set or reach a chosen bank.
+
+Register map
+============
+
+The registers are reached through APB4 on ``clk`` with 32-bit data and a 12-bit
+byte address. ``apb_pready`` is high in every access phase, so each transfer
+takes two cycles. Software must use word-aligned addresses and, for writes,
+``apb_pstrb`` = ``0xF``.
+
+``apb_pslverr`` is asserted, and the transfer has no effect, for an access to an
+offset not listed below, an unaligned address, a write with another strobe
+pattern, a write to a read-only register, and a command written while the
+command's unit is busy (noted per register). Reserved bits read as zero and
+ignore writes. Every register takes its reset value when ``rst_n`` is low.
+
+Access types are RO (read only), RW (read and write), W1C (write one to clear),
+WO (write only, reads return zero) and W1S (write one to start, reads return
+zero).
+
+Register summary
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Purpose
+   * - 0x000
+     - ``ID``
+     - RO
+     - Identification
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - Build parameters
+   * - 0x010
+     - ``DEVMEM_BASE_LO``
+     - RW
+     - Device memory window base, bits [31:12]
+   * - 0x014
+     - ``DEVMEM_BASE_HI``
+     - RW
+     - Device memory window base, bits [47:32]
+   * - 0x018
+     - ``DEVMEM_SIZE_LO``
+     - RW
+     - Device memory window size, bits [31:12]
+   * - 0x01C
+     - ``DEVMEM_SIZE_HI``
+     - RW
+     - Device memory window size, bits [47:32]
+   * - 0x020
+     - ``BIAS_TABLE_BASE_LO``
+     - RW
+     - Bias table base, bits [31:6]
+   * - 0x024
+     - ``BIAS_TABLE_BASE_HI``
+     - RW
+     - Bias table base, bits [47:32]
+   * - 0x030
+     - ``RANGE_START_LO``
+     - RW
+     - Range start, bits [31:6]
+   * - 0x034
+     - ``RANGE_START_HI``
+     - RW
+     - Range start, bits [47:32]
+   * - 0x038
+     - ``RANGE_END_LO``
+     - RW
+     - Range end (exclusive), bits [31:6]
+   * - 0x03C
+     - ``RANGE_END_HI``
+     - RW
+     - Range end (exclusive), bits [47:32]
+   * - 0x040
+     - ``RANGE_CMD``
+     - W1S
+     - Range flush or invalidate command
+   * - 0x044
+     - ``RANGE_STATUS``
+     - RO
+     - Range operation status
+   * - 0x050
+     - ``FLIP_PAGE_LO``
+     - RW
+     - Page to flip, address bits [31:12]
+   * - 0x054
+     - ``FLIP_PAGE_HI``
+     - RW
+     - Page to flip, address bits [47:32]
+   * - 0x058
+     - ``FLIP_CMD``
+     - W1S
+     - Bias flip command
+   * - 0x05C
+     - ``FLIP_STATUS``
+     - RO
+     - Bias flip status
+   * - 0x060
+     - ``IRQ_STATUS``
+     - RO, W1C
+     - Interrupt causes
+   * - 0x064
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enables
+   * - 0x080
+     - ``ERR_STATUS``
+     - RO, W1C
+     - Error log fill level and overflow
+   * - 0x084
+     - ``ERR_RECORD0``
+     - RO
+     - Oldest error record, first word
+   * - 0x088
+     - ``ERR_RECORD1``
+     - RO
+     - Oldest error record, second word
+   * - 0x08C
+     - ``ERR_POP``
+     - WO
+     - Removes the oldest error record
+   * - 0x0F0
+     - ``CNT_CTRL``
+     - W1S
+     - Counter clear
+   * - 0x100 to 0x14C
+     - event counters
+     - RO
+     - See `Counters`_
+   * - 0x180 to 0x1BC
+     - ``CNT_GROUP_1`` to ``CNT_GROUP_8``
+     - RO
+     - Histogram of combine group sizes
+   * - 0x1C0 to 0x1E4
+     - ``CNT_CHAIN_0`` to ``CNT_CHAIN_4``
+     - RO
+     - Histogram of MSHR chain lengths
+
+Identification
+--------------
+
+.. list-table:: ``ID`` (0x000)
+   :header-rows: 1
+   :widths: 14 12 10 64
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``REVISION``
+     - [7:0]
+     - 0x01
+     - Interface revision
+   * - ``MAGIC``
+     - [31:8]
+     - 0x4E5457
+     - The characters "NTW"
+
+.. list-table:: ``BUILD`` (0x004)
+   :header-rows: 1
+   :widths: 14 12 10 64
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``PORTS``
+     - [7:0]
+     - build
+     - Request ports (8 large, 4 small)
+   * - ``BANKS``
+     - [15:8]
+     - build
+     - Banks (16 large, 4 small)
+   * - ``WAYS``
+     - [23:16]
+     - build
+     - Ways (16 large, 8 small)
+   * - ``MSHRS``
+     - [31:24]
+     - build
+     - MSHRs per bank (24)
+
+``BUILD`` reads 0x18101008 in the large build and 0x18080404 in the small build.
+
+Device memory window and bias table
+-----------------------------------
+
+.. list-table:: Window and table registers
+   :header-rows: 1
+   :widths: 26 14 10 50
+
+   * - Register and field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``DEVMEM_BASE_LO.ADDR``
+     - [31:12]
+     - 0
+     - Base address bits [31:12]. Bits [11:0] read as zero.
+   * - ``DEVMEM_BASE_HI.ADDR``
+     - [15:0]
+     - 0
+     - Base address bits [47:32]
+   * - ``DEVMEM_SIZE_LO.SIZE``
+     - [31:12]
+     - 0
+     - Window size bits [31:12]. Bits [11:0] read as zero.
+   * - ``DEVMEM_SIZE_HI.SIZE``
+     - [15:0]
+     - 0
+     - Window size bits [47:32]
+   * - ``BIAS_TABLE_BASE_LO.ADDR``
+     - [31:6]
+     - 0
+     - Table base address bits [31:6]. Bits [5:0] read as zero.
+   * - ``BIAS_TABLE_BASE_HI.ADDR``
+     - [15:0]
+     - 0
+     - Table base address bits [47:32]
+
+The window is 4 KiB aligned and its size is a multiple of 4 KiB. A size of zero,
+the reset value, makes every address host memory. ``DEVMEM_BASE + DEVMEM_SIZE``
+must not exceed 2^48. Software writes the window and the table base before the
+first request. Writing them while requests are outstanding or lines are cached
+is not supported, because cached lines keep the class they were filled with.
+
+Range flush and invalidate
+--------------------------
+
+.. list-table:: Range registers
+   :header-rows: 1
+   :widths: 26 14 10 50
+
+   * - Register and field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``RANGE_START_LO.ADDR``
+     - [31:6]
+     - 0
+     - First byte address of the range, bits [31:6]
+   * - ``RANGE_START_HI.ADDR``
+     - [15:0]
+     - 0
+     - Bits [47:32]
+   * - ``RANGE_END_LO.ADDR``
+     - [31:6]
+     - 0
+     - First byte address after the range, bits [31:6]
+   * - ``RANGE_END_HI.ADDR``
+     - [15:0]
+     - 0
+     - Bits [47:32]
+   * - ``RANGE_CMD.GO``
+     - [0]
+     - 0
+     - Writing 1 starts the operation. PSLVERR while ``RANGE_STATUS.BUSY`` is 1.
+   * - ``RANGE_CMD.INVALIDATE``
+     - [1]
+     - 0
+     - Written with ``GO``: 0 flush, 1 invalidate
+   * - ``RANGE_STATUS.BUSY``
+     - [0]
+     - 0
+     - 1 from the ``GO`` write until the operation has completed
+
+The range covers the lines whose address ``L`` satisfies ``START <= L < END``.
+A range with ``END <= START`` is empty and completes at once. A flush writes
+back every dirty line in the range and keeps it cached and clean. An invalidate
+writes back every dirty line in the range and removes every line in the range
+from the cache. Writebacks go to device memory or to the host as described in
+`Host link`_ and `Device memory`_. When the operation completes,
+``RANGE_STATUS.BUSY`` falls and ``IRQ_STATUS.RANGE_DONE`` is set.
+
+Bias flips
+----------
+
+.. list-table:: Flip registers
+   :header-rows: 1
+   :widths: 26 14 10 50
+
+   * - Register and field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``FLIP_PAGE_LO.ADDR``
+     - [31:12]
+     - 0
+     - Byte address of the 4 KiB page, bits [31:12]
+   * - ``FLIP_PAGE_HI.ADDR``
+     - [15:0]
+     - 0
+     - Bits [47:32]
+   * - ``FLIP_CMD.GO``
+     - [0]
+     - 0
+     - Writing 1 starts the flip. PSLVERR while ``FLIP_STATUS.BUSY`` is 1.
+   * - ``FLIP_CMD.TO_DEVICE``
+     - [1]
+     - 0
+     - Written with ``GO``: 1 host to device bias, 0 device to host bias
+   * - ``FLIP_STATUS.BUSY``
+     - [0]
+     - 0
+     - 1 from the ``GO`` write until the flip has completed
+   * - ``FLIP_STATUS.DONE``
+     - [1]
+     - 0
+     - Set when a flip completes, cleared by the next ``GO`` write
+   * - ``FLIP_STATUS.REFUSED``
+     - [2]
+     - 0
+     - Set with ``DONE`` when the page lies outside the device memory window.
+       Nothing was changed. Cleared by the next ``GO`` write.
+
+One page flips per command. A flip to the bias the page already has completes
+with no change. When a flip completes, ``BUSY`` falls, ``DONE`` is set and
+``IRQ_STATUS.FLIP_DONE`` is set. The effect of a flip is given in `Bias flips
+and the host`_.
+
+Interrupt
+---------
+
+.. list-table:: ``IRQ_STATUS`` (0x060) and ``IRQ_ENABLE`` (0x064)
+   :header-rows: 1
+   :widths: 18 10 14 10 48
+
+   * - Field
+     - Bits
+     - Access in ``IRQ_STATUS``
+     - Reset
+     - Cause
+   * - ``ERR``
+     - [0]
+     - RO
+     - 0
+     - The error log holds a record or ``ERR_STATUS.OVERFLOW`` is set
+   * - ``RANGE_DONE``
+     - [1]
+     - W1C
+     - 0
+     - A range operation has completed
+   * - ``FLIP_DONE``
+     - [2]
+     - W1C
+     - 0
+     - A flip started through ``FLIP_CMD`` has completed
+
+``IRQ_ENABLE`` has the same fields, all RW with reset value 0. ``irq`` is high
+while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A cause that is set in the
+same cycle as its W1C write stays set.
+
+Error log
+---------
+
+The error log is a FIFO of 16 records. ``ERR_RECORD0`` and ``ERR_RECORD1`` show
+the oldest record, and a write of 1 to ``ERR_POP.POP`` removes it. Records that
+arrive in one cycle are entered in a free order. A record that finds the log
+full is dropped and sets ``ERR_STATUS.OVERFLOW``.
+
+.. list-table:: Error log registers
+   :header-rows: 1
+   :widths: 26 12 10 52
+
+   * - Register and field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``ERR_STATUS.COUNT``
+     - [4:0]
+     - 0
+     - Records held, 0 to 16 (RO)
+   * - ``ERR_STATUS.OVERFLOW``
+     - [8]
+     - 0
+     - A record was dropped because the log was full (W1C)
+   * - ``ERR_RECORD0.TYPE``
+     - [2:0]
+     - 0
+     - ``err_type_e`` of the oldest record
+   * - ``ERR_RECORD0.BANK``
+     - [7:4]
+     - 0
+     - Bank
+   * - ``ERR_RECORD0.WAY``
+     - [11:8]
+     - 0
+     - Way
+   * - ``ERR_RECORD0.WORD``
+     - [14:12]
+     - 0
+     - 64-bit word within the line
+   * - ``ERR_RECORD0.SET``
+     - [23:16]
+     - 0
+     - Set
+   * - ``ERR_RECORD0.VALID``
+     - [31]
+     - 0
+     - 1 when the log holds a record. All fields read zero when it is empty.
+   * - ``ERR_RECORD1.SYNDROME``
+     - [7:0]
+     - 0
+     - SECDED syndrome, or the type-specific value below
+   * - ``ERR_POP.POP``
+     - [0]
+     - 0
+     - Writing 1 removes the oldest record. No effect when the log is empty.
+
+.. list-table:: Record types and fields
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Type
+     - Name
+     - Fields
+   * - 0
+     - ``DATA_CE``
+     - Correctable data error. Bank, set, way, word and the data syndrome.
+   * - 1
+     - ``DATA_UE``
+     - Uncorrectable data error. Bank, set, way, word and the data syndrome.
+   * - 2
+     - ``TAG_CE``
+     - Correctable tag error. Bank, set, way and the tag syndrome. Word is zero.
+   * - 3
+     - ``TAG_UE``
+     - Uncorrectable tag error. Bank, set, way and the tag syndrome. Word is
+       zero.
+   * - 4
+     - ``AXI_WRITE``
+     - Write response SLVERR or DECERR. Bank is the bank that wrote the line
+       (zero for the bias tracker), set holds the AXI ID's ``index`` field,
+       way bit 0 holds ``from_bias``, syndrome bits [1:0] hold BRESP.
+   * - 5
+     - ``AXI_READ``
+     - Read response SLVERR or DECERR. Fields as for ``AXI_WRITE``, with RRESP.
+   * - 6
+     - ``HOST_UNEXP``
+     - Unexpected host message, dropped. For a response, bank and set hold the
+       ID's ``bank`` and ``{kind, index}``. For a snoop, bank and set are those
+       of the snooped line. Way bit 3 is 0 for a response and 1 for a snoop, and
+       way bits [1:0] hold the message's ``op``.
+   * - 7
+     - ``POISON_IN``
+     - Poison received with a line from device memory or the host. Bank and set
+       of the line, way where it was installed, word zero.
+
+Counters
+--------
+
+Every counter is 64 bits wide, counts up from zero and wraps at 2^64. Counter
+``n`` occupies two registers, the low half at its offset and the high half at
+offset + 4. A read of a low half captures the matching high half, and a read of
+any high half returns the value captured by the last low-half read, so software
+reads the low half first. Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0) sets every
+counter to zero. An event in the cycle of the clear may or may not be counted.
+Requests answered ERROR are not counted.
+
+.. list-table:: Event counters
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x100
+     - ``CNT_READ``
+     - READ requests
+   * - 0x108
+     - ``CNT_WRITE``
+     - WRITE requests
+   * - 0x110
+     - ``CNT_ATOMIC``
+     - Atomic requests (opcodes 2 to 14)
+   * - 0x118
+     - ``CNT_HIT``
+     - Bank queue entries (a group counts once) that found their line in a
+       state serving them
+   * - 0x120
+     - ``CNT_MISS``
+     - Bank queue entries that did not, including those that joined an MSHR
+   * - 0x128
+     - ``CNT_HOST_MSG``
+     - Messages sent on the host request channel
+   * - 0x130
+     - ``CNT_SNOOP``
+     - Snoops received
+   * - 0x138
+     - ``CNT_FLIP``
+     - Page flips completed, started by command or by a snoop
+   * - 0x140
+     - ``CNT_ECC_CE``
+     - Correctable tag and data errors
+   * - 0x148
+     - ``CNT_ECC_UE``
+     - Uncorrectable tag and data errors, not counting poison received or reads
+       of words already poisoned
+
+A queue entry that is cancelled and reissued (see `Flow control`_) is counted
+once, as a hit or a miss, when it completes its lookup.
+
+.. list-table:: Combine histograms
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x180 + 8(n-1)
+     - ``CNT_GROUP_n``, n = 1 to 8
+     - Bank queue entries holding n combinable atomics. A combinable atomic
+       that is not grouped counts in ``CNT_GROUP_1``.
+   * - 0x1C0
+     - ``CNT_CHAIN_0``
+     - MSHR fills that applied a chain of 1 atomic
+   * - 0x1C8
+     - ``CNT_CHAIN_1``
+     - Chains of 2 or 3 atomics
+   * - 0x1D0
+     - ``CNT_CHAIN_2``
+     - Chains of 4 to 7 atomics
+   * - 0x1D8
+     - ``CNT_CHAIN_3``
+     - Chains of 8 to 15 atomics
+   * - 0x1E0
+     - ``CNT_CHAIN_4``
+     - Chains of 16 atomics or more
+
+The sum of n times ``CNT_GROUP_n`` over n equals the number of combinable
+atomics (LOAD to UMAX) accepted and not answered ERROR. The chain length of a
+fill is the number of atomics chained in its MSHR over all words of the line,
+and a fill with no chained atomic is not counted.
