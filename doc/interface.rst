@@ -927,3 +927,473 @@ The sum of n times ``CNT_GROUP_n`` over n equals the number of combinable
 atomics (LOAD to UMAX) accepted and not answered ERROR. The chain length of a
 fill is the number of atomics chained in its MSHR over all words of the line,
 and a fill with no chained atomic is not counted.
+
+Host link
+=========
+
+The host link carries the coherence protocol for host memory lines and for
+device memory lines in host bias. It has four channels, all with the common
+handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 62
+
+   * - Channel
+     - Direction
+     - Messages
+   * - Request
+     - device to host
+     - RD_SHARED, RD_OWN, UPGRADE, WRITEBACK
+   * - Response
+     - host to device
+     - GRANT_S, GRANT_E, GRANT_M, WB_ACK
+   * - Snoop
+     - host to device
+     - SNP_INV, SNP_SHARED
+   * - Snoop response
+     - device to host
+     - RSP_I, RSP_S
+
+Messages
+--------
+
+.. list-table:: ``host_id_t`` (11 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``kind``
+     - [10:9]
+     - ``host_id_kind_e``: 0 MSHR, 1 eviction entry, 2 flip acquisition. Code 3
+       is never sent.
+   * - ``bank``
+     - [8:5]
+     - Bank of the MSHR or eviction entry
+   * - ``index``
+     - [4:0]
+     - MSHR index or eviction entry within the bank
+
+For kind 2, ``bank`` and ``index`` name a slot of the bias tracker and their
+values are the block's choice. An ID is used by at most one outstanding request
+at a time, from the request's transfer to the transfer of its response.
+
+.. list-table:: ``host_req_t`` (570 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - [569:568]
+     - ``host_req_op_e``: 0 RD_SHARED, 1 RD_OWN, 2 UPGRADE, 3 WRITEBACK
+   * - ``id``
+     - [567:557]
+     - ``host_id_t``, returned in the response
+   * - ``line_addr``
+     - [556:515]
+     - Line address (byte address bits [47:6])
+   * - ``has_data``
+     - [514]
+     - 1 when ``data`` carries the line (WRITEBACK of a host memory line)
+   * - ``keep``
+     - [513]
+     - WRITEBACK only: 1 when the device keeps the line in E
+   * - ``poison``
+     - [512]
+     - 1 when the line carried in ``data`` holds a poisoned word
+   * - ``data``
+     - [511:0]
+     - The line, laid out as on the request ports. Unspecified when
+       ``has_data`` is 0.
+
+.. list-table:: ``host_rsp_t`` (527 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - [526:525]
+     - ``host_rsp_op_e``: 0 GRANT_S, 1 GRANT_E, 2 GRANT_M, 3 WB_ACK
+   * - ``id``
+     - [524:514]
+     - ID of the request answered
+   * - ``has_data``
+     - [513]
+     - 1 when ``data`` carries the line
+   * - ``poison``
+     - [512]
+     - 1 when the line is poisoned. Every word of the line is then poisoned.
+   * - ``data``
+     - [511:0]
+     - The line. Ignored when ``has_data`` is 0.
+
+.. list-table:: ``host_snp_t`` (49 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - [48]
+     - ``snoop_op_e``: 0 SNP_INV, 1 SNP_SHARED
+   * - ``id``
+     - [47:42]
+     - Snoop ID, returned in the snoop response
+   * - ``line_addr``
+     - [41:0]
+     - Line address
+
+.. list-table:: ``host_snp_rsp_t`` (521 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - [520]
+     - ``snoop_rsp_op_e``: 0 RSP_I (no copy kept), 1 RSP_S (a shared copy kept)
+   * - ``id``
+     - [519:514]
+     - ID of the snoop answered
+   * - ``has_data``
+     - [513]
+     - 1 when ``data`` carries the line, which was dirty in the device
+   * - ``poison``
+     - [512]
+     - 1 when the line carried holds a poisoned word
+   * - ``data``
+     - [511:0]
+     - The line. Unspecified when ``has_data`` is 0.
+
+Requests and grants
+-------------------
+
+A read miss on a host memory line or a host-bias device memory line sends
+RD_SHARED. A write or atomic miss sends RD_OWN, and a write or atomic to a line
+held in S sends UPGRADE. When a write or atomic joins an MSHR that asked for
+RD_SHARED, the MSHR sends UPGRADE after the shared grant has arrived.
+
+.. list-table:: Grants
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - Request
+     - Allowed responses
+     - Data
+   * - RD_SHARED
+     - GRANT_S, GRANT_E, GRANT_M
+     - Required for a host memory line. Optional for a device memory line,
+       which is read from device memory when the grant has none.
+   * - RD_OWN
+     - GRANT_E, GRANT_M
+     - As for RD_SHARED
+   * - UPGRADE
+     - GRANT_E, GRANT_M
+     - Required for a host memory line whose S copy a snoop invalidated after
+       the UPGRADE was sent. Otherwise optional, and the device keeps its copy
+       (or, for a device memory line with no copy, reads device memory) when
+       the grant has none.
+   * - WRITEBACK
+     - WB_ACK
+     - None
+
+GRANT_S installs the line in S, GRANT_E in E and GRANT_M in M, where M means
+the device must write the line back before dropping it. ``host_rsp_ready`` is
+high in every cycle after the tag sweep, because every grant has an MSHR or
+eviction entry waiting for it.
+
+Writebacks
+----------
+
+Clean lines (S and E) are dropped without a message. Dirty lines and range
+operations produce these messages.
+
+.. list-table:: WRITEBACK
+   :header-rows: 1
+   :widths: 40 14 10 36
+
+   * - Case
+     - ``has_data``
+     - ``keep``
+     - Line after WB_ACK
+   * - Host memory line in M, evicted or range-invalidated
+     - 1
+     - 0
+     - Not held
+   * - Host memory line in M, range-flushed
+     - 1
+     - 1
+     - Held in E
+   * - Host-bias device memory line in M, evicted or range-invalidated, sent
+       after the AXI4 write of its data has completed
+     - 0
+     - 0
+     - Not held
+
+WRITEBACK with ``keep`` = 0 releases the line, and the host drops its record of
+the device's ownership. With ``keep`` = 1 the host updates memory and keeps
+that record, since the device still holds the line in E. A range flush of a
+host-bias device memory line in M writes the data to device memory and keeps
+the line in E without any host message. Device-bias lines never cause host
+messages.
+
+The block has at most one request outstanding per line on the request channel,
+from the request's transfer to the transfer of its response. A line with a
+WRITEBACK awaiting WB_ACK is neither requested again nor written back again
+until the WB_ACK has arrived.
+
+Snoops
+------
+
+The host sends SNP_INV to take a line back and SNP_SHARED to leave the device a
+shared copy. A snoop is answered from the line's state as below, once any wait
+described after the table is over.
+
+.. list-table:: Snoop responses
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Device state
+     - SNP_INV
+     - SNP_SHARED
+   * - Not held
+     - RSP_I
+     - RSP_I
+   * - S
+     - RSP_I, line dropped
+     - RSP_S, line stays S
+   * - E
+     - RSP_I, line dropped
+     - RSP_S, line goes to S
+   * - M
+     - RSP_I with data, line dropped
+     - RSP_S with data, line goes to S
+   * - E, with a range-flush WRITEBACK awaiting WB_ACK
+     - RSP_I with data, line dropped
+     - RSP_S with data, line goes to S
+   * - In the eviction buffer with its dirty data
+     - RSP_I with data
+     - RSP_I with data
+
+When a snoop takes the data of a line in the eviction buffer, the entry's
+device memory write and WRITEBACK are dropped if they have not yet been
+presented. One already presented completes, and the host must accept a
+WRITEBACK and a snoop response with data for the same line in either order.
+
+A snoop to a line whose MSHR is waiting for its first grant, or holds only a
+GRANT_S while its UPGRADE is outstanding, is answered at once from the state.
+After any grant has arrived, including GRANT_S, a snoop to the line waits until
+that grant's fill has completed, together with the chain applied at the fill
+and the requests parked on the line before the snoop. It never waits for a
+later UPGRADE's grant. A parked request that needs more ownership re-arms the
+MSHR with UPGRADE or RD_OWN, which ends the snoop's wait. Requests parked after
+the snoop take effect after it.
+
+A snoop to a device memory line in a device-bias page starts a device-to-host
+flip of the page (see `Bias flips and the host`_). The snooped line is written
+back to device memory and dropped first, and the snoop is answered RSP_I
+without data once that write has completed. Every snoop is answered within the
+bound given in `Snoop bound`_.
+
+Rules for the host
+------------------
+
+The block relies on the host to keep these rules. A message that breaks them is
+handled as an unexpected message (see `Errors`_).
+
+* Every request gets exactly one response with its ID, of a kind allowed in
+  the grant table.
+* A grant is delivered before any snoop to the same line that the host issued
+  after the grant. A grant and a snoop to one line delivered in the same cycle
+  are taken as grant first.
+* At most one snoop per line is outstanding, and snoop IDs are unique among
+  outstanding snoops.
+* The host may hold ``host_req_ready`` or ``host_snp_rsp_ready`` low for any
+  number of cycles. The snoop bound assumes ``host_snp_rsp_ready`` is high.
+
+Device memory
+=============
+
+Each AXI4 manager serves four banks, manager ``m`` serving banks ``4m`` to
+``4m + 3``. Manager 0 also carries the bias tracker's table reads and writes.
+
+Transactions
+------------
+
+Every read and write moves one whole line in one beat. The ports carry only the
+fields below, and the subordinate treats every transaction as a normal,
+non-exclusive access.
+
+.. list-table:: ``axi_ax_t`` (69 bits), used for AW and AR
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Value
+   * - ``id``
+     - [68:61]
+     - ``axi_id_t``
+   * - ``addr``
+     - [60:13]
+     - Byte address of the line, ``addr[5:0]`` = 0
+   * - ``len``
+     - [12:5]
+     - 0 (one beat)
+   * - ``size``
+     - [4:2]
+     - 6 (64 bytes)
+   * - ``burst``
+     - [1:0]
+     - 1 (INCR)
+
+.. list-table:: ``axi_id_t`` (8 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``from_bias``
+     - [7]
+     - 1 for the bias tracker's table traffic, 0 for the banks
+   * - ``bank``
+     - [6:5]
+     - Bank within the manager's group (bank number mod 4). Zero for the bias
+       tracker.
+   * - ``index``
+     - [4:0]
+     - MSHR index for a read, eviction entry for a write. A slot of the bias
+       tracker when ``from_bias`` is 1.
+
+.. list-table:: ``axi_w_t`` (578 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Value
+   * - ``data``
+     - [577:66]
+     - The line, laid out as on the request ports
+   * - ``strb``
+     - [65:2]
+     - All ones
+   * - ``last``
+     - [1]
+     - 1
+   * - ``user``
+     - [0]
+     - Poison: 1 when the line holds a poisoned word
+
+.. list-table:: ``axi_b_t`` (10 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``id``
+     - [9:2]
+     - ID of the write
+   * - ``resp``
+     - [1:0]
+     - ``axi_resp_e``
+
+.. list-table:: ``axi_r_t`` (524 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``id``
+     - [523:516]
+     - ID of the read
+   * - ``data``
+     - [515:4]
+     - The line
+   * - ``resp``
+     - [3:2]
+     - ``axi_resp_e``
+   * - ``last``
+     - [1]
+     - Must be 1
+   * - ``user``
+     - [0]
+     - Poison: 1 poisons every word of the line
+
+Ordering and limits
+-------------------
+
+Every ID is used by at most one outstanding read or one outstanding write at a
+time, so the subordinate may return reads and write responses in any order. A
+manager has at most 48 reads outstanding, counted from the AR transfer to the R
+transfer. W transfers follow the order of AW transfers, and a W may be
+presented before its AW as AXI4 allows. The block may hold ``axi_r_ready`` or
+``axi_b_ready`` low.
+
+For any one line, the block never has two writes outstanding, and never a read
+and a write outstanding together. A writeback of a line (eviction, range
+operation or flip) waits for the B response of an earlier write to the same
+line. A miss to a line whose write is outstanding waits for its B response, or
+takes a device-bias line's data from the eviction buffer without a read.
+
+A table word is updated by reading the table line that holds it, replacing the
+word and writing the whole line back. The bias tracker makes one such update at
+a time, so updates to one table line never overlap.
+
+Responses
+---------
+
+OKAY and EXOKAY are both taken as success. SLVERR or DECERR on a read poisons
+every word of the fill and logs ``AXI_READ``. On a write, SLVERR or DECERR logs
+``AXI_WRITE`` and has no other effect. A table read that returns an error or
+``user`` = 1 is logged, is not cached, and its lookups take the page as host
+bias.
+
+Bias table and flips
+====================
+
+Bias table
+----------
+
+The bias table holds one bit per 4 KiB page of the device memory window, 1 for
+device bias and 0 for host bias. Page ``p``, counted from the window base
+(``p = (address - DEVMEM_BASE) / 4096``), is bit ``p mod 64`` of the 64-bit
+little-endian word at byte address ``BIAS_TABLE_BASE + 8 * (p div 64)``. The
+table lives in device memory and the block only reads it and updates it during
+flips. Software initializes it before the first request to the window, and the
+table region must not be accessed through the request ports or by the host.
+
+Bias flips and the host
+-----------------------
+
+A flip from device to host bias writes every dirty line of the page back to
+device memory and drops every line of the page from the cache, then writes the
+table word. It sends no host message. A flip from host to device bias acquires
+with RD_OWN every line of the page that the device does not hold in E or M, and
+writes a grant's data into the cache or to device memory. It completes in one
+step that checks that all 64 lines are still owned (acquiring again any line
+that a snoop took meanwhile), writes the table word and moves the page's lines
+to the device-bias states. Snoops during a host-to-device flip are answered
+normally.
+
+While a page flips, a miss to it waits for the end of the flip and then uses
+the new bias. Requests that hit lines of the page before the flip reaches them
+complete normally. Flips of one page take place in the order they start.
+
+A snoop to a device-bias page starts a device-to-host flip of that page in a
+context kept for snoops. This flip never waits for host grants or for a
+host-to-device flip in progress, which it suspends until it is done. The
+snooped line is flushed ahead of every other line of the flip, so the snoop is
+answered within its bound while the rest of the page completes later. Flips
+started by snoops count in ``CNT_FLIP`` but do not change ``FLIP_STATUS``.
