@@ -1397,3 +1397,298 @@ host-to-device flip in progress, which it suspends until it is done. The
 snooped line is flushed ahead of every other line of the flip, so the snoop is
 answered within its bound while the rest of the page completes later. Flips
 started by snoops count in ``CNT_FLIP`` but do not change ``FLIP_STATUS``.
+
+Flow control
+============
+
+A request port accepts at most one request per cycle, and ``port_req_ready``
+comes from a per-bank credit count, so it is registered and never depends on
+the banks in the same cycle. A credit returns five cycles after it is used
+(port input register, grouping, crossbar and queue write, S0 issue, credit
+return). Each bank input queue holds 8 entries in the large build and 16 in
+the small build, at least the credit loop plus two, so a port stalled by
+credits never leaves its bank idle. A bank issues one queue entry, group,
+fill, snoop or maintenance operation per cycle, and a hot word sustains one
+group per cycle.
+
+A miss that finds every way of its set pending, or no free eviction entry, is
+cancelled together with the younger entries of its bank queue and reissued in
+order later. Fills and snoops go on meanwhile. The cancellation is not visible
+at the ports except as delay, and per-port order is kept.
+
+Each AXI4 manager has a loop of four cycles outside the memory (AR
+arbitration, output register, R routing, ID release). Its 48 reads in flight
+cover 32 cycles of memory latency (100 ns) plus that loop, so one read beat per
+cycle is sustained.
+
+Snoop bound
+-----------
+
+Every snoop is answered within 1,299 cycles (4.06 us at 320 MHz) of its
+transfer on the snoop channel. The bound assumes that the host keeps the rules
+above, that ``host_snp_rsp_ready`` is high, and that device memory returns
+every response within 64 cycles of the cycle the block presents the request.
+It holds whatever the request ports, ``host_req_ready`` and the host's grant
+latency do. The worst case is a snoop to a device-bias line whose bias entry
+misses, whose MSHR holds a fill waiting for device memory with a full replay
+buffer, and whose line is dirty with an earlier write to it still outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Step
+     - Cycles
+     - Basis
+   * - Snoop input register and routing
+     - 2
+     -
+   * - Bias lookup of a device memory line
+     - 276
+     - 4 for the lookup and 272 for a table read on a bias cache miss
+   * - Device memory read of the MSHR's fill
+     - 272
+     - At most 119 reads of the manager group are ahead of it (23 of its own
+       bank and, in round robin, 24 of each other source). With 48 in flight it
+       issues in the fourth round at worst, and a round takes 68 cycles (64 in
+       memory and the 4-cycle loop).
+   * - Other fills of the bank at S0
+     - 27
+     - 23 other MSHRs and 4 cycles of combining-buffer replies
+   * - Fill pass and chain replies
+     - 12
+     - S0 to S7, then 32 replies at eight per cycle
+   * - Requests parked before the snoop
+     - 256
+     - 32 replay entries, each issued within 8 cycles of the one before
+   * - Other snoops at S0
+     - 126
+     - 63 other outstanding snoops, each issued at most twice
+   * - Snoop pass
+     - 8
+     - S0 to S7
+   * - Writeback of the dirty device-bias line
+     - 256
+     - An earlier write to the line and then its own, each at most 128 cycles
+       (59 writes of the group ahead, presented one per cycle, then 64 in
+       memory and 4 in the loop)
+   * - Snoop responses of other snoops ahead
+     - 63
+     -
+   * - Response output register
+     - 1
+     -
+   * - Total
+     - 1,299
+     -
+
+Meeting points
+==============
+
+The table gives the outcome wherever requests, host messages and maintenance
+meet on one address or resource, or says that the order is free. Where the
+order is free, each operation still takes effect atomically at one point in
+the line's serial order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Meeting point
+     - Outcome
+   * - Atomics to one word in one cycle
+     - Combinable atomics from different ports to one 64-bit word that enter
+       the router in one cycle form a group and take effect in ascending port
+       number. 32-bit atomics to either half of the word join the group. CAS
+       and FADD are not grouped, and their order against the group is free.
+   * - Reads and writes to one line in one cycle
+     - Order free between ports
+   * - One port's requests to one line
+     - Issue order, whatever the opcodes, hits, misses, parking, replays and
+       cancellations at S2. Responses may still return in any order.
+   * - Different ports, one line
+     - Order free, with one serial order per line
+   * - Request against snoop
+     - Order free. The snoop's response data, when it has any, is the line's
+       value at the snoop's point in the serial order. After SNP_INV the line
+       is acquired again by the next request that needs it. A chain whose MSHR
+       has received a grant is applied in full before the snoop.
+   * - Grant against snoop
+     - A snoop that arrives before the MSHR's first grant is answered from the
+       state at once. After any grant the snoop waits for that grant's fill,
+       chain and earlier parked requests, but never for a later grant. A grant
+       and a snoop in the same cycle are taken as grant first.
+   * - Snoop against eviction
+     - Answered from the eviction buffer with the data. The entry's write and
+       WRITEBACK are dropped if not yet presented, and complete otherwise.
+   * - Snoop against a range flush
+     - A line with a flush WRITEBACK awaiting WB_ACK is answered with data
+   * - Snoop against a device-bias page
+     - Starts a device-to-host flip. The snooped line is flushed first and the
+       snoop is answered RSP_I after its write completes.
+   * - Eviction against a group in the ALU
+     - The victim's written-back data includes every update that was answered
+       before or is being applied in the same pass.
+   * - Two writebacks of one line
+     - The second waits for the B response or WB_ACK of the first
+   * - Miss against a line being written back
+     - Waits for the write to complete, or refills a device-bias line from the
+       eviction buffer
+   * - Flip against traffic
+     - Misses to the flipping page wait for the end of the flip, hits before
+       the flip reaches their line complete normally, and the order between a
+       request and the flip is otherwise free. After a device-to-host flip no
+       line of the page is held in a device-bias state and every dirty line is
+       in device memory. After a host-to-device flip the host holds no line of
+       the page.
+   * - Flip against a pending chain
+     - The flip's flush of the line waits for the line's MSHR, chain and
+       parked requests. An MSHR waiting for the page's bias lookup is passed
+       over and resolves with the new bias after the flip.
+   * - Range operation against traffic
+     - Order free per line. A line with an MSHR is handled after its fill.
+       When ``RANGE_STATUS.BUSY`` falls, every line of the range that was
+       cached when ``GO`` was written and not requested since has been written
+       back (flush) or dropped (invalidate). Lines requested during the
+       operation may be cached and dirty again.
+   * - Command against a busy unit
+     - The ``GO`` write gets PSLVERR and is ignored
+   * - Error records in one cycle
+     - Entered in a free order
+   * - Traffic against reset
+     - Reset ends every transaction, see `Reset`_
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 14 10
+
+   * - Error
+     - Outcome
+     - Log
+     - Counter
+   * - Misaligned atomic, FADD of 64 bits, opcode 15
+     - ERROR reply with zero data, no side effect
+     - None
+     - None
+   * - Correctable data error
+     - Reply corrected with status OK, corrected word written back (scrub)
+     - ``DATA_CE``
+     - ``CNT_ECC_CE``
+   * - Uncorrectable data error
+     - Word marked poisoned, see `Poison`_
+     - ``DATA_UE``
+     - ``CNT_ECC_UE``
+   * - Correctable tag error
+     - Tag corrected and written back, the access proceeds
+     - ``TAG_CE``
+     - ``CNT_ECC_CE``
+   * - Uncorrectable tag error
+     - The way is made invalid. A dirty line held there is lost, so a later
+       access reads device memory or the host's copy.
+     - ``TAG_UE``
+     - ``CNT_ECC_UE``
+   * - Poison received from the host or in RUSER
+     - Every word of the line poisoned
+     - ``POISON_IN``
+     - None
+   * - SLVERR or DECERR on a read
+     - Every word of the fill poisoned
+     - ``AXI_READ``
+     - None
+   * - SLVERR or DECERR on a write
+     - No other effect
+     - ``AXI_WRITE``
+     - None
+   * - Unexpected host message
+     - Dropped
+     - ``HOST_UNEXP``
+     - None
+   * - Record with the error log full
+     - Record dropped, ``ERR_STATUS.OVERFLOW`` set
+     - None
+     - None
+
+A word that is already poisoned is not logged again when it is read.
+
+An unexpected host message is one of these: a response whose ID kind is 3 or
+names no request waiting for a response, a response of a kind the grant table
+does not allow for its request, a grant without data where data is required,
+and a snoop to a line that already has a snoop outstanding. A dropped message
+gets no answer, so the transaction it belonged to may never complete.
+
+Poison
+------
+
+A word becomes poisoned through an uncorrectable data error, and every word of
+a line becomes poisoned when it arrives with poison from the host or device
+memory or with an AXI4 read error. Poison is kept in the cache and sent on with
+the line (``poison`` or ``user`` set when any word of the line is poisoned).
+
+.. list-table:: Replies and values on a poisoned word
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Outcome
+   * - READ
+     - POISON when any word of the line is poisoned
+   * - WRITE
+     - A poisoned word whose eight bytes are all enabled takes the new data and
+       is no longer poisoned. One with only some bytes enabled stays poisoned
+       and unchanged, and the reply is POISON. Other words take their enabled
+       bytes as usual. The reply is OK when no poisoned word stays poisoned.
+   * - CAS, FADD
+     - POISON, the word stays poisoned and unchanged
+   * - Combinable atomic, alone, in a group or in an MSHR chain
+     - Every reply is POISON. The word stays poisoned and unchanged, unless a
+       segment's composed map is constant over the whole word. Then the word
+       takes the value that the last such segment and the segments after it
+       give, and is no longer poisoned. A 64-bit STORE or SWAP alone is such a
+       segment.
+
+A single atomic is a segment of its own. A group is divided into segments in
+port order, and an MSHR chain on a word is one segment. Each atomic has a key: ADD has add with its size, AND, OR and XOR
+have Boolean at either size, SMIN and SMAX have signed clamp with their size,
+and UMIN and UMAX have unsigned clamp with their size. LOAD and 64-bit STORE
+and SWAP fit any segment. A 32-bit STORE or SWAP fits a Boolean segment or a
+32-bit add or clamp segment. A segment takes the key of its first member that
+has one, and a member that does not fit starts a new segment. A segment's map
+is constant when its result does not depend on the old word, for example a
+segment holding a 64-bit STORE, one whose 32-bit stores cover both halves, or
+a clamp whose bounds meet (SMAX 5 followed by SMIN 3).
+
+Without poison, a group or chain gives the same replies and final value as its
+members applied one at a time in its order, so segments are visible only
+here. A test that checks these outcomes presents the group in one cycle to an
+idle block.
+
+Reset
+=====
+
+The block has one clock domain and one reset, and there is no partial reset.
+``rst_n`` is asserted asynchronously and released inside the block
+synchronously to ``clk``. A reset clears every control flop and register,
+discards the cache contents, the queues and every outstanding transaction, and
+loses dirty data. Requests outstanding at the reset get no response.
+
+The block's reset is also the reset of its AXI4 subordinates and of the host
+link's device side, as AMBA requires of both ends of an interface, so no
+response or snoop from before a reset arrives after it and the host forgets the
+device's ownership. The testbench resets its models with the block.
+
+While ``rst_n`` is low, every valid and ready output of the block is low,
+``irq`` is low and ``apb_pready`` is low. After ``rst_n`` is released, the tag
+arrays are swept invalid for 256 cycles. ``port_req_ready``,
+``host_rsp_ready`` and ``host_snp_ready`` stay low until the sweep ends. Count
+as cycle 1 the first rising edge of ``clk`` at which ``rst_n`` is high. Every
+``port_req_ready`` rises in the same cycle, no later than cycle 264, and a
+request presented in that cycle is accepted in that cycle. APB transfers are
+accepted from cycle 3 on, including during the sweep, so software can program
+the window before the ports open.
+
+After a reset the bias cache is empty and the first lookup of each table word
+reads it from device memory. The bias table itself lies in device memory and
+keeps its contents.
