@@ -10,8 +10,7 @@ host (host bias) or for the device (device bias), page by page. Device memory is
 reached through AXI4 managers, the host through four message channels, and
 software sees the block through an APB register map.
 
-This document specifies everything that is visible at the ports and registers.
-A testbench and a reference model can be written from it alone. Field layouts
+This document specifies what is visible at the ports and registers. Field layouts
 are those of the package ``ntw_pkg``, and every struct is packed with its first
 field in the most significant bits.
 
@@ -1636,10 +1635,11 @@ the line (``poison`` or ``user`` set when any word of the line is poisoned).
    * - READ
      - POISON when any word of the line is poisoned
    * - WRITE
-     - A poisoned word whose eight bytes are all enabled takes the new data and
-       is no longer poisoned. One with only some bytes enabled stays poisoned
-       and unchanged, and the reply is POISON. Other words take their enabled
-       bytes as usual. The reply is OK when no poisoned word stays poisoned.
+     - A poisoned word with all eight bytes enabled takes the new data and is
+       no longer poisoned. A poisoned word with only some bytes enabled stays
+       poisoned and unchanged. Other words take their enabled bytes as usual.
+       The reply is POISON when a poisoned word had only some bytes enabled,
+       and OK otherwise.
    * - CAS, FADD
      - POISON, the word stays poisoned and unchanged
    * - Combinable atomic, alone, in a group or in an MSHR chain
