@@ -1,59 +1,420 @@
 module ntw_evict_wb
   import ntw_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge,
-  parameter int unsigned BankId = 0,
-  localparam int unsigned CountWidth = $clog2(Cfg.evict_entries + 1)
+    parameter cfg_t Cfg = CfgLarge,
+    parameter int unsigned BankId = 0,
+    localparam int unsigned CountWidth = $clog2(Cfg.evict_entries + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // victim allocation and range flush at S2, sharing the line fields
-  input logic bank_evict_alloc_valid_s2,
-  input logic bank_evict_flush_valid_s2,
-  input logic [LineAddrWidth-1:0] bank_evict_line_s2,
-  input line_state_e bank_evict_state_s2,
-  input line_class_e bank_evict_class_s2,
-  output logic [EvictIdWidth-1:0] evict_bank_entry_s2,
-  output logic [CountWidth-1:0] evict_bank_free_count,
+    // victim allocation and range flush at S2, sharing the line fields
+    input logic bank_evict_alloc_valid_s2,
+    input logic bank_evict_flush_valid_s2,
+    input logic [LineAddrWidth-1:0] bank_evict_line_s2,
+    // the state follows from the class and is checked against it only in the checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input line_state_e bank_evict_state_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input line_class_e bank_evict_class_s2,
+    output logic [EvictIdWidth-1:0] evict_bank_entry_s2,
+    output logic [CountWidth-1:0] evict_bank_free_count,
 
-  // victim data, later in the same pass
-  input logic bank_evict_data_valid_s6,
-  input logic [EvictIdWidth-1:0] bank_evict_data_entry_s6,
-  input logic [DataWidth-1:0] bank_evict_data_s6,
-  input logic bank_evict_data_poison_s6,
+    // victim data, later in the same pass
+    input logic bank_evict_data_valid_s6,
+    input logic [EvictIdWidth-1:0] bank_evict_data_entry_s6,
+    input logic [DataWidth-1:0] bank_evict_data_s6,
+    input logic bank_evict_data_poison_s6,
 
-  // address match, with the allocation at S2 bypassed in
-  input logic [LineAddrWidth-1:0] bank_evict_match_line_s1,
-  output logic evict_bank_match_hit_s1,
-  output logic [EvictIdWidth-1:0] evict_bank_match_entry_s1,
-  output line_class_e evict_bank_match_class_s1,
-  output logic evict_bank_match_data_valid_s1,
-  output logic [DataWidth-1:0] evict_bank_match_data_s1,
-  output logic evict_bank_match_poison_s1,
+    // address match, with the allocation at S2 bypassed in
+    input logic [LineAddrWidth-1:0] bank_evict_match_line_s1,
+    output logic evict_bank_match_hit_s1,
+    output logic [EvictIdWidth-1:0] evict_bank_match_entry_s1,
+    output line_class_e evict_bank_match_class_s1,
+    output logic evict_bank_match_data_valid_s1,
+    output logic [DataWidth-1:0] evict_bank_match_data_s1,
+    output logic evict_bank_match_poison_s1,
 
-  // a snoop took the data of a dirty host line in the buffer
-  input logic bank_evict_snoop_taken_valid,
-  input logic [EvictIdWidth-1:0] bank_evict_snoop_taken_entry,
+    // a snoop took the data of a dirty host line in the buffer
+    input logic bank_evict_snoop_taken_valid,
+    input logic [EvictIdWidth-1:0] bank_evict_snoop_taken_entry,
 
-  // device memory writes
-  output logic evict_mem_wr_valid,
-  input logic mem_evict_wr_ready,
-  output mem_wr_req_t evict_mem_wr,
-  input logic mem_evict_wr_rsp_valid,
-  input mem_wr_rsp_t mem_evict_wr_rsp,
+    // device memory writes
+    output logic evict_mem_wr_valid,
+    input logic mem_evict_wr_ready,
+    output mem_wr_req_t evict_mem_wr,
+    input logic mem_evict_wr_rsp_valid,
+    // write errors are logged by the device memory port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mem_wr_rsp_t mem_evict_wr_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // host writebacks
-  output logic evict_host_req_valid,
-  input logic host_evict_req_ready,
-  output host_req_t evict_host_req,
-  input logic host_evict_ack_valid,
-  input logic [EvictIdWidth-1:0] host_evict_ack_entry,
+    // host writebacks
+    output logic evict_host_req_valid,
+    input logic host_evict_req_ready,
+    output host_req_t evict_host_req,
+    input logic host_evict_ack_valid,
+    input logic [EvictIdWidth-1:0] host_evict_ack_entry,
 
-  // entry freed, wakes misses held on the line
-  output logic evict_bank_release_valid,
-  output logic [EvictIdWidth-1:0] evict_bank_release_entry,
-  output logic [LineAddrWidth-1:0] evict_bank_release_line
+    // entry freed, wakes misses held on the line
+    output logic evict_bank_release_valid,
+    output logic [EvictIdWidth-1:0] evict_bank_release_entry,
+    output logic [LineAddrWidth-1:0] evict_bank_release_line
 );
+
+  localparam int unsigned Entries = Cfg.evict_entries;
+
+  typedef logic [Entries-1:0] entry_mask_t;
+
+  typedef struct packed {
+    logic [LineAddrWidth-1:0] line_addr;
+    line_class_e line_class;
+    logic keep;
+  } entry_info_t;
+
+  function automatic logic [EvictIdWidth-1:0] index_of(input entry_mask_t onehot);
+    logic [EvictIdWidth-1:0] index;
+    index = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (onehot[entry]) begin
+        index |= EvictIdWidth'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic entry_mask_t mask_of(input logic [EvictIdWidth-1:0] index);
+    entry_mask_t onehot;
+    onehot = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      onehot[entry] = (index == EvictIdWidth'(entry));
+    end
+    return onehot;
+  endfunction
+
+  // entry state
+  entry_mask_t valid_q;
+  entry_mask_t newest_q;
+  entry_mask_t has_data_q;
+  entry_mask_t poison_q;
+  entry_mask_t write_todo_q;
+  entry_mask_t write_wait_q;
+  entry_mask_t wb_todo_q;
+  entry_mask_t wb_wait_q;
+  entry_mask_t order_q[Entries];
+  entry_info_t info_q[Entries];
+  logic [DataWidth-1:0] data_q[Entries];
+
+  // allocation
+  logic new_valid_s2;
+  entry_mask_t free_mask;
+  entry_mask_t first_free;
+  entry_mask_t new_mask_s2;
+  entry_mask_t same_line_s2;
+
+  assign new_valid_s2 = bank_evict_alloc_valid_s2 || bank_evict_flush_valid_s2;
+  assign free_mask = ~valid_q;
+  assign first_free = free_mask & (~free_mask + 1'b1);
+  assign evict_bank_entry_s2 = index_of(first_free);
+  assign new_mask_s2 = new_valid_s2 ? first_free : '0;
+  assign evict_bank_free_count = CountWidth'($countones(free_mask));
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      same_line_s2[entry] = valid_q[entry] && (info_q[entry].line_addr == bank_evict_line_s2);
+    end
+  end
+
+  // address match
+  entry_mask_t match_mask_s1;
+  logic [EvictIdWidth-1:0] stored_entry_s1;
+  logic bypass_hit_s1;
+  logic data_bypass_s1;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      match_mask_s1[entry] = valid_q[entry] && newest_q[entry]
+          && (info_q[entry].line_addr == bank_evict_match_line_s1);
+    end
+  end
+
+  assign stored_entry_s1 = index_of(match_mask_s1);
+  assign bypass_hit_s1 = new_valid_s2 && (bank_evict_line_s2 == bank_evict_match_line_s1);
+  assign data_bypass_s1 = bank_evict_data_valid_s6 && (bank_evict_data_entry_s6 == stored_entry_s1);
+
+  always_comb begin
+    evict_bank_match_hit_s1 = bypass_hit_s1 || (match_mask_s1 != '0);
+    evict_bank_match_entry_s1 = stored_entry_s1;
+    evict_bank_match_class_s1 = info_q[stored_entry_s1].line_class;
+    evict_bank_match_data_valid_s1 = has_data_q[stored_entry_s1] || data_bypass_s1;
+    evict_bank_match_data_s1 = data_q[stored_entry_s1];
+    evict_bank_match_poison_s1 = poison_q[stored_entry_s1];
+    if (data_bypass_s1) begin
+      evict_bank_match_data_s1   = bank_evict_data_s6;
+      evict_bank_match_poison_s1 = bank_evict_data_poison_s6;
+    end
+    if (bypass_hit_s1) begin
+      evict_bank_match_entry_s1 = evict_bank_entry_s2;
+      evict_bank_match_class_s1 = bank_evict_class_s2;
+      evict_bank_match_data_valid_s1 = 1'b0;
+    end
+  end
+
+  // ordering: an entry starts only after every older entry of its line has been released
+  entry_mask_t order_clear;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      order_clear[entry] = (order_q[entry] == '0);
+    end
+  end
+
+  // a snoop that takes an entry also stops it from being picked in the same cycle
+  entry_mask_t taken_mask;
+
+  assign taken_mask = bank_evict_snoop_taken_valid ? mask_of(bank_evict_snoop_taken_entry) : '0;
+
+  // device memory write issue
+  logic write_busy_q;
+  logic [EvictIdWidth-1:0] write_entry_q;
+  logic write_fire;
+  logic write_load;
+  entry_mask_t write_candidate;
+  entry_mask_t write_grant;
+
+  assign write_fire = write_busy_q && mem_evict_wr_ready;
+  assign write_candidate = valid_q & write_todo_q & has_data_q & order_clear & ~taken_mask
+      & ~(write_busy_q ? mask_of(
+      write_entry_q
+  ) : '0);
+  assign write_load = (!write_busy_q || write_fire) && (write_candidate != '0);
+
+  ntw_rr_arb #(
+      .Width(Entries)
+  ) u_write_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(write_candidate),
+      .advance(write_load),
+      .grant(write_grant)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_busy_q  <= 1'b0;
+      write_entry_q <= '0;
+    end else begin
+      if (write_load) begin
+        write_busy_q  <= 1'b1;
+        write_entry_q <= index_of(write_grant);
+      end else if (write_fire) begin
+        write_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    evict_mem_wr_valid = write_busy_q;
+    evict_mem_wr.index = MshrIdWidth'(write_entry_q);
+    evict_mem_wr.line_addr = info_q[write_entry_q].line_addr;
+    evict_mem_wr.data = data_q[write_entry_q];
+    evict_mem_wr.poison = poison_q[write_entry_q];
+  end
+
+  // host writeback issue, after any device memory write of the entry
+  logic wb_busy_q;
+  logic [EvictIdWidth-1:0] wb_entry_q;
+  logic wb_fire;
+  logic wb_load;
+  entry_mask_t wb_candidate;
+  entry_mask_t wb_grant;
+  entry_mask_t wb_data_ready;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      wb_data_ready[entry] = has_data_q[entry] || (info_q[entry].line_class != LC_HOST_MEM);
+    end
+  end
+
+  assign wb_fire = wb_busy_q && host_evict_req_ready;
+  assign wb_candidate = valid_q & wb_todo_q & ~write_todo_q & ~write_wait_q & wb_data_ready
+      & order_clear & ~taken_mask & ~(wb_busy_q ? mask_of(
+      wb_entry_q
+  ) : '0);
+  assign wb_load = (!wb_busy_q || wb_fire) && (wb_candidate != '0);
+
+  ntw_rr_arb #(
+      .Width(Entries)
+  ) u_wb_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(wb_candidate),
+      .advance(wb_load),
+      .grant(wb_grant)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_busy_q  <= 1'b0;
+      wb_entry_q <= '0;
+    end else begin
+      if (wb_load) begin
+        wb_busy_q  <= 1'b1;
+        wb_entry_q <= index_of(wb_grant);
+      end else if (wb_fire) begin
+        wb_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    evict_host_req_valid = wb_busy_q;
+    evict_host_req.op = HREQ_WRITEBACK;
+    evict_host_req.id.kind = HID_EVICT;
+    evict_host_req.id.bank = BankIdWidth'(BankId);
+    evict_host_req.id.index = MshrIdWidth'(wb_entry_q);
+    evict_host_req.line_addr = info_q[wb_entry_q].line_addr;
+    evict_host_req.has_data = (info_q[wb_entry_q].line_class == LC_HOST_MEM);
+    evict_host_req.keep = info_q[wb_entry_q].keep;
+    evict_host_req.poison = poison_q[wb_entry_q] && evict_host_req.has_data;
+    evict_host_req.data = data_q[wb_entry_q];
+  end
+
+  // release, one entry per cycle
+  entry_mask_t finished;
+  entry_mask_t release_grant;
+  logic [EvictIdWidth-1:0] release_entry;
+
+  assign finished = valid_q & ~write_todo_q & ~write_wait_q & ~wb_todo_q & ~wb_wait_q & order_clear;
+
+  ntw_rr_arb #(
+      .Width(Entries)
+  ) u_release_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(finished),
+      .advance(1'b1),
+      .grant(release_grant)
+  );
+
+  assign release_entry = index_of(release_grant);
+  assign evict_bank_release_valid = (finished != '0);
+  assign evict_bank_release_entry = release_entry;
+  assign evict_bank_release_line = info_q[release_entry].line_addr;
+
+  // events into the entries
+  entry_mask_t data_mask;
+  entry_mask_t write_sent_mask;
+  entry_mask_t write_done_mask;
+  entry_mask_t wb_sent_mask;
+  entry_mask_t wb_done_mask;
+  entry_mask_t write_held_mask;
+  entry_mask_t wb_held_mask;
+
+  assign data_mask = bank_evict_data_valid_s6 ? mask_of(bank_evict_data_entry_s6) : '0;
+  assign write_sent_mask = write_fire ? mask_of(write_entry_q) : '0;
+  assign write_done_mask = mem_evict_wr_rsp_valid ? mask_of(
+      EvictIdWidth'(mem_evict_wr_rsp.index)
+  ) : '0;
+  assign wb_sent_mask = wb_fire ? mask_of(wb_entry_q) : '0;
+  assign wb_done_mask = host_evict_ack_valid ? mask_of(host_evict_ack_entry) : '0;
+
+  // a request already presented is not withdrawn when a snoop takes the line
+  assign write_held_mask = write_busy_q ? mask_of(write_entry_q) : '0;
+  assign wb_held_mask = wb_busy_q ? mask_of(wb_entry_q) : '0;
+
+  // control flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      newest_q <= '0;
+      has_data_q <= '0;
+      poison_q <= '0;
+      write_todo_q <= '0;
+      write_wait_q <= '0;
+      wb_todo_q <= '0;
+      wb_wait_q <= '0;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        order_q[entry] <= '0;
+      end
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (evict_bank_release_valid && release_grant[entry]) begin
+          valid_q[entry] <= 1'b0;
+          newest_q[entry] <= 1'b0;
+          has_data_q[entry] <= 1'b0;
+        end
+
+        // older entries of the line leave the order mask as they go
+        if (evict_bank_release_valid) begin
+          order_q[entry][release_entry] <= 1'b0;
+        end
+
+        if (new_mask_s2[entry]) begin
+          valid_q[entry] <= 1'b1;
+          newest_q[entry] <= 1'b1;
+          has_data_q[entry] <= 1'b0;
+          order_q[entry] <= same_line_s2 & ~(evict_bank_release_valid ? release_grant : '0);
+          write_todo_q[entry] <= (bank_evict_class_s2 != LC_HOST_MEM);
+          write_wait_q[entry] <= 1'b0;
+          wb_todo_q[entry] <= (bank_evict_class_s2 != LC_DEV_BIAS);
+          wb_wait_q[entry] <= 1'b0;
+        end else begin
+          if (new_valid_s2 && same_line_s2[entry]) begin
+            newest_q[entry] <= 1'b0;
+          end
+
+          if (data_mask[entry]) begin
+            has_data_q[entry] <= 1'b1;
+            poison_q[entry]   <= bank_evict_data_poison_s6;
+          end
+
+          // device writes free the data slot at the handshake
+          if (write_sent_mask[entry]) begin
+            write_todo_q[entry] <= 1'b0;
+            write_wait_q[entry] <= 1'b1;
+            if (info_q[entry].line_class == LC_DEV_BIAS) begin
+              has_data_q[entry] <= 1'b0;
+            end
+          end
+          if (write_done_mask[entry]) begin
+            write_wait_q[entry] <= 1'b0;
+          end
+
+          if (wb_sent_mask[entry]) begin
+            wb_todo_q[entry] <= 1'b0;
+            wb_wait_q[entry] <= 1'b1;
+          end
+          if (wb_done_mask[entry]) begin
+            wb_wait_q[entry] <= 1'b0;
+          end
+
+          // the host holds the line now, so steps not yet started are dropped
+          if (taken_mask[entry]) begin
+            if (!write_held_mask[entry]) begin
+              write_todo_q[entry] <= 1'b0;
+            end
+            if (!wb_held_mask[entry]) begin
+              wb_todo_q[entry] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // line and data storage
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (new_mask_s2[entry]) begin
+        info_q[entry].line_addr <= bank_evict_line_s2;
+        info_q[entry].line_class <= bank_evict_class_s2;
+        info_q[entry].keep <= bank_evict_flush_valid_s2;
+      end
+      if (data_mask[entry]) begin
+        data_q[entry] <= bank_evict_data_s6;
+      end
+    end
+  end
 
 endmodule

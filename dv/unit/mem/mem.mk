@@ -1,0 +1,19 @@
+MEM_BUILD := $(BUILD)/mem
+MEM_COMMON := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
+  rtl/common/ntw_ram_1r1w.sv rtl/common/ntw_ram_1p.sv
+MEM_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
+  -j 2 rtl/lint.vlt dv/unit/mem/mem.vlt
+MEM_SEED ?= 7
+MEM_RUN := +verilator+rand+reset+2 +verilator+seed+$(MEM_SEED)
+
+.PHONY: mem-evict-wb mem-devmem-port mem-bias-tracker mem-host-agent
+
+$(MEM_BUILD)/evict_wb/Vtb_evict_wb: $(MEM_COMMON) rtl/core/ntw_evict_wb.sv \
+    rtl/assert/ntw_evict_wb_sva.sv dv/unit/mem/tb_evict_wb.sv dv/unit/mem/mem.vlt
+	mkdir -p $(MEM_BUILD)/evict_wb
+	$(VERILATOR) $(MEM_VFLAGS) --Mdir $(MEM_BUILD)/evict_wb --top-module tb_evict_wb \
+	  $(MEM_COMMON) rtl/core/ntw_evict_wb.sv rtl/assert/ntw_evict_wb_sva.sv \
+	  dv/unit/mem/tb_evict_wb.sv
+
+mem-evict-wb: $(MEM_BUILD)/evict_wb/Vtb_evict_wb
+	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
