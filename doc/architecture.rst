@@ -1,0 +1,230 @@
+=========================
+Nottoway-ACC architecture
+=========================
+
+Nottoway-ACC is a physically addressed cache built from independent banks.
+Requests enter on the request ports, are hashed to a bank, and each bank runs
+its own eight-stage pipeline with its own tag array, data array, combining
+unit, atomic ALU, MSHR file, replay buffer and eviction buffer. One host
+coherence agent, one bias tracker and the control block are shared by all
+banks, and each device memory manager serves a group of four banks. The block
+runs on one clock at 320 MHz with one active-low asynchronous reset. What the
+ports and registers show is specified in the interface specification.
+
+Block diagram
+=============
+
+::
+
+                  clusters: request and response ports
+                        |                 ^
+                        v                 |
+            +-------------------------------------------+
+            | ntw_req_port x ports                      |
+            | input register, bank hash, response merge |
+            +-------------------------------------------+
+                        |                 ^
+                        v                 |
+            +-----------------------+     | response lane per
+            | ntw_bank_router       |     | port and bank
+            | credits, same-word    |     |
+            | groups, bank queues   |     |
+            +-----------------------+     |
+                        |                 |
+                        v                 |
+            +-------------------------------------------+
+            | ntw_bank x banks                          |
+            | tag pipeline    data array    combining   |
+            | atomic ALU      MSHR file     replay      |
+            | eviction and writeback buffer             |
+            +-------------------------------------------+
+                 |               |              |
+                 v               v              v
+        +----------------+ +----------------+ +------------------+
+        | ntw_devmem_port| | ntw_host_agent |-| ntw_bias_tracker |
+        | x managers     | +----------------+ +------------------+
+        +----------------+         |                 |
+                 |                 |                 | table reads and
+                 v                 v                 | writes on manager 0
+            AXI4 to HBM        host link
+
+        ntw_ctrl: APB4 registers, range operations, flip commands,
+                  error log, counters
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Unit
+     - Modules
+     - Function
+   * - Request port
+     - ``ntw_req_port``
+     - Registers each request, computes its bank and merges the response
+       lanes of every bank into the port's response channel
+   * - Bank router
+     - ``ntw_bank_router``, ``ntw_bank_queue``
+     - Keeps a credit count per bank queue, groups same-word atomics that
+       arrive in one cycle and writes up to two entries per cycle into each
+       bank queue
+   * - Tag pipeline
+     - ``ntw_tag_pipe``
+     - Tag and state per way in one SECDED word, MESI and bias states, PLRU
+       replacement, hit and victim choice
+   * - Data array
+     - ``ntw_data_array``
+     - Four single-port sub-arrays interleaved by set, SECDED per 64 bits, a
+       write buffer, scrub on correct and poison marking
+   * - Combining unit
+     - ``ntw_map_from_op``, ``ntw_map_compose``
+     - Segmented Ladner-Fischer prefix over map composition, eight inputs wide
+       and three levels deep
+   * - Atomic ALU
+     - ``ntw_atomic_alu``, ``ntw_map_apply``, ``ntw_fp32_add``
+     - Applies one segment's map per cycle with forwarding, CAS in the same
+       loop and FP32 add in a separate pipeline
+   * - MSHR file and replay buffer
+     - ``ntw_mshr_replay``
+     - 24 MSHRs, 32 word maps and a 32-entry combining buffer per bank, and a
+       32-entry replay buffer that parks requests in arrival order
+   * - Response lanes
+     - ``ntw_bank_reply``
+     - Reserves a response slot per port at S0 and holds replies until the
+       port takes them
+   * - Eviction buffer
+     - ``ntw_evict_wb``
+     - 12 entries per bank for dirty victims and range writebacks, one write
+       per line at a time, answers snoops to the lines it holds
+   * - Device memory port
+     - ``ntw_devmem_port``
+     - One AXI4 manager per group of four banks, 48 reads in flight, bias table
+       traffic on manager 0
+   * - Host coherence agent
+     - ``ntw_host_agent``
+     - Carries requests, grants, snoops and snoop responses, routes snoops to
+       banks and checks every host message against its state
+   * - Bias tracker
+     - ``ntw_bias_tracker``
+     - Caches the page bias table in 2,048 entries, one copy per manager group,
+       and sequences page flips in both directions
+   * - Control
+     - ``ntw_ctrl``
+     - APB4 register map, range operations, flip commands, error log and
+       counters
+
+Bank pipeline
+=============
+
+A bank issues one queue entry, fill, snoop or maintenance operation per cycle
+at S0, and nothing after S0 stalls. A queue entry issues only once the bank
+has reserved what its worst case needs (an MSHR, combining-buffer or replay
+entries, and a response slot in every port it answers). Unused reservations
+are returned at S2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Select in priority order: snoop, fill and chain apply, walker
+       operation, queue head
+   * - S1
+     - Tag read, MSHR and eviction-buffer address match, combine level 1
+   * - S2
+     - Tag correction, hit and way, state decision, PLRU update, victim
+       choice, MSHR and eviction allocation with a bypass to S1, combine
+       level 2
+   * - S3
+     - Data read of one way, combine level 3
+   * - S4
+     - Data correction, carry-in from the MSHR word map
+   * - S5
+     - Atomic ALU, MSHR chain append
+   * - S6
+     - Reply values, SECDED encode, data write
+   * - S7
+     - Responses to the port lanes
+
+The tag array is one-read one-write, so state writes never stall lookups, and
+S1 sees older state writes through a bypass. A victim's data is read in the
+same pass that allocates over it, so an update still in the ALU for that line
+is included in the writeback. A miss that finds no usable way or no free
+eviction entry at S2 is cancelled with the younger entries of its queue and
+issued again in order.
+
+Builds
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - Parameter
+     - Large
+     - Small
+     - Formal
+   * - Package configuration
+     - ``CfgLarge``
+     - ``CfgSmall``
+     - ``CfgFormal``
+   * - Capacity
+     - 4 MiB
+     - 512 KiB
+     - 8 lines
+   * - Request ports
+     - 8
+     - 4
+     - 2
+   * - Banks
+     - 16
+     - 4
+     - 1
+   * - Ways
+     - 16
+     - 8
+     - 2
+   * - Sets per bank
+     - 256
+     - 256
+     - 4
+   * - MSHRs per bank
+     - 24
+     - 24
+     - 2
+   * - Combining-buffer and replay entries per bank
+     - 32
+     - 32
+     - 4
+   * - Eviction entries per bank
+     - 12
+     - 12
+     - 2
+   * - Bank queue depth
+     - 8
+     - 16
+     - 4
+   * - AXI4 managers
+     - 4
+     - 1
+     - 1
+   * - Reads in flight per manager
+     - 48
+     - 48
+     - 4
+   * - Bias cache entries (copies)
+     - 2,048 (4)
+     - 2,048 (1)
+     - 4 (1)
+   * - Word width in the datapath units
+     - 64
+     - 64
+     - 4
+
+Both shipped builds are wrappers (``ntw_large``, ``ntw_small``) around one
+``ntw_top`` with a configuration parameter. The formal configuration elaborates
+the datapath units from the same RTL at proof size.
