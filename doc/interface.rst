@@ -893,7 +893,8 @@ Requests answered ERROR are not counted.
        of words already poisoned
 
 A queue entry that is cancelled and reissued (see `Flow control`_) is counted
-once, as a hit or a miss, when it completes its lookup.
+once, as a hit or a miss, when it completes its lookup. Replays of parked
+requests are not counted again.
 
 .. list-table:: Combine histograms
    :header-rows: 1
@@ -904,8 +905,8 @@ once, as a hit or a miss, when it completes its lookup.
      - Counts
    * - 0x180 + 8(n-1)
      - ``CNT_GROUP_n``, n = 1 to 8
-     - Bank queue entries holding n combinable atomics. A combinable atomic
-       that is not grouped counts in ``CNT_GROUP_1``.
+     - Bank queue entries holding n combinable atomics, each counted once. A
+       combinable atomic that is not grouped counts in ``CNT_GROUP_1``.
    * - 0x1C0
      - ``CNT_CHAIN_0``
      - MSHR fills that applied a chain of 1 atomic
@@ -1682,12 +1683,13 @@ device's ownership. The testbench resets its models with the block.
 While ``rst_n`` is low, every valid and ready output of the block is low,
 ``irq`` is low and ``apb_pready`` is low. After ``rst_n`` is released, the tag
 arrays are swept invalid for 256 cycles. ``port_req_ready``,
-``host_rsp_ready`` and ``host_snp_ready`` stay low until the sweep ends. Count
-as cycle 1 the first rising edge of ``clk`` at which ``rst_n`` is high. Every
-``port_req_ready`` rises in the same cycle, no later than cycle 264, and a
-request presented in that cycle is accepted in that cycle. APB transfers are
-accepted from cycle 3 on, including during the sweep, so software can program
-the window before the ports open.
+``host_rsp_ready`` and ``host_snp_ready`` stay low until the sweep ends.
+Number the rising edges of ``clk`` from 1, edge 1 being the first at which
+``rst_n`` is sampled high. Every ``port_req_ready`` is first sampled high at
+the same edge, no later than edge 264, and a request whose valid is high at
+that edge is accepted there. An APB transfer may start at edge 3 or later,
+also during the sweep, so software can program the window before the ports
+open.
 
 After a reset the bias cache is empty and the first lookup of each table word
 reads it from device memory. The bias table itself lies in device memory and
