@@ -1188,14 +1188,15 @@ device memory write and WRITEBACK are dropped if they have not yet been
 presented. One already presented completes, and the host must accept a
 WRITEBACK and a snoop response with data for the same line in either order.
 
-A snoop to a line whose MSHR is waiting for its first grant, or holds only a
-GRANT_S while its UPGRADE is outstanding, is answered at once from the state.
-After any grant has arrived, including GRANT_S, a snoop to the line waits until
-that grant's fill has completed, together with the chain applied at the fill
-and the requests parked on the line before the snoop. It never waits for a
-later UPGRADE's grant. A parked request that needs more ownership re-arms the
-MSHR with UPGRADE or RD_OWN, which ends the snoop's wait. Requests parked after
-the snoop take effect after it.
+A snoop to a line whose MSHR is still waiting for its first grant is answered
+at once from the state. Once a grant has arrived, GRANT_S included, a snoop to
+the line waits until that grant's fill has completed, together with the chain
+applied at the fill and the requests parked on the line before the snoop, and
+is then answered from the state. It never waits for the grant of a later
+UPGRADE or RD_OWN. A parked request that needs more ownership re-arms the MSHR,
+which ends the snoop's wait, and a line held in S while its UPGRADE is
+outstanding is answered at once. Requests parked after the snoop take effect
+after it.
 
 A snoop to a device memory line in a device-bias page starts a device-to-host
 flip of the page (see `Bias flips and the host`_). The snooped line is written
@@ -1206,8 +1207,9 @@ bound given in `Snoop bound`_.
 Rules for the host
 ------------------
 
-The block relies on the host to keep these rules. A message that breaks them is
-handled as an unexpected message (see `Errors`_).
+The block relies on the host to keep these rules. A message that breaks them in
+a way the agent can see is handled as an unexpected message (see `Errors`_).
+The outcome of other breaches is not specified.
 
 * Every request gets exactly one response with its ID, of a kind allowed in
   the grant table.
