@@ -357,7 +357,9 @@ module ntw_evict_wb
           order_q[entry] <= same_line_s2 & ~(evict_bank_release_valid ? release_grant : '0);
           write_todo_q[entry] <= (bank_evict_class_s2 != LC_HOST_MEM);
           write_wait_q[entry] <= 1'b0;
-          wb_todo_q[entry] <= (bank_evict_class_s2 != LC_DEV_BIAS);
+          // a flushed host-bias line stays in E with no host message
+          wb_todo_q[entry] <= (bank_evict_class_s2 == LC_HOST_MEM)
+              || ((bank_evict_class_s2 == LC_HOST_BIAS) && !bank_evict_flush_valid_s2);
           wb_wait_q[entry] <= 1'b0;
         end else begin
           if (new_valid_s2 && same_line_s2[entry]) begin

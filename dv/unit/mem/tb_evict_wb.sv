@@ -177,6 +177,11 @@ module tb_evict_wb;
     end
   endtask
 
+  function automatic bit needs_wb(input int unsigned entry);
+    return model[entry].line_class == LC_HOST_MEM
+        || (model[entry].line_class == LC_HOST_BIAS && !model[entry].keep);
+  endfunction
+
   function automatic bit older_same_line(input int unsigned entry);
     for (int unsigned other = 0; other < Entries; other++) begin
       if (other != entry && model[other].valid && model[other].line_addr == model[entry].line_addr
@@ -354,7 +359,7 @@ module tb_evict_wb;
           evict_host_req.op == HREQ_WRITEBACK && evict_host_req.id.kind == HID_EVICT
             && int'(evict_host_req.id.bank) == TestBank,
           "writeback opcode or id");
-      check(model[entry].line_class != LC_DEV_BIAS, "writeback of a device-bias victim");
+      check(needs_wb(entry), "writeback of a device-bias victim or a flushed host-bias line");
       check(!model[entry].wb_sent, "second writeback of one entry");
       check(!model[entry].taken || model[entry].wb_allowed, "writeback after the snoop took it");
       check(!older_same_line(entry), "writeback before the older entry of the line released");
@@ -389,15 +394,15 @@ module tb_evict_wb;
       check(evict_bank_release_line == model[entry].line_addr, "release line");
       write_done = (model[entry].line_class == LC_HOST_MEM) || model[entry].write_acked
           || (model[entry].taken && !model[entry].write_allowed);
-      wb_done = (model[entry].line_class == LC_DEV_BIAS) || model[entry].wb_acked
-          || (model[entry].taken && !model[entry].wb_allowed);
+      wb_done = !needs_wb(entry) || model[entry].wb_acked ||
+          (model[entry].taken && !model[entry].wb_allowed);
       check(write_done && wb_done, $sformatf("entry %0d released before its writes completed", entry
             ));
       check(!older_same_line(entry), "release before the older entry of the line");
       if (model[entry].taken && !model[entry].write_sent && model[entry].line_class != LC_HOST_MEM) begin
         cancelled_steps++;
       end
-      if (model[entry].taken && !model[entry].wb_sent && model[entry].line_class != LC_DEV_BIAS) begin
+      if (model[entry].taken && !model[entry].wb_sent && needs_wb(entry)) begin
         cancelled_steps++;
       end
       model[entry].valid = 1'b0;
