@@ -1,0 +1,443 @@
+module ntw_combine
+  import ntw_pkg::*;
+#(
+    parameter int unsigned Width = 64,
+    parameter int unsigned Inputs = 8,
+    localparam int unsigned MapBits = 2 * Width + 6,
+    localparam int unsigned SegmentWidth = (Inputs > 1) ? $clog2(Inputs) : 1,
+    localparam int unsigned CountWidth = $clog2(Inputs + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // s1 group, members in port order
+    input logic s1_group_valid,
+    input logic [Inputs-1:0] s1_member_valid,
+    input opcode_e [Inputs-1:0] s1_op,
+    input logic [Inputs-1:0] s1_size64,
+    input logic [Inputs-1:0] s1_half,
+    input logic [Inputs-1:0][Width-1:0] s1_operand,
+
+    // s1 segment summary for chain and slot decisions
+    output logic [CountWidth-1:0] s1_segment_count,
+    output family_e s1_lead_family,
+    output logic s1_lead_two_lane,
+    output logic s1_lead_flexible,
+    output logic s1_lead_narrow,
+
+    // s4 carry-in: identity on a hit, the word map on a chained miss
+    input logic [MapBits-1:0] s4_carry_in_map,
+
+    // s5 per member and per segment
+    output logic s5_valid,
+    output logic [Inputs-1:0] s5_member_valid,
+    output logic [Inputs-1:0][MapBits-1:0] s5_prefix_map,
+    output logic [Inputs-1:0][SegmentWidth-1:0] s5_member_segment,
+    output logic [Inputs-1:0] s5_segment_valid,
+    output logic [Inputs-1:0][MapBits-1:0] s5_segment_map,
+    output family_e [Inputs-1:0] s5_segment_family,
+    output logic [Inputs-1:0] s5_segment_two_lane,
+    output logic [Inputs-1:0] s5_segment_flexible,
+    output logic [CountWidth-1:0] s5_segment_count
+);
+
+  localparam int unsigned Half = Width / 2;
+  localparam int unsigned Levels = 3;
+
+  typedef struct packed {
+    family_e family;
+    logic two_lane;
+    logic konst_hi;
+    logic konst_lo;
+    logic [Width-1:0] a;
+    logic [Width-1:0] b;
+  } word_map_t;
+
+  typedef struct packed {
+    family_e family;
+    logic two_lane;
+  } key_t;
+
+  typedef struct packed {
+    logic valid;
+    logic boundary;
+    logic last;
+    logic [SegmentWidth-1:0] segment;
+  } member_info_t;
+
+  typedef struct packed {
+    key_t key;
+    logic flexible;
+  } segment_info_t;
+
+  typedef struct packed {
+    member_info_t [Inputs-1:0] member;
+    segment_info_t [Inputs-1:0] segment;
+    logic [CountWidth-1:0] count;
+  } group_info_t;
+
+  localparam word_map_t IdentityMap = '0;
+
+  function automatic logic word_mode(input key_t key);
+    return (key.family inside {FAM_ADD, FAM_SCLAMP, FAM_UCLAMP}) && !key.two_lane;
+  endfunction
+
+  // A constant travels as a boolean map whose lanes are each all-constant or all-kept, so
+  // the top bit of each lane of a tells the two apart. This re-expresses it in another family.
+  function automatic word_map_t rebase(input word_map_t constant_map, input key_t key);
+    word_map_t rebased;
+    logic constant_lo;
+    logic constant_hi;
+    logic is_signed;
+    logic [Half-1:0] low_lo;
+    logic [Half-1:0] high_lo;
+    logic [Width-Half-1:0] low_hi;
+    logic [Width-Half-1:0] high_hi;
+    constant_lo = !constant_map.a[Half-1];
+    constant_hi = !constant_map.a[Width-1];
+    is_signed = (key.family == FAM_SCLAMP);
+    low_lo = (is_signed && key.two_lane) ? {1'b1, {(Half - 1) {1'b0}}} : '0;
+    high_lo = (is_signed && key.two_lane) ? {1'b0, {(Half - 1) {1'b1}}} : '1;
+    low_hi = is_signed ? {1'b1, {(Width - Half - 1) {1'b0}}} : '0;
+    high_hi = is_signed ? {1'b0, {(Width - Half - 1) {1'b1}}} : '1;
+    rebased = constant_map;
+    if (constant_map.family == FAM_BOOL) begin
+      unique case (key.family)
+        FAM_ADD: begin
+          rebased.family = FAM_ADD;
+          rebased.two_lane = key.two_lane;
+          rebased.konst_hi = constant_hi;
+          rebased.konst_lo = constant_lo;
+          rebased.a[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : '0;
+          rebased.a[Width-1:Half] = constant_hi ? constant_map.b[Width-1:Half] : '0;
+          rebased.b = '0;
+        end
+        FAM_SCLAMP, FAM_UCLAMP: begin
+          rebased.family = key.family;
+          rebased.two_lane = key.two_lane;
+          rebased.konst_hi = 1'b0;
+          rebased.konst_lo = 1'b0;
+          rebased.a[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : low_lo;
+          rebased.a[Width-1:Half] = constant_hi ? constant_map.b[Width-1:Half] : low_hi;
+          rebased.b[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : high_lo;
+          rebased.b[Width-1:Half] = constant_hi ? constant_map.b[Width-1:Half] : high_hi;
+        end
+        default: ;
+      endcase
+    end
+    return rebased;
+  endfunction
+
+  // s1 member maps
+  logic [Inputs-1:0] member_valid_s1;
+  logic [Inputs-1:0][MapBits-1:0] native_map_s1;
+  family_e [Inputs-1:0] native_family_s1;
+  logic [Inputs-1:0] native_two_lane_s1;
+  logic [Inputs-1:0] flexible_s1;
+  logic [Inputs-1:0] narrow_s1;
+
+  assign member_valid_s1 = s1_member_valid & {Inputs{s1_group_valid}};
+
+  for (genvar i = 0; i < Inputs; i++) begin : g_member
+    ntw_map_from_op #(
+        .Width(Width)
+    ) u_from_op (
+        .op(s1_op[i]),
+        .size64(s1_size64[i]),
+        .half(s1_half[i]),
+        .operand(s1_operand[i]),
+        .map(native_map_s1[i]),
+        .key_family(native_family_s1[i]),
+        .key_two_lane(native_two_lane_s1[i]),
+        .flexible(flexible_s1[i]),
+        .narrow_constant(narrow_s1[i])
+    );
+  end
+
+  // s1 segment boundaries
+  logic [Inputs-1:0] boundary_s1;
+
+  always_comb begin
+    logic open;
+    logic fixed;
+    logic narrow_open;
+    key_t key;
+    key_t member_key;
+    open = 1'b0;
+    fixed = 1'b0;
+    narrow_open = 1'b0;
+    key = '0;
+    boundary_s1 = '0;
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      member_key = '{family: native_family_s1[i], two_lane: native_two_lane_s1[i]};
+      if (member_valid_s1[i]) begin
+        if (open && !flexible_s1[i] && fixed && (member_key != key)) begin
+          boundary_s1[i] = 1'b1;
+        end
+        if (open && !flexible_s1[i] && !fixed && narrow_open && word_mode(member_key)) begin
+          boundary_s1[i] = 1'b1;
+        end
+        if (open && narrow_s1[i] && fixed && word_mode(key)) begin
+          boundary_s1[i] = 1'b1;
+        end
+        if (boundary_s1[i]) begin
+          fixed = 1'b0;
+          narrow_open = 1'b0;
+        end
+        if (!flexible_s1[i]) begin
+          fixed = 1'b1;
+          key   = member_key;
+        end
+        if (narrow_s1[i]) begin
+          narrow_open = 1'b1;
+        end
+        open = 1'b1;
+      end
+    end
+  end
+
+  // s1 segment numbers, keys and counts
+  group_info_t info_s1;
+  logic lead_narrow_s1;
+
+  always_comb begin
+    logic [SegmentWidth-1:0] segment;
+    logic [Inputs-1:0] found;
+    logic [Inputs-1:0] has_constant;
+    info_s1 = '0;
+    segment = '0;
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      if (boundary_s1[i]) begin
+        segment = segment + 1'b1;
+      end
+      info_s1.member[i].valid = member_valid_s1[i];
+      info_s1.member[i].boundary = boundary_s1[i];
+      info_s1.member[i].segment = segment;
+      info_s1.member[i].last = (i == Inputs - 1) || boundary_s1[(i+1)%Inputs];
+    end
+    info_s1.count = (member_valid_s1 != '0) ? CountWidth'(segment) + 1'b1 : '0;
+
+    found = '0;
+    has_constant = '0;
+    lead_narrow_s1 = 1'b0;
+    for (int unsigned s = 0; s < Inputs; s++) begin
+      for (int unsigned i = 0; i < Inputs; i++) begin
+        if (member_valid_s1[i] && (info_s1.member[i].segment == SegmentWidth'(s))) begin
+          if (!flexible_s1[i] && !found[s]) begin
+            found[s] = 1'b1;
+            info_s1.segment[s].key = '{
+                family: native_family_s1[i],
+                two_lane: native_two_lane_s1[i]
+            };
+          end
+          if (flexible_s1[i] && (native_family_s1[i] == FAM_BOOL)) begin
+            has_constant[s] = 1'b1;
+          end
+          if (narrow_s1[i] && (s == 0)) begin
+            lead_narrow_s1 = 1'b1;
+          end
+        end
+      end
+      info_s1.segment[s].flexible = !found[s];
+      if (!found[s]) begin
+        info_s1.segment[s].key = '{family: has_constant[s] ? FAM_BOOL : FAM_NONE, two_lane: 1'b0};
+      end
+    end
+  end
+
+  assign s1_segment_count = info_s1.count;
+  assign s1_lead_family   = info_s1.segment[0].key.family;
+  assign s1_lead_two_lane = info_s1.segment[0].key.two_lane;
+  assign s1_lead_flexible = info_s1.segment[0].flexible;
+  assign s1_lead_narrow   = lead_narrow_s1;
+
+  // level l of the prefix runs in stage l
+  word_map_t [Inputs-1:0] level_map[1:Levels];
+  logic [Inputs-1:0] level_flag[1:Levels];
+  word_map_t [Inputs-1:0] level_result[1:Levels];
+  logic [Inputs-1:0] level_result_flag[1:Levels];
+  logic [Levels:1] level_valid;
+  group_info_t level_info[1:Levels];
+
+  // constants take their segment's family; invalid members are the identity
+  always_comb begin
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      if (!member_valid_s1[i]) begin
+        level_map[1][i] = IdentityMap;
+      end else if (flexible_s1[i]) begin
+        level_map[1][i] =
+            rebase(word_map_t'(native_map_s1[i]), info_s1.segment[info_s1.member[i].segment].key);
+      end else begin
+        level_map[1][i] = word_map_t'(native_map_s1[i]);
+      end
+    end
+  end
+
+  assign level_flag[1]  = boundary_s1;
+  assign level_valid[1] = s1_group_valid;
+  assign level_info[1]  = info_s1;
+
+  // segmented ladner-fischer network, one composition per node per level
+  for (genvar l = 1; l <= Levels; l++) begin : g_level
+    localparam int unsigned Span = 1 << (l - 1);
+    for (genvar i = 0; i < Inputs; i++) begin : g_node
+      if ((i & Span) != 0) begin : g_compose
+        localparam int unsigned Left = ((i / Span) * Span) - 1;
+        logic [MapBits-1:0] composed;
+
+        ntw_map_compose #(
+            .Width(Width)
+        ) u_compose (
+            .first_map(level_map[l][Left]),
+            .second_map(level_map[l][i]),
+            .composed_map(composed)
+        );
+
+        assign level_result[l][i] = level_flag[l][i] ? level_map[l][i] : word_map_t'(composed);
+        assign level_result_flag[l][i] = level_flag[l][i] || level_flag[l][Left];
+      end else begin : g_pass
+        assign level_result[l][i] = level_map[l][i];
+        assign level_result_flag[l][i] = level_flag[l][i];
+      end
+    end
+  end
+
+  // s2 and s3 registers
+  for (genvar l = 2; l <= Levels; l++) begin : g_stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        level_valid[l] <= 1'b0;
+      end else begin
+        level_valid[l] <= level_valid[l-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (level_valid[l-1]) begin
+        level_map[l]  <= level_result[l-1];
+        level_flag[l] <= level_result_flag[l-1];
+        level_info[l] <= level_info[l-1];
+      end
+    end
+  end
+
+  // s3 exclusive prefixes and segment maps
+  word_map_t [Inputs-1:0] exclusive_s3;
+  word_map_t [Inputs-1:0] segment_map_s3;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      if ((i == 0) || level_info[Levels].member[i].boundary) begin
+        exclusive_s3[i] = IdentityMap;
+      end else begin
+        exclusive_s3[i] = level_result[Levels][(i+Inputs-1)%Inputs];
+      end
+    end
+    for (int unsigned s = 0; s < Inputs; s++) begin
+      segment_map_s3[s] = IdentityMap;
+      for (int unsigned i = 0; i < Inputs; i++) begin
+        if (level_info[Levels].member[i].last &&
+            (level_info[Levels].member[i].segment == SegmentWidth'(s))) begin
+          segment_map_s3[s] = segment_map_s3[s] | level_result[Levels][i];
+        end
+      end
+    end
+  end
+
+  // s4 registers
+  logic valid_s4;
+  group_info_t info_s4;
+  word_map_t [Inputs-1:0] exclusive_s4;
+  word_map_t [Inputs-1:0] segment_map_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= level_valid[Levels];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (level_valid[Levels]) begin
+      info_s4 <= level_info[Levels];
+      exclusive_s4 <= exclusive_s3;
+      segment_map_s4 <= segment_map_s3;
+    end
+  end
+
+  // s4 carry-in in front of the lead segment
+  word_map_t carry_s4;
+  key_t carry_key_s4;
+  logic adopt_s4;
+  word_map_t [Inputs-1:0] lead_prefix_s4;
+  word_map_t [Inputs-1:0] prefix_s4;
+  word_map_t lead_segment_map_s4;
+  logic [MapBits-1:0] lead_segment_composed_s4;
+
+  assign carry_s4 = word_map_t'(s4_carry_in_map);
+  assign carry_key_s4 = '{family: carry_s4.family, two_lane: carry_s4.two_lane};
+
+  // a lead segment of loads and constants takes the carry-in's family
+  assign adopt_s4 = info_s4.segment[0].flexible && (carry_s4.family != FAM_NONE);
+
+  for (genvar i = 0; i < Inputs; i++) begin : g_carry
+    logic [MapBits-1:0] composed;
+
+    assign lead_prefix_s4[i] = adopt_s4 ? rebase(exclusive_s4[i], carry_key_s4) : exclusive_s4[i];
+
+    ntw_map_compose #(
+        .Width(Width)
+    ) u_compose (
+        .first_map(carry_s4),
+        .second_map(lead_prefix_s4[i]),
+        .composed_map(composed)
+    );
+
+    assign prefix_s4[i] = (info_s4.member[i].segment == '0) ? word_map_t'(composed)
+                                                              : exclusive_s4[i];
+  end
+
+  assign lead_segment_map_s4 = adopt_s4 ? rebase(
+      segment_map_s4[0], carry_key_s4
+  ) : segment_map_s4[0];
+
+  ntw_map_compose #(
+      .Width(Width)
+  ) u_lead_compose (
+      .first_map(carry_s4),
+      .second_map(lead_segment_map_s4),
+      .composed_map(lead_segment_composed_s4)
+  );
+
+  // s5 registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+    end else begin
+      s5_valid <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      s5_segment_count <= info_s4.count;
+      for (int unsigned i = 0; i < Inputs; i++) begin
+        s5_member_valid[i] <= info_s4.member[i].valid;
+        s5_member_segment[i] <= info_s4.member[i].segment;
+        s5_prefix_map[i] <= prefix_s4[i];
+        s5_segment_valid[i] <= (CountWidth'(i) < info_s4.count);
+        s5_segment_map[i] <= (i == 0) ? lead_segment_composed_s4 : segment_map_s4[i];
+        s5_segment_family[i] <= info_s4.segment[i].key.family;
+        s5_segment_two_lane[i] <= info_s4.segment[i].key.two_lane;
+        s5_segment_flexible[i] <= info_s4.segment[i].flexible;
+      end
+      if (adopt_s4) begin
+        s5_segment_family[0]   <= carry_key_s4.family;
+        s5_segment_two_lane[0] <= carry_key_s4.two_lane;
+        s5_segment_flexible[0] <= 1'b0;
+      end
+    end
+  end
+
+endmodule
