@@ -1,0 +1,67 @@
+module ntw_bank_reply
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    parameter int unsigned LaneDepth = 4,
+    localparam int unsigned Ports = Cfg.num_ports,
+    localparam int unsigned SlotWidth = $clog2(LaneDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // slots taken at s0 and handed back at s2
+    input  logic [Ports-1:0] issue_reply_reserve_s0,
+    input  logic [Ports-1:0] decide_reply_release_s2,
+    output logic [Ports-1:0] reply_issue_available,
+
+    // reserved responses from s7
+    input logic [Ports-1:0] pipe_reply_valid_s7,
+    input lane_rsp_t [Ports-1:0] pipe_reply_rsp_s7,
+
+    // lanes
+    output logic [Ports-1:0] bank_port_rsp_valid,
+    input logic [Ports-1:0] port_bank_rsp_ready,
+    output lane_rsp_t [Ports-1:0] bank_port_rsp
+);
+
+  for (genvar port = 0; port < Ports; port++) begin : g_lane
+    logic [SlotWidth-1:0] reserved_q;
+    logic [SlotWidth-1:0] occupied;
+    // read only by the bound checker, since reservations keep the lane from overflowing
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic lane_push_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic reserve;
+    logic consume;
+
+    assign reserve = issue_reply_reserve_s0[port];
+    assign consume = decide_reply_release_s2[port] || pipe_reply_valid_s7[port];
+    assign reply_issue_available[port] = (32'(reserved_q) + 32'(occupied)) < LaneDepth;
+
+    // a reservation ends either at s2 or when its response is pushed at s7
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserved_q <= '0;
+      end else if (reserve || consume) begin
+        reserved_q <= reserved_q + SlotWidth'(reserve) - SlotWidth'(decide_reply_release_s2[port])
+            - SlotWidth'(pipe_reply_valid_s7[port]);
+      end
+    end
+
+    ntw_fifo #(
+        .T(lane_rsp_t),
+        .Depth(LaneDepth)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(pipe_reply_valid_s7[port]),
+        .push_ready(lane_push_ready),
+        .push_data(pipe_reply_rsp_s7[port]),
+        .pop_valid(bank_port_rsp_valid[port]),
+        .pop_ready(port_bank_rsp_ready[port]),
+        .pop_data(bank_port_rsp[port]),
+        .count(occupied)
+    );
+  end
+
+endmodule

@@ -1,0 +1,612 @@
+module ntw_mshr
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    parameter int unsigned BankId = 0,
+    localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned Ways = Cfg.num_ways,
+    localparam int unsigned Ports = Cfg.num_ports,
+    localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned CountWidth = $clog2(Mshrs + 1),
+    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // s1 address match, with the s2 allocation bypassed in
+    input logic [LineAddrWidth-1:0] pipe_mshr_line_s1,
+    input logic [SetIdxWidth-1:0] pipe_mshr_set_s1,
+    output logic mshr_pipe_match_s1,
+    output logic [IndexWidth-1:0] mshr_pipe_match_index_s1,
+    output logic [Ways-1:0] mshr_pipe_pending_ways_s1,
+    output logic [Mshrs-1:0] mshr_valid,
+    output logic [Mshrs-1:0] mshr_granted,
+
+    // allocation at s2
+    input logic decide_mshr_alloc_s2,
+    input logic [LineAddrWidth-1:0] decide_mshr_alloc_line_s2,
+    input logic [SetIdxWidth-1:0] decide_mshr_alloc_set_s2,
+    input logic [WayIdxWidth-1:0] decide_mshr_alloc_way_s2,
+    input logic decide_mshr_alloc_devmem_s2,
+    input logic decide_mshr_alloc_own_s2,
+    input logic decide_mshr_alloc_upgrade_s2,
+    input logic decide_mshr_alloc_evict_wait_s2,
+    input logic [EvictIdWidth-1:0] decide_mshr_alloc_evict_entry_s2,
+    output logic [IndexWidth-1:0] mshr_alloc_index,
+    output logic [CountWidth-1:0] mshr_free_count,
+
+    // parked requests and their replays at s2
+    input logic decide_mshr_park_s2,
+    input logic [IndexWidth-1:0] decide_mshr_park_index_s2,
+    input bank_entry_t decide_mshr_park_entry_s2,
+    input logic [Ports-1:0] decide_mshr_park_ports_s2,
+    input logic decide_mshr_park_own_s2,
+    output logic [ReplayCountWidth-1:0] replay_free_count,
+    input logic decide_mshr_replay_done_s2,
+    input logic decide_mshr_replay_rearm_s2,
+    input logic decide_mshr_rearm_upgrade_s2,
+    input logic decide_mshr_rearm_own_s2,
+    input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
+    input logic decide_mshr_fill_done_s2,
+    input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
+
+    // snoops held in the mshr, and copies a snoop took
+    input logic decide_mshr_snoop_park_s2,
+    input logic [IndexWidth-1:0] decide_mshr_snoop_index_s2,
+    input host_snp_t decide_mshr_snoop_s2,
+    input logic decide_mshr_copy_lost_s2,
+
+    // s0 candidates
+    output logic mshr_issue_snoop_valid,
+    output logic [IndexWidth-1:0] mshr_issue_snoop_index,
+    output host_snp_t mshr_issue_snoop,
+    input logic issue_mshr_snoop_take_s0,
+    output logic mshr_issue_fill_valid,
+    output logic [IndexWidth-1:0] mshr_issue_fill_index,
+    output logic [LineAddrWidth-1:0] mshr_issue_fill_line,
+    output logic [WayIdxWidth-1:0] mshr_issue_fill_way,
+    output line_state_e mshr_issue_fill_state,
+    output logic mshr_issue_fill_has_data,
+    input logic issue_mshr_fill_take_s0,
+    output logic mshr_issue_replay_valid,
+    output logic [IndexWidth-1:0] mshr_issue_replay_index,
+    output logic [Ports-1:0] mshr_issue_replay_ports,
+    input logic issue_mshr_replay_take_s0,
+
+    // s1 bodies of the operation issued at s0
+    output bank_entry_t mshr_pipe_replay_entry_s1,
+    output logic [DataWidth-1:0] mshr_pipe_fill_data_s1,
+    output logic mshr_pipe_fill_poison_s1,
+
+    // host agent
+    output logic mshr_host_req_valid,
+    input logic host_mshr_req_ready,
+    output host_req_t mshr_host_req,
+    input logic host_mshr_rsp_valid,
+    input host_rsp_t host_mshr_rsp,
+
+    // device memory reads
+    output logic bank_mem_rd_valid,
+    input logic mem_bank_rd_ready,
+    output mem_rd_req_t bank_mem_rd,
+    input logic mem_bank_rd_valid,
+    input mem_rd_rsp_t mem_bank_rd,
+
+    // bias lookups
+    output logic bank_bias_req_valid,
+    input logic bias_bank_req_ready,
+    output bias_req_t bank_bias_req,
+    input logic bias_bank_rsp_valid,
+    input bias_rsp_t bias_bank_rsp,
+
+    // eviction entries released
+    input logic evict_mshr_release_valid,
+    input logic [EvictIdWidth-1:0] evict_mshr_release_entry
+);
+
+  typedef enum logic [3:0] {
+    MS_IDLE,
+    MS_EVICT_WAIT,
+    MS_BIAS_REQ,
+    MS_BIAS_WAIT,
+    MS_HOST_REQ,
+    MS_HOST_WAIT,
+    MS_MEM_REQ,
+    MS_MEM_WAIT,
+    MS_FILL,
+    MS_ACTIVE
+  } mshr_state_e;
+
+  typedef struct packed {
+    mshr_state_e state;
+    logic [LineAddrWidth-1:0] line_addr;
+    logic [SetIdxWidth-1:0] set;
+    logic [WayIdxWidth-1:0] way;
+    logic devmem;
+    line_class_e line_class;
+    logic own;
+    logic upgrade;
+    logic copy;
+    logic granted;
+    line_state_e fill_state;
+    logic fill_has_data;
+    logic fill_from_host;
+    logic fill_poison;
+    logic fill_issued;
+    logic fill_done;
+    logic replay_busy;
+    logic [EvictIdWidth-1:0] evict_entry;
+    logic snoop_valid;
+    host_snp_t snoop;
+    logic [ReplayCountWidth-1:0] snoop_ahead;
+  } mshr_entry_t;
+
+  mshr_entry_t [Mshrs-1:0] entry_q;
+
+  function automatic logic [IndexWidth-1:0] index_of(input logic [Mshrs-1:0] onehot);
+    logic [IndexWidth-1:0] index;
+    index = '0;
+    for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+      if (onehot[slot]) begin
+        index |= IndexWidth'(slot);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic line_state_e grant_state(input host_rsp_op_e op);
+    case (op)
+      HRSP_GRANT_S: return LS_S;
+      HRSP_GRANT_E: return LS_E;
+      default: return LS_M;
+    endcase
+  endfunction
+
+  // occupancy
+  logic [Mshrs-1:0] valid;
+  logic [Mshrs-1:0] free_mask;
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_valid
+    assign valid[slot] = (entry_q[slot].state != MS_IDLE);
+    assign mshr_granted[slot] = entry_q[slot].granted;
+  end
+
+  assign mshr_valid = valid;
+  assign free_mask = ~valid;
+  assign mshr_free_count = CountWidth'($countones(free_mask));
+
+  always_comb begin
+    mshr_alloc_index = '0;
+    for (int slot = int'(Mshrs) - 1; slot >= 0; slot--) begin
+      if (free_mask[slot]) begin
+        mshr_alloc_index = IndexWidth'(slot);
+      end
+    end
+  end
+
+  // s1 match
+  logic [Mshrs-1:0] line_match_s1;
+  logic alloc_bypass_s1;
+
+  always_comb begin
+    mshr_pipe_pending_ways_s1 = '0;
+    for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+      line_match_s1[slot] = valid[slot] && (entry_q[slot].line_addr == pipe_mshr_line_s1);
+      if (valid[slot] && (entry_q[slot].set == pipe_mshr_set_s1)) begin
+        mshr_pipe_pending_ways_s1[entry_q[slot].way] = 1'b1;
+      end
+    end
+    if (decide_mshr_alloc_s2 && (decide_mshr_alloc_set_s2 == pipe_mshr_set_s1)) begin
+      mshr_pipe_pending_ways_s1[decide_mshr_alloc_way_s2] = 1'b1;
+    end
+  end
+
+  assign alloc_bypass_s1 = decide_mshr_alloc_s2 && (decide_mshr_alloc_line_s2 == pipe_mshr_line_s1);
+  assign mshr_pipe_match_s1 = alloc_bypass_s1 || (line_match_s1 != '0);
+  assign mshr_pipe_match_index_s1 = alloc_bypass_s1 ? mshr_alloc_index : index_of(line_match_s1);
+
+  // replay lists
+  logic [Mshrs-1:0] list_nonempty;
+  logic [Mshrs-1:0][Ports-1:0] list_head_ports;
+  logic [Mshrs-1:0][ReplayCountWidth-1:0] list_count;
+
+  ntw_mshr_replay #(
+      .Cfg(Cfg)
+  ) u_replay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .decide_replay_append_s2(decide_mshr_park_s2),
+      .decide_replay_append_list_s2(decide_mshr_park_index_s2),
+      .decide_replay_append_entry_s2(decide_mshr_park_entry_s2),
+      .decide_replay_append_ports_s2(decide_mshr_park_ports_s2),
+      .replay_free_count(replay_free_count),
+      .decide_replay_pop_s2(decide_mshr_replay_done_s2),
+      .decide_replay_pop_list_s2(decide_mshr_replay_index_s2),
+      .issue_replay_read_s0(issue_mshr_replay_take_s0),
+      .issue_replay_read_list_s0(mshr_issue_replay_index),
+      .replay_pipe_entry_s1(mshr_pipe_replay_entry_s1),
+      .replay_list_nonempty(list_nonempty),
+      .replay_list_head_ports(list_head_ports),
+      .replay_list_count(list_count)
+  );
+
+  // s0 candidates
+  logic [Mshrs-1:0] snoop_ready;
+  logic [Mshrs-1:0] fill_ready;
+  logic [Mshrs-1:0] replay_ready;
+  logic [Mshrs-1:0] snoop_grant;
+  logic [Mshrs-1:0] fill_grant;
+  logic [Mshrs-1:0] replay_grant;
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_ready
+    logic settled;
+
+    assign settled = (entry_q[slot].state == MS_ACTIVE) && entry_q[slot].fill_done
+        && !entry_q[slot].replay_busy;
+    assign snoop_ready[slot] = entry_q[slot].snoop_valid
+        && ((settled && (entry_q[slot].snoop_ahead == '0)) || !entry_q[slot].granted);
+    assign fill_ready[slot] = (entry_q[slot].state == MS_FILL) && !entry_q[slot].fill_issued;
+    assign replay_ready[slot] = settled && list_nonempty[slot]
+        && !(entry_q[slot].snoop_valid && (entry_q[slot].snoop_ahead == '0));
+  end
+
+  ntw_rr_arb #(
+      .Width(Mshrs)
+  ) u_snoop_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(snoop_ready),
+      .advance(issue_mshr_snoop_take_s0),
+      .grant(snoop_grant)
+  );
+
+  ntw_rr_arb #(
+      .Width(Mshrs)
+  ) u_fill_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(fill_ready),
+      .advance(issue_mshr_fill_take_s0),
+      .grant(fill_grant)
+  );
+
+  // the replay arbiter moves on even when the winner's lane is full, so one full lane holds
+  // back only its own line
+  ntw_rr_arb #(
+      .Width(Mshrs)
+  ) u_replay_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(replay_ready),
+      .advance(1'b1),
+      .grant(replay_grant)
+  );
+
+  assign mshr_issue_snoop_valid = (snoop_ready != '0);
+  assign mshr_issue_snoop_index = index_of(snoop_grant);
+  assign mshr_issue_snoop = entry_q[mshr_issue_snoop_index].snoop;
+
+  assign mshr_issue_fill_valid = (fill_ready != '0);
+  assign mshr_issue_fill_index = index_of(fill_grant);
+  assign mshr_issue_fill_line = entry_q[mshr_issue_fill_index].line_addr;
+  assign mshr_issue_fill_way = entry_q[mshr_issue_fill_index].way;
+  assign mshr_issue_fill_state = entry_q[mshr_issue_fill_index].fill_state;
+  assign mshr_issue_fill_has_data = entry_q[mshr_issue_fill_index].fill_has_data;
+
+  assign mshr_issue_replay_valid = (replay_ready != '0);
+  assign mshr_issue_replay_index = index_of(replay_grant);
+  assign mshr_issue_replay_ports = list_head_ports[mshr_issue_replay_index];
+
+  // host requests
+  logic [Mshrs-1:0] host_ready;
+  logic [Mshrs-1:0] host_grant;
+  logic [IndexWidth-1:0] host_index;
+  logic host_fire;
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_host_ready
+    assign host_ready[slot] = (entry_q[slot].state == MS_HOST_REQ);
+  end
+
+  assign host_fire = mshr_host_req_valid && host_mshr_req_ready;
+
+  ntw_rr_arb #(
+      .Width(Mshrs)
+  ) u_host_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(host_ready),
+      .advance(host_fire),
+      .grant(host_grant)
+  );
+
+  assign host_index = index_of(host_grant);
+
+  always_comb begin
+    mshr_host_req_valid = (host_ready != '0);
+    mshr_host_req = '0;
+    mshr_host_req.id.kind = HID_MSHR;
+    mshr_host_req.id.bank = BankIdWidth'(BankId);
+    mshr_host_req.id.index = MshrIdWidth'(host_index);
+    mshr_host_req.line_addr = entry_q[host_index].line_addr;
+    if (entry_q[host_index].upgrade) begin
+      mshr_host_req.op = HREQ_UPGRADE;
+    end else if (entry_q[host_index].own) begin
+      mshr_host_req.op = HREQ_RD_OWN;
+    end else begin
+      mshr_host_req.op = HREQ_RD_SHARED;
+    end
+  end
+
+  // device memory reads
+  logic [Mshrs-1:0] mem_ready;
+  logic [Mshrs-1:0] mem_grant;
+  logic [IndexWidth-1:0] mem_index;
+  logic mem_fire;
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_mem_ready
+    assign mem_ready[slot] = (entry_q[slot].state == MS_MEM_REQ);
+  end
+
+  assign mem_fire = bank_mem_rd_valid && mem_bank_rd_ready;
+
+  ntw_rr_arb #(
+      .Width(Mshrs)
+  ) u_mem_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(mem_ready),
+      .advance(mem_fire),
+      .grant(mem_grant)
+  );
+
+  assign mem_index = index_of(mem_grant);
+  assign bank_mem_rd_valid = (mem_ready != '0);
+  assign bank_mem_rd.index = MshrIdWidth'(mem_index);
+  assign bank_mem_rd.line_addr = entry_q[mem_index].line_addr;
+
+  // bias lookups
+  logic [Mshrs-1:0] bias_ready;
+  logic [Mshrs-1:0] bias_grant;
+  logic [IndexWidth-1:0] bias_index;
+  logic bias_fire;
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_bias_ready
+    assign bias_ready[slot] = (entry_q[slot].state == MS_BIAS_REQ);
+  end
+
+  assign bias_fire = bank_bias_req_valid && bias_bank_req_ready;
+
+  ntw_rr_arb #(
+      .Width(Mshrs)
+  ) u_bias_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(bias_ready),
+      .advance(bias_fire),
+      .grant(bias_grant)
+  );
+
+  assign bias_index = index_of(bias_grant);
+  assign bank_bias_req_valid = (bias_ready != '0);
+  assign bank_bias_req.bank = BankIdWidth'(BankId);
+  assign bank_bias_req.index = MshrIdWidth'(bias_index);
+  assign bank_bias_req.page = entry_q[bias_index].line_addr[LineAddrWidth-1-:PageAddrWidth];
+
+  // fill data, one buffer per source so that a grant and a memory read can land together
+  logic [IndexWidth-1:0] host_rsp_index;
+  logic [IndexWidth-1:0] mem_rsp_index;
+  logic [IndexWidth-1:0] bias_rsp_index;
+  logic host_rsp_data;
+  logic [DataWidth-1:0] host_buffer_data;
+  logic [DataWidth-1:0] mem_buffer_data;
+  logic fill_from_host_s1_q;
+  logic fill_poison_s1_q;
+
+  assign host_rsp_index = IndexWidth'(host_mshr_rsp.id.index);
+  assign mem_rsp_index  = IndexWidth'(mem_bank_rd.index);
+  assign bias_rsp_index = IndexWidth'(bias_bank_rsp.index);
+  assign host_rsp_data  = host_mshr_rsp_valid && host_mshr_rsp.has_data;
+
+  ntw_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(Mshrs)
+  ) u_host_buffer (
+      .clk(clk),
+      .read_enable(issue_mshr_fill_take_s0),
+      .read_addr(mshr_issue_fill_index),
+      .read_data(host_buffer_data),
+      .write_enable(host_rsp_data),
+      .write_addr(host_rsp_index),
+      .write_mask(1'b1),
+      .write_data(host_mshr_rsp.data)
+  );
+
+  ntw_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(Mshrs)
+  ) u_mem_buffer (
+      .clk(clk),
+      .read_enable(issue_mshr_fill_take_s0),
+      .read_addr(mshr_issue_fill_index),
+      .read_data(mem_buffer_data),
+      .write_enable(mem_bank_rd_valid),
+      .write_addr(mem_rsp_index),
+      .write_mask(1'b1),
+      .write_data(mem_bank_rd.data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_from_host_s1_q <= 1'b0;
+      fill_poison_s1_q <= 1'b0;
+    end else if (issue_mshr_fill_take_s0) begin
+      fill_from_host_s1_q <= entry_q[mshr_issue_fill_index].fill_from_host;
+      fill_poison_s1_q <= entry_q[mshr_issue_fill_index].fill_poison;
+    end
+  end
+
+  assign mshr_pipe_fill_data_s1   = fill_from_host_s1_q ? host_buffer_data : mem_buffer_data;
+  assign mshr_pipe_fill_poison_s1 = fill_poison_s1_q;
+
+  // entry updates
+  logic [IndexWidth-1:0] host_fire_index;
+
+  assign host_fire_index = host_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+        mshr_entry_t entry;
+        logic alloc_here;
+        logic park_here;
+        logic snoop_park_here;
+        entry = entry_q[slot];
+        alloc_here = decide_mshr_alloc_s2 && (mshr_alloc_index == IndexWidth'(slot));
+        park_here = decide_mshr_park_s2 && (decide_mshr_park_index_s2 == IndexWidth'(slot));
+        snoop_park_here = decide_mshr_snoop_park_s2
+            && (decide_mshr_snoop_index_s2 == IndexWidth'(slot));
+
+        // allocation
+        if (alloc_here) begin
+          entry = '0;
+          entry.line_addr = decide_mshr_alloc_line_s2;
+          entry.set = decide_mshr_alloc_set_s2;
+          entry.way = decide_mshr_alloc_way_s2;
+          entry.devmem = decide_mshr_alloc_devmem_s2;
+          entry.line_class = decide_mshr_alloc_devmem_s2 ? LC_DEV_BIAS : LC_HOST_MEM;
+          entry.own = decide_mshr_alloc_own_s2;
+          entry.upgrade = decide_mshr_alloc_upgrade_s2;
+          entry.copy = decide_mshr_alloc_upgrade_s2;
+          entry.evict_entry = decide_mshr_alloc_evict_entry_s2;
+          if (decide_mshr_alloc_evict_wait_s2) begin
+            entry.state = MS_EVICT_WAIT;
+          end else if (decide_mshr_alloc_devmem_s2 && !decide_mshr_alloc_upgrade_s2) begin
+            entry.state = MS_BIAS_REQ;
+          end else begin
+            entry.state = MS_HOST_REQ;
+            entry.line_class = decide_mshr_alloc_devmem_s2 ? LC_HOST_BIAS : LC_HOST_MEM;
+          end
+        end
+
+        // an upgrade asked for before the request went out
+        if (park_here && decide_mshr_park_own_s2) begin
+          entry.own = 1'b1;
+        end
+
+        // read-after-evict wait ends with the release of the entry
+        if ((entry_q[slot].state == MS_EVICT_WAIT) && evict_mshr_release_valid
+            && (evict_mshr_release_entry == entry_q[slot].evict_entry)) begin
+          entry.state = entry_q[slot].devmem ? MS_BIAS_REQ : MS_HOST_REQ;
+        end
+
+        // bias answer
+        if (bias_bank_rsp_valid && (bias_rsp_index == IndexWidth'(slot))
+            && (entry_q[slot].state == MS_BIAS_WAIT)) begin
+          if (bias_bank_rsp.device_bias) begin
+            entry.line_class = LC_DEV_BIAS;
+            entry.fill_state = LS_DC;
+            entry.state = MS_MEM_REQ;
+          end else begin
+            entry.line_class = LC_HOST_BIAS;
+            entry.state = MS_HOST_REQ;
+          end
+        end
+        if (bias_fire && (bias_index == IndexWidth'(slot))) begin
+          entry.state = MS_BIAS_WAIT;
+        end
+
+        // host request and grant
+        if (host_fire && (host_fire_index == IndexWidth'(slot))) begin
+          entry.state = MS_HOST_WAIT;
+        end
+        if (host_mshr_rsp_valid && (host_rsp_index == IndexWidth'(slot))
+            && (entry_q[slot].state == MS_HOST_WAIT)) begin
+          entry.granted = 1'b1;
+          entry.fill_state = grant_state(host_mshr_rsp.op);
+          entry.fill_from_host = 1'b1;
+          entry.fill_poison = host_mshr_rsp.poison;
+          entry.fill_has_data = host_mshr_rsp.has_data;
+          if (host_mshr_rsp.has_data || entry_q[slot].copy) begin
+            entry.state = MS_FILL;
+          end else if (entry_q[slot].devmem) begin
+            entry.state = MS_MEM_REQ;
+          end else begin
+            // a host line granted without data and without a copy is kept poisoned
+            entry.fill_has_data = 1'b1;
+            entry.fill_poison = 1'b1;
+            entry.state = MS_FILL;
+          end
+        end
+
+        // device memory read
+        if (mem_fire && (mem_index == IndexWidth'(slot))) begin
+          entry.state = MS_MEM_WAIT;
+        end
+        if (mem_bank_rd_valid && (mem_rsp_index == IndexWidth'(slot))
+            && (entry_q[slot].state == MS_MEM_WAIT)) begin
+          entry.fill_has_data = 1'b1;
+          entry.fill_from_host = 1'b0;
+          entry.fill_poison = mem_bank_rd.poison || mem_bank_rd.error;
+          entry.state = MS_FILL;
+        end
+
+        // fill pass
+        if (issue_mshr_fill_take_s0 && (mshr_issue_fill_index == IndexWidth'(slot))) begin
+          entry.fill_issued = 1'b1;
+        end
+        if (decide_mshr_fill_done_s2 && (decide_mshr_fill_index_s2 == IndexWidth'(slot))) begin
+          entry.state = MS_ACTIVE;
+          entry.fill_done = 1'b1;
+          entry.copy = 1'b1;
+        end
+
+        // replays
+        if (issue_mshr_replay_take_s0 && (mshr_issue_replay_index == IndexWidth'(slot))) begin
+          entry.replay_busy = 1'b1;
+        end
+        if ((decide_mshr_replay_done_s2 || decide_mshr_replay_rearm_s2)
+            && (decide_mshr_replay_index_s2 == IndexWidth'(slot))) begin
+          entry.replay_busy = 1'b0;
+          if (decide_mshr_replay_done_s2 && (entry_q[slot].snoop_ahead != '0)) begin
+            entry.snoop_ahead = entry_q[slot].snoop_ahead - 1'b1;
+          end
+          if (decide_mshr_replay_rearm_s2) begin
+            entry.state = MS_HOST_REQ;
+            entry.upgrade = decide_mshr_rearm_upgrade_s2;
+            entry.copy = decide_mshr_rearm_upgrade_s2;
+            entry.own = decide_mshr_rearm_own_s2;
+            entry.granted = 1'b0;
+            entry.fill_issued = 1'b0;
+            entry.fill_done = 1'b0;
+            entry.fill_has_data = 1'b0;
+          end
+        end
+
+        // snoops
+        if (snoop_park_here) begin
+          entry.snoop_valid = 1'b1;
+          entry.snoop = decide_mshr_snoop_s2;
+          entry.snoop_ahead = list_count[slot];
+        end
+        if (issue_mshr_snoop_take_s0 && (mshr_issue_snoop_index == IndexWidth'(slot))) begin
+          entry.snoop_valid = 1'b0;
+        end
+        if (decide_mshr_copy_lost_s2 && (decide_mshr_snoop_index_s2 == IndexWidth'(slot))) begin
+          entry.copy = 1'b0;
+        end
+
+        // free once the fill has passed and nothing waits on the line
+        if ((entry_q[slot].state == MS_ACTIVE) && entry_q[slot].fill_done
+            && !entry_q[slot].replay_busy && !list_nonempty[slot] && !entry_q[slot].snoop_valid
+            && !park_here && !snoop_park_here) begin
+          entry.state = MS_IDLE;
+        end
+
+        entry_q[slot] <= entry;
+      end
+    end
+  end
+
+endmodule
