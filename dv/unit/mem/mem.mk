@@ -17,3 +17,13 @@ $(MEM_BUILD)/evict_wb/Vtb_evict_wb: $(MEM_COMMON) rtl/core/ntw_evict_wb.sv \
 
 mem-evict-wb: $(MEM_BUILD)/evict_wb/Vtb_evict_wb
 	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
+
+$(MEM_BUILD)/devmem_port/Vtb_devmem_port: $(MEM_COMMON) rtl/core/ntw_devmem_port.sv \
+    rtl/assert/ntw_devmem_port_sva.sv dv/unit/mem/tb_devmem_port.sv dv/unit/mem/mem.vlt
+	mkdir -p $(MEM_BUILD)/devmem_port
+	$(VERILATOR) $(MEM_VFLAGS) --Mdir $(MEM_BUILD)/devmem_port --top-module tb_devmem_port \
+	  $(MEM_COMMON) rtl/core/ntw_devmem_port.sv rtl/assert/ntw_devmem_port_sva.sv \
+	  dv/unit/mem/tb_devmem_port.sv
+
+mem-devmem-port: $(MEM_BUILD)/devmem_port/Vtb_devmem_port
+	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
