@@ -1,0 +1,345 @@
+===============
+Protocol models
+===============
+
+Two Murphi models check the ownership protocol with Rumur. The message model
+(``dv/model/ntw_messages.m``) covers the host link, the MSHR's view of it, the
+eviction buffer and page flips. The pipeline model (``dv/model/ntw_pipeline.m``)
+covers one bank cycle by cycle where it reads line state and writes it later.
+Both are checked exhaustively at the smallest size where requests collide.
+``make model`` translates each model with Rumur, compiles the verifier with
+``cc -O2 -mcx16 -pthread``, runs it with a five-minute limit and prints the
+result. The target installs nothing and is not part of CI. It fails when
+rumur is missing, when a model does not translate, compile or finish, when the
+verifier output cannot be parsed, and when any property fails or any cover
+point is not reached.
+
+Results
+=======
+
+The figures below were measured with ``make model`` on an 8-thread machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 14 26
+
+   * - Model
+     - States
+     - Rules fired
+     - Run time
+     - Result
+   * - ``ntw_messages``
+     - 341,993
+     - 2,095,852
+     - 10 s
+     - Pass
+   * - ``ntw_pipeline``
+     - not yet run
+     -
+     -
+     -
+
+Message model
+=============
+
+Contents
+--------
+
+The model holds one device cache, one host home agent and one host CPU cache.
+Each line has the following state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Part
+     - State
+   * - Device line
+     - I, S, E, M for host memory and host-bias lines, DC and DD for
+       device-bias lines, and the data
+   * - MSHR
+     - Phase (idle, waiting for the bias lookup, waiting for a grant, grant
+       received and fill pending, device memory read), the request sent, a
+       chained write, a flip's need for ownership, and the grant received
+   * - Eviction entry
+     - The line's data while a WRITEBACK awaits WB_ACK
+   * - Channels
+     - One slot per line on each of the request, response, snoop and snoop
+       response channels, with op, data flag, data and ``keep``
+   * - Host directory
+     - Device not holding, sharer or owner, and the snoop outstanding
+   * - Host CPU cache
+     - I, S, M and the data
+   * - Memory
+     - The line's data in host memory or device memory
+   * - Page
+     - Bias, the flip in progress, and per line the ownership bit of a flip to
+       device bias or the flushed bit of a flip to host bias
+
+Every data value is held as its age, the number of writes it is behind the
+latest write, saturating at 2. A write by the device or the host CPU ages
+every other copy of the line, including copies held in messages, memory and
+the eviction entry. Payload fields of an empty slot are undefined, so reading
+one is an error and idle slots do not multiply states.
+
+Size
+----
+
+There are two start states, checked in one run. In the first, both lines are
+device memory lines of one 4 KiB page, so the two lines collide in flips, in
+the walker and in the completion check. In the second, one host memory line
+is checked alone. A host memory line shares no resource with the page in this
+model, so checking it alongside the page would only multiply the two state
+spaces.
+
+Device requests are reads and writes to either line. A write hit on E, M, DC
+or DD writes the line. A miss allocates the line's MSHR, and a write can join
+an MSHR whose chain is still open. The device can also evict a line or range
+flush it at any time when the line has no MSHR. The host CPU can read, write
+and evict at any time, and it snoops the device when its directory requires.
+Flips to either bias can start at any time when none is in progress.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - One writable copy
+     - A device line in E, M, DC or DD has no host CPU copy, and a host CPU
+       line in M has no device copy.
+   * - Every copy holds the latest write
+     - Every valid device copy and host CPU copy has age 0, so every read sees
+       the latest write.
+   * - Host records device ownership
+     - A device line in E, M, DC or DD is recorded as owned by the device, and
+       one in S is recorded as at least shared.
+   * - Line state matches page bias
+     - DC and DD appear only on device-bias lines, and a device-bias line has
+       no host CPU copy unless a running flip to host bias has already flushed
+       it.
+   * - Expected messages
+     - An assertion fires for a grant without a waiting MSHR, GRANT_S for an
+       ownership request, a WB_ACK without an eviction entry, a dataless grant
+       where the device has no data to use, a snoop response without a snoop,
+       RSP_S to SNP_INV, a WRITEBACK whose data flag does not match the line
+       class, and a second snoop or request to a line with one outstanding.
+   * - Progress
+     - From every reachable state a state is reachable with no MSHR active, no
+       message or snoop outstanding, no eviction entry and no flip in
+       progress (Rumur ``liveness``). A state with no enabled rule is also an
+       error.
+
+Cover points make the run fail unless it reaches these cases: a snoop waiting
+for a GRANT_S fill, a snoop meeting an outstanding UPGRADE, an UPGRADE granted
+with data, a kept line written before its WB_ACK, a snoop answered from the
+eviction buffer, a WRITEBACK reaching the host after a snoop took the line, a
+snoop to a device-bias page starting a flip, the walker passing an MSHR that
+waits on the bias lookup, the host taking a line during a flip to device bias,
+and an owned line written during that flip.
+
+Rules the model follows
+-----------------------
+
+The model follows the interface specification (sections Host link and Bias
+flips and the host). These rules had to be chosen where the architecture left
+a choice, and each is needed by a property.
+
+* After any grant, GRANT_S included, a snoop to the line waits until that
+  grant's fill has completed. A fill that needs more ownership re-arms the MSHR
+  with UPGRADE, which ends the wait, so a snoop never waits for a later
+  UPGRADE grant. A line held in S with UPGRADE outstanding is answered at once,
+  and the host then grants the UPGRADE with data.
+* The host delivers a grant before any snoop to the line that it issued after
+  the grant, and sends at most one snoop per line at a time. A snoop issued
+  before a grant may arrive on either side of it.
+* The host takes a request for a line only when no snoop to that line is
+  outstanding.
+* A range flush of a host memory line in M sends WRITEBACK with data and
+  ``keep`` = 1 and leaves the line in E. The host writes memory and still
+  records the device as owner.
+* A snoop to a line that has an eviction entry is answered with data. The data
+  comes from the cached copy when the line is still held (after a range flush
+  it may have been written again), and from the entry otherwise.
+* When the host receives a WRITEBACK for a line whose ownership it no longer
+  records, because a snoop response with data has already taken it, the host
+  returns WB_ACK and discards the WRITEBACK's data.
+* A clean line dropped silently during a flip to device bias stays owned,
+  because the host still records the device as owner and memory is current. A
+  WRITEBACK or a snoop response gives the ownership up.
+* A flip to device bias acquires a line through the line's MSHR. An MSHR
+  waiting for the flip's own bias lookup is taken over by the flip and sends
+  RD_OWN (or UPGRADE from S) at once. An MSHR already waiting for a grant is
+  marked to end with ownership and re-arms with UPGRADE if it fills in S. A
+  line with no MSHR gets a flip acquisition that behaves like an MSHR with no
+  requests.
+* A flip to host bias flushes the page's lines in any order, so the snooped
+  line can go first. The walker waits for an MSHR reading device memory and
+  passes over an MSHR waiting for the flip's lookup. A snoop to a device-bias
+  line is answered RSP_I without data once its line is flushed. No step of
+  this flip waits for the host.
+* A miss to a page in either flip waits for the flip to end and then uses the
+  new bias.
+
+What it leaves out
+------------------
+
+* Parked requests and their order. Requests that reach a line while its fill
+  is pending wait and then issue as new requests, which shows the same line
+  states. Per-port order is checked by the pipeline model.
+* Atomic chains as word maps. A chained write is one write applied at the
+  fill.
+* A second page, other banks, more than one host agent and the host link's
+  own flow control. Channels are per line, so messages of different lines are
+  never ordered against each other.
+* Poison, ECC, errors and reset.
+* The bias cache. A bias lookup is either immediate or waits for the page's
+  flip.
+* The AXI4 write of a host-bias victim completes in the step that evicts the
+  line, and a victim's WRITEBACK is always presented, so the case where a snoop
+  cancels an unpresented writeback is not explored.
+* A flip's grant data written to device memory instead of the cache. Grants
+  are always installed in the cache.
+* Suspension of a flip to device bias of another page by a snoop-started flip.
+
+Counterexamples
+===============
+
+Each case below was found by the model, either in a first version of the rules
+or with one rule reversed in a scratch copy to confirm the choice. Each one
+must become a directed RTL test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 25 25
+
+   * - Id
+     - Case
+     - Rule
+     - Directed test
+   * - M1
+     - Host memory line, device I, host CPU holds S. The device reads (RD_SHARED)
+       and gets GRANT_S. The host CPU writes, so the host sends SNP_INV after
+       the grant. If the snoop is answered before the fill, the device answers
+       RSP_I from state I, the host CPU takes M and writes, and the fill then
+       installs a stale S copy beside the CPU's M copy.
+     - A snoop waits for the fill of any grant, GRANT_S included.
+     - Hold the GRANT_S fill (device memory or data path) and send SNP_INV in
+       the next cycle. Expect RSP_I after the fill and the line invalid.
+   * - M2
+     - Host memory line in M. A range flush sends WRITEBACK with ``keep`` = 0
+       but keeps the line in E. The host drops the device's ownership, the
+       host CPU writes without snooping, and two writable copies exist.
+     - A kept line is written back with ``keep`` = 1.
+     - Range flush of an M host line, then host write to the line. Expect
+       ``keep`` = 1 and a snoop before the host write.
+   * - M3
+     - Host memory line, device I, host CPU holds S. A read misses (RD_SHARED),
+       a write joins, GRANT_S fills S and the MSHR sends UPGRADE. The host CPU
+       writes and sends SNP_INV. If the snoop waits for the UPGRADE grant, the
+       host never takes the UPGRADE because its snoop is outstanding, and both
+       sides wait forever.
+     - A snoop never waits for a later UPGRADE grant.
+     - Design review case O2, and check that the UPGRADE is then granted with
+       data and the chain applies to that data.
+   * - M4
+     - Host memory line in M. A range flush sends WRITEBACK with ``keep`` = 1
+       and leaves E. The device writes the line again (M). The host CPU reads
+       and sends SNP_SHARED before WB_ACK. Answered from the eviction entry,
+       the response carries the data from before the write.
+     - A snoop to a line with an eviction entry answers with the cached copy
+       when the line is still held.
+     - Range flush, write hit, SNP_SHARED before WB_ACK. Expect RSP_S with the
+       written data.
+   * - M5
+     - Host memory line in M is evicted (WRITEBACK with data in flight). The
+       host CPU reads, snoops, and takes the data from the eviction entry,
+       then writes and evicts its copy to memory. The old WRITEBACK then
+       arrives and, if the host writes its data, memory goes back to the value
+       before the CPU's write.
+     - The host discards the data of a WRITEBACK whose ownership it no longer
+       records. This is a rule for the host and for the testbench's host
+       model.
+     - Evict an M host line and hold the WRITEBACK in the host model while it
+       snoops, writes and evicts. Expect memory to keep the host's write.
+   * - M6
+     - A page in host bias with the host CPU holding a line in S. A flip to
+       device bias that completes without checking ownership moves the page
+       to device bias while the host still holds a copy.
+     - The completion step checks that every line is owned.
+     - Design review case L1.
+   * - M7
+     - A device-bias page. A write misses on line 0 during a flip to host bias
+       and its MSHR waits for the flip's lookup. If the walker waits for that
+       MSHR, the flip never ends.
+     - The walker passes over an MSHR waiting for the flip's lookup.
+     - Design review case L3.
+   * - M8
+     - A page in host bias with line 0 invalid. A flip to device bias starts,
+       and a request misses on line 0, so its MSHR waits for the flip's lookup.
+       If the flip waits for that MSHR to finish before it acquires the line,
+       the flip and the MSHR wait on each other.
+     - A flip to device bias takes over an MSHR waiting for its lookup and
+       sends RD_OWN through it.
+     - Start a flip to device bias and, in the next cycle, miss on a line of
+       the page that is not held. Expect one RD_OWN for the line and the flip
+       to complete with the line in DD after the write.
+   * - M9
+     - Host memory line, host CPU in M. The device misses (RD_OWN) and the
+       host answers GRANT_M with the CPU's dirty data, leaving memory stale.
+       The host CPU then reads and sends SNP_SHARED. If the snoop overtakes the
+       grant, the device answers RSP_I from I, and the host CPU reads stale
+       memory while the device fills M.
+     - The host delivers a grant before a later snoop to the line.
+     - Host model ordering check. Grant and snoop in the same cycle are taken
+       as grant first.
+   * - M10
+     - Device memory page in host bias. A read miss gets GRANT_E. The host CPU
+       reads and sends SNP_SHARED while the fill is pending. A flip to device
+       bias starts, and the fill makes both lines owned, so the flip completes.
+       The snoop is then answered on a device-bias page, so it starts a flip
+       to host bias and is answered once its line is flushed.
+     - No change. This is the path the architecture intends for a snoop
+       issued before the page reached device bias.
+     - Snoop issued while a flip to device bias completes.
+
+The first version of the model found one fault of its own property: a
+device-bias line that a running flip to host bias has already flushed can be
+held by the host CPU before the flip ends. This is correct, because a miss to
+the page waits for the flip, so the bias invariant allows it.
+
+Planted faults
+--------------
+
+Each property was shown to fail on a fault planted in a scratch copy of the
+message model. No fault or switch for one is kept in the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault planted
+     - Caught by
+   * - Snoop answered while a GRANT_S fill is pending (M1)
+     - One writable copy
+   * - Range flush sends ``keep`` = 0 and keeps E (M2)
+     - Host records device ownership
+   * - Snoop waits for an outstanding UPGRADE (M3)
+     - No enabled rule (deadlock)
+   * - Snoop to a kept line answered from the eviction entry (M4)
+     - Every copy holds the latest write
+   * - Host writes the data of a WRITEBACK it no longer expects (M5)
+     - Every copy holds the latest write
+   * - Snoop answered from the line state, ignoring the eviction entry
+     - Every copy holds the latest write
+   * - Flip to device completes with unowned idle lines (M6)
+     - Line state matches page bias
+   * - Walker waits for an MSHR waiting on the lookup (M7)
+     - No enabled rule (deadlock)
+   * - Flip to device waits for an MSHR waiting on the lookup (M8)
+     - Progress (liveness)
+   * - Snoop may overtake an earlier grant (M9)
+     - Every copy holds the latest write
