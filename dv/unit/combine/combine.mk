@@ -10,5 +10,23 @@ COMBINE_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 combine-map-%: $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) dv/unit/combine/tb_map.sv
 	mkdir -p $(COMBINE_BUILD)/map$*
 	$(VERILATOR) $(COMBINE_VFLAGS) --top-module tb_map -GWidth=$* --Mdir $(COMBINE_BUILD)/map$* \
-	  -o tb rtl/lint.vlt $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) dv/unit/combine/tb_map.sv
+	  -o tb rtl/lint.vlt dv/unit/combine/tb.vlt $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) \
+	  dv/unit/combine/tb_map.sv
 	$(COMBINE_BUILD)/map$*/tb $(COMBINE_RUN_FLAGS)
+
+# combine-unit-<width>-<inputs>-<group percent>; one build serves every group rate
+COMBINE_UNIT_RTL := $(COMBINE_MAP_RTL) rtl/core/ntw_combine.sv rtl/assert/ntw_combine_sva.sv
+COMBINE_UNIT_TB := $(COMBINE_TB_PKG) dv/unit/combine/tb_combine.sv
+combine_word = $(word $(2),$(subst -, ,$(1)))
+
+$(COMBINE_BUILD)/unit%/tb: $(COMBINE_UNIT_RTL) $(COMBINE_UNIT_TB) dv/unit/combine/tb.vlt
+	mkdir -p $(COMBINE_BUILD)/unit$*
+	$(VERILATOR) $(COMBINE_VFLAGS) --top-module tb_combine --Mdir $(COMBINE_BUILD)/unit$* -o tb \
+	  -GWidth=$(call combine_word,$*,1) -GInputs=$(call combine_word,$*,2) \
+	  rtl/lint.vlt dv/unit/combine/tb.vlt $(COMBINE_UNIT_RTL) $(COMBINE_UNIT_TB)
+
+combine-unit-%:
+	$(MAKE) --no-print-directory \
+	  $(COMBINE_BUILD)/unit$(call combine_word,$*,1)-$(call combine_word,$*,2)/tb
+	$(COMBINE_BUILD)/unit$(call combine_word,$*,1)-$(call combine_word,$*,2)/tb \
+	  $(COMBINE_RUN_FLAGS) +group_percent=$(call combine_word,$*,3)

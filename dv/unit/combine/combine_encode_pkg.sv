@@ -141,4 +141,111 @@ package combine_encode_pkg;
     return m;
   endfunction
 
+  // lane views: in word mode one lane spans the word
+  function automatic int unsigned lane_count(input tb_map_t m);
+    return m.two_lane ? 2 : 1;
+  endfunction
+
+  function automatic logic [63:0] lane_get(input int unsigned width, input tb_map_t m,
+                                           input logic [63:0] word, input int unsigned lane);
+    int unsigned bits;
+    bits = m.two_lane ? width / 2 : width;
+    return (word >> (lane * bits)) & width_mask(bits);
+  endfunction
+
+  function automatic logic [63:0] lane_put(input int unsigned width, input tb_map_t m,
+                                           input logic [63:0] word, input int unsigned lane,
+                                           input logic [63:0] lane_value);
+    int unsigned bits;
+    bits = m.two_lane ? width / 2 : width;
+    word &= ~(width_mask(bits) << (lane * bits));
+    word |= (lane_value & width_mask(bits)) << (lane * bits);
+    return word & width_mask(width);
+  endfunction
+
+  function automatic bit lane_less(input tb_map_t m, input int unsigned bits,
+                                   input logic [63:0] left, input logic [63:0] right);
+    if (m.family == FAM_SCLAMP) return sign_extend(left, bits) < sign_extend(right, bits);
+    return left < right;
+  endfunction
+
+  // map applied to a word, from the map's definition
+  function automatic logic [63:0] tb_apply(input int unsigned width, input tb_map_t m,
+                                           input logic [63:0] word);
+    logic [63:0] result;
+    int unsigned bits;
+    result = word & width_mask(width);
+    bits   = m.two_lane ? width / 2 : width;
+    case (m.family)
+      FAM_NONE: ;
+      FAM_BOOL: result = ((word & m.a) ^ m.b) & width_mask(width);
+      FAM_ADD: begin
+        for (int unsigned lane = 0; lane < lane_count(m); lane++) begin
+          bit konst;
+          logic [63:0] x;
+          logic [63:0] a;
+          konst = (m.two_lane && lane == 1) ? m.konst_hi : m.konst_lo;
+          x = lane_get(width, m, word, lane);
+          a = lane_get(width, m, m.a, lane);
+          result = lane_put(width, m, result, lane, konst ? a : x + a);
+        end
+      end
+      FAM_SCLAMP, FAM_UCLAMP: begin
+        for (int unsigned lane = 0; lane < lane_count(m); lane++) begin
+          logic [63:0] x;
+          logic [63:0] low;
+          logic [63:0] high;
+          x = lane_get(width, m, word, lane);
+          low = lane_get(width, m, m.a, lane);
+          high = lane_get(width, m, m.b, lane);
+          if (lane_less(m, bits, x, low)) x = low;
+          if (lane_less(m, bits, high, x)) x = high;
+          result = lane_put(width, m, result, lane, x);
+        end
+      end
+      default:  $display("tb_apply: family %0d is not defined", m.family);
+    endcase
+    return result;
+  endfunction
+
+  // second after first, both of one family and lane mode
+  function automatic tb_map_t tb_compose(input int unsigned width, input tb_map_t first,
+                                         input tb_map_t second);
+    tb_map_t m;
+    if (second.family == FAM_NONE) return first;
+    if (first.family == FAM_NONE) return second;
+    m = second;
+    case (second.family)
+      FAM_BOOL: begin
+        m.a = first.a & second.a;
+        m.b = (first.b & second.a) ^ second.b;
+      end
+      FAM_ADD: begin
+        m.konst_lo = first.konst_lo | second.konst_lo;
+        m.konst_hi = first.konst_hi | second.konst_hi;
+        for (int unsigned lane = 0; lane < lane_count(m); lane++) begin
+          bit konst;
+          konst = (m.two_lane && lane == 1) ? second.konst_hi : second.konst_lo;
+          if (!konst) begin
+            m.a = lane_put(
+                width,
+                m,
+                m.a,
+                lane,
+                lane_get(
+                    width, m, first.a, lane
+                ) + lane_get(
+                    width, m, second.a, lane)
+            );
+          end
+        end
+      end
+      default: begin
+        m.a = tb_apply(width, second, first.a);
+        m.b = tb_apply(width, second, first.b);
+      end
+    endcase
+    return m;
+  endfunction
+
 endpackage
