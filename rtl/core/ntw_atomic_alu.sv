@@ -325,7 +325,7 @@ module ntw_atomic_alu
     // words narrower than an fp32 lane carry no fp32 add; the result is the old word
     logic unused_operand;
 
-    assign unused_operand  = ^s5_fadd_operand;
+    assign unused_operand  = ^{s5_fadd_operand, fadd_done_slot.half};
     assign fadd_done_valid = fadd_valid_q[FaddLatency-1];
     assign fadd_done_word  = fadd_done_slot.start;
   end

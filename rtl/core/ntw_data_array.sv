@@ -1,34 +1,379 @@
 module ntw_data_array
   import ntw_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge,
-  parameter int unsigned WbDepth = 8,
-  parameter int unsigned WbHoldMargin = 6
+    parameter cfg_t Cfg = CfgLarge,
+    parameter int unsigned WbDepth = 8,
+    parameter int unsigned WbHoldMargin = 6
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // s2 read request
-  input logic s2_rd_valid,
-  input logic [SetIdxWidth-1:0] s2_rd_set,
-  input logic [WayIdxWidth-1:0] s2_rd_way,
+    // set and way fields are sized for the largest build, so smaller builds leave upper bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    // s2 read request
+    input logic s2_rd_valid,
+    input logic [SetIdxWidth-1:0] s2_rd_set,
+    input logic [WayIdxWidth-1:0] s2_rd_way,
 
-  // s4 read data
-  output logic s4_rd_valid,
-  output logic [DataWidth-1:0] s4_rd_data,
-  output logic [WordsPerLine-1:0] s4_rd_ce,
-  output logic [WordsPerLine-1:0] s4_rd_ue,
-  output logic [WordsPerLine-1:0][EccWidth-1:0] s4_rd_syndrome,
-  output logic [WordsPerLine-1:0] s4_rd_poison,
+    // s4 read data
+    output logic s4_rd_valid,
+    output logic [DataWidth-1:0] s4_rd_data,
+    output logic [WordsPerLine-1:0] s4_rd_ce,
+    output logic [WordsPerLine-1:0] s4_rd_ue,
+    output logic [WordsPerLine-1:0][EccWidth-1:0] s4_rd_syndrome,
+    output logic [WordsPerLine-1:0] s4_rd_poison,
 
-  // write, full 64-bit words only
-  input logic wr_valid,
-  input logic [SetIdxWidth-1:0] wr_set,
-  input logic [WayIdxWidth-1:0] wr_way,
-  input logic [WordsPerLine-1:0] wr_word_mask,
-  input logic [DataWidth-1:0] wr_data,
-  input logic [WordsPerLine-1:0] wr_poison,
-  output logic wb_almost_full
+    // write, full 64-bit words only
+    input logic wr_valid,
+    input logic [SetIdxWidth-1:0] wr_set,
+    input logic [WayIdxWidth-1:0] wr_way,
+    input logic [WordsPerLine-1:0] wr_word_mask,
+    input logic [DataWidth-1:0] wr_data,
+    input logic [WordsPerLine-1:0] wr_poison,
+    output logic wb_almost_full
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned SubArrays = 4;
+  localparam int unsigned SubWidth = $clog2(SubArrays);
+  localparam int unsigned Ways = Cfg.num_ways;
+  localparam int unsigned Sets = Cfg.num_sets;
+  localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1;
+  localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1;
+  localparam int unsigned SubDepth = (Sets / SubArrays) * Ways;
+  localparam int unsigned SubAddrWidth = (SubDepth > 1) ? $clog2(SubDepth) : 1;
+  localparam int unsigned LineCodeWidth = WordsPerLine * CodeWordWidth;
+  localparam int unsigned CountWidth = $clog2(WbDepth + 1);
+
+  // Poisoned words store the check bits of their data XORed with this pattern. Its
+  // syndrome has the overall parity bit set and Hamming part 127, above every code
+  // position (at most 71), so no single-bit error gives it and no double-bit error
+  // (parity clear) does either.
+  localparam logic [EccWidth-1:0] PoisonPattern = 8'h7f;
+  localparam logic [EccWidth-1:0] PoisonSyndrome = 8'hff;
+
+  typedef logic [WordsPerLine-1:0][CodeWordWidth-1:0] line_code_t;
+
+  function automatic logic [SubAddrWidth-1:0] sub_addr(input logic [SetWidth-1:0] set,
+                                                       input logic [WayWidth-1:0] way);
+    return SubAddrWidth'((32'(set) >> SubWidth) * Ways + 32'(way));
+  endfunction
+
+  // request fields that the configuration uses
+  logic [SetWidth-1:0] rd_set_index;
+  logic [WayWidth-1:0] rd_way_index;
+  logic [SetWidth-1:0] wr_set_index;
+  logic [WayWidth-1:0] wr_way_index;
+
+  assign rd_set_index = s2_rd_set[SetWidth-1:0];
+  assign rd_way_index = s2_rd_way[WayWidth-1:0];
+  assign wr_set_index = wr_set[SetWidth-1:0];
+  assign wr_way_index = wr_way[WayWidth-1:0];
+
+  // write encode
+  line_code_t wr_code;
+
+  for (genvar word_idx = 0; word_idx < WordsPerLine; word_idx++) begin : g_encode
+    logic [EccWidth-1:0] check;
+
+    ntw_secded_enc #(
+        .Width(WordWidth)
+    ) u_enc (
+        .data (wr_data[word_idx*WordWidth+:WordWidth]),
+        .check(check)
+    );
+
+    assign wr_code[word_idx] = {
+      check ^ (wr_poison[word_idx] ? PoisonPattern : '0), wr_data[word_idx*WordWidth+:WordWidth]
+    };
+  end
+
+  // s3 read stage
+  logic s3_valid_q;
+  logic [SetWidth-1:0] s3_set_q;
+  logic [WayWidth-1:0] s3_way_q;
+  logic [SubWidth-1:0] s3_sub;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_rd_valid) begin
+      s3_set_q <= rd_set_index;
+      s3_way_q <= rd_way_index;
+    end
+  end
+
+  assign s3_sub = s3_set_q[SubWidth-1:0];
+
+  // write buffer, at most one entry per line
+  logic [WbDepth-1:0] wb_valid_q;
+  logic [WbDepth-1:0][SetWidth-1:0] wb_set_q;
+  logic [WbDepth-1:0][WayWidth-1:0] wb_way_q;
+  logic [WbDepth-1:0][WordsPerLine-1:0] wb_mask_q;
+  logic [WbDepth-1:0][WordsPerLine-1:0] wb_poison_q;
+  line_code_t [WbDepth-1:0] wb_code_q;
+
+  logic [WbDepth-1:0] wr_match;
+  logic wr_merge;
+  logic [SubArrays-1:0] sub_read;
+  logic [SubArrays-1:0][WbDepth-1:0] drain_select;
+  logic [SubArrays-1:0] drain_valid;
+  logic [SubArrays-1:0] through_valid;
+  logic [WbDepth-1:0] draining;
+  logic [WbDepth-1:0] entry_free;
+  logic [WbDepth-1:0] alloc_select;
+  logic wr_alloc;
+  logic wr_through;
+
+  always_comb begin
+    for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
+      wr_match[entry_idx] = wb_valid_q[entry_idx] && (wb_set_q[entry_idx] == wr_set_index)
+                         && (wb_way_q[entry_idx] == wr_way_index);
+    end
+  end
+
+  assign wr_merge = wr_valid && (wr_match != '0);
+
+  // drain: per sub-array, the lowest entry whose sub-array is not read in s3; an entry that
+  // the incoming write merges into stays this cycle
+  always_comb begin
+    drain_select  = '0;
+    drain_valid   = '0;
+    through_valid = '0;
+    for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
+      sub_read[sub_idx] = s3_valid_q && (s3_sub == SubWidth'(sub_idx));
+      for (int entry_idx = int'(WbDepth) - 1; entry_idx >= 0; entry_idx--) begin
+        if (wb_valid_q[entry_idx] && (wb_set_q[entry_idx][SubWidth-1:0] == SubWidth'(sub_idx))
+            && !(wr_valid && wr_match[entry_idx]) && !sub_read[sub_idx]) begin
+          drain_select[sub_idx] = '0;
+          drain_select[sub_idx][entry_idx] = 1'b1;
+        end
+      end
+      drain_valid[sub_idx] = (drain_select[sub_idx] != '0);
+      through_valid[sub_idx] = wr_valid && !wr_merge && !sub_read[sub_idx]
+                            && !drain_valid[sub_idx]
+                            && (wr_set_index[SubWidth-1:0] == SubWidth'(sub_idx));
+    end
+  end
+
+  assign wr_through = (through_valid != '0);
+
+  always_comb begin
+    draining = '0;
+    for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
+      draining |= drain_select[sub_idx];
+    end
+  end
+
+  // allocation may reuse an entry that drains in the same cycle
+  assign entry_free = ~wb_valid_q | draining;
+  assign wr_alloc   = wr_valid && !wr_merge && !wr_through;
+
+  always_comb begin
+    alloc_select = '0;
+    for (int entry_idx = int'(WbDepth) - 1; entry_idx >= 0; entry_idx--) begin
+      if (entry_free[entry_idx]) begin
+        alloc_select = '0;
+        alloc_select[entry_idx] = 1'b1;
+      end
+    end
+    if (!wr_alloc) begin
+      alloc_select = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= '0;
+    end else begin
+      wb_valid_q <= (wb_valid_q & ~draining) | alloc_select;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
+      if (alloc_select[entry_idx]) begin
+        wb_set_q[entry_idx] <= wr_set_index;
+        wb_way_q[entry_idx] <= wr_way_index;
+        wb_mask_q[entry_idx] <= wr_word_mask;
+        wb_poison_q[entry_idx] <= wr_poison;
+        wb_code_q[entry_idx] <= wr_code;
+      end else if (wr_valid && wr_match[entry_idx]) begin
+        wb_mask_q[entry_idx] <= wb_mask_q[entry_idx] | wr_word_mask;
+        for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
+          if (wr_word_mask[word_idx]) begin
+            wb_poison_q[entry_idx][word_idx] <= wr_poison[word_idx];
+            wb_code_q[entry_idx][word_idx]   <= wr_code[word_idx];
+          end
+        end
+      end
+    end
+  end
+
+  logic [CountWidth-1:0] wb_count;
+
+  always_comb begin
+    wb_count = '0;
+    for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
+      wb_count += CountWidth'(wb_valid_q[entry_idx]);
+    end
+  end
+
+  assign wb_almost_full = (wb_count >= CountWidth'(WbDepth - WbHoldMargin));
+
+  // sub-arrays
+  logic [SubArrays-1:0][LineCodeWidth-1:0] sub_read_data;
+
+  for (genvar sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin : g_sub
+    logic enable;
+    logic [SubAddrWidth-1:0] addr;
+    logic [WordsPerLine-1:0] write_mask;
+    line_code_t write_code;
+    line_code_t drain_code;
+    logic [SetWidth-1:0] drain_set;
+    logic [WayWidth-1:0] drain_way;
+    logic [WordsPerLine-1:0] drain_mask;
+
+    // one-hot select of the draining entry
+    always_comb begin
+      drain_code = '0;
+      drain_set  = '0;
+      drain_way  = '0;
+      drain_mask = '0;
+      for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
+        if (drain_select[sub_idx][entry_idx]) begin
+          drain_code |= wb_code_q[entry_idx];
+          drain_set |= wb_set_q[entry_idx];
+          drain_way |= wb_way_q[entry_idx];
+          drain_mask |= wb_mask_q[entry_idx];
+        end
+      end
+    end
+
+    assign enable = sub_read[sub_idx] || drain_valid[sub_idx] || through_valid[sub_idx];
+
+    always_comb begin
+      if (sub_read[sub_idx]) begin
+        addr = sub_addr(s3_set_q, s3_way_q);
+      end else if (drain_valid[sub_idx]) begin
+        addr = sub_addr(drain_set, drain_way);
+      end else begin
+        addr = sub_addr(wr_set_index, wr_way_index);
+      end
+    end
+
+    assign write_mask = drain_valid[sub_idx] ? drain_mask : wr_word_mask;
+    assign write_code = drain_valid[sub_idx] ? drain_code : wr_code;
+
+    ntw_ram_1p #(
+        .Width  (LineCodeWidth),
+        .Depth  (SubDepth),
+        .Granule(CodeWordWidth)
+    ) u_ram (
+        .clk(clk),
+        .enable(enable),
+        .write(!sub_read[sub_idx]),
+        .addr(addr),
+        .write_mask(write_mask),
+        .write_data(write_code),
+        .read_data(sub_read_data[sub_idx])
+    );
+  end
+
+  // s3 forwarding from the buffer and the write arriving this cycle, newest first
+  logic [WordsPerLine-1:0] s3_fwd_mask;
+  logic [WordsPerLine-1:0] s3_fwd_poison;
+  logic [DataWidth-1:0] s3_fwd_data;
+
+  always_comb begin
+    s3_fwd_mask   = '0;
+    s3_fwd_poison = '0;
+    s3_fwd_data   = '0;
+    for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
+      if (wb_valid_q[entry_idx] && (wb_set_q[entry_idx] == s3_set_q)
+          && (wb_way_q[entry_idx] == s3_way_q)) begin
+        s3_fwd_mask |= wb_mask_q[entry_idx];
+        s3_fwd_poison |= wb_poison_q[entry_idx];
+        for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
+          s3_fwd_data[word_idx*WordWidth+:WordWidth] |=
+              wb_code_q[entry_idx][word_idx][WordWidth-1:0];
+        end
+      end
+    end
+    if (wr_valid && (wr_set_index == s3_set_q) && (wr_way_index == s3_way_q)) begin
+      for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
+        if (wr_word_mask[word_idx]) begin
+          s3_fwd_mask[word_idx] = 1'b1;
+          s3_fwd_poison[word_idx] = wr_poison[word_idx];
+          s3_fwd_data[word_idx*WordWidth+:WordWidth] = wr_data[word_idx*WordWidth+:WordWidth];
+        end
+      end
+    end
+  end
+
+  // s3 to s4
+  logic s4_valid_q;
+  logic [SubWidth-1:0] s4_sub_q;
+  logic [WordsPerLine-1:0] s4_fwd_mask_q;
+  logic [WordsPerLine-1:0] s4_fwd_poison_q;
+  logic [DataWidth-1:0] s4_fwd_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q) begin
+      s4_sub_q <= s3_sub;
+      s4_fwd_mask_q <= s3_fwd_mask;
+      s4_fwd_poison_q <= s3_fwd_poison;
+      s4_fwd_data_q <= s3_fwd_data;
+    end
+  end
+
+  // s4 decode
+  line_code_t s4_code;
+
+  assign s4_code = sub_read_data[s4_sub_q];
+  assign s4_rd_valid = s4_valid_q;
+
+  for (genvar word_idx = 0; word_idx < WordsPerLine; word_idx++) begin : g_decode
+    logic [WordWidth-1:0] corrected;
+    logic [EccWidth-1:0] syndrome;
+    logic ce;
+    logic ue;
+    logic poison;
+    logic forwarded;
+
+    ntw_secded_dec #(
+        .Width(WordWidth)
+    ) u_dec (
+        .data(s4_code[word_idx][WordWidth-1:0]),
+        .check(s4_code[word_idx][CodeWordWidth-1:WordWidth]),
+        .data_corrected(corrected),
+        .syndrome(syndrome),
+        .error_correctable(ce),
+        .error_uncorrectable(ue)
+    );
+
+    assign forwarded = s4_fwd_mask_q[word_idx];
+    assign poison = (syndrome == PoisonSyndrome);
+    assign s4_rd_data[word_idx*WordWidth+:WordWidth] =
+        forwarded ? s4_fwd_data_q[word_idx*WordWidth+:WordWidth] : corrected;
+    assign s4_rd_poison[word_idx] = forwarded ? s4_fwd_poison_q[word_idx] : poison;
+    assign s4_rd_ce[word_idx] = s4_valid_q && !forwarded && !poison && ce;
+    assign s4_rd_ue[word_idx] = s4_valid_q && !forwarded && !poison && ue;
+    assign s4_rd_syndrome[word_idx] = forwarded ? '0 : syndrome;
+  end
 
 endmodule

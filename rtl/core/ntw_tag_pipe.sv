@@ -1,46 +1,407 @@
 module ntw_tag_pipe
   import ntw_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge,
-  localparam int unsigned TagCheckWidth = secded_hamming_bits(LineTagWidth + StateWidth) + 1
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned TagCheckWidth = secded_hamming_bits(LineTagWidth + StateWidth) + 1
 ) (
-  input logic clk,
-  input logic rst_n,
-  output logic sweep_done,
+    input  logic clk,
+    input  logic rst_n,
+    output logic sweep_done,
 
-  // s1 lookup
-  input logic s1_valid,
-  input logic [SetIdxWidth-1:0] s1_set,
-  input logic [LineTagWidth-1:0] s1_tag,
+    // set and way fields are sized for the largest build, so smaller builds leave upper bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    // s1 lookup
+    input logic s1_valid,
+    input logic [SetIdxWidth-1:0] s1_set,
+    input logic [LineTagWidth-1:0] s1_tag,
 
-  // s2 result
-  output logic s2_valid,
-  output line_state_e [Cfg.num_ways-1:0] s2_way_state,
-  output logic [Cfg.num_ways-1:0][LineTagWidth-1:0] s2_way_tag,
-  output logic [Cfg.num_ways-1:0] s2_way_ce,
-  output logic [Cfg.num_ways-1:0] s2_way_ue,
-  output logic [Cfg.num_ways-1:0][TagCheckWidth-1:0] s2_way_syndrome,
-  output logic s2_hit,
-  output logic [WayIdxWidth-1:0] s2_hit_way,
-  output line_state_e s2_hit_state,
+    // s2 result
+    output logic s2_valid,
+    output line_state_e [Cfg.num_ways-1:0] s2_way_state,
+    output logic [Cfg.num_ways-1:0][LineTagWidth-1:0] s2_way_tag,
+    output logic [Cfg.num_ways-1:0] s2_way_ce,
+    output logic [Cfg.num_ways-1:0] s2_way_ue,
+    output logic [Cfg.num_ways-1:0][TagCheckWidth-1:0] s2_way_syndrome,
+    output logic s2_hit,
+    output logic [WayIdxWidth-1:0] s2_hit_way,
+    output line_state_e s2_hit_state,
 
-  // s2 victim
-  input logic [Cfg.num_ways-1:0] s2_pending_ways,
-  output logic s2_victim_valid,
-  output logic [WayIdxWidth-1:0] s2_victim_way,
-  output logic [LineTagWidth-1:0] s2_victim_tag,
-  output line_state_e s2_victim_state,
+    // s2 victim
+    input logic [Cfg.num_ways-1:0] s2_pending_ways,
+    output logic s2_victim_valid,
+    output logic [WayIdxWidth-1:0] s2_victim_way,
+    output logic [LineTagWidth-1:0] s2_victim_tag,
+    output line_state_e s2_victim_state,
 
-  // s2 replacement update, for the set in s2
-  input logic s2_touch_valid,
-  input logic [WayIdxWidth-1:0] s2_touch_way,
+    // s2 replacement update, for the set in s2
+    input logic s2_touch_valid,
+    input logic [WayIdxWidth-1:0] s2_touch_way,
 
-  // state write
-  input logic wr_valid,
-  input logic [SetIdxWidth-1:0] wr_set,
-  input logic [WayIdxWidth-1:0] wr_way,
-  input logic [LineTagWidth-1:0] wr_tag,
-  input line_state_e wr_state
+    // state write
+    input logic wr_valid,
+    input logic [SetIdxWidth-1:0] wr_set,
+    input logic [WayIdxWidth-1:0] wr_way,
+    input logic [LineTagWidth-1:0] wr_tag,
+    input line_state_e wr_state
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned Ways = Cfg.num_ways;
+  localparam int unsigned Sets = Cfg.num_sets;
+  localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1;
+  localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1;
+  localparam int unsigned EntryWidth = LineTagWidth + StateWidth;
+  localparam int unsigned CodeWidth = EntryWidth + TagCheckWidth;
+  localparam int unsigned RowWidth = Ways * CodeWidth;
+  localparam int unsigned PlruWidth = (Ways > 1) ? Ways - 1 : 1;
+  localparam int unsigned TreeNodes = 2 * Ways - 1;
+
+  typedef struct packed {
+    line_state_e state;
+    logic [LineTagWidth-1:0] tag;
+  } tag_entry_t;
+
+  typedef struct packed {
+    logic [TagCheckWidth-1:0] check;
+    tag_entry_t entry;
+  } tag_code_t;
+
+  typedef logic [PlruWidth-1:0] plru_row_t;
+
+  // one-hot heap walk: each node on the way's path points at the other half
+  function automatic plru_row_t plru_touch(input plru_row_t row, input logic [WayWidth-1:0] way);
+    plru_row_t   updated;
+    int unsigned node;
+    updated = row;
+    node = 0;
+    for (int unsigned level = 0; level < WayWidth; level++) begin
+      updated[node] = !way[WayWidth-1-level];
+      node = 2 * node + 1 + int'(way[WayWidth-1-level]);
+    end
+    return updated;
+  endfunction
+
+  // set and way fields that the configuration uses
+  logic [SetWidth-1:0] s1_set_index;
+  logic [SetWidth-1:0] wr_set_index;
+  logic [WayWidth-1:0] wr_way_index;
+  logic [WayWidth-1:0] touch_way_index;
+
+  assign s1_set_index = s1_set[SetWidth-1:0];
+  assign wr_set_index = wr_set[SetWidth-1:0];
+  assign wr_way_index = wr_way[WayWidth-1:0];
+  assign touch_way_index = s2_touch_way[WayWidth-1:0];
+
+  // reset sweep
+  logic sweep_active_q;
+  logic sweep_done_q;
+  logic [SetWidth-1:0] sweep_set_q;
+  logic sweep_last;
+
+  assign sweep_last = (sweep_set_q == SetWidth'(Sets - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active_q <= 1'b1;
+      sweep_done_q <= 1'b0;
+      sweep_set_q <= '0;
+    end else if (sweep_active_q) begin
+      sweep_set_q <= sweep_set_q + 1'b1;
+      if (sweep_last) begin
+        sweep_active_q <= 1'b0;
+        sweep_done_q   <= 1'b1;
+      end
+    end
+  end
+
+  assign sweep_done = sweep_done_q;
+
+  // write stage: the encoder sits behind a flop, off the bank's s2 path
+  logic write_valid_q;
+  logic [SetWidth-1:0] write_set_q;
+  logic [WayWidth-1:0] write_way_q;
+  tag_entry_t write_entry_q;
+  tag_entry_t write_entry;
+  logic [TagCheckWidth-1:0] write_check;
+  tag_code_t write_code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      write_set_q   <= wr_set_index;
+      write_way_q   <= wr_way_index;
+      write_entry_q <= '{state: wr_state, tag: wr_tag};
+    end
+  end
+
+  // the sweep writes the all-zero code word, which is a valid invalid entry
+  assign write_entry = sweep_active_q ? '{state: LS_I, tag: '0} : write_entry_q;
+
+  ntw_secded_enc #(
+      .Width(EntryWidth)
+  ) u_write_enc (
+      .data (write_entry),
+      .check(write_check)
+  );
+
+  assign write_code = '{check: write_check, entry: write_entry};
+
+  // tag ram
+  logic ram_write_enable;
+  logic [SetWidth-1:0] ram_write_addr;
+  logic [Ways-1:0] ram_write_mask;
+  logic [RowWidth-1:0] ram_write_data;
+  logic [RowWidth-1:0] ram_read_data;
+
+  assign ram_write_enable = sweep_active_q || write_valid_q;
+  assign ram_write_addr   = sweep_active_q ? sweep_set_q : write_set_q;
+  assign ram_write_data   = {Ways{write_code}};
+
+  always_comb begin
+    ram_write_mask = '0;
+    ram_write_mask[write_way_q] = 1'b1;
+    if (sweep_active_q) begin
+      ram_write_mask = '1;
+    end
+  end
+
+  ntw_ram_1r1w #(
+      .Width  (RowWidth),
+      .Depth  (Sets),
+      .Granule(CodeWidth)
+  ) u_tag_ram (
+      .clk(clk),
+      .read_enable(s1_valid),
+      .read_addr(s1_set_index),
+      .read_data(ram_read_data),
+      .write_enable(ram_write_enable),
+      .write_addr(ram_write_addr),
+      .write_mask(ram_write_mask),
+      .write_data(ram_write_data)
+  );
+
+  // s1 bypass of writes the ram read misses: the one in the write stage and the incoming one
+  logic [Ways-1:0] s1_bypass_new;
+  logic [Ways-1:0] s1_bypass_old;
+  logic s1_bypass_new_hit;
+  logic s1_bypass_old_hit;
+
+  always_comb begin
+    s1_bypass_new = '0;
+    s1_bypass_old = '0;
+    if (wr_valid && (wr_set_index == s1_set_index)) begin
+      s1_bypass_new[wr_way_index] = 1'b1;
+    end
+    if (write_valid_q && (write_set_q == s1_set_index)) begin
+      s1_bypass_old[write_way_q] = 1'b1;
+    end
+    s1_bypass_old &= ~s1_bypass_new;
+  end
+
+  assign s1_bypass_new_hit = (wr_tag == s1_tag) && (wr_state != LS_I);
+  assign s1_bypass_old_hit = (write_entry_q.tag == s1_tag) && (write_entry_q.state != LS_I);
+
+  // replacement bits
+  plru_row_t plru_q[Sets];
+  logic touch_valid_q;
+  logic [SetWidth-1:0] touch_set_q;
+  logic [WayWidth-1:0] touch_way_q;
+  plru_row_t touch_row_next;
+  plru_row_t s1_plru_row;
+
+  assign touch_row_next = plru_touch(plru_q[touch_set_q], touch_way_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned set_idx = 0; set_idx < Sets; set_idx++) begin
+        plru_q[set_idx] <= '0;
+      end
+    end else if (touch_valid_q) begin
+      plru_q[touch_set_q] <= touch_row_next;
+    end
+  end
+
+  assign s1_plru_row = (touch_valid_q && (touch_set_q == s1_set_index)) ? touch_row_next
+                                                                       : plru_q[s1_set_index];
+
+  // s1 to s2
+  logic s2_valid_q;
+  logic [SetWidth-1:0] s2_set_q;
+  logic [LineTagWidth-1:0] s2_tag_q;
+  logic [Ways-1:0] s2_bypass_new_q;
+  logic [Ways-1:0] s2_bypass_old_q;
+  tag_entry_t s2_bypass_new_entry_q;
+  tag_entry_t s2_bypass_old_entry_q;
+  logic s2_bypass_new_hit_q;
+  logic s2_bypass_old_hit_q;
+  plru_row_t s2_plru_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_set_q <= s1_set_index;
+      s2_tag_q <= s1_tag;
+      s2_bypass_new_q <= s1_bypass_new;
+      s2_bypass_old_q <= s1_bypass_old;
+      s2_bypass_new_entry_q <= '{state: wr_state, tag: wr_tag};
+      s2_bypass_old_entry_q <= write_entry_q;
+      s2_bypass_new_hit_q <= s1_bypass_new_hit;
+      s2_bypass_old_hit_q <= s1_bypass_old_hit;
+      s2_plru_row_q <= s1_plru_row;
+    end
+  end
+
+  // s2 decode; the hit uses the raw compare, correction only flags the way
+  tag_code_t [Ways-1:0] s2_code;
+  tag_entry_t [Ways-1:0] s2_corrected;
+  tag_entry_t [Ways-1:0] s2_entry;
+  logic [Ways-1:0][TagCheckWidth-1:0] s2_syndrome;
+  logic [Ways-1:0] s2_ce;
+  logic [Ways-1:0] s2_ue;
+  logic [Ways-1:0] s2_bypass;
+  logic [Ways-1:0] s2_way_hit;
+  logic [Ways-1:0] s2_invalid;
+
+  assign s2_code   = ram_read_data;
+  assign s2_bypass = s2_bypass_new_q | s2_bypass_old_q;
+
+  for (genvar way_idx = 0; way_idx < Ways; way_idx++) begin : g_way
+    logic raw_match;
+
+    ntw_secded_dec #(
+        .Width(EntryWidth)
+    ) u_dec (
+        .data(s2_code[way_idx].entry),
+        .check(s2_code[way_idx].check),
+        .data_corrected(s2_corrected[way_idx]),
+        .syndrome(s2_syndrome[way_idx]),
+        .error_correctable(s2_ce[way_idx]),
+        .error_uncorrectable(s2_ue[way_idx])
+    );
+
+    assign raw_match = (s2_code[way_idx].entry.tag == s2_tag_q)
+                    && (s2_code[way_idx].entry.state != LS_I);
+
+    always_comb begin
+      if (s2_bypass_new_q[way_idx]) begin
+        s2_way_hit[way_idx] = s2_bypass_new_hit_q;
+        s2_entry[way_idx]   = s2_bypass_new_entry_q;
+      end else if (s2_bypass_old_q[way_idx]) begin
+        s2_way_hit[way_idx] = s2_bypass_old_hit_q;
+        s2_entry[way_idx]   = s2_bypass_old_entry_q;
+      end else begin
+        s2_way_hit[way_idx] = raw_match && !s2_ue[way_idx];
+        s2_entry[way_idx]   = s2_corrected[way_idx];
+        if (s2_ue[way_idx]) begin
+          s2_entry[way_idx].state = LS_I;
+        end
+      end
+    end
+
+    assign s2_way_state[way_idx] = s2_entry[way_idx].state;
+    assign s2_way_tag[way_idx] = s2_entry[way_idx].tag;
+    assign s2_way_ce[way_idx] = s2_valid_q && !s2_bypass[way_idx] && s2_ce[way_idx];
+    assign s2_way_ue[way_idx] = s2_valid_q && !s2_bypass[way_idx] && s2_ue[way_idx];
+    assign s2_way_syndrome[way_idx] = s2_bypass[way_idx] ? '0 : s2_syndrome[way_idx];
+    assign s2_invalid[way_idx] = (s2_entry[way_idx].state == LS_I);
+  end
+
+  // hit
+  logic [  WayWidth-1:0] hit_way_index;
+  logic [StateWidth-1:0] hit_state_bits;
+
+  always_comb begin
+    hit_way_index  = '0;
+    hit_state_bits = '0;
+    for (int unsigned way_idx = 0; way_idx < Ways; way_idx++) begin
+      if (s2_way_hit[way_idx]) begin
+        hit_way_index |= WayWidth'(way_idx);
+        hit_state_bits |= s2_bypass[way_idx] ? s2_entry[way_idx].state
+                                             : s2_code[way_idx].entry.state;
+      end
+    end
+  end
+
+  assign s2_valid = s2_valid_q;
+  assign s2_hit = s2_valid_q && (s2_way_hit != '0);
+  assign s2_hit_way = WayIdxWidth'(hit_way_index);
+  assign s2_hit_state = line_state_e'(hit_state_bits);
+
+  // victim: an invalid way first, else the tree walk, never a pending way
+  logic [Ways-1:0] eligible;
+  logic [Ways-1:0] invalid_eligible;
+  logic [TreeNodes-1:0] subtree_eligible;
+  logic [WayWidth-1:0] first_invalid_way;
+  logic [WayWidth-1:0] plru_way;
+  logic [WayWidth-1:0] victim_way_index;
+
+  assign eligible = ~s2_pending_ways;
+  assign invalid_eligible = s2_invalid & eligible;
+
+  always_comb begin
+    subtree_eligible = '0;
+    for (int unsigned way_idx = 0; way_idx < Ways; way_idx++) begin
+      subtree_eligible[Ways-1+way_idx] = eligible[way_idx];
+    end
+    for (int node = int'(Ways) - 2; node >= 0; node--) begin
+      subtree_eligible[node] = subtree_eligible[2*node+1] || subtree_eligible[2*node+2];
+    end
+  end
+
+  always_comb begin
+    int unsigned node;
+    logic go_right;
+    node = 0;
+    for (int unsigned level = 0; level < WayWidth; level++) begin
+      go_right = subtree_eligible[2*node+2] && (s2_plru_row_q[node] || !subtree_eligible[2*node+1]);
+      node = 2 * node + 1 + int'(go_right);
+    end
+    plru_way = WayWidth'(node - (Ways - 1));
+  end
+
+  always_comb begin
+    first_invalid_way = '0;
+    for (int way_idx = int'(Ways) - 1; way_idx >= 0; way_idx--) begin
+      if (invalid_eligible[way_idx]) begin
+        first_invalid_way = WayWidth'(way_idx);
+      end
+    end
+  end
+
+  assign victim_way_index = (invalid_eligible != '0) ? first_invalid_way : plru_way;
+  assign s2_victim_valid = s2_valid_q && (eligible != '0);
+  assign s2_victim_way = WayIdxWidth'(victim_way_index);
+  assign s2_victim_tag = s2_entry[victim_way_index].tag;
+  assign s2_victim_state = s2_entry[victim_way_index].state;
+
+  // touch stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touch_valid_q <= 1'b0;
+    end else begin
+      touch_valid_q <= s2_touch_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_touch_valid) begin
+      touch_set_q <= s2_set_q;
+      touch_way_q <= touch_way_index;
+    end
+  end
 
 endmodule

@@ -1,0 +1,75 @@
+module ntw_tag_pipe_sva
+  import ntw_pkg::*;
+#(
+    parameter int unsigned Ways = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sweep_done,
+    input logic s1_valid,
+    input logic wr_valid,
+    input logic s2_valid,
+    input logic [Ways-1:0] s2_way_hit,
+    input logic [Ways-1:0] s2_way_ce,
+    input logic s2_hit,
+    input line_state_e s2_hit_state,
+    input logic [Ways-1:0] s2_pending_ways,
+    input logic s2_victim_valid,
+    input logic [WayIdxWidth-1:0] s2_victim_way,
+    input logic s2_touch_valid,
+    input logic [WayIdxWidth-1:0] s2_touch_way,
+    input logic [WayIdxWidth-1:0] wr_way
+);
+
+  localparam int unsigned WayWidth = $clog2(Ways);
+
+  // way fields stay inside the build
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (int'(wr_way) < int'(Ways)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_touch_valid |-> (int'(s2_touch_way) < int'(Ways)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_victim_valid |-> (int'(s2_victim_way) < int'(Ways)));
+
+  // nothing is issued during the reset sweep, and the sweep runs once
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |=> sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sweep_done, s2_valid}));
+
+  // at most one way holds a line; a corrected way may fake a second raw match
+  assert property (@(posedge clk) disable iff (!rst_n) (s2_valid && (s2_way_ce == '0)) |-> $onehot0(
+      s2_way_hit
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) s2_hit |-> (s2_hit_state != LS_I));
+
+  // a pending way is never a victim
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_victim_valid |-> !s2_pending_ways[s2_victim_way[WayWidth-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid |-> (s2_victim_valid == (s2_pending_ways != '1)));
+
+  // touches belong to a lookup in s2
+  assert property (@(posedge clk) disable iff (!rst_n) s2_touch_valid |-> s2_valid);
+
+endmodule
+
+bind ntw_tag_pipe ntw_tag_pipe_sva #(
+    .Ways(Cfg.num_ways)
+) u_tag_pipe_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sweep_done(sweep_done),
+    .s1_valid(s1_valid),
+    .wr_valid(wr_valid),
+    .s2_valid(s2_valid),
+    .s2_way_hit(s2_way_hit),
+    .s2_way_ce(s2_way_ce),
+    .s2_hit(s2_hit),
+    .s2_hit_state(s2_hit_state),
+    .s2_pending_ways(s2_pending_ways),
+    .s2_victim_valid(s2_victim_valid),
+    .s2_victim_way(s2_victim_way),
+    .s2_touch_valid(s2_touch_valid),
+    .s2_touch_way(s2_touch_way),
+    .wr_way(wr_way)
+);
