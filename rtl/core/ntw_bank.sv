@@ -445,7 +445,8 @@ module ntw_bank
       mshr_match_s2_q <= mshr_match_s1;
       mshr_match_index_s2_q <= mshr_match_index_s1;
       pending_ways_s2_q <= pending_ways_s1;
-      evict_match_s2_q <= evict_match_s1;
+      evict_match_s2_q <= evict_match_s1
+          && !(evict_release_valid && (evict_release_entry == evict_match_entry_s1));
       evict_match_entry_s2_q <= evict_match_entry_s1;
       evict_match_data_valid_s2_q <= evict_match_data_valid_s1;
       evict_match_dirty_s2_q <= (evict_match_class_s1 != LC_DEV_BIAS);
@@ -483,6 +484,7 @@ module ntw_bank
   logic atomic_s2;
   logic own_s2;
   logic mshr_live_s2;
+  logic evict_live_s2;
   logic state_ok_s2;
   logic victim_dirty_s2;
   logic [LineAddrWidth-1:0] victim_line_s2;
@@ -517,6 +519,10 @@ module ntw_bank
   assign atomic_s2 = op_s2_q.entry.is_group || is_atomic(op_code_s2);
   assign own_s2 = op_s2_q.entry.is_group || needs_own(op_code_s2);
   assign mshr_live_s2 = mshr_match_s2_q && mshr_valid[mshr_match_index_s2_q];
+
+  // an eviction entry released while the operation moved to s2 no longer holds the line
+  assign evict_live_s2 = evict_match_s2_q
+      && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
   assign victim_dirty_s2 = victim_state_s2 inside {LS_M, LS_DD};
   assign victim_line_s2 = line_of(BankIdWidth'(BankId), set_s2_q, victim_tag_s2, BankBits);
@@ -553,7 +559,7 @@ module ntw_bank
     end else if (req_s2) begin
       if (mshr_live_s2) begin
         do_park_s2 = 1'b1;
-      end else if (state_ok_s2 && !evict_match_s2_q) begin
+      end else if (state_ok_s2 && !evict_live_s2) begin
         do_hit_s2 = 1'b1;
       end else if (hit_s2 && own_s2 && (hit_state_s2 == LS_S)) begin
         do_alloc_s2 = 1'b1;
@@ -564,7 +570,7 @@ module ntw_bank
       end else begin
         do_alloc_s2 = 1'b1;
         do_park_s2 = 1'b1;
-        do_evict_wait_s2 = evict_match_s2_q;
+        do_evict_wait_s2 = evict_live_s2;
         do_evict_alloc_s2 = victim_dirty_s2;
       end
     end
@@ -577,9 +583,9 @@ module ntw_bank
     if (op_s2_q.valid && (op_s2_q.kind == OPK_SNOOP)) begin
       if (!op_s2_q.from_mshr && mshr_live_s2 && mshr_granted[mshr_match_index_s2_q]) begin
         do_snoop_park_s2 = 1'b1;
-      end else if (evict_match_s2_q && !evict_match_data_valid_s2_q) begin
+      end else if (evict_live_s2 && !evict_match_data_valid_s2_q) begin
         do_snoop_defer_s2 = 1'b1;
-      end else if (evict_match_s2_q) begin
+      end else if (evict_live_s2) begin
         do_snoop_from_evict_s2 = 1'b1;
         do_snoop_answer_s2 = 1'b1;
       end else begin
@@ -1090,11 +1096,27 @@ module ntw_bank
       .evict_bank_release_line(evict_release_line)
   );
 
-  // host request channel: writebacks first, since they free entries
-  assign bank_host_req_valid = evict_host_req_valid || mshr_host_req_valid;
-  assign bank_host_req = evict_host_req_valid ? evict_host_req : mshr_host_req;
-  assign host_evict_req_ready = host_bank_req_ready;
-  assign host_mshr_req_ready = host_bank_req_ready && !evict_host_req_valid;
+  // host request channel: writebacks first since they free entries, and a request that was
+  // presented stays until it is taken
+  logic host_mux_locked_q;
+  logic host_mux_evict_q;
+  logic host_mux_evict;
+
+  assign host_mux_evict = host_mux_locked_q ? host_mux_evict_q : evict_host_req_valid;
+  assign bank_host_req_valid = host_mux_evict ? evict_host_req_valid : mshr_host_req_valid;
+  assign bank_host_req = host_mux_evict ? evict_host_req : mshr_host_req;
+  assign host_evict_req_ready = host_bank_req_ready && host_mux_evict;
+  assign host_mshr_req_ready = host_bank_req_ready && !host_mux_evict;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_mux_locked_q <= 1'b0;
+      host_mux_evict_q  <= 1'b0;
+    end else begin
+      host_mux_locked_q <= bank_host_req_valid && !host_bank_req_ready;
+      host_mux_evict_q  <= host_mux_evict;
+    end
+  end
 
   // counters, counted once per queue entry at s2
   always_comb begin

@@ -24,27 +24,24 @@ module ntw_bank_reply
     output lane_rsp_t [Ports-1:0] bank_port_rsp
 );
 
-  for (genvar port = 0; port < Ports; port++) begin : g_lane
-    logic [SlotWidth-1:0] reserved_q;
-    logic [SlotWidth-1:0] occupied;
-    // read only by the bound checker, since reservations keep the lane from overflowing
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic lane_push_ready;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic reserve;
-    logic consume;
+  logic [Ports-1:0][SlotWidth-1:0] reserved_q;
+  logic [Ports-1:0][SlotWidth-1:0] occupied;
+  // read only by the bound checker, since reservations keep a lane from overflowing
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Ports-1:0] lane_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    assign reserve = issue_reply_reserve_s0[port];
-    assign consume = decide_reply_release_s2[port] || pipe_reply_valid_s7[port];
-    assign reply_issue_available[port] = (32'(reserved_q) + 32'(occupied)) < LaneDepth;
+  for (genvar port = 0; port < Ports; port++) begin : g_lane
+    assign reply_issue_available[port] = (32'(reserved_q[port]) + 32'(occupied[port])) < LaneDepth;
 
     // a reservation ends either at s2 or when its response is pushed at s7
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        reserved_q <= '0;
-      end else if (reserve || consume) begin
-        reserved_q <= reserved_q + SlotWidth'(reserve) - SlotWidth'(decide_reply_release_s2[port])
-            - SlotWidth'(pipe_reply_valid_s7[port]);
+        reserved_q[port] <= '0;
+      end else if (issue_reply_reserve_s0[port] || decide_reply_release_s2[port]
+                   || pipe_reply_valid_s7[port]) begin
+        reserved_q[port] <= reserved_q[port] + SlotWidth'(issue_reply_reserve_s0[port])
+            - SlotWidth'(decide_reply_release_s2[port]) - SlotWidth'(pipe_reply_valid_s7[port]);
       end
     end
 
@@ -55,12 +52,12 @@ module ntw_bank_reply
         .clk(clk),
         .rst_n(rst_n),
         .push_valid(pipe_reply_valid_s7[port]),
-        .push_ready(lane_push_ready),
+        .push_ready(lane_push_ready[port]),
         .push_data(pipe_reply_rsp_s7[port]),
         .pop_valid(bank_port_rsp_valid[port]),
         .pop_ready(port_bank_rsp_ready[port]),
         .pop_data(bank_port_rsp[port]),
-        .count(occupied)
+        .count(occupied[port])
     );
   end
 

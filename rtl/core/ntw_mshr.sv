@@ -7,6 +7,7 @@ module ntw_mshr
     localparam int unsigned Ways = Cfg.num_ways,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1,
     localparam int unsigned CountWidth = $clog2(Mshrs + 1),
     localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
 ) (
@@ -164,11 +165,13 @@ module ntw_mshr
 
   // occupancy
   logic [Mshrs-1:0] valid;
+  logic [Mshrs-1:0][LineAddrWidth-1:0] entry_line;
   logic [Mshrs-1:0] free_mask;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_valid
     assign valid[slot] = (entry_q[slot].state != MS_IDLE);
     assign mshr_granted[slot] = entry_q[slot].granted;
+    assign entry_line[slot] = entry_q[slot].line_addr;
   end
 
   assign mshr_valid = valid;
@@ -191,13 +194,13 @@ module ntw_mshr
   always_comb begin
     mshr_pipe_pending_ways_s1 = '0;
     for (int unsigned slot = 0; slot < Mshrs; slot++) begin
-      line_match_s1[slot] = valid[slot] && (entry_q[slot].line_addr == pipe_mshr_line_s1);
+      line_match_s1[slot] = valid[slot] && (entry_line[slot] == pipe_mshr_line_s1);
       if (valid[slot] && (entry_q[slot].set == pipe_mshr_set_s1)) begin
-        mshr_pipe_pending_ways_s1[entry_q[slot].way] = 1'b1;
+        mshr_pipe_pending_ways_s1[entry_q[slot].way[WayWidth-1:0]] = 1'b1;
       end
     end
     if (decide_mshr_alloc_s2 && (decide_mshr_alloc_set_s2 == pipe_mshr_set_s1)) begin
-      mshr_pipe_pending_ways_s1[decide_mshr_alloc_way_s2] = 1'b1;
+      mshr_pipe_pending_ways_s1[decide_mshr_alloc_way_s2[WayWidth-1:0]] = 1'b1;
     end
   end
 
@@ -319,7 +322,21 @@ module ntw_mshr
       .grant(host_grant)
   );
 
-  assign host_index = index_of(host_grant);
+  // a request stays on the channel until it is taken
+  logic host_locked_q;
+  logic [IndexWidth-1:0] host_locked_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_locked_q <= 1'b0;
+      host_locked_index_q <= '0;
+    end else begin
+      host_locked_q <= mshr_host_req_valid && !host_mshr_req_ready;
+      host_locked_index_q <= host_index;
+    end
+  end
+
+  assign host_index = host_locked_q ? host_locked_index_q : index_of(host_grant);
 
   always_comb begin
     mshr_host_req_valid = (host_ready != '0);
@@ -359,7 +376,21 @@ module ntw_mshr
       .grant(mem_grant)
   );
 
-  assign mem_index = index_of(mem_grant);
+  // a request stays on the channel until it is taken
+  logic mem_locked_q;
+  logic [IndexWidth-1:0] mem_locked_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_locked_q <= 1'b0;
+      mem_locked_index_q <= '0;
+    end else begin
+      mem_locked_q <= bank_mem_rd_valid && !mem_bank_rd_ready;
+      mem_locked_index_q <= mem_index;
+    end
+  end
+
+  assign mem_index = mem_locked_q ? mem_locked_index_q : index_of(mem_grant);
   assign bank_mem_rd_valid = (mem_ready != '0);
   assign bank_mem_rd.index = MshrIdWidth'(mem_index);
   assign bank_mem_rd.line_addr = entry_q[mem_index].line_addr;
@@ -386,7 +417,21 @@ module ntw_mshr
       .grant(bias_grant)
   );
 
-  assign bias_index = index_of(bias_grant);
+  // a request stays on the channel until it is taken
+  logic bias_locked_q;
+  logic [IndexWidth-1:0] bias_locked_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bias_locked_q <= 1'b0;
+      bias_locked_index_q <= '0;
+    end else begin
+      bias_locked_q <= bank_bias_req_valid && !bias_bank_req_ready;
+      bias_locked_index_q <= bias_index;
+    end
+  end
+
+  assign bias_index = bias_locked_q ? bias_locked_index_q : index_of(bias_grant);
   assign bank_bias_req_valid = (bias_ready != '0);
   assign bank_bias_req.bank = BankIdWidth'(BankId);
   assign bank_bias_req.index = MshrIdWidth'(bias_index);
@@ -490,8 +535,8 @@ module ntw_mshr
           end
         end
 
-        // an upgrade asked for before the request went out
-        if (park_here && decide_mshr_park_own_s2) begin
+        // ownership asked for before the request is presented; once presented it stays as is
+        if (park_here && decide_mshr_park_own_s2 && (entry_q[slot].state != MS_HOST_REQ)) begin
           entry.own = 1'b1;
         end
 

@@ -1,0 +1,36 @@
+BANK_BUILD := $(BUILD)/bank
+BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
+  rtl/common/ntw_secded_enc.sv rtl/common/ntw_secded_dec.sv rtl/common/ntw_ram_1p.sv \
+  rtl/common/ntw_ram_1r1w.sv rtl/core/ntw_tag_pipe.sv rtl/core/ntw_data_array.sv \
+  rtl/core/ntw_evict_wb.sv rtl/core/ntw_mshr_replay.sv rtl/core/ntw_mshr.sv \
+  rtl/core/ntw_bank_reply.sv rtl/core/ntw_bank.sv
+BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
+  rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_bank_sva.sv \
+  rtl/assert/ntw_bank_reply_sva.sv
+BANK_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
+  -j 2 rtl/lint.vlt dv/unit/bank/bank.vlt
+BANK_SEED ?= 11
+BANK_RUN := +verilator+rand+reset+2 +verilator+seed+$(BANK_SEED)
+
+.PHONY: bank-build
+
+$(BANK_BUILD)/Vtb_bank: $(BANK_RTL) $(BANK_SVA) dv/unit/bank/tb_bank.sv dv/unit/bank/bank.vlt
+	mkdir -p $(BANK_BUILD)
+	$(VERILATOR) $(BANK_VFLAGS) --Mdir $(BANK_BUILD) --top-module tb_bank \
+	  $(BANK_RTL) $(BANK_SVA) dv/unit/bank/tb_bank.sv >$(BANK_BUILD)/build.log 2>&1 \
+	  || { cat $(BANK_BUILD)/build.log; exit 1; }
+
+bank-build: $(BANK_BUILD)/Vtb_bank
+
+# one rule per test; the knobs are plusargs of the same testbench
+bank-%: $(BANK_BUILD)/Vtb_bank
+	$< $(BANK_RUN) $(BANK_ARGS_$*) || { echo "TEST FAILED"; exit 1; }
+
+BANK_ARGS_hits := +requests=2000 +sets=4 +tags=4 +write_percent=40
+BANK_ARGS_misses := +requests=3000 +sets=2 +tags=12 +write_percent=40
+BANK_ARGS_one_set := +requests=3000 +sets=1 +tags=14 +write_percent=50 +burst_percent=60
+BANK_ARGS_host_only := +requests=3000 +sets=2 +tags=12 +device_percent=0
+BANK_ARGS_device_only := +requests=3000 +sets=2 +tags=12 +device_percent=100
+BANK_ARGS_snoops := +requests=3000 +sets=2 +tags=12 +snoop_permille=60
+BANK_ARGS_snoops_one_set := +requests=3000 +sets=1 +tags=10 +snoop_permille=100 +burst_percent=60
+BANK_ARGS_slow := +requests=1500 +sets=2 +tags=12 +max_delay=300 +ready_percent=40 +snoop_permille=20

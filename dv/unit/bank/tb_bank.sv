@@ -1,0 +1,866 @@
+module tb_bank;
+  import ntw_pkg::*;
+
+  localparam cfg_t Cfg = CfgSmall;
+  localparam int unsigned Ports = Cfg.num_ports;
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned TestBank = 1;
+  localparam int unsigned HostTagBase = 'h10;
+  localparam int unsigned DevTagBase = 'h400;
+  localparam int unsigned DevTagLimit = 'h800;
+  localparam int unsigned SnoopBound = 4000;
+  localparam int unsigned StallLimit = 20000;
+  localparam int unsigned MaxOutstanding = 48;
+
+  // knobs
+  int unsigned num_requests;
+  int unsigned num_sets;
+  int unsigned num_tags;
+  int unsigned write_percent;
+  int unsigned snoop_percent;
+  int unsigned max_delay;
+  int unsigned ready_percent;
+  int unsigned device_percent;
+  int unsigned burst_percent;
+
+  logic clk;
+  logic rst_n;
+
+  // dut ports
+  logic bank_ctrl_sweep_done;
+  logic [LineAddrWidth-1:0] ctrl_bank_devmem_base;
+  logic [LineAddrWidth-1:0] ctrl_bank_devmem_limit;
+  logic router_bank_valid;
+  bank_entry_t router_bank_entry;
+  logic bank_router_pop;
+  logic [Ports-1:0] bank_port_rsp_valid;
+  logic [Ports-1:0] port_bank_rsp_ready;
+  lane_rsp_t [Ports-1:0] bank_port_rsp;
+  logic bank_host_req_valid;
+  logic host_bank_req_ready;
+  host_req_t bank_host_req;
+  logic host_bank_rsp_valid;
+  host_rsp_t host_bank_rsp;
+  logic host_bank_snp_valid;
+  logic bank_host_snp_ready;
+  host_snp_t host_bank_snp;
+  logic bank_host_snp_rsp_valid;
+  logic host_bank_snp_rsp_ready;
+  host_snp_rsp_t bank_host_snp_rsp;
+  logic bank_mem_rd_valid;
+  logic mem_bank_rd_ready;
+  mem_rd_req_t bank_mem_rd;
+  logic mem_bank_rd_valid;
+  mem_rd_rsp_t mem_bank_rd;
+  logic bank_mem_wr_valid;
+  logic mem_bank_wr_ready;
+  mem_wr_req_t bank_mem_wr;
+  logic mem_bank_wr_rsp_valid;
+  mem_wr_rsp_t mem_bank_wr_rsp;
+  logic bank_bias_req_valid;
+  logic bias_bank_req_ready;
+  bias_req_t bank_bias_req;
+  logic bias_bank_rsp_valid;
+  bias_rsp_t bias_bank_rsp;
+  logic bank_bias_op_ready;
+  logic bank_bias_op_done_valid;
+  logic bank_bias_op_done_owned;
+  logic bank_ctrl_range_ready;
+  logic bank_ctrl_range_done;
+  bank_events_t bank_ctrl_events;
+  logic bank_ctrl_err_valid;
+  err_rec_t bank_ctrl_err;
+
+  ntw_bank #(
+      .Cfg(Cfg),
+      .BankId(TestBank)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bank_ctrl_sweep_done(bank_ctrl_sweep_done),
+      .ctrl_bank_devmem_base(ctrl_bank_devmem_base),
+      .ctrl_bank_devmem_limit(ctrl_bank_devmem_limit),
+      .router_bank_valid(router_bank_valid),
+      .router_bank_entry(router_bank_entry),
+      .bank_router_pop(bank_router_pop),
+      .bank_port_rsp_valid(bank_port_rsp_valid),
+      .port_bank_rsp_ready(port_bank_rsp_ready),
+      .bank_port_rsp(bank_port_rsp),
+      .bank_host_req_valid(bank_host_req_valid),
+      .host_bank_req_ready(host_bank_req_ready),
+      .bank_host_req(bank_host_req),
+      .host_bank_rsp_valid(host_bank_rsp_valid),
+      .host_bank_rsp(host_bank_rsp),
+      .host_bank_snp_valid(host_bank_snp_valid),
+      .bank_host_snp_ready(bank_host_snp_ready),
+      .host_bank_snp(host_bank_snp),
+      .bank_host_snp_rsp_valid(bank_host_snp_rsp_valid),
+      .host_bank_snp_rsp_ready(host_bank_snp_rsp_ready),
+      .bank_host_snp_rsp(bank_host_snp_rsp),
+      .bank_mem_rd_valid(bank_mem_rd_valid),
+      .mem_bank_rd_ready(mem_bank_rd_ready),
+      .bank_mem_rd(bank_mem_rd),
+      .mem_bank_rd_valid(mem_bank_rd_valid),
+      .mem_bank_rd(mem_bank_rd),
+      .bank_mem_wr_valid(bank_mem_wr_valid),
+      .mem_bank_wr_ready(mem_bank_wr_ready),
+      .bank_mem_wr(bank_mem_wr),
+      .mem_bank_wr_rsp_valid(mem_bank_wr_rsp_valid),
+      .mem_bank_wr_rsp(mem_bank_wr_rsp),
+      .bank_bias_req_valid(bank_bias_req_valid),
+      .bias_bank_req_ready(bias_bank_req_ready),
+      .bank_bias_req(bank_bias_req),
+      .bias_bank_rsp_valid(bias_bank_rsp_valid),
+      .bias_bank_rsp(bias_bank_rsp),
+      .bias_bank_op_valid(1'b0),
+      .bank_bias_op_ready(bank_bias_op_ready),
+      .bias_bank_op('0),
+      .bank_bias_op_done_valid(bank_bias_op_done_valid),
+      .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .ctrl_bank_range_valid(1'b0),
+      .bank_ctrl_range_ready(bank_ctrl_range_ready),
+      .ctrl_bank_range('0),
+      .bank_ctrl_range_done(bank_ctrl_range_done),
+      .bank_ctrl_events(bank_ctrl_events),
+      .bank_ctrl_err_valid(bank_ctrl_err_valid),
+      .bank_ctrl_err(bank_ctrl_err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned errors;
+  int unsigned checks;
+  longint unsigned cycle;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // address pool: lines of this bank in a few sets, host and device tags
+  typedef logic [LineAddrWidth-1:0] line_t;
+  typedef logic [DataWidth-1:0] data_t;
+
+  line_t pool[$];
+  line_t window_base;
+  line_t window_limit;
+
+  function automatic line_t make_line(input int unsigned set, input int unsigned tag);
+    return line_of(BankIdWidth'(TestBank), SetIdxWidth'(set), LineTagWidth'(tag), BankBits);
+  endfunction
+
+  function automatic logic is_devmem(input line_t line);
+    return (line >= window_base) && (line < window_limit);
+  endfunction
+
+  // device bias for pages with address bit 16 set
+  function automatic logic page_device_bias(input logic [PageAddrWidth-1:0] page);
+    return page[4];
+  endfunction
+
+  function automatic data_t initial_data(input line_t line);
+    data_t value;
+    for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      value[word*64+:64] = {line[31:0] ^ 32'h5a5a_0000, 32'(word) ^ 32'hc3c3_1234};
+    end
+    return value;
+  endfunction
+
+  // backing stores
+  data_t host_memory  [line_t];
+  data_t device_memory[line_t];
+
+  function automatic data_t load_backing(input line_t line);
+    if (is_devmem(line)) begin
+      if (!device_memory.exists(line)) begin
+        device_memory[line] = initial_data(line);
+      end
+      return device_memory[line];
+    end
+    if (!host_memory.exists(line)) begin
+      host_memory[line] = initial_data(line);
+    end
+    return host_memory[line];
+  endfunction
+
+  function automatic void store_backing(input line_t line, input data_t value);
+    if (is_devmem(line)) begin
+      device_memory[line] = value;
+    end else begin
+      host_memory[line] = value;
+    end
+  endfunction
+
+  // reference: every line's write history from its owner port
+  data_t history[line_t][$];
+  int unsigned acked_version[line_t];
+
+  function automatic int unsigned owner_port(input line_t line);
+    return int'(line[9:8] ^ line[13:12]) % Ports;
+  endfunction
+
+  function automatic void touch_history(input line_t line);
+    if (!history.exists(line)) begin
+      history[line].push_back(initial_data(line));
+      acked_version[line] = 0;
+    end
+  endfunction
+
+  typedef struct {
+    bit busy;
+    bit is_write;
+    line_t line;
+    int unsigned low_version;
+    int unsigned write_version;
+    int unsigned port_sequence;
+  } outstanding_t;
+
+  outstanding_t outstanding[Ports][1024];
+  int unsigned outstanding_count[Ports];
+  int unsigned next_tag[Ports];
+  int unsigned port_sequence[Ports];
+  int unsigned last_write_version[Ports][line_t];
+  int unsigned issued;
+  int unsigned completed;
+
+  typedef struct {
+    int unsigned order_index;
+    int unsigned version;
+  } observation_t;
+
+  observation_t observed[Ports][line_t][$];
+
+  bank_entry_t request_queue[$];
+
+  function automatic data_t random_data();
+    data_t value;
+    for (int unsigned word = 0; word < DataWidth / 32; word++) begin
+      value[word*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [ByteEnWidth-1:0] random_enables();
+    logic [ByteEnWidth-1:0] enables;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: enables = '1;
+      1: enables = '0;
+      default: begin
+        for (int unsigned chunk = 0; chunk < ByteEnWidth / 32; chunk++) begin
+          enables[chunk*32+:32] = $urandom;
+        end
+      end
+    endcase
+    return enables;
+  endfunction
+
+  // build one request; false when the port has no tag free
+  function automatic bit make_request(input int unsigned port, input line_t line,
+                                      input bit is_write, input bit quiet);
+    bank_entry_t entry;
+    int unsigned tag;
+    data_t merged;
+    if (outstanding_count[port] >= MaxOutstanding) begin
+      return 0;
+    end
+    tag = next_tag[port];
+    if (outstanding[port][tag].busy) begin
+      return 0;
+    end
+    next_tag[port] = (tag + 1) % 1024;
+    touch_history(line);
+    entry = '0;
+    entry.line_addr = line;
+    entry.port = PortIdWidth'(port);
+    entry.member[port].valid = 1'b1;
+    entry.member[port].op = is_write ? OP_WRITE : OP_READ;
+    entry.member[port].tag = ReqTagWidth'(tag);
+    outstanding[port][tag].busy = 1;
+    outstanding[port][tag].is_write = is_write;
+    outstanding[port][tag].line = line;
+    outstanding[port][tag].port_sequence = port_sequence[port]++;
+    outstanding[port][tag].low_version = acked_version[line];
+    if (last_write_version[port].exists(
+            line
+        ) && last_write_version[port][line] > outstanding[port][tag].low_version) begin
+      outstanding[port][tag].low_version = last_write_version[port][line];
+    end
+    if (is_write) begin
+      entry.data = random_data();
+      entry.be = random_enables();
+      merged = history[line][$];
+      for (int unsigned byte_idx = 0; byte_idx < ByteEnWidth; byte_idx++) begin
+        if (entry.be[byte_idx]) begin
+          merged[byte_idx*8+:8] = entry.data[byte_idx*8+:8];
+        end
+      end
+      history[line].push_back(merged);
+      outstanding[port][tag].write_version = history[line].size() - 1;
+      last_write_version[port][line] = history[line].size() - 1;
+    end
+    outstanding_count[port]++;
+    if (!quiet) begin
+      issued++;
+    end
+    request_queue.push_back(entry);
+    return 1;
+  endfunction
+
+  // queue head
+  assign router_bank_valid = (request_queue.size() != 0);
+  assign router_bank_entry = (request_queue.size() != 0) ? request_queue[0] : '0;
+
+  // response lanes
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (bank_port_rsp_valid[port] && port_bank_rsp_ready[port]) begin
+          check_response(port, bank_port_rsp[port]);
+        end
+      end
+    end
+  end
+
+  function automatic void check_response(input int unsigned port, input lane_rsp_t rsp);
+    outstanding_t entry;
+    int unsigned tag;
+    int found;
+    tag   = int'(rsp.tag);
+    entry = outstanding[port][tag];
+    checks++;
+    if (!entry.busy) begin
+      fail($sformatf("port %0d: response with tag %0d that is not outstanding", port, tag));
+      return;
+    end
+    outstanding[port][tag].busy = 0;
+    outstanding_count[port]--;
+    completed++;
+    if (rsp.status != ST_OK) begin
+      fail($sformatf("port %0d tag %0d line %h: status %0d", port, tag, entry.line, rsp.status));
+      return;
+    end
+    if (entry.is_write) begin
+      if (rsp.data != '0) begin
+        fail($sformatf("port %0d tag %0d: write reply data not zero", port, tag));
+      end
+      if (entry.write_version > acked_version[entry.line]) begin
+        acked_version[entry.line] = entry.write_version;
+      end
+      return;
+    end
+    found = -1;
+    for (
+        int version = int'(history[entry.line].size()) - 1;
+        version >= int'(entry.low_version);
+        version--
+    ) begin
+      if (history[entry.line][version] == rsp.data) begin
+        found = version;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf(
+           "port %0d tag %0d line %h: read data matches no version in [%0d, %0d]",
+           port,
+           tag,
+           entry.line,
+           entry.low_version,
+           history[entry.line].size() - 1
+           ));
+      return;
+    end
+    observed[port][entry.line].push_back('{order_index: entry.port_sequence, version: found});
+  endfunction
+
+  // device memory: reads and writes with random delays
+  typedef struct {
+    longint unsigned due;
+    logic [MshrIdWidth-1:0] index;
+    line_t line;
+  } mem_job_t;
+
+  mem_job_t mem_reads [$];
+  mem_job_t mem_writes[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bank_mem_rd_valid && mem_bank_rd_ready) begin
+        if (!is_devmem(bank_mem_rd.line_addr)) begin
+          fail($sformatf("device read of host line %h", bank_mem_rd.line_addr));
+        end
+        mem_reads.push_back('{due: cycle + $urandom_range(1, max_delay), index: bank_mem_rd.index,
+                            line: bank_mem_rd.line_addr});
+      end
+      if (bank_mem_wr_valid && mem_bank_wr_ready) begin
+        if (!is_devmem(bank_mem_wr.line_addr)) begin
+          fail($sformatf("device write of host line %h", bank_mem_wr.line_addr));
+        end
+        device_memory[bank_mem_wr.line_addr] = bank_mem_wr.data;
+        mem_writes.push_back('{due: cycle + $urandom_range(1, max_delay),
+                             index: bank_mem_wr.index, line: bank_mem_wr.line_addr});
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    mem_bank_rd_valid <= 1'b0;
+    mem_bank_wr_rsp_valid <= 1'b0;
+    mem_bank_rd_ready <= ($urandom_range(0, 99) < ready_percent);
+    mem_bank_wr_ready <= ($urandom_range(0, 99) < ready_percent);
+    for (int job = 0; job < mem_reads.size(); job++) begin
+      if (mem_reads[job].due <= cycle) begin
+        mem_bank_rd_valid <= 1'b1;
+        mem_bank_rd <= '{
+            index: mem_reads[job].index,
+            data: load_backing(mem_reads[job].line),
+            poison: 1'b0,
+            error: 1'b0
+        };
+        mem_reads.delete(job);
+        break;
+      end
+    end
+    for (int job = 0; job < mem_writes.size(); job++) begin
+      if (mem_writes[job].due <= cycle) begin
+        mem_bank_wr_rsp_valid <= 1'b1;
+        mem_bank_wr_rsp <= '{index: mem_writes[job].index, error: 1'b0};
+        mem_writes.delete(job);
+        break;
+      end
+    end
+  end
+
+  // bias tracker
+  mem_job_t bias_jobs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && bank_bias_req_valid && bias_bank_req_ready) begin
+      if (bank_bias_req.bank != BankIdWidth'(TestBank)) begin
+        fail("bias lookup names another bank");
+      end
+      bias_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), index: bank_bias_req.index,
+                          line: line_t'({bank_bias_req.page, 6'd0})});
+    end
+  end
+
+  always @(negedge clk) begin
+    bias_bank_rsp_valid <= 1'b0;
+    bias_bank_req_ready <= ($urandom_range(0, 99) < ready_percent);
+    for (int job = 0; job < bias_jobs.size(); job++) begin
+      if (bias_jobs[job].due <= cycle) begin
+        bias_bank_rsp_valid <= 1'b1;
+        bias_bank_rsp <= '{
+            index: bias_jobs[job].index,
+            device_bias: page_device_bias(bias_jobs[job].line[LineAddrWidth-1-:PageAddrWidth])
+        };
+        bias_jobs.delete(job);
+        break;
+      end
+    end
+  end
+
+  // host: grants, writeback acknowledgements and snoops
+  typedef enum {
+    HV_I,
+    HV_S,
+    HV_E
+  } host_view_e;
+
+  typedef struct {
+    longint unsigned due;
+    host_req_t req;
+  } host_job_t;
+
+  host_job_t host_jobs[$];
+  host_view_e host_view[line_t];
+  bit snoop_busy[line_t];
+  longint unsigned snoop_start[64];
+  line_t snoop_line[64];
+  bit snoop_id_busy[64];
+  host_snp_t snoop_pending[$];
+  int unsigned snoops_sent;
+  int unsigned snoops_answered;
+
+  always @(posedge clk) begin
+    if (rst_n && bank_host_req_valid && host_bank_req_ready) begin
+      if (bank_host_req.id.bank != BankIdWidth'(TestBank)) begin
+        fail("host request names another bank");
+      end
+      if (bank_host_req.op == HREQ_WRITEBACK) begin
+        if (bank_host_req.has_data) begin
+          if (is_devmem(bank_host_req.line_addr)) begin
+            fail("writeback with data for a device memory line");
+          end
+          host_memory[bank_host_req.line_addr] = bank_host_req.data;
+        end
+        host_view[bank_host_req.line_addr] = HV_I;
+      end
+      host_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), req: bank_host_req});
+    end
+  end
+
+  always @(negedge clk) begin
+    host_bank_rsp_valid <= 1'b0;
+    host_bank_req_ready <= ($urandom_range(0, 99) < ready_percent);
+    for (int job = 0; job < host_jobs.size(); job++) begin
+      host_req_t req;
+      host_rsp_t rsp;
+      line_t line;
+      req  = host_jobs[job].req;
+      line = req.line_addr;
+      if ((host_jobs[job].due <= cycle) && !(snoop_busy.exists(line) && snoop_busy[line])) begin
+        rsp = '0;
+        rsp.id = req.id;
+        if (req.op == HREQ_WRITEBACK) begin
+          rsp.op = HRSP_WB_ACK;
+        end else begin
+          case (req.op)
+            HREQ_RD_SHARED: rsp.op = ($urandom_range(0, 1) != 0) ? HRSP_GRANT_S : HRSP_GRANT_E;
+            default: rsp.op = ($urandom_range(0, 1) != 0) ? HRSP_GRANT_E : HRSP_GRANT_M;
+          endcase
+          if (is_devmem(line)) begin
+            rsp.has_data = ($urandom_range(0, 1) != 0);
+          end else if (req.op == HREQ_UPGRADE) begin
+            rsp.has_data = !(host_view.exists(line) && host_view[line] == HV_S) ||
+                ($urandom_range(0, 1) != 0);
+          end else begin
+            rsp.has_data = 1'b1;
+          end
+          rsp.data = load_backing(line);
+          host_view[line] = (rsp.op == HRSP_GRANT_S) ? HV_S : HV_E;
+        end
+        host_bank_rsp_valid <= 1'b1;
+        host_bank_rsp <= rsp;
+        host_jobs.delete(job);
+        break;
+      end
+    end
+  end
+
+  // snoop injection on host-coherent lines that have no grant waiting
+  bit snoops_enabled;
+
+  always @(negedge clk) begin
+    if (rst_n && snoops_enabled && bank_ctrl_sweep_done && (snoop_pending.size() == 0)
+        && ($urandom_range(
+            0, 999
+        ) < snoop_percent)) begin
+      line_t line;
+      int id;
+      bit grant_queued;
+      line = pool[$urandom_range(0, pool.size()-1)];
+      id   = -1;
+      for (int candidate = 0; candidate < 64; candidate++) begin
+        if (!snoop_id_busy[candidate]) begin
+          id = candidate;
+          break;
+        end
+      end
+      grant_queued = 0;
+      foreach (host_jobs[job]) begin
+        if (host_jobs[job].req.line_addr == line) begin
+          grant_queued = 1;
+        end
+      end
+      if (!(is_devmem(
+              line
+          ) && page_device_bias(
+              line[LineAddrWidth-1-:PageAddrWidth]
+          )) && !(snoop_busy.exists(
+              line
+          ) && snoop_busy[line]) && (id >= 0) && !grant_queued) begin
+        host_snp_t snoop;
+        snoop.op = ($urandom_range(0, 1) != 0) ? SNP_INV : SNP_SHARED;
+        snoop.id = SnoopIdWidth'(id);
+        snoop.line_addr = line;
+        snoop_busy[line] = 1;
+        snoop_id_busy[id] = 1;
+        snoop_line[id] = line;
+        snoop_pending.push_back(snoop);
+      end
+    end
+    host_bank_snp_valid <= (snoop_pending.size() != 0);
+    if (snoop_pending.size() != 0) begin
+      host_bank_snp <= snoop_pending[0];
+    end
+    host_bank_snp_rsp_ready <= ($urandom_range(0, 99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && host_bank_snp_valid && bank_host_snp_ready) begin
+      snoop_start[host_bank_snp.id] = cycle;
+      void'(snoop_pending.pop_front());
+      snoops_sent++;
+    end
+    if (rst_n && bank_host_snp_rsp_valid && host_bank_snp_rsp_ready) begin
+      int unsigned id;
+      line_t line;
+      id = int'(bank_host_snp_rsp.id);
+      checks++;
+      if (!snoop_id_busy[id]) begin
+        fail($sformatf("snoop response with id %0d that is not outstanding", id));
+      end else begin
+        line = snoop_line[id];
+        if (cycle - snoop_start[id] > SnoopBound) begin
+          fail($sformatf("snoop %0d answered after %0d cycles", id, cycle - snoop_start[id]));
+        end
+        if (bank_host_snp_rsp.has_data) begin
+          store_backing(line, bank_host_snp_rsp.data);
+        end
+        host_view[line]   = (bank_host_snp_rsp.op == SRSP_S) ? HV_S : HV_I;
+        snoop_busy[line]  = 0;
+        snoop_id_busy[id] = 0;
+        snoops_answered++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      port_bank_rsp_ready[port] <= ($urandom_range(0, 99) < ready_percent);
+    end
+  end
+
+  // pop the queue head
+  always @(posedge clk) begin
+    if (rst_n && bank_router_pop) begin
+      if (request_queue.size() == 0) begin
+        fail("pop of an empty queue");
+      end else begin
+        void'(request_queue.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // watchdog: requests waiting with no response for too long end the test
+  int unsigned watch_completed;
+  longint unsigned watch_cycle;
+
+  always @(posedge clk) begin
+    if ((completed != watch_completed) || ((outstanding_total() == 0)
+        && (request_queue.size() == 0))) begin
+      watch_completed <= completed;
+      watch_cycle <= cycle;
+    end else if (cycle - watch_cycle > StallLimit) begin
+      fail($sformatf(
+           "no response for %0d cycles, %0d requests outstanding, %0d queued",
+           StallLimit,
+           outstanding_total(),
+           request_queue.size()
+           ));
+      dump_outstanding();
+      $display("TEST FAILED");
+      $fatal(1, "hang");
+    end
+  end
+
+  function automatic void dump_outstanding();
+    for (int unsigned slot = 0; slot < Cfg.num_mshrs; slot++) begin
+      if (dut.u_mshr.valid[slot]) begin
+        $display("  mshr %0d: state %0d line %h class %0d own %0d upgrade %0d copy %0d granted %0d",
+                 slot, dut.u_mshr.entry_q[slot].state, dut.u_mshr.entry_q[slot].line_addr,
+                 dut.u_mshr.entry_q[slot].line_class, dut.u_mshr.entry_q[slot].own,
+                 dut.u_mshr.entry_q[slot].upgrade, dut.u_mshr.entry_q[slot].copy,
+                 dut.u_mshr.entry_q[slot].granted);
+        $display("    fill issued %0d done %0d busy %0d snoop %0d ahead %0d list %0d",
+                 dut.u_mshr.entry_q[slot].fill_issued, dut.u_mshr.entry_q[slot].fill_done,
+                 dut.u_mshr.entry_q[slot].replay_busy, dut.u_mshr.entry_q[slot].snoop_valid,
+                 dut.u_mshr.entry_q[slot].snoop_ahead, dut.u_mshr.list_count[slot]);
+      end
+    end
+    $display("  window count %0d issued %0d hold %0d", dut.window_count_q, dut.window_issued_q,
+             dut.window_hold_q);
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned tag = 0; tag < 1024; tag++) begin
+        if (outstanding[port][tag].busy) begin
+          $display("  outstanding port %0d tag %0d line %h write %0d", port, tag,
+                   outstanding[port][tag].line, outstanding[port][tag].is_write);
+        end
+      end
+    end
+  endfunction
+
+  // traffic
+  task automatic random_traffic(input int unsigned count);
+    int unsigned made;
+    made = 0;
+    while (made < count) begin
+      @(negedge clk);
+      if (request_queue.size() < 8) begin
+        int unsigned bursts;
+        bursts = ($urandom_range(0, 99) < burst_percent) ? 3 : 1;
+        for (int unsigned burst = 0; burst < bursts && made < count; burst++) begin
+          line_t line;
+          int unsigned port;
+          bit is_write;
+          line = pool[$urandom_range(0, pool.size()-1)];
+          is_write = ($urandom_range(0, 99) < write_percent);
+          port = is_write ? owner_port(line) : $urandom_range(0, Ports - 1);
+          if (make_request(port, line, is_write, 0)) begin
+            made++;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic drain(input string phase);
+    longint unsigned start;
+    int unsigned last_completed;
+    longint unsigned last_progress;
+    start = cycle;
+    last_completed = completed;
+    last_progress = cycle;
+    while ((request_queue.size() != 0) || (outstanding_total() != 0)
+           || (snoop_pending.size() != 0) || snoops_open()) begin
+      @(negedge clk);
+      if (completed != last_completed) begin
+        last_completed = completed;
+        last_progress  = cycle;
+      end
+      if (cycle - last_progress > StallLimit) begin
+        fail($sformatf(
+             "%s: no progress for %0d cycles, %0d requests outstanding, %0d queued",
+             phase,
+             StallLimit,
+             outstanding_total(),
+             request_queue.size()
+             ));
+        return;
+      end
+    end
+  endtask
+
+  function automatic int unsigned outstanding_total();
+    int unsigned total;
+    total = 0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      total += outstanding_count[port];
+    end
+    return total;
+  endfunction
+
+  function automatic bit snoops_open();
+    for (int id = 0; id < 64; id++) begin
+      if (snoop_id_busy[id]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // per-port order: later reads of a line never see an older version
+  function automatic void check_port_order();
+    for (int unsigned port = 0; port < Ports; port++) begin
+      foreach (observed[port][line]) begin
+        observation_t list[$];
+        list = observed[port][line];
+        list.sort() with (item.order_index);
+        for (int index = 1; index < list.size(); index++) begin
+          checks++;
+          if (list[index].version < list[index-1].version) begin
+            fail($sformatf(
+                 "port %0d line %h: read saw version %0d after version %0d",
+                 port,
+                 line,
+                 list[index].version,
+                 list[index-1].version
+                 ));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // final contents: one read of every line after the traffic has drained
+  task automatic final_readback();
+    foreach (history[line]) begin
+      int unsigned port;
+      port = owner_port(line);
+      while (!make_request(
+          port, line, 0, 1
+      )) begin
+        @(negedge clk);
+      end
+      // the read must see the last version
+      outstanding[port][(next_tag[port]+1023)%1024].low_version = history[line].size() - 1;
+      while (request_queue.size() >= 8) begin
+        @(negedge clk);
+      end
+    end
+    drain("final readback");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("requests=%d", num_requests)) num_requests = 3000;
+    if (!$value$plusargs("sets=%d", num_sets)) num_sets = 2;
+    if (!$value$plusargs("tags=%d", num_tags)) num_tags = 12;
+    if (!$value$plusargs("write_percent=%d", write_percent)) write_percent = 40;
+    if (!$value$plusargs("snoop_permille=%d", snoop_percent)) snoop_percent = 0;
+    if (!$value$plusargs("max_delay=%d", max_delay)) max_delay = 40;
+    if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 80;
+    if (!$value$plusargs("device_percent=%d", device_percent)) device_percent = 50;
+    if (!$value$plusargs("burst_percent=%d", burst_percent)) burst_percent = 30;
+    snoops_enabled = (snoop_percent != 0);
+
+    window_base = make_line(0, DevTagBase) & ~line_t'((1 << 16) - 1);
+    window_limit = make_line(0, DevTagLimit) & ~line_t'((1 << 16) - 1);
+    ctrl_bank_devmem_base = window_base;
+    ctrl_bank_devmem_limit = window_limit;
+
+    for (int unsigned set = 0; set < num_sets; set++) begin
+      for (int unsigned tag = 0; tag < num_tags; tag++) begin
+        int unsigned base;
+        base = ((tag * 100) / num_tags < device_percent) ? DevTagBase : HostTagBase;
+        pool.push_back(make_line(set * 37 + 5, base + tag * 3));
+      end
+    end
+
+    errors = 0;
+    checks = 0;
+    watch_completed = 0;
+    watch_cycle = 0;
+    cycle = 0;
+    issued = 0;
+    completed = 0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      outstanding_count[port] = 0;
+      next_tag[port] = 0;
+      port_sequence[port] = 0;
+    end
+    host_bank_snp_valid = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait (bank_ctrl_sweep_done);
+    @(negedge clk);
+
+    random_traffic(num_requests);
+    drain("traffic");
+    snoops_enabled = 0;
+    drain("snoops");
+    final_readback();
+    check_port_order();
+
+    $display("RESULT %0d requests, %0d checks, %0d snoops answered, %0d cycles", completed, checks,
+             snoops_answered, cycle);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,108 @@
+module ntw_bank_sva
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    parameter int unsigned WindowDepth = 4,
+    localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic router_bank_valid,
+    input logic bank_router_pop,
+    input logic req_s2,
+    input logic from_replay_s2,
+    input logic do_hit_s2,
+    input logic do_park_s2,
+    input logic do_alloc_s2,
+    input logic do_rearm_s2,
+    input logic cancel_s2,
+    input logic mshr_live_s2,
+    input logic do_evict_alloc_s2,
+    input logic [$clog2(Cfg.evict_entries + 1)-1:0] evict_free_count,
+    input logic do_snoop_defer_s2,
+    input logic defer_push_ready,
+    input logic snoop_push_s7,
+    input logic snoop_rsp_push_ready,
+    input logic [WindowCountWidth-1:0] window_count_q,
+    input logic [WindowCountWidth-1:0] window_issued_q,
+    input logic bank_host_req_valid,
+    input logic host_bank_req_ready,
+    input host_req_t bank_host_req,
+    input logic bank_host_snp_rsp_valid,
+    input logic host_bank_snp_rsp_ready,
+    input host_snp_rsp_t bank_host_snp_rsp
+);
+
+  // the queue head is popped only when presented
+  assert property (@(posedge clk) disable iff (!rst_n) bank_router_pop |-> router_bank_valid);
+
+  // every request at s2 ends in exactly one way: done, parked, re-armed or sent again
+  assert property (@(posedge clk) disable iff (!rst_n) req_s2 && !from_replay_s2 |-> $onehot(
+      {do_hit_s2, do_park_s2, cancel_s2}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) req_s2 && from_replay_s2 |-> $onehot(
+      {do_hit_s2, do_rearm_s2}
+  ));
+
+  // a line with an mshr never gets a second one
+  assert property (@(posedge clk) disable iff (!rst_n) do_alloc_s2 |-> !mshr_live_s2);
+
+  // eviction entries, deferred snoops and snoop responses never overflow
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_evict_alloc_s2 |-> (evict_free_count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) do_snoop_defer_s2 |-> defer_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_push_s7 |-> snoop_rsp_push_ready);
+
+  // issue window bounds
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (window_count_q <= WindowCountWidth'(WindowDepth)) && (window_issued_q <= window_count_q));
+
+  // outputs hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_host_req_valid && !host_bank_req_ready |=> bank_host_req_valid
+        && $stable(
+      bank_host_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_host_snp_rsp_valid && !host_bank_snp_rsp_ready |=> bank_host_snp_rsp_valid
+        && $stable(
+      bank_host_snp_rsp
+  ));
+
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_s2);
+  cover property (@(posedge clk) disable iff (!rst_n) do_snoop_defer_s2);
+  cover property (@(posedge clk) disable iff (!rst_n) do_evict_alloc_s2);
+
+endmodule
+
+bind ntw_bank ntw_bank_sva #(
+    .Cfg(Cfg),
+    .WindowDepth(WindowDepth)
+) u_bank_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .router_bank_valid(router_bank_valid),
+    .bank_router_pop(bank_router_pop),
+    .req_s2(req_s2),
+    .from_replay_s2(op_s2_q.from_replay),
+    .do_hit_s2(do_hit_s2),
+    .do_park_s2(do_park_s2),
+    .do_alloc_s2(do_alloc_s2),
+    .do_rearm_s2(do_rearm_s2),
+    .cancel_s2(cancel_s2),
+    .mshr_live_s2(mshr_live_s2),
+    .do_evict_alloc_s2(do_evict_alloc_s2),
+    .evict_free_count(evict_free_count),
+    .do_snoop_defer_s2(do_snoop_defer_s2),
+    .defer_push_ready(defer_push_ready),
+    .snoop_push_s7(snoop_push_s7),
+    .snoop_rsp_push_ready(snoop_rsp_push_ready),
+    .window_count_q(window_count_q),
+    .window_issued_q(window_issued_q),
+    .bank_host_req_valid(bank_host_req_valid),
+    .host_bank_req_ready(host_bank_req_ready),
+    .bank_host_req(bank_host_req),
+    .bank_host_snp_rsp_valid(bank_host_snp_rsp_valid),
+    .host_bank_snp_rsp_ready(host_bank_snp_rsp_ready),
+    .bank_host_snp_rsp(bank_host_snp_rsp)
+);

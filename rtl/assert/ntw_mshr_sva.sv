@@ -1,0 +1,110 @@
+module ntw_mshr_sva
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned CountWidth = $clog2(Mshrs + 1),
+    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [Mshrs-1:0] valid,
+    input logic [Mshrs-1:0][LineAddrWidth-1:0] entry_line,
+    input logic decide_mshr_alloc_s2,
+    input logic [IndexWidth-1:0] mshr_alloc_index,
+    input logic [CountWidth-1:0] mshr_free_count,
+    input logic decide_mshr_park_s2,
+    input logic [IndexWidth-1:0] decide_mshr_park_index_s2,
+    input logic [ReplayCountWidth-1:0] replay_free_count,
+    input logic decide_mshr_replay_done_s2,
+    input logic decide_mshr_replay_rearm_s2,
+    input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
+    input logic [Mshrs-1:0] list_nonempty,
+    input logic mshr_host_req_valid,
+    input logic host_mshr_req_ready,
+    input host_req_t mshr_host_req,
+    input logic bank_mem_rd_valid,
+    input logic mem_bank_rd_ready,
+    input mem_rd_req_t bank_mem_rd,
+    input logic bank_bias_req_valid,
+    input logic bias_bank_req_ready,
+    input bias_req_t bank_bias_req
+);
+
+  // one mshr per line
+  for (genvar first = 0; first < Mshrs; first++) begin : g_first
+    for (genvar second = first + 1; second < Mshrs; second++) begin : g_second
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(valid[first] && valid[second] && (entry_line[first] == entry_line[second])));
+    end
+  end
+
+  // allocation takes a free entry, never below zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_alloc_s2 |-> (mshr_free_count != '0) && !valid[mshr_alloc_index]);
+
+  // parking needs a live mshr and a replay entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_park_s2 |-> (replay_free_count != '0)
+        && (valid[decide_mshr_park_index_s2]
+            || (decide_mshr_alloc_s2 && (mshr_alloc_index == decide_mshr_park_index_s2))));
+
+  // a replay resolves against a live list, and a list is never appended and popped together
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_replay_done_s2 |-> list_nonempty[decide_mshr_replay_index_s2]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (decide_mshr_replay_done_s2 || decide_mshr_replay_rearm_s2)
+        |-> valid[decide_mshr_replay_index_s2]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(decide_mshr_park_s2 && decide_mshr_replay_done_s2));
+
+  // requests hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mshr_host_req_valid && !host_mshr_req_ready |=> mshr_host_req_valid
+        && $stable(
+      mshr_host_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_mem_rd_valid && !mem_bank_rd_ready |=> bank_mem_rd_valid && $stable(
+      bank_mem_rd
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_bias_req_valid && !bias_bank_req_ready |=> bank_bias_req_valid
+        && $stable(
+      bank_bias_req
+  ));
+
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_free_count == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) replay_free_count == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) decide_mshr_replay_rearm_s2);
+
+endmodule
+
+bind ntw_mshr ntw_mshr_sva #(
+    .Cfg(Cfg)
+) u_mshr_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(valid),
+    .entry_line(entry_line),
+    .decide_mshr_alloc_s2(decide_mshr_alloc_s2),
+    .mshr_alloc_index(mshr_alloc_index),
+    .mshr_free_count(mshr_free_count),
+    .decide_mshr_park_s2(decide_mshr_park_s2),
+    .decide_mshr_park_index_s2(decide_mshr_park_index_s2),
+    .replay_free_count(replay_free_count),
+    .decide_mshr_replay_done_s2(decide_mshr_replay_done_s2),
+    .decide_mshr_replay_rearm_s2(decide_mshr_replay_rearm_s2),
+    .decide_mshr_replay_index_s2(decide_mshr_replay_index_s2),
+    .list_nonempty(list_nonempty),
+    .mshr_host_req_valid(mshr_host_req_valid),
+    .host_mshr_req_ready(host_mshr_req_ready),
+    .mshr_host_req(mshr_host_req),
+    .bank_mem_rd_valid(bank_mem_rd_valid),
+    .mem_bank_rd_ready(mem_bank_rd_ready),
+    .bank_mem_rd(bank_mem_rd),
+    .bank_bias_req_valid(bank_bias_req_valid),
+    .bias_bank_req_ready(bias_bank_req_ready),
+    .bank_bias_req(bank_bias_req)
+);
