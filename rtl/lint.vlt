@@ -1,3 +1,5 @@
 `verilator_config
 // package constants serve the units that need them; each unit uses only some
 lint_off -rule UNUSEDPARAM -file "*rtl/ntw_pkg.sv"
+// every port runs the same logic; the port number names the instance for checkers
+lint_off -rule UNUSEDPARAM -file "*rtl/core/ntw_req_port.sv" -match "*PortId*"
