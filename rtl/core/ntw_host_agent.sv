@@ -1,56 +1,475 @@
 module ntw_host_agent
   import ntw_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge
+    parameter cfg_t Cfg = CfgLarge
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic [LineAddrWidth-1:0] ctrl_host_devmem_base,
-  input logic [LineAddrWidth-1:0] ctrl_host_devmem_limit,
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_host_enable,
+    input logic [LineAddrWidth-1:0] ctrl_host_devmem_base,
+    input logic [LineAddrWidth-1:0] ctrl_host_devmem_limit,
 
-  // host link
-  output logic host_req_valid,
-  input logic host_req_ready,
-  output host_req_t host_req,
-  input logic host_rsp_valid,
-  output logic host_rsp_ready,
-  input host_rsp_t host_rsp,
-  input logic host_snp_valid,
-  output logic host_snp_ready,
-  input host_snp_t host_snp,
-  output logic host_snp_rsp_valid,
-  input logic host_snp_rsp_ready,
-  output host_snp_rsp_t host_snp_rsp,
+    // host link
+    output logic host_req_valid,
+    input logic host_req_ready,
+    output host_req_t host_req,
+    input logic host_rsp_valid,
+    output logic host_rsp_ready,
+    input host_rsp_t host_rsp,
+    input logic host_snp_valid,
+    output logic host_snp_ready,
+    input host_snp_t host_snp,
+    output logic host_snp_rsp_valid,
+    input logic host_snp_rsp_ready,
+    output host_snp_rsp_t host_snp_rsp,
 
-  // banks
-  input logic [Cfg.num_banks-1:0] bank_host_req_valid,
-  output logic [Cfg.num_banks-1:0] host_bank_req_ready,
-  input host_req_t [Cfg.num_banks-1:0] bank_host_req,
-  output logic [Cfg.num_banks-1:0] host_bank_rsp_valid,
-  output host_rsp_t [Cfg.num_banks-1:0] host_bank_rsp,
-  output logic [Cfg.num_banks-1:0] host_bank_snp_valid,
-  input logic [Cfg.num_banks-1:0] bank_host_snp_ready,
-  output host_snp_t [Cfg.num_banks-1:0] host_bank_snp,
-  input logic [Cfg.num_banks-1:0] bank_host_snp_rsp_valid,
-  output logic [Cfg.num_banks-1:0] host_bank_snp_rsp_ready,
-  input host_snp_rsp_t [Cfg.num_banks-1:0] bank_host_snp_rsp,
+    // banks
+    input logic [Cfg.num_banks-1:0] bank_host_req_valid,
+    output logic [Cfg.num_banks-1:0] host_bank_req_ready,
+    input host_req_t [Cfg.num_banks-1:0] bank_host_req,
+    output logic [Cfg.num_banks-1:0] host_bank_rsp_valid,
+    output host_rsp_t [Cfg.num_banks-1:0] host_bank_rsp,
+    output logic [Cfg.num_banks-1:0] host_bank_snp_valid,
+    input logic [Cfg.num_banks-1:0] bank_host_snp_ready,
+    output host_snp_t [Cfg.num_banks-1:0] host_bank_snp,
+    input logic [Cfg.num_banks-1:0] bank_host_snp_rsp_valid,
+    output logic [Cfg.num_banks-1:0] host_bank_snp_rsp_ready,
+    input host_snp_rsp_t [Cfg.num_banks-1:0] bank_host_snp_rsp,
 
-  // bias of snooped device-memory pages
-  output logic host_bias_req_valid,
-  input logic bias_host_req_ready,
-  output logic [PageAddrWidth-1:0] host_bias_req_page,
-  input logic bias_host_rsp_valid,
-  input logic bias_host_rsp_device,
-  output logic host_bias_flip_valid,
-  input logic bias_host_flip_ready,
-  output logic [PageAddrWidth-1:0] host_bias_flip_page,
-  input logic bias_host_flip_done,
+    // bias of snooped device-memory pages
+    output logic host_bias_req_valid,
+    input logic bias_host_req_ready,
+    output logic [PageAddrWidth-1:0] host_bias_req_page,
+    input logic bias_host_rsp_valid,
+    input logic bias_host_rsp_device,
+    output logic host_bias_flip_valid,
+    input logic bias_host_flip_ready,
+    output logic [PageAddrWidth-1:0] host_bias_flip_page,
+    output logic [LineAddrWidth-1:0] host_bias_flip_line,
+    input logic bias_host_flip_done,
 
-  // errors and counters
-  output logic host_ctrl_err_valid,
-  output err_rec_t host_ctrl_err,
-  output logic host_ctrl_event_message,
-  output logic host_ctrl_event_snoop
+    // errors and counters
+    output logic host_ctrl_err_valid,
+    output err_rec_t host_ctrl_err,
+    output logic host_ctrl_event_message,
+    output logic host_ctrl_event_snoop
 );
+
+  localparam int unsigned Banks = Cfg.num_banks;
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned BankSelWidth = (Cfg.num_banks > 1) ? $clog2(Cfg.num_banks) : 1;
+  localparam int unsigned IdEntries = 1 << HostIdWidth;
+  localparam int unsigned SnoopSlots = 1 << SnoopIdWidth;
+  localparam int unsigned PageLineBits = PageOffsetWidth - LineOffsetWidth;
+
+  typedef struct packed {
+    host_req_op_e op;
+    logic host_memory;
+  } wait_info_t;
+
+  function automatic logic [BankSelWidth-1:0] bank_index(input logic [Banks-1:0] onehot);
+    logic [BankSelWidth-1:0] index;
+    index = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (onehot[bank]) begin
+        index |= BankSelWidth'(bank);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic in_devmem(input logic [LineAddrWidth-1:0] line_addr);
+    return (line_addr >= ctrl_host_devmem_base) && (line_addr < ctrl_host_devmem_limit);
+  endfunction
+
+  function automatic logic grant_allowed(input host_req_op_e request, input host_rsp_op_e response);
+    case (request)
+      HREQ_RD_SHARED: return response != HRSP_WB_ACK;
+      HREQ_WRITEBACK: return response == HRSP_WB_ACK;
+      default: return (response == HRSP_GRANT_E) || (response == HRSP_GRANT_M);
+    endcase
+  endfunction
+
+  // ----- requests: round robin over the banks into the output register -----
+  logic req_valid_q;
+  host_req_t req_q;
+  logic req_load;
+  logic [Banks-1:0] req_grant;
+  logic [BankSelWidth-1:0] req_winner;
+  host_req_t req_next;
+
+  assign req_load = ctrl_host_enable && (!req_valid_q || host_req_ready)
+      && (bank_host_req_valid != '0);
+  assign req_winner = bank_index(req_grant);
+  assign req_next = bank_host_req[req_winner];
+
+  ntw_rr_arb #(
+      .Width(Banks)
+  ) u_req_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(bank_host_req_valid),
+      .advance(req_load),
+      .grant(req_grant)
+  );
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      host_bank_req_ready[bank] = req_load && req_grant[bank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= 1'b1;
+    end else if (host_req_ready) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req_q <= req_next;
+    end
+  end
+
+  assign host_req_valid = req_valid_q;
+  assign host_req = req_q;
+  assign host_ctrl_event_message = req_valid_q && host_req_ready;
+
+  // ----- table of request ids waiting for a response -----
+  logic [IdEntries-1:0] waiting_q;
+  wait_info_t wait_write;
+  wait_info_t wait_read;
+
+  assign wait_write.op = req_next.op;
+  assign wait_write.host_memory = !in_devmem(req_next.line_addr);
+
+  ntw_ram_1r1w #(
+      .Width($bits(wait_info_t)),
+      .Depth(IdEntries)
+  ) u_wait_info (
+      .clk(clk),
+      .read_enable(host_rsp_valid && host_rsp_ready),
+      .read_addr(host_rsp.id),
+      .read_data(wait_read),
+      .write_enable(req_load),
+      .write_addr(req_next.id),
+      .write_mask(1'b1),
+      .write_data(wait_write)
+  );
+
+  // ----- responses: checked against the table, then routed by id -----
+  logic rsp_valid_q;
+  host_rsp_t rsp_q;
+  logic rsp_waiting;
+  logic rsp_data_ok;
+  logic rsp_good;
+  logic rsp_bad;
+
+  assign host_rsp_ready = ctrl_host_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= host_rsp_valid && host_rsp_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_rsp_valid && host_rsp_ready) begin
+      rsp_q <= host_rsp;
+    end
+  end
+
+  // an upgrade may be granted without data, other host memory grants carry it
+  assign rsp_waiting = (rsp_q.id.kind != 2'd3) && waiting_q[rsp_q.id];
+  assign rsp_data_ok = !wait_read.host_memory || rsp_q.has_data || (rsp_q.op == HRSP_WB_ACK)
+      || (wait_read.op == HREQ_UPGRADE);
+  assign rsp_good = rsp_valid_q && rsp_waiting && grant_allowed(
+      wait_read.op, rsp_q.op
+  ) && rsp_data_ok;
+  assign rsp_bad = rsp_valid_q && !rsp_good;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      host_bank_rsp_valid[bank] = rsp_good && (rsp_q.id.bank == BankIdWidth'(bank));
+      host_bank_rsp[bank] = rsp_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      if (rsp_good) begin
+        waiting_q[rsp_q.id] <= 1'b0;
+      end
+      if (req_load) begin
+        waiting_q[req_next.id] <= 1'b1;
+      end
+    end
+  end
+
+  // ----- snoops: input register, open-snoop table, bias check -----
+  typedef enum logic [2:0] {
+    BIAS_IDLE,
+    BIAS_LOOKUP,
+    BIAS_ANSWER,
+    BIAS_FLIP,
+    BIAS_FLUSH,
+    BIAS_FORWARD
+  } bias_state_e;
+
+  logic snp_valid_q;
+  host_snp_t snp_q;
+  logic snp_advance;
+  logic snp_duplicate;
+  logic snp_devmem;
+  logic [BankSelWidth-1:0] snp_bank;
+  logic snp_drop;
+  logic snp_to_bias;
+  logic snp_to_bank;
+  logic [SnoopSlots-1:0] open_q;
+  logic [LineAddrWidth-1:0] open_line_q[SnoopSlots];
+  logic open_close;
+  logic [SnoopIdWidth-1:0] open_close_id;
+
+  bias_state_e bias_state_q;
+  host_snp_t bias_snp_q;
+  logic [BankSelWidth-1:0] bias_bank;
+
+  logic [Banks-1:0] snp_out_valid_q;
+  host_snp_t snp_out_q[Banks];
+  logic [Banks-1:0] snp_out_free;
+  logic [Banks-1:0] snp_out_load_bias;
+  logic [Banks-1:0] snp_out_load_direct;
+
+  assign host_snp_ready = ctrl_host_enable && (!snp_valid_q || snp_advance);
+  assign host_ctrl_event_snoop = host_snp_valid && host_snp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_valid_q <= 1'b0;
+    end else if (host_snp_valid && host_snp_ready) begin
+      snp_valid_q <= 1'b1;
+    end else if (snp_advance) begin
+      snp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_snp_valid && host_snp_ready) begin
+      snp_q <= host_snp;
+    end
+  end
+
+  // a second snoop to a line, or a reused id, is unexpected; the check is made
+  // as the snoop is taken, with snoops answered in that cycle already closed
+  logic snp_duplicate_q;
+  logic snp_duplicate_in;
+
+  always_comb begin
+    snp_duplicate_in = open_q[host_snp.id] && !(open_close && (open_close_id == host_snp.id));
+    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+      if (open_q[slot] && (open_line_q[slot] == host_snp.line_addr)
+          && !(open_close && (open_close_id == SnoopIdWidth'(slot)))) begin
+        snp_duplicate_in = 1'b1;
+      end
+    end
+    if (snp_valid_q && !snp_duplicate && ((snp_q.line_addr == host_snp.line_addr)
+                                          || (snp_q.id == host_snp.id))) begin
+      snp_duplicate_in = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_snp_valid && host_snp_ready) begin
+      snp_duplicate_q <= snp_duplicate_in;
+    end
+  end
+
+  assign snp_duplicate = snp_duplicate_q;
+
+  assign snp_devmem = in_devmem(snp_q.line_addr);
+  assign snp_bank = BankSelWidth'(bank_of(snp_q.line_addr, BankBits));
+
+  // a response error takes the log port first, and the snoop waits a cycle
+  assign snp_drop = snp_valid_q && snp_duplicate && !rsp_bad;
+  assign snp_to_bias = snp_valid_q && !snp_duplicate && snp_devmem && (bias_state_q == BIAS_IDLE);
+  assign snp_to_bank = snp_valid_q && !snp_duplicate && !snp_devmem
+      && snp_out_free[snp_bank] && !snp_out_load_bias[snp_bank];
+  assign snp_advance = snp_drop || snp_to_bias || snp_to_bank;
+
+  // open snoops, closed when their response goes to the host
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      if (open_close) begin
+        open_q[open_close_id] <= 1'b0;
+      end
+      if (snp_to_bias || snp_to_bank) begin
+        open_q[snp_q.id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snp_to_bias || snp_to_bank) begin
+      open_line_q[snp_q.id] <= snp_q.line_addr;
+    end
+  end
+
+  // device memory snoops: a device-bias page is flipped to host bias first
+  assign bias_bank = BankSelWidth'(bank_of(bias_snp_q.line_addr, BankBits));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bias_state_q <= BIAS_IDLE;
+    end else begin
+      case (bias_state_q)
+        BIAS_IDLE: begin
+          if (snp_to_bias) begin
+            bias_state_q <= BIAS_LOOKUP;
+          end
+        end
+        BIAS_LOOKUP: begin
+          if (bias_host_req_ready) begin
+            bias_state_q <= BIAS_ANSWER;
+          end
+        end
+        BIAS_ANSWER: begin
+          if (bias_host_rsp_valid) begin
+            bias_state_q <= bias_host_rsp_device ? BIAS_FLIP : BIAS_FORWARD;
+          end
+        end
+        BIAS_FLIP: begin
+          if (bias_host_flip_ready) begin
+            bias_state_q <= BIAS_FLUSH;
+          end
+        end
+        BIAS_FLUSH: begin
+          if (bias_host_flip_done) begin
+            bias_state_q <= BIAS_FORWARD;
+          end
+        end
+        default: begin
+          if (snp_out_load_bias != '0) begin
+            bias_state_q <= BIAS_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snp_to_bias) begin
+      bias_snp_q <= snp_q;
+    end
+  end
+
+  assign host_bias_req_valid  = (bias_state_q == BIAS_LOOKUP);
+  assign host_bias_req_page   = bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits];
+  assign host_bias_flip_valid = (bias_state_q == BIAS_FLIP);
+  assign host_bias_flip_page  = bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits];
+  assign host_bias_flip_line  = bias_snp_q.line_addr;
+
+  // per-bank snoop registers
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      snp_out_free[bank] = !snp_out_valid_q[bank] || bank_host_snp_ready[bank];
+      snp_out_load_bias[bank] = (bias_state_q == BIAS_FORWARD) && snp_out_free[bank]
+          && (bias_bank == BankSelWidth'(bank));
+      snp_out_load_direct[bank] = snp_to_bank && (snp_bank == BankSelWidth'(bank));
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_snp_out
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        snp_out_valid_q[bank] <= 1'b0;
+      end else if (snp_out_load_bias[bank] || snp_out_load_direct[bank]) begin
+        snp_out_valid_q[bank] <= 1'b1;
+      end else if (bank_host_snp_ready[bank]) begin
+        snp_out_valid_q[bank] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (snp_out_load_bias[bank]) begin
+        snp_out_q[bank] <= bias_snp_q;
+      end else if (snp_out_load_direct[bank]) begin
+        snp_out_q[bank] <= snp_q;
+      end
+    end
+
+    assign host_bank_snp_valid[bank] = snp_out_valid_q[bank];
+    assign host_bank_snp[bank] = snp_out_q[bank];
+  end
+
+  // ----- snoop responses: round robin over the banks into the output register -----
+  logic snp_rsp_valid_q;
+  host_snp_rsp_t snp_rsp_q;
+  logic snp_rsp_load;
+  logic [Banks-1:0] snp_rsp_grant;
+
+  assign snp_rsp_load = (!snp_rsp_valid_q || host_snp_rsp_ready) && (bank_host_snp_rsp_valid != '0);
+
+  ntw_rr_arb #(
+      .Width(Banks)
+  ) u_snp_rsp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(bank_host_snp_rsp_valid),
+      .advance(snp_rsp_load),
+      .grant(snp_rsp_grant)
+  );
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      host_bank_snp_rsp_ready[bank] = snp_rsp_load && snp_rsp_grant[bank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_rsp_valid_q <= 1'b0;
+    end else if (snp_rsp_load) begin
+      snp_rsp_valid_q <= 1'b1;
+    end else if (host_snp_rsp_ready) begin
+      snp_rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snp_rsp_load) begin
+      snp_rsp_q <= bank_host_snp_rsp[bank_index(snp_rsp_grant)];
+    end
+  end
+
+  assign host_snp_rsp_valid = snp_rsp_valid_q;
+  assign host_snp_rsp = snp_rsp_q;
+  assign open_close = snp_rsp_valid_q && host_snp_rsp_ready;
+  assign open_close_id = snp_rsp_q.id;
+
+  // ----- unexpected messages -----
+  always_comb begin
+    host_ctrl_err_valid = rsp_bad || snp_drop;
+    host_ctrl_err = '0;
+    host_ctrl_err.kind = ERR_HOST_UNEXP;
+    if (rsp_bad) begin
+      host_ctrl_err.bank = rsp_q.id.bank;
+      host_ctrl_err.set  = SetIdxWidth'({rsp_q.id.kind, rsp_q.id.index});
+      host_ctrl_err.way  = WayIdxWidth'(rsp_q.op);
+    end else begin
+      host_ctrl_err.bank = bank_of(snp_q.line_addr, BankBits);
+      host_ctrl_err.set  = set_of(snp_q.line_addr, BankBits);
+      host_ctrl_err.way  = {1'b1, 2'b00, snp_q.op};
+    end
+  end
 
 endmodule

@@ -37,3 +37,13 @@ $(MEM_BUILD)/bias_tracker/Vtb_bias_tracker: $(MEM_COMMON) rtl/core/ntw_bias_trac
 
 mem-bias-tracker: $(MEM_BUILD)/bias_tracker/Vtb_bias_tracker
 	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
+
+$(MEM_BUILD)/host_agent/Vtb_host_agent: $(MEM_COMMON) rtl/core/ntw_host_agent.sv \
+    rtl/assert/ntw_host_agent_sva.sv dv/unit/mem/tb_host_agent.sv dv/unit/mem/mem.vlt
+	mkdir -p $(MEM_BUILD)/host_agent
+	$(VERILATOR) $(MEM_VFLAGS) --Mdir $(MEM_BUILD)/host_agent --top-module tb_host_agent \
+	  $(MEM_COMMON) rtl/core/ntw_host_agent.sv rtl/assert/ntw_host_agent_sva.sv \
+	  dv/unit/mem/tb_host_agent.sv
+
+mem-host-agent: $(MEM_BUILD)/host_agent/Vtb_host_agent
+	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }

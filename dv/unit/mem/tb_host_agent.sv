@@ -1,0 +1,719 @@
+module tb_host_agent;
+  import ntw_pkg::*;
+
+  localparam cfg_t Cfg = CfgLarge;
+  localparam int unsigned Banks = Cfg.num_banks;
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam logic [LineAddrWidth-1:0] DevBase = 42'h000_0400_0000;
+  localparam logic [LineAddrWidth-1:0] DevLimit = DevBase + 42'h4000;
+  localparam int unsigned DevPages = 256;
+  localparam int unsigned MshrIds = 24;
+  localparam int unsigned EvictIds = 12;
+
+  logic clk;
+  logic rst_n;
+  logic ctrl_host_enable;
+  logic host_req_valid;
+  logic host_req_ready;
+  host_req_t host_req;
+  logic host_rsp_valid;
+  logic host_rsp_ready;
+  host_rsp_t host_rsp;
+  logic host_snp_valid;
+  logic host_snp_ready;
+  host_snp_t host_snp;
+  logic host_snp_rsp_valid;
+  logic host_snp_rsp_ready;
+  host_snp_rsp_t host_snp_rsp;
+  logic [Banks-1:0] bank_host_req_valid;
+  logic [Banks-1:0] host_bank_req_ready;
+  host_req_t [Banks-1:0] bank_host_req;
+  logic [Banks-1:0] host_bank_rsp_valid;
+  host_rsp_t [Banks-1:0] host_bank_rsp;
+  logic [Banks-1:0] host_bank_snp_valid;
+  logic [Banks-1:0] bank_host_snp_ready;
+  host_snp_t [Banks-1:0] host_bank_snp;
+  logic [Banks-1:0] bank_host_snp_rsp_valid;
+  logic [Banks-1:0] host_bank_snp_rsp_ready;
+  host_snp_rsp_t [Banks-1:0] bank_host_snp_rsp;
+  logic host_bias_req_valid;
+  logic bias_host_req_ready;
+  logic [PageAddrWidth-1:0] host_bias_req_page;
+  logic bias_host_rsp_valid;
+  logic bias_host_rsp_device;
+  logic host_bias_flip_valid;
+  logic bias_host_flip_ready;
+  logic [PageAddrWidth-1:0] host_bias_flip_page;
+  logic [LineAddrWidth-1:0] host_bias_flip_line;
+  logic bias_host_flip_done;
+  logic host_ctrl_err_valid;
+  err_rec_t host_ctrl_err;
+  logic host_ctrl_event_message;
+  logic host_ctrl_event_snoop;
+
+  ntw_host_agent #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_host_enable(ctrl_host_enable),
+      .ctrl_host_devmem_base(DevBase),
+      .ctrl_host_devmem_limit(DevLimit),
+      .host_req_valid(host_req_valid),
+      .host_req_ready(host_req_ready),
+      .host_req(host_req),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp_ready(host_rsp_ready),
+      .host_rsp(host_rsp),
+      .host_snp_valid(host_snp_valid),
+      .host_snp_ready(host_snp_ready),
+      .host_snp(host_snp),
+      .host_snp_rsp_valid(host_snp_rsp_valid),
+      .host_snp_rsp_ready(host_snp_rsp_ready),
+      .host_snp_rsp(host_snp_rsp),
+      .bank_host_req_valid(bank_host_req_valid),
+      .host_bank_req_ready(host_bank_req_ready),
+      .bank_host_req(bank_host_req),
+      .host_bank_rsp_valid(host_bank_rsp_valid),
+      .host_bank_rsp(host_bank_rsp),
+      .host_bank_snp_valid(host_bank_snp_valid),
+      .bank_host_snp_ready(bank_host_snp_ready),
+      .host_bank_snp(host_bank_snp),
+      .bank_host_snp_rsp_valid(bank_host_snp_rsp_valid),
+      .host_bank_snp_rsp_ready(host_bank_snp_rsp_ready),
+      .bank_host_snp_rsp(bank_host_snp_rsp),
+      .host_bias_req_valid(host_bias_req_valid),
+      .bias_host_req_ready(bias_host_req_ready),
+      .host_bias_req_page(host_bias_req_page),
+      .bias_host_rsp_valid(bias_host_rsp_valid),
+      .bias_host_rsp_device(bias_host_rsp_device),
+      .host_bias_flip_valid(host_bias_flip_valid),
+      .bias_host_flip_ready(bias_host_flip_ready),
+      .host_bias_flip_page(host_bias_flip_page),
+      .host_bias_flip_line(host_bias_flip_line),
+      .bias_host_flip_done(bias_host_flip_done),
+      .host_ctrl_err_valid(host_ctrl_err_valid),
+      .host_ctrl_err(host_ctrl_err),
+      .host_ctrl_event_message(host_ctrl_event_message),
+      .host_ctrl_event_snoop(host_ctrl_event_snoop)
+  );
+
+  int unsigned errors;
+  int unsigned checks;
+  longint cycle_count;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 20) begin
+      $display("ERROR cycle %0d: %s", cycle_count, message);
+    end
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endtask
+
+  function automatic logic [DataWidth-1:0] random_line();
+    logic [DataWidth-1:0] value;
+    for (int unsigned word = 0; word < DataWidth / 32; word++) begin
+      value[word*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic bit is_devmem(input logic [LineAddrWidth-1:0] line_addr);
+    return line_addr >= DevBase && line_addr < DevLimit;
+  endfunction
+
+  // ----- request side: banks, the agent and the host -----
+  typedef struct {
+    bit busy;
+    host_req_t req;
+  } id_state_t;
+
+  id_state_t ids[Banks][2][32];
+  bit req_presented[Banks];
+  host_req_t req_offer[Banks];
+  host_req_t loaded[$];
+  typedef struct {
+    host_rsp_t rsp;
+    longint due;
+    bit bad;
+  } host_reply_t;
+  host_reply_t replies[$];
+  host_rsp_t delivered_expect[$];
+  err_rec_t error_expect[$];
+  int unsigned req_pct;
+  int unsigned host_ready_pct;
+  int unsigned bad_pct;
+  int unsigned messages_seen;
+  int unsigned message_events;
+  int unsigned responses_delivered;
+  int unsigned bad_responses;
+
+  // ----- snoop side -----
+  typedef struct {
+    bit open;
+    host_snp_t snp;
+    bit devmem;
+    bit needs_flip;
+    bit flip_done;
+    bit delivered;
+  } snoop_state_t;
+
+  snoop_state_t snoops[64];
+  bit page_device[DevPages];
+  bit snp_presented;
+  host_snp_t snp_offer;
+  bit snp_offer_duplicate;
+  int unsigned snoop_pct;
+  int unsigned snoops_sent;
+  int unsigned snoop_events;
+  int unsigned snoops_answered;
+  int unsigned flips;
+  int unsigned duplicates;
+
+  typedef struct {
+    host_snp_rsp_t rsp;
+    longint due;
+  } bank_answer_t;
+  bank_answer_t bank_answers[Banks][$];
+  bit bank_answer_presented[Banks];
+  host_snp_rsp_t host_answer_expect[$];
+
+  // ----- bias tracker model -----
+  int bias_answer_due;
+  bit bias_answer_device;
+  int flip_done_due;
+  logic [PageAddrWidth-1:0] flip_page;
+
+  function automatic int page_index(input logic [LineAddrWidth-1:0] line_addr);
+    return int'((line_addr - DevBase) >> 6);
+  endfunction
+
+  function automatic logic [LineAddrWidth-1:0] random_host_line();
+    return LineAddrWidth'({10'h2A, 32'($urandom)});
+  endfunction
+
+  function automatic logic [LineAddrWidth-1:0] random_dev_line();
+    return DevBase + LineAddrWidth'($urandom_range(DevPages * 64 - 1));
+  endfunction
+
+  function automatic bit line_snooped(input logic [LineAddrWidth-1:0] line_addr);
+    for (int unsigned slot = 0; slot < 64; slot++) begin
+      if (snoops[slot].open && snoops[slot].snp.line_addr == line_addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int free_snoop_id();
+    int unsigned start;
+    start = $urandom_range(63);
+    for (int unsigned step = 0; step < 64; step++) begin
+      if (!snoops[(start+step)%64].open) begin
+        return int'((start + step) % 64);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic err_rec_t response_record(input host_rsp_t rsp);
+    err_rec_t record;
+    record = '0;
+    record.kind = ERR_HOST_UNEXP;
+    record.bank = rsp.id.bank;
+    record.set = SetIdxWidth'({rsp.id.kind, rsp.id.index});
+    record.way = WayIdxWidth'(rsp.op);
+    return record;
+  endfunction
+
+  function automatic err_rec_t snoop_record(input host_snp_t snp);
+    err_rec_t record;
+    record = '0;
+    record.kind = ERR_HOST_UNEXP;
+    record.bank = bank_of(snp.line_addr, BankBits);
+    record.set = set_of(snp.line_addr, BankBits);
+    record.way = {1'b1, 2'b00, snp.op};
+    return record;
+  endfunction
+
+  // a reply the grant table allows
+  function automatic host_rsp_t good_reply(input host_req_t req);
+    host_rsp_t rsp;
+    rsp.id = req.id;
+    rsp.poison = ($urandom_range(15) == 0);
+    rsp.data = random_line();
+    case (req.op)
+      HREQ_RD_SHARED: rsp.op = host_rsp_op_e'($urandom_range(2));
+      HREQ_WRITEBACK: rsp.op = HRSP_WB_ACK;
+      default: rsp.op = $urandom_range(1) ? HRSP_GRANT_E : HRSP_GRANT_M;
+    endcase
+    rsp.has_data = (rsp.op != HRSP_WB_ACK) && (!is_devmem(req.line_addr) || $urandom_range(1) == 1);
+    if (req.op == HREQ_UPGRADE && $urandom_range(1) == 0) begin
+      rsp.has_data = 0;
+    end
+    return rsp;
+  endfunction
+
+  task automatic reset_models();
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      req_presented[bank] = 0;
+      bank_answers[bank].delete();
+      bank_answer_presented[bank] = 0;
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        for (int unsigned index = 0; index < 32; index++) begin
+          ids[bank][kind][index].busy = 0;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < 64; slot++) begin
+      snoops[slot].open = 0;
+    end
+    loaded.delete();
+    replies.delete();
+    delivered_expect.delete();
+    error_expect.delete();
+    host_answer_expect.delete();
+    snp_presented   = 0;
+    bias_answer_due = -1;
+    flip_done_due   = -1;
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    cycle_count++;
+    if (!rst_n) begin
+      return;
+    end
+
+    // banks offer requests with free ids
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (!req_presented[bank] && $urandom_range(99) < req_pct) begin
+        int unsigned kind;
+        int unsigned index;
+        kind  = $urandom_range(1);
+        index = $urandom_range(kind == 0 ? MshrIds - 1 : EvictIds - 1);
+        if (!ids[bank][kind][index].busy) begin
+          host_req_t req;
+          req.id.kind = (kind == 0) ? HID_MSHR : HID_EVICT;
+          req.id.bank = BankIdWidth'(bank);
+          req.id.index = MshrIdWidth'(index);
+          req.line_addr = $urandom_range(1) ? random_dev_line() : random_host_line();
+          req.op = (kind == 0) ? host_req_op_e'($urandom_range(2)) : HREQ_WRITEBACK;
+          req.has_data = (kind == 1) && !is_devmem(req.line_addr);
+          req.keep = 0;
+          req.poison = 0;
+          req.data = random_line();
+          req_offer[bank] = req;
+          req_presented[bank] = 1;
+        end
+      end
+      bank_host_req_valid[bank] = req_presented[bank];
+      bank_host_req[bank] = req_offer[bank];
+    end
+    host_req_ready = ($urandom_range(99) < host_ready_pct);
+
+    // host replies, good ones and unexpected ones, in any order
+    host_rsp_valid = 0;
+    foreach (replies[index]) begin
+      if (!host_rsp_valid && replies[index].due <= cycle_count) begin
+        host_rsp_valid = 1;
+        host_rsp = replies[index].rsp;
+        if (replies[index].bad) begin
+          error_expect.push_back(response_record(host_rsp));
+        end else begin
+          delivered_expect.push_back(host_rsp);
+        end
+        replies.delete(index);
+      end
+    end
+    if (!host_rsp_valid && $urandom_range(99) < bad_pct) begin
+      host_rsp_t rsp;
+      rsp.op = host_rsp_op_e'($urandom_range(3));
+      rsp.has_data = 1;
+      rsp.poison = 0;
+      rsp.data = '0;
+      case ($urandom_range(
+          1
+      ))
+        0: begin
+          rsp.id.kind  = host_id_kind_e'(2'd3);
+          rsp.id.bank  = BankIdWidth'($urandom_range(Banks - 1));
+          rsp.id.index = MshrIdWidth'($urandom_range(31));
+        end
+        default: begin
+          rsp.id.kind  = HID_MSHR;
+          rsp.id.bank  = BankIdWidth'($urandom_range(Banks - 1));
+          rsp.id.index = MshrIdWidth'($urandom_range(31, MshrIds));
+        end
+      endcase
+      host_rsp_valid = 1;
+      host_rsp = rsp;
+      error_expect.push_back(response_record(rsp));
+      bad_responses++;
+    end
+
+    // host snoops: new lines, or now and then a line with a snoop open
+    if (!snp_presented && $urandom_range(99) < snoop_pct) begin
+      int slot;
+      slot = free_snoop_id();
+      if (slot >= 0) begin
+        snp_offer.id = SnoopIdWidth'(slot);
+        snp_offer.op = snoop_op_e'($urandom_range(1));
+        snp_offer_duplicate = 0;
+        if ($urandom_range(9) == 0) begin
+          for (int unsigned other = 0; other < 64; other++) begin
+            if (!snp_offer_duplicate && snoops[other].open) begin
+              snp_offer.line_addr = snoops[other].snp.line_addr;
+              snp_offer_duplicate = 1;
+            end
+          end
+        end
+        if (!snp_offer_duplicate) begin
+          snp_offer.line_addr = $urandom_range(1) ? random_dev_line() : random_host_line();
+          if (line_snooped(snp_offer.line_addr)) begin
+            snp_offer_duplicate = 1;
+          end
+        end
+        snp_presented = 1;
+      end
+    end
+    host_snp_valid = snp_presented;
+    host_snp = snp_offer;
+    host_snp_rsp_ready = ($urandom_range(99) < 80);
+
+    // bank snoop ports and their answers
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_host_snp_ready[bank] = ($urandom_range(99) < 80);
+      if (!bank_answer_presented[bank] && bank_answers[bank].size() > 0
+          && bank_answers[bank][0].due <= cycle_count) begin
+        bank_answer_presented[bank] = 1;
+      end
+      bank_host_snp_rsp_valid[bank] = bank_answer_presented[bank];
+      if (bank_answers[bank].size() > 0) begin
+        bank_host_snp_rsp[bank] = bank_answers[bank][0].rsp;
+      end
+    end
+
+    // bias tracker model
+    bias_host_req_ready  = ($urandom_range(99) < 70);
+    bias_host_rsp_valid  = (bias_answer_due >= 0 && bias_answer_due <= cycle_count);
+    bias_host_rsp_device = bias_answer_device;
+    bias_host_flip_ready = ($urandom_range(99) < 70);
+    bias_host_flip_done  = (flip_done_due >= 0 && flip_done_due <= cycle_count);
+    #1;
+
+    // events
+    message_events += host_ctrl_event_message ? 1 : 0;
+    snoop_events += host_ctrl_event_snoop ? 1 : 0;
+
+    // request path
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (host_bank_req_ready[bank]) begin
+        host_req_t req;
+        check(req_presented[bank], "request taken from an idle bank");
+        req = req_offer[bank];
+        loaded.push_back(req);
+        ids[bank][req.id.kind==HID_EVICT][req.id.index] = '{busy: 1'b1, req: req};
+        req_presented[bank] = 0;
+      end
+    end
+    if (host_req_valid && host_req_ready) begin
+      host_req_t expected;
+      messages_seen++;
+      check(loaded.size() > 0, "request on the host link that no bank sent");
+      if (loaded.size() > 0) begin
+        expected = loaded.pop_front();
+        check(host_req == expected, "host request differs from the bank's, or out of order");
+        replies.push_back('{rsp: good_reply(expected),
+                          due: cycle_count + longint'($urandom_range(60, 3)), bad: 1'b0});
+        // a reply of a kind or form the request does not allow
+        if ($urandom_range(99) < bad_pct * 4) begin
+          host_rsp_t wrong;
+          wrong = good_reply(expected);
+          if (expected.op == HREQ_WRITEBACK) begin
+            wrong.op = HRSP_GRANT_E;
+          end else if (!is_devmem(
+                  expected.line_addr
+              ) && expected.op != HREQ_UPGRADE && $urandom_range(
+                  1
+              ) == 0) begin
+            wrong.has_data = 0;
+          end else begin
+            wrong.op = HRSP_WB_ACK;
+          end
+          replies.push_front('{rsp: wrong, due: cycle_count + 1, bad: 1'b1});
+          bad_responses++;
+        end
+      end
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (host_bank_rsp_valid[bank]) begin
+        int found;
+        found = -1;
+        foreach (delivered_expect[index]) begin
+          if (found < 0 && delivered_expect[index] == host_bank_rsp[bank]) begin
+            found = index;
+          end
+        end
+        check(found >= 0 && int'(host_bank_rsp[bank].id.bank) == int'(bank),
+              "response delivered that the host did not send, or to the wrong bank");
+        if (found >= 0) begin
+          host_rsp_t rsp;
+          rsp = delivered_expect[found];
+          delivered_expect.delete(found);
+          ids[bank][rsp.id.kind==HID_EVICT][rsp.id.index].busy = 0;
+          responses_delivered++;
+        end
+      end
+    end
+
+    // error records
+    if (host_ctrl_err_valid) begin
+      int found;
+      found = -1;
+      foreach (error_expect[index]) begin
+        if (found < 0 && error_expect[index] == host_ctrl_err) begin
+          found = index;
+        end
+      end
+      check(found >= 0, $sformatf("unexpected error record %p", host_ctrl_err));
+      if (found >= 0) begin
+        error_expect.delete(found);
+      end
+    end
+
+    if (host_bias_req_valid && bias_host_req_ready) begin
+      check(bias_answer_due < 0, "second bias lookup while one is open");
+      bias_answer_due = int'(cycle_count) + $urandom_range(8, 1);
+      bias_answer_device = page_device[page_index({host_bias_req_page, 6'd0})];
+    end
+    if (bias_host_rsp_valid) begin
+      bias_answer_due = -1;
+    end
+    if (host_bias_flip_valid && bias_host_flip_ready) begin
+      bit known;
+      known = 0;
+      foreach (snoops[slot]) begin
+        if (snoops[slot].open && snoops[slot].needs_flip
+            && snoops[slot].snp.line_addr == host_bias_flip_line
+            && host_bias_flip_page == host_bias_flip_line[LineAddrWidth-1:6]) begin
+          known = 1;
+        end
+      end
+      check(known, "flip for a line without a snoop to a device-bias page");
+      check(flip_done_due < 0, "second flip while one is open");
+      flip_done_due = int'(cycle_count) + $urandom_range(40, 5);
+      flip_page = host_bias_flip_page;
+      flips++;
+    end
+    if (bias_host_flip_done) begin
+      flip_done_due = -1;
+      page_device[page_index({flip_page, 6'd0})] = 0;
+      foreach (snoops[slot]) begin
+        if (snoops[slot].open && snoops[slot].snp.line_addr[LineAddrWidth-1:6] == flip_page) begin
+          snoops[slot].flip_done = 1;
+        end
+      end
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (host_bank_snp_valid[bank] && bank_host_snp_ready[bank]) begin
+        host_snp_t snp;
+        snp = host_bank_snp[bank];
+        check(snoops[snp.id].open && !snoops[snp.id].delivered && snoops[snp.id].snp == snp,
+              "snoop delivered that the host did not send, or twice");
+        check(int'(bank_of(snp.line_addr, BankBits)) == int'(bank), "snoop sent to the wrong bank");
+        check(!snoops[snp.id].needs_flip || snoops[snp.id].flip_done,
+              "snoop to a device-bias page delivered before its flip");
+        snoops[snp.id].delivered = 1;
+        bank_answers[bank].push_back('{
+                                     rsp: '{
+                                         op: SRSP_I,
+                                         id: snp.id,
+                                         has_data: $urandom_range(1),
+                                         poison: 1'b0,
+                                         data: random_line()
+                                     },
+                                     due: cycle_count + longint'($urandom_range(20, 2))});
+      end
+      if (bank_host_snp_rsp_valid[bank] && host_bank_snp_rsp_ready[bank]) begin
+        host_answer_expect.push_back(bank_answers[bank][0].rsp);
+        void'(bank_answers[bank].pop_front());
+        bank_answer_presented[bank] = 0;
+      end
+    end
+    if (host_snp_rsp_valid && host_snp_rsp_ready) begin
+      int found;
+      found = -1;
+      foreach (host_answer_expect[index]) begin
+        if (found < 0 && host_answer_expect[index] == host_snp_rsp) begin
+          found = index;
+        end
+      end
+      check(found >= 0, "snoop response the banks did not give");
+      if (found >= 0) begin
+        check(snoops[host_snp_rsp.id].open && snoops[host_snp_rsp.id].delivered,
+              "snoop response for a snoop not delivered");
+        snoops[host_snp_rsp.id].open = 0;
+        host_answer_expect.delete(found);
+        snoops_answered++;
+      end
+    end
+    // snoop taken, after this cycle's answers have closed their snoops
+    if (host_snp_valid && host_snp_ready) begin
+      snoops_sent++;
+      // the agent judges a repeated line as the snoop is taken
+      snp_offer_duplicate = snoops[snp_offer.id].open || line_snooped(snp_offer.line_addr);
+      if (snp_offer_duplicate) begin
+        error_expect.push_back(snoop_record(snp_offer));
+        duplicates++;
+      end else begin
+        bit devmem;
+        devmem = is_devmem(snp_offer.line_addr);
+        snoops[snp_offer.id] = '{
+            open: 1'b1,
+            snp: snp_offer,
+            devmem: devmem,
+            needs_flip: devmem && page_device[page_index(snp_offer.line_addr)],
+            flip_done: 1'b0,
+            delivered: 1'b0
+        };
+      end
+      snp_presented = 0;
+    end
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    @(posedge clk);
+    forever cycle();
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 0;
+    ctrl_host_enable = 0;
+    bank_host_req_valid = '0;
+    host_rsp_valid = 0;
+    host_snp_valid = 0;
+    bank_host_snp_rsp_valid = '0;
+    bias_host_rsp_valid = 0;
+    bias_host_flip_done = 0;
+    reset_models();
+    repeat (3) begin
+      @(negedge clk);
+      #2;
+      check(
+          !host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid
+            && host_bank_snp_valid == '0 && host_bank_req_ready == '0,
+          "agent active in reset");
+    end
+    @(posedge clk);
+    #2 rst_n = 1;
+  endtask
+
+  task automatic drain();
+    int unsigned waited;
+    req_pct = 0;
+    snoop_pct = 0;
+    bad_pct = 0;
+    host_ready_pct = 100;
+    waited = 0;
+    while ((replies.size() != 0 || loaded.size() != 0 || error_expect.size() != 0
+            || delivered_expect.size() != 0 || host_answer_expect.size() != 0) && waited < 3000) begin
+      tick();
+      waited++;
+    end
+    repeat (100) tick();
+    check(replies.size() == 0 && loaded.size() == 0 && delivered_expect.size() == 0,
+          "requests or responses left after the drain");
+    check(error_expect.size() == 0, $sformatf(
+          "%0d expected error records never logged", error_expect.size()));
+    foreach (snoops[slot]) begin
+      check(!snoops[slot].open, $sformatf("snoop %0d never answered", slot));
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle_count = 0;
+    messages_seen = 0;
+    message_events = 0;
+    responses_delivered = 0;
+    bad_responses = 0;
+    snoops_sent = 0;
+    snoop_events = 0;
+    snoops_answered = 0;
+    flips = 0;
+    duplicates = 0;
+    for (int unsigned page = 0; page < DevPages; page++) begin
+      page_device[page] = $urandom_range(1);
+    end
+    do_reset();
+
+    // closed until the sweep ends
+    req_pct = 50;
+    snoop_pct = 20;
+    host_ready_pct = 70;
+    bad_pct = 2;
+    repeat (20) begin
+      tick();
+      check(!host_rsp_ready && !host_snp_ready && host_bank_req_ready == '0,
+            "agent open before it is enabled");
+    end
+    ctrl_host_enable = 1;
+    repeat (8000) tick();
+    drain();
+
+    // reset in mid-traffic, then traffic again from the first cycle
+    req_pct = 50;
+    snoop_pct = 20;
+    bad_pct = 2;
+    host_ready_pct = 70;
+    repeat (500) tick();
+    do_reset();
+    ctrl_host_enable = 1;
+    for (int unsigned page = 0; page < DevPages; page++) begin
+      page_device[page] = $urandom_range(1);
+    end
+    message_events = 0;
+    messages_seen = 0;
+    snoop_events = 0;
+    snoops_sent = 0;
+    req_pct = 50;
+    snoop_pct = 20;
+    bad_pct = 2;
+    host_ready_pct = 70;
+    repeat (4000) tick();
+    drain();
+
+    check(message_events == messages_seen, "message counter events differ from requests sent");
+    check(snoop_events == snoops_sent, "snoop counter events differ from snoops sent");
+    check(bad_responses > 0 && duplicates > 0 && flips > 0, "error or flip cases never ran");
+    $display(
+        "host_agent: %0d responses, %0d unexpected responses, %0d snoops, %0d duplicate snoops, %0d flips, %0d checks",
+        responses_delivered, bad_responses, snoops_answered, duplicates, flips, checks);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,94 @@
+module ntw_host_agent_sva
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned Banks = Cfg.num_banks,
+    localparam int unsigned IdEntries = 1 << HostIdWidth,
+    localparam int unsigned SnoopSlots = 1 << SnoopIdWidth
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_host_enable,
+    input logic host_req_valid,
+    input logic host_req_ready,
+    input host_req_t host_req,
+    input logic host_rsp_ready,
+    input logic host_snp_ready,
+    input logic host_snp_rsp_valid,
+    input logic host_snp_rsp_ready,
+    input host_snp_rsp_t host_snp_rsp,
+    input logic [Banks-1:0] bank_host_req_valid,
+    input logic [Banks-1:0] host_bank_req_ready,
+    input logic [Banks-1:0] host_bank_snp_valid,
+    input logic [Banks-1:0] bank_host_snp_ready,
+    input host_snp_t [Banks-1:0] host_bank_snp,
+    input logic [Banks-1:0] bank_host_snp_rsp_valid,
+    input logic [Banks-1:0] host_bank_snp_rsp_ready,
+    input host_snp_rsp_t [Banks-1:0] bank_host_snp_rsp,
+    input logic host_bias_req_valid,
+    input logic bias_host_req_ready,
+    input logic host_bias_flip_valid,
+    input logic bias_host_flip_ready,
+    input logic req_load,
+    // only the id is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input host_req_t req_next,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [IdEntries-1:0] waiting_q,
+    input logic [SnoopSlots-1:0] open_q
+);
+
+  // the channels hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_valid && !host_req_ready |=> host_req_valid && $stable(
+      host_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_snp_rsp_valid && !host_snp_rsp_ready
+      |=> host_snp_rsp_valid && $stable(
+      host_snp_rsp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_bias_req_valid && !bias_host_req_ready |=> host_bias_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_bias_flip_valid && !bias_host_flip_ready |=> host_bias_flip_valid);
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_bank_snp_valid[bank] && !bank_host_snp_ready[bank]
+        |=> host_bank_snp_valid[bank] && $stable(
+        host_bank_snp[bank]
+    ));
+
+    // a bank answers only snoops that are open
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_host_snp_rsp_valid[bank] |-> open_q[bank_host_snp_rsp[bank].id]);
+  end
+
+  // the response channel is never blocked once the block is open
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_host_enable |-> host_rsp_ready);
+
+  // a bank never reuses an id that waits for a response
+  assert property (@(posedge clk) disable iff (!rst_n) req_load |-> !waiting_q[req_next.id]);
+
+  // requests are taken only while presented
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((host_bank_req_ready & ~bank_host_req_valid) == '0)
+      && ((host_bank_snp_rsp_ready & ~bank_host_snp_rsp_valid) == '0)
+      && $onehot0(
+      host_bank_req_ready
+  ) && $onehot0(
+      host_bank_snp_rsp_ready
+  ));
+
+  // quiet in reset
+  assert property (@(posedge clk)
+      !rst_n |-> !host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid
+                 && (host_bank_snp_valid == '0) && (host_bank_req_ready == '0));
+
+  cover property (@(posedge clk) disable iff (!rst_n) host_req_valid && !host_req_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) host_snp_rsp_valid && !host_snp_rsp_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(open_q) > 4);
+
+endmodule
+
+bind ntw_host_agent ntw_host_agent_sva #(.Cfg(Cfg)) u_host_agent_sva (.*);
