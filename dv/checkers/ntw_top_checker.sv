@@ -1,0 +1,176 @@
+module ntw_top_checker
+  import ntw_pkg::*;
+#(
+  parameter cfg_t Cfg = CfgLarge
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic [Cfg.num_ports-1:0] port_req_valid,
+  input logic [Cfg.num_ports-1:0] port_req_ready,
+  input req_t [Cfg.num_ports-1:0] port_req,
+  input logic [Cfg.num_ports-1:0] port_rsp_valid,
+  input logic [Cfg.num_ports-1:0] port_rsp_ready,
+  input rsp_t [Cfg.num_ports-1:0] port_rsp,
+  input logic host_req_valid,
+  input logic host_req_ready,
+  input host_req_t host_req,
+  input logic host_rsp_valid,
+  input logic host_rsp_ready,
+  input host_rsp_t host_rsp,
+  input logic host_snp_valid,
+  input logic host_snp_ready,
+  input host_snp_t host_snp,
+  input logic host_snp_rsp_valid,
+  input logic host_snp_rsp_ready,
+  input host_snp_rsp_t host_snp_rsp,
+  input logic [Cfg.num_axi-1:0] axi_aw_valid,
+  input logic [Cfg.num_axi-1:0] axi_aw_ready,
+  input axi_ax_t [Cfg.num_axi-1:0] axi_aw,
+  input logic [Cfg.num_axi-1:0] axi_w_valid,
+  input logic [Cfg.num_axi-1:0] axi_w_ready,
+  input axi_w_t [Cfg.num_axi-1:0] axi_w,
+  input logic [Cfg.num_axi-1:0] axi_b_valid,
+  input logic [Cfg.num_axi-1:0] axi_b_ready,
+  input axi_b_t [Cfg.num_axi-1:0] axi_b,
+  input logic [Cfg.num_axi-1:0] axi_ar_valid,
+  input logic [Cfg.num_axi-1:0] axi_ar_ready,
+  input axi_ax_t [Cfg.num_axi-1:0] axi_ar,
+  input logic [Cfg.num_axi-1:0] axi_r_valid,
+  input logic [Cfg.num_axi-1:0] axi_r_ready,
+  input axi_r_t [Cfg.num_axi-1:0] axi_r,
+  input logic apb_psel,
+  input logic apb_penable,
+  input logic apb_pwrite,
+  input logic [11:0] apb_paddr,
+  input logic [31:0] apb_pwdata,
+  input logic [3:0] apb_pstrb,
+  input logic [31:0] apb_prdata,
+  input logic apb_pready,
+  input logic apb_pslverr,
+  input logic irq
+);
+
+  localparam int unsigned ReadsInFlight = 48;
+
+  // sweep end and apb start after reset release
+  logic ports_open_q;
+  logic [1:0] apb_age_q;
+  logic apb_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_open_q <= 1'b0;
+    end else if (|port_req_ready) begin
+      ports_open_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_age_q <= '0;
+    end else if (apb_age_q != 2'd3) begin
+      apb_age_q <= apb_age_q + 2'd1;
+    end
+  end
+
+  assign apb_live = apb_age_q == 2'd3;
+
+  // outputs quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assert (port_req_ready == '0 && port_rsp_valid == '0)
+      else ntw_tb_pkg::fail($sformatf("port valid or ready high in reset"));
+      assert (!host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid)
+      else ntw_tb_pkg::fail($sformatf("host link valid or ready high in reset"));
+      assert (axi_aw_valid == '0 && axi_w_valid == '0 && axi_ar_valid == '0
+              && axi_b_ready == '0 && axi_r_ready == '0)
+      else ntw_tb_pkg::fail($sformatf("axi valid or ready high in reset"));
+      assert (!irq && !apb_pready) else ntw_tb_pkg::fail($sformatf("irq or pready high in reset"));
+    end
+  end
+
+  // sweep holds the ports and the host inputs closed
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !ports_open_q && !(|port_req_ready) |-> !host_rsp_ready && !host_snp_ready)
+  else ntw_tb_pkg::fail($sformatf("host response or snoop ready before the sweep ended"));
+
+  assert property (@(posedge clk) disable iff (!rst_n) ports_open_q |-> host_rsp_ready)
+  else ntw_tb_pkg::fail($sformatf("host_rsp_ready low after the sweep"));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_live && apb_psel && apb_penable |-> apb_pready)
+  else ntw_tb_pkg::fail($sformatf("apb_pready low in an access phase"));
+
+  // valid held and payload stable until the transfer
+  for (genvar p = 0; p < Cfg.num_ports; p++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     port_rsp_valid[p] && !port_rsp_ready[p]
+                     |=> port_rsp_valid[p] && $stable(port_rsp[p]))
+    else ntw_tb_pkg::fail($sformatf("port %0d response dropped or changed before the transfer", p));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     port_rsp_valid[p] |-> port_rsp[p].status != ST_RSVD)
+    else ntw_tb_pkg::fail($sformatf("port %0d response with status code 3", p));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_req_valid && !host_req_ready |=> host_req_valid && $stable(host_req))
+  else ntw_tb_pkg::fail($sformatf("host request dropped or changed before the transfer"));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_snp_rsp_valid && !host_snp_rsp_ready
+                   |=> host_snp_rsp_valid && $stable(host_snp_rsp))
+  else ntw_tb_pkg::fail($sformatf("snoop response dropped or changed before the transfer"));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_req_valid |-> host_req.id.kind != 2'd3)
+  else ntw_tb_pkg::fail($sformatf("host request with id kind 3"));
+
+  for (genvar m = 0; m < Cfg.num_axi; m++) begin : g_axi
+    logic [6:0] reads_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reads_q <= '0;
+      end else if ((axi_ar_valid[m] && axi_ar_ready[m]) != (axi_r_valid[m] && axi_r_ready[m])) begin
+        reads_q <= (axi_ar_valid[m] && axi_ar_ready[m]) ? reads_q + 7'd1 : reads_q - 7'd1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) reads_q <= 7'(ReadsInFlight))
+    else ntw_tb_pkg::fail($sformatf("axi%0d has %0d reads outstanding", m, reads_q));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     axi_aw_valid[m] && !axi_aw_ready[m] |=> axi_aw_valid[m] && $stable(axi_aw[m]))
+    else ntw_tb_pkg::fail($sformatf("axi%0d aw dropped or changed before the transfer", m));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     axi_w_valid[m] && !axi_w_ready[m] |=> axi_w_valid[m] && $stable(axi_w[m]))
+    else ntw_tb_pkg::fail($sformatf("axi%0d w dropped or changed before the transfer", m));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     axi_ar_valid[m] && !axi_ar_ready[m] |=> axi_ar_valid[m] && $stable(axi_ar[m]))
+    else ntw_tb_pkg::fail($sformatf("axi%0d ar dropped or changed before the transfer", m));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     axi_aw_valid[m] |-> axi_aw[m].len == 0 && axi_aw[m].size == 3'd6
+                                         && axi_aw[m].burst == 2'd1 && axi_aw[m].addr[5:0] == 0)
+    else ntw_tb_pkg::fail($sformatf("axi%0d aw is not one aligned 64-byte INCR beat", m));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     axi_ar_valid[m] |-> axi_ar[m].len == 0 && axi_ar[m].size == 3'd6
+                                         && axi_ar[m].burst == 2'd1 && axi_ar[m].addr[5:0] == 0)
+    else ntw_tb_pkg::fail($sformatf("axi%0d ar is not one aligned 64-byte INCR beat", m));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     axi_w_valid[m] |-> axi_w[m].last && axi_w[m].strb == '1)
+    else ntw_tb_pkg::fail($sformatf("axi%0d w without last or with partial strobes", m));
+  end
+
+endmodule
+
+bind ntw_top ntw_top_checker #(
+  .Cfg(Cfg)
+) u_top_checker (
+  .*
+);

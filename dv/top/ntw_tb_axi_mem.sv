@@ -1,0 +1,219 @@
+module ntw_tb_axi_mem
+  import ntw_pkg::*;
+  import ntw_tb_pkg::*;
+#(
+  parameter int unsigned Index = 0
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic aw_valid,
+  output logic aw_ready,
+  input axi_ax_t aw,
+  input logic w_valid,
+  output logic w_ready,
+  input axi_w_t w,
+  output logic b_valid,
+  input logic b_ready,
+  output axi_b_t b,
+  input logic ar_valid,
+  output logic ar_ready,
+  input axi_ax_t ar,
+  output logic r_valid,
+  input logic r_ready,
+  output axi_r_t r
+);
+
+  typedef struct {
+    axi_id_t id;
+    line_addr_t line_addr;
+    longint unsigned due;
+  } pending_t;
+
+  // knobs set by the tests
+  int unsigned latency = 32;
+  int unsigned aw_ready_pct = 100;
+  int unsigned w_ready_pct = 100;
+  int unsigned ar_ready_pct = 100;
+  bit reorder = 1'b1;
+  bit read_error_line[line_addr_t];
+  bit write_error_line[line_addr_t];
+
+  // measurements
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+  int unsigned reads_in_flight;
+  int unsigned max_reads_in_flight;
+
+  pending_t read_list[$];
+  pending_t write_addr_list[$];
+  axi_w_t write_data_list[$];
+  pending_t write_resp_list[$];
+  bit write_busy[line_addr_t];
+  bit read_id_busy[axi_id_t];
+  bit write_id_busy[axi_id_t];
+  line_addr_t b_line;
+
+  function automatic bit chance(int unsigned pct);
+    /*verilator no_inline_task*/
+    return pct >= 100 || ($urandom % 100) < pct;
+  endfunction
+
+  function automatic void check_ax(axi_ax_t ax, string channel);
+    check(ax.len == 0, $sformatf("axi%0d %s len %0d, a line is one beat", Index, channel, ax.len));
+    check(ax.size == 3'd6, $sformatf("axi%0d %s size %0d", Index, channel, ax.size));
+    check(ax.addr[5:0] == 0, $sformatf("axi%0d %s address %h not line aligned", Index, channel,
+                                       ax.addr));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_list.delete();
+      write_addr_list.delete();
+      write_data_list.delete();
+      write_resp_list.delete();
+      write_busy.delete();
+      read_id_busy.delete();
+      write_id_busy.delete();
+      reads_in_flight <= 0;
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      ar_ready <= 1'b0;
+      b_valid <= 1'b0;
+      r_valid <= 1'b0;
+      b <= '0;
+      r <= '0;
+    end else begin
+      // read address
+      if (ar_valid && ar_ready) begin
+        pending_t entry;
+        check_ax(ar, "ar");
+        entry.id = ar.id;
+        entry.line_addr = ar.addr[AddrWidth-1:LineOffsetWidth];
+        entry.due = cycle + latency;
+        check(!read_id_busy.exists(ar.id), $sformatf("axi%0d read id %h reused while outstanding",
+                                                     Index, ar.id));
+        check(!write_busy.exists(entry.line_addr),
+              $sformatf("axi%0d read of line %h while a write to it is outstanding", Index,
+                        entry.line_addr));
+        read_id_busy[ar.id] = 1'b1;
+        read_list.push_back(entry);
+        reads_in_flight = reads_in_flight + 1;
+        if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+      end
+
+      // read data, any due entry, oldest first per id
+      if (r_valid && r_ready) begin
+        read_beats++;
+        read_id_busy.delete(r.id);
+        reads_in_flight = reads_in_flight - 1;
+      end
+      if (!r_valid || r_ready) begin
+        int pick;
+        int due_count;
+        pick = -1;
+        due_count = 0;
+        foreach (read_list[i]) begin
+          if (read_list[i].due <= cycle) begin
+            due_count++;
+            if (pick < 0 || (reorder && ($urandom % due_count) == 0)) pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          axi_r_t beat;
+          line_addr_t line_addr;
+          line_addr = read_list[pick].line_addr;
+          beat.id = read_list[pick].id;
+          beat.data = device_store.read(line_addr);
+          beat.user = device_store.is_poisoned(line_addr);
+          beat.resp = AXI_OKAY;
+          beat.last = 1'b1;
+          if (read_error_line.exists(line_addr)) begin
+            // the memory keeps the line poisoned after an error so refills agree
+            beat.resp = AXI_SLVERR;
+            read_error_line.delete(line_addr);
+            device_store.set_poison(line_addr, 1'b1);
+          end
+          r <= beat;
+          r_valid <= 1'b1;
+          read_list.delete(pick);
+        end else begin
+          r_valid <= 1'b0;
+        end
+      end
+
+      // write address and data pair in order
+      if (aw_valid && aw_ready) begin
+        pending_t entry;
+        check_ax(aw, "aw");
+        entry.id = aw.id;
+        entry.line_addr = aw.addr[AddrWidth-1:LineOffsetWidth];
+        entry.due = 0;
+        check(!write_busy.exists(entry.line_addr),
+              $sformatf("axi%0d two outstanding writes to line %h", Index, entry.line_addr));
+        check(!write_id_busy.exists(aw.id), $sformatf("axi%0d write id %h reused while outstanding",
+                                                      Index, aw.id));
+        write_busy[entry.line_addr] = 1'b1;
+        write_id_busy[aw.id] = 1'b1;
+        write_addr_list.push_back(entry);
+      end
+      if (w_valid && w_ready) begin
+        check(w.last, $sformatf("axi%0d wlast low on a one-beat write", Index));
+        write_data_list.push_back(w);
+        write_beats++;
+      end
+      if (write_addr_list.size() != 0 && write_data_list.size() != 0) begin
+        pending_t entry;
+        axi_w_t beat;
+        entry = write_addr_list.pop_front();
+        beat = write_data_list.pop_front();
+        device_store.write(entry.line_addr, beat.data, beat.strb);
+        device_store.set_poison(entry.line_addr, beat.user);
+        entry.due = cycle + latency;
+        write_resp_list.push_back(entry);
+      end
+
+      // write response
+      if (b_valid && b_ready) begin
+        write_id_busy.delete(b.id);
+        write_busy.delete(b_line);
+      end
+      if (!b_valid || b_ready) begin
+        int pick;
+        pick = -1;
+        foreach (write_resp_list[i]) begin
+          if (pick < 0 && write_resp_list[i].due <= cycle) pick = i;
+        end
+        if (reorder && pick >= 0 && write_resp_list.size() > pick + 1 &&
+            write_resp_list[pick+1].due <= cycle && ($urandom % 2) == 0) begin
+          pick = pick + 1;
+        end
+        if (pick >= 0) begin
+          axi_b_t response;
+          response.id = write_resp_list[pick].id;
+          response.resp = AXI_OKAY;
+          if (write_error_line.exists(write_resp_list[pick].line_addr)) begin
+            response.resp = AXI_SLVERR;
+            write_error_line.delete(write_resp_list[pick].line_addr);
+          end
+          b_line <= write_resp_list[pick].line_addr;
+          b <= response;
+          b_valid <= 1'b1;
+          write_resp_list.delete(pick);
+        end else begin
+          b_valid <= 1'b0;
+        end
+      end
+
+      // channel readiness for the next cycle
+      aw_ready <= chance(aw_ready_pct);
+      w_ready <= chance(w_ready_pct);
+      ar_ready <= chance(ar_ready_pct);
+    end
+  end
+
+  function automatic int unsigned outstanding();
+    return read_list.size() + write_addr_list.size() + write_data_list.size()
+         + write_resp_list.size() + (r_valid ? 1 : 0) + (b_valid ? 1 : 0);
+  endfunction
+
+endmodule

@@ -1,0 +1,409 @@
+module ntw_tb_host
+  import ntw_pkg::*;
+  import ntw_tb_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic req_valid,
+  output logic req_ready,
+  input host_req_t req,
+  output logic rsp_valid,
+  input logic rsp_ready,
+  output host_rsp_t rsp,
+  output logic snp_valid,
+  input logic snp_ready,
+  output host_snp_t snp,
+  input logic snp_rsp_valid,
+  output logic snp_rsp_ready,
+  input host_snp_rsp_t snp_rsp
+);
+
+  typedef enum int {
+    DIR_I,
+    DIR_S,
+    DIR_E
+  } dir_e;
+
+  typedef struct {
+    host_req_op_e op;
+    host_id_t id;
+    line_addr_t line_addr;
+    longint unsigned due;
+    bit lost;
+  } pending_t;
+
+  typedef struct {
+    snoop_op_e op;
+    line_addr_t line_addr;
+    longint unsigned due;
+  } snoop_order_t;
+
+  typedef struct {
+    snoop_op_e op;
+    line_addr_t line_addr;
+    dir_e state;
+    longint unsigned sent;
+  } snoop_out_t;
+
+  // knobs set by the tests
+  int unsigned latency = 160;
+  int unsigned writeback_latency = 160;
+  int unsigned extra_delay_max = 0;
+  int unsigned req_ready_pct = 100;
+  int unsigned snp_rsp_ready_pct = 100;
+  int unsigned exclusive_pct = 0;
+  int unsigned modified_pct = 50;
+  int unsigned device_data_pct = 0;
+  int unsigned random_snoop_pct = 0;
+  int unsigned snoop_bound = 1299;
+  bit bound_applies = 1'b1;
+  int unsigned snoop_on_grant_delay = 0;
+  real lines_per_cycle = 0.78125;
+  bit check_rsp_ready = 1'b0;
+  logic [AddrWidth-1:0] devmem_base;
+  logic [AddrWidth-1:0] devmem_size;
+  bit hold_line[line_addr_t];
+  snoop_op_e snoop_on_grant[line_addr_t];
+  snoop_op_e snoop_with_grant[line_addr_t];
+  snoop_op_e snoop_on_upgrade[line_addr_t];
+  bit snoop_data_seen[line_addr_t];
+  bit writeback_keep[line_addr_t];
+  host_req_op_e last_request[line_addr_t];
+
+  // directory and measurements
+  dir_e directory[line_addr_t];
+  line_addr_t known_lines[$];
+  longint unsigned data_grants;
+  longint unsigned requests_seen;
+  longint unsigned snoops_answered;
+  longint unsigned worst_snoop_cycles;
+
+  pending_t waiting[$];
+  host_rsp_t send_list[$];
+  line_addr_t send_line[$];
+  bit line_busy[line_addr_t];
+  bit id_busy[host_id_t];
+  bit wb_snooped[line_addr_t];
+  snoop_order_t snoop_list[$];
+  snoop_out_t snoop_out[logic [SnoopIdWidth-1:0]];
+  bit snooping_line[line_addr_t];
+  real tokens;
+  int unsigned next_snoop_id;
+  bit snoop_presented;
+
+  function automatic bit chance(int unsigned pct);
+    /*verilator no_inline_task*/
+    return pct >= 100 || ($urandom % 100) < pct;
+  endfunction
+
+  function automatic bit is_device(line_addr_t line_addr);
+    logic [AddrWidth-1:0] addr;
+    addr = {line_addr, 6'b0};
+    return devmem_size != 0 && addr >= devmem_base && addr - devmem_base < devmem_size;
+  endfunction
+
+  function automatic dir_e state_of(line_addr_t line_addr);
+    return directory.exists(line_addr) ? directory[line_addr] : DIR_I;
+  endfunction
+
+  function automatic void set_state(line_addr_t line_addr, dir_e state);
+    if (!directory.exists(line_addr) && known_lines.size() < 65536) known_lines.push_back(line_addr);
+    directory[line_addr] = state;
+  endfunction
+
+  function automatic void snoop(line_addr_t line_addr, snoop_op_e op, int unsigned delay);
+    snoop_order_t order;
+    order.op = op;
+    order.line_addr = line_addr;
+    order.due = cycle + delay;
+    snoop_list.push_back(order);
+  endfunction
+
+  function automatic bit grant_waiting(line_addr_t line_addr);
+    foreach (send_line[i]) if (send_line[i] == line_addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a grant's kind and data follow the directory when it is sent
+  function automatic host_rsp_t make_grant(pending_t entry);
+    host_rsp_t message;
+    bit device_line;
+    bit with_data;
+    device_line = is_device(entry.line_addr);
+    message = '0;
+    message.id = entry.id;
+    unique case (entry.op)
+      HREQ_RD_SHARED: begin
+        message.op = chance(exclusive_pct) ? (chance(modified_pct) ? HRSP_GRANT_M : HRSP_GRANT_E)
+                                           : HRSP_GRANT_S;
+        with_data = !device_line || chance(device_data_pct);
+      end
+      HREQ_RD_OWN: begin
+        message.op = chance(modified_pct) ? HRSP_GRANT_M : HRSP_GRANT_E;
+        with_data = !device_line || chance(device_data_pct);
+      end
+      HREQ_UPGRADE: begin
+        message.op = chance(modified_pct) ? HRSP_GRANT_M : HRSP_GRANT_E;
+        with_data = (!device_line && state_of(entry.line_addr) == DIR_I)
+                 || (!device_line && chance(device_data_pct));
+      end
+      default: begin
+        message.op = HRSP_WB_ACK;
+        with_data = 1'b0;
+      end
+    endcase
+    if (with_data) begin
+      message.has_data = 1'b1;
+      if (device_line) begin
+        message.data = device_store.read(entry.line_addr);
+        message.poison = device_store.is_poisoned(entry.line_addr);
+      end else begin
+        message.data = host_store.read(entry.line_addr);
+        message.poison = host_store.is_poisoned(entry.line_addr);
+      end
+    end
+    return message;
+  endfunction
+
+  function automatic void take_request(host_req_t message);
+    pending_t entry;
+    dir_e state;
+    requests_seen++;
+    state = state_of(message.line_addr);
+    check(!line_busy.exists(message.line_addr),
+          $sformatf("host: second request to line %h while one is outstanding", message.line_addr));
+    check(!id_busy.exists(message.id), $sformatf("host: id %h reused while outstanding", message.id));
+    check(message.id.kind != 2'd3, "host: id kind 3 sent");
+    line_busy[message.line_addr] = 1'b1;
+    id_busy[message.id] = 1'b1;
+    last_request[message.line_addr] = message.op;
+    if (message.op == HREQ_UPGRADE && snoop_on_upgrade.exists(message.line_addr)) begin
+      snoop(message.line_addr, snoop_on_upgrade[message.line_addr], 0);
+      snoop_on_upgrade.delete(message.line_addr);
+    end
+    entry.op = message.op;
+    entry.id = message.id;
+    entry.line_addr = message.line_addr;
+    entry.due = cycle + latency + (extra_delay_max == 0 ? 0 : $urandom % (extra_delay_max + 1));
+    entry.lost = 1'b0;
+    unique case (message.op)
+      HREQ_UPGRADE: begin
+        check(state == DIR_S || wb_snooped.exists(message.line_addr) || state == DIR_I,
+              $sformatf("host: UPGRADE of line %h that the device holds writable", message.line_addr));
+      end
+      HREQ_WRITEBACK: begin
+        bit device_line;
+        device_line = is_device(message.line_addr);
+        entry.due = cycle + writeback_latency;
+        check(state == DIR_E || wb_snooped.exists(message.line_addr),
+              $sformatf("host: WRITEBACK of line %h not held writable (state %s)", message.line_addr,
+                        state.name()));
+        check(message.has_data == !device_line,
+              $sformatf("host: WRITEBACK of line %h has_data %0d for a %s line", message.line_addr,
+                        message.has_data, device_line ? "device memory" : "host memory"));
+        check(!(device_line && message.keep),
+              $sformatf("host: WRITEBACK keep=1 for device memory line %h", message.line_addr));
+        if (message.has_data && !wb_snooped.exists(message.line_addr)) begin
+          host_store.write(message.line_addr, message.data, '1);
+          host_store.set_poison(message.line_addr, message.poison);
+        end
+        wb_snooped.delete(message.line_addr);
+        writeback_keep[message.line_addr] = message.keep;
+        set_state(message.line_addr, message.keep ? DIR_E : DIR_I);
+      end
+      default: ;
+    endcase
+    waiting.push_back(entry);
+  endfunction
+
+  function automatic void take_snoop_response(host_snp_rsp_t message);
+    snoop_out_t out;
+    if (!snoop_out.exists(message.id)) begin
+      fail($sformatf("host: snoop response with id %0d that is not outstanding", message.id));
+      return;
+    end
+    out = snoop_out[message.id];
+    snoop_out.delete(message.id);
+    snooping_line.delete(out.line_addr);
+    snoops_answered++;
+    if (cycle - out.sent > worst_snoop_cycles) worst_snoop_cycles = cycle - out.sent;
+    check(!bound_applies || cycle - out.sent <= snoop_bound,
+          $sformatf("host: snoop of line %h answered after %0d cycles (bound %0d)", out.line_addr,
+                    cycle - out.sent, snoop_bound));
+    if (out.op == SNP_INV) begin
+      check(message.op == SRSP_I, $sformatf("host: SNP_INV of line %h answered RSP_S", out.line_addr));
+    end
+    snoop_data_seen[out.line_addr] = message.has_data;
+    if (message.has_data) begin
+      check(out.state == DIR_E || is_device(out.line_addr) == 1'b0 && line_busy.exists(out.line_addr),
+            $sformatf("host: snoop of line %h returned data, device held it %s", out.line_addr,
+                      out.state.name()));
+      // the host returns a device memory line's data to device memory
+      if (!is_device(out.line_addr)) begin
+        host_store.write(out.line_addr, message.data, '1);
+        host_store.set_poison(out.line_addr, message.poison);
+        if (line_busy.exists(out.line_addr)) wb_snooped[out.line_addr] = 1'b1;
+      end else begin
+        device_store.write(out.line_addr, message.data, '1);
+        device_store.set_poison(out.line_addr, message.poison);
+      end
+    end
+    if (message.op == SRSP_S) begin
+      check(out.state != DIR_I || line_busy.exists(out.line_addr),
+            $sformatf("host: RSP_S for line %h the device never held", out.line_addr));
+      set_state(out.line_addr, DIR_S);
+    end else begin
+      set_state(out.line_addr, DIR_I);
+    end
+  endfunction
+
+  // the snoop bound runs from the transfer, so the clock starts when the block takes it
+  function automatic void present_snoop(snoop_op_e op, line_addr_t line_addr);
+    host_snp_t message;
+    snoop_out_t out;
+    while (snoop_out.exists(SnoopIdWidth'(next_snoop_id))) begin
+      next_snoop_id = (next_snoop_id + 1) % (1 << SnoopIdWidth);
+    end
+    message.op = op;
+    message.id = SnoopIdWidth'(next_snoop_id);
+    message.line_addr = line_addr;
+    next_snoop_id = (next_snoop_id + 1) % (1 << SnoopIdWidth);
+    out.op = op;
+    out.line_addr = line_addr;
+    out.state = state_of(line_addr);
+    out.sent = '1;
+    snoop_out[message.id] = out;
+    snooping_line[line_addr] = 1'b1;
+    snoop_presented = 1'b1;
+    snp <= message;
+    snp_valid <= 1'b1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting.delete();
+      send_list.delete();
+      send_line.delete();
+      line_busy.delete();
+      id_busy.delete();
+      wb_snooped.delete();
+      snoop_list.delete();
+      snoop_out.delete();
+      snooping_line.delete();
+      snoop_with_grant.delete();
+      snoop_on_grant.delete();
+      snoop_on_upgrade.delete();
+      hold_line.delete();
+      directory.delete();
+      known_lines.delete();
+      tokens = 0.0;
+      req_ready <= 1'b0;
+      rsp_valid <= 1'b0;
+      snp_valid <= 1'b0;
+      snp_rsp_ready <= 1'b0;
+      rsp <= '0;
+      snp <= '0;
+    end else begin
+      snoop_presented = 1'b0;
+      if (req_valid && req_ready) take_request(req);
+      if (snp_rsp_valid && snp_rsp_ready) take_snoop_response(snp_rsp);
+
+      // grants become due, one data grant per token
+      tokens = tokens + lines_per_cycle;
+      if (tokens > 2.0) tokens = 2.0;
+      foreach (waiting[i]) begin
+        if (waiting[i].due <= cycle && !hold_line.exists(waiting[i].line_addr)) begin
+          send_list.push_back('0);
+          send_line.push_back(waiting[i].line_addr);
+          waiting[i].due = '1;
+        end
+      end
+
+      // response channel
+      if (rsp_valid && rsp_ready) begin
+        line_addr_t line_addr;
+        line_addr = send_line.pop_front();
+        void'(send_list.pop_front());
+        line_busy.delete(line_addr);
+        id_busy.delete(rsp.id);
+        if (rsp.has_data) data_grants++;
+        unique case (rsp.op)
+          HRSP_GRANT_S: set_state(line_addr, DIR_S);
+          HRSP_GRANT_E, HRSP_GRANT_M: set_state(line_addr, DIR_E);
+          default: ;
+        endcase
+        if (snoop_on_grant.exists(line_addr)) begin
+          snoop(line_addr, snoop_on_grant[line_addr], snoop_on_grant_delay);
+          snoop_on_grant.delete(line_addr);
+        end
+      end
+      if (check_rsp_ready && rsp_valid) begin
+        check(rsp_ready, "host: host_rsp_ready low after the sweep");
+      end
+      if (!rsp_valid || rsp_ready) begin
+        rsp_valid <= 1'b0;
+        if (send_line.size() != 0) begin
+          int pick;
+          pick = -1;
+          foreach (waiting[i]) begin
+            if (pick < 0 && waiting[i].due == '1 && waiting[i].line_addr == send_line[0]) pick = i;
+          end
+          if (pick >= 0) begin
+            host_rsp_t message;
+            message = make_grant(waiting[pick]);
+            if (!message.has_data || tokens >= 1.0) begin
+              line_addr_t line_addr;
+              line_addr = waiting[pick].line_addr;
+              if (message.has_data) tokens = tokens - 1.0;
+              rsp <= message;
+              rsp_valid <= 1'b1;
+              waiting.delete(pick);
+              if (snoop_with_grant.exists(line_addr) && !snp_valid
+                  && !snooping_line.exists(line_addr)) begin
+                present_snoop(snoop_with_grant[line_addr], line_addr);
+                snoop_with_grant.delete(line_addr);
+              end
+            end
+          end
+        end
+      end
+
+      // random snoops to lines the device may hold
+      if (random_snoop_pct != 0 && known_lines.size() != 0 && chance(random_snoop_pct)) begin
+        line_addr_t line_addr;
+        line_addr = known_lines[$urandom % known_lines.size()];
+        if (state_of(line_addr) != DIR_I) begin
+          snoop(line_addr, ($urandom % 2) ? SNP_INV : SNP_SHARED, 0);
+        end
+      end
+
+      // snoop channel, never ahead of a grant already issued for the line
+      if (snp_valid && snp_ready) begin
+        snp_valid <= 1'b0;
+        if (snoop_out.exists(snp.id)) snoop_out[snp.id].sent = cycle;
+      end
+      if ((!snp_valid || snp_ready) && !snoop_presented) begin
+        int pick;
+        pick = -1;
+        foreach (snoop_list[i]) begin
+          if (pick < 0 && snoop_list[i].due <= cycle && !snooping_line.exists(snoop_list[i].line_addr)
+              && !grant_waiting(snoop_list[i].line_addr) && snoop_out.size() < 60) begin
+            pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          present_snoop(snoop_list[pick].op, snoop_list[pick].line_addr);
+          snoop_list.delete(pick);
+        end
+      end
+
+      req_ready <= chance(req_ready_pct);
+      snp_rsp_ready <= chance(snp_rsp_ready_pct);
+    end
+  end
+
+  function automatic int unsigned outstanding();
+    return waiting.size() + snoop_out.size() + snoop_list.size() + (rsp_valid ? 1 : 0);
+  endfunction
+
+endmodule

@@ -1,0 +1,461 @@
+package ntw_tb_pkg;
+  import ntw_pkg::*;
+
+  typedef logic [DataWidth-1:0] line_t;
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [WordWidth-1:0] word_t;
+
+  // check bookkeeping shared by every model
+  int unsigned checks_run;
+  int unsigned errors_seen;
+  longint unsigned cycle;
+
+  function automatic void check(input bit ok, input string what);
+    checks_run++;
+    if (!ok) begin
+      errors_seen++;
+      if (errors_seen <= 40) begin
+        $display("ERROR [%0d] %s", cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic void fail(input string what);
+    check(1'b0, what);
+  endfunction
+
+  function automatic word_t mix64(input word_t value);
+    /*verilator no_inline_task*/
+    word_t z;
+    z = value + 64'h9E3779B97F4A7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // contents of a line never written: a hash of address and memory
+  function automatic line_t pattern_line(input line_addr_t line_addr, input bit host_side);
+    /*verilator no_inline_task*/
+    line_t value;
+    for (int word = 0; word < WordsPerLine; word++) begin
+      value[WordWidth*word+:WordWidth] = mix64({21'(host_side), line_addr, 1'b0} ^ 64'(word));
+    end
+    return value;
+  endfunction
+
+  // backing store of one memory, with a poison flag per line
+  class line_store;
+    bit host_side;
+    line_t contents[line_addr_t];
+    bit poisoned[line_addr_t];
+
+    function new(bit host_side_in);
+      host_side = host_side_in;
+    endfunction
+
+    function line_t read(line_addr_t line_addr);
+      if (contents.exists(line_addr)) begin
+        return contents[line_addr];
+      end
+      return pattern_line(line_addr, host_side);
+    endfunction
+
+    function void write(line_addr_t line_addr, line_t data, logic [ByteEnWidth-1:0] strobe);
+      line_t value;
+      value = read(line_addr);
+      for (int b = 0; b < ByteEnWidth; b++) begin
+        if (strobe[b]) begin
+          value[8*b+:8] = data[8*b+:8];
+        end
+      end
+      contents[line_addr] = value;
+    endfunction
+
+    function bit is_poisoned(line_addr_t line_addr);
+      return poisoned.exists(line_addr) && poisoned[line_addr];
+    endfunction
+
+    function void set_poison(line_addr_t line_addr, bit value);
+      poisoned[line_addr] = value;
+    endfunction
+  endclass
+
+  line_store device_store;
+  line_store host_store;
+
+  // fp32 sums precomputed outside the simulator, keyed by {x, v}
+  logic [31:0] fadd_table[logic [63:0]];
+
+  function automatic bit fadd_lookup(input logic [31:0] x, input logic [31:0] v,
+                                     output logic [31:0] sum);
+    if (!fadd_table.exists({x, v})) begin
+      sum = '0;
+      return 1'b0;
+    end
+    sum = fadd_table[{x, v}];
+    return 1'b1;
+  endfunction
+
+  // one atomic on a 64-bit word; offset is the byte offset within the word
+  function automatic bit atomic_word(input opcode_e op, input bit size64,
+                                     input int unsigned offset, input word_t old_word,
+                                     input word_t operand, input word_t compare,
+                                     output word_t new_word, output word_t old_value);
+    int unsigned shift;
+    word_t x;
+    word_t v;
+    word_t c;
+    word_t result;
+    word_t mask;
+    bit known;
+
+    known = 1'b1;
+    shift = size64 ? 0 : (offset % 8) * 8;
+    mask = size64 ? '1 : 64'hFFFF_FFFF;
+    x = (old_word >> shift) & mask;
+    v = operand & mask;
+    c = compare & mask;
+    result = x;
+    unique case (op)
+      OP_LOAD: result = x;
+      OP_STORE, OP_SWAP: result = v;
+      OP_ADD: result = (x + v) & mask;
+      OP_AND: result = x & v;
+      OP_OR: result = x | v;
+      OP_XOR: result = x ^ v;
+      OP_SMIN, OP_SMAX: begin
+        bit less;
+        if (size64) begin
+          less = $signed(x) < $signed(v);
+        end else begin
+          less = $signed(x[31:0]) < $signed(v[31:0]);
+        end
+        result = ((op == OP_SMIN) == less) ? x : v;
+      end
+      OP_UMIN: result = (x < v) ? x : v;
+      OP_UMAX: result = (x > v) ? x : v;
+      OP_CAS: result = (x == c) ? v : x;
+      OP_FADD: begin
+        logic [31:0] sum;
+        known = fadd_lookup(x[31:0], v[31:0], sum);
+        result = 64'(sum);
+      end
+      default: result = x;
+    endcase
+    new_word = (old_word & ~(mask << shift)) | ((result & mask) << shift);
+    old_value = x;
+    return known;
+  endfunction
+
+  function automatic bit is_combinable_op(input opcode_e op);
+    /*verilator no_inline_task*/
+    return op inside {OP_LOAD, OP_STORE, OP_SWAP, OP_ADD, OP_AND, OP_OR, OP_XOR,
+                      OP_SMIN, OP_SMAX, OP_UMIN, OP_UMAX};
+  endfunction
+
+  function automatic bit request_is_error(input req_t request);
+    /*verilator no_inline_task*/
+    if (request.op == OP_RSVD) return 1'b1;
+    if (request.op inside {OP_READ, OP_WRITE}) return 1'b0;
+    if (request.op == OP_FADD && request.size64) return 1'b1;
+    if (request.size64) return request.addr[2:0] != 0;
+    return request.addr[1:0] != 0;
+  endfunction
+
+  // the operand and the compare value in the request's data field
+  function automatic word_t operand_of(input req_t request);
+    /*verilator no_inline_task*/
+    int unsigned offset;
+    offset = request.addr[5:0];
+    return request.size64 ? request.data[8*offset+:64] : 64'(request.data[8*offset+:32]);
+  endfunction
+
+  function automatic word_t compare_of(input req_t request);
+    /*verilator no_inline_task*/
+    int unsigned offset;
+    offset = request.addr[5:0] ^ 6'd32;
+    return request.size64 ? request.data[8*offset+:64] : 64'(request.data[8*offset+:32]);
+  endfunction
+
+  typedef struct {
+    status_e status;
+    line_t data;
+    bit known;
+  } expect_t;
+
+  // transaction-level reference model of the memory seen at the request ports
+  class ref_model;
+    line_t contents[line_addr_t];
+    logic [WordsPerLine-1:0] poison[line_addr_t];
+    logic [AddrWidth-1:0] devmem_base;
+    logic [AddrWidth-1:0] devmem_size;
+
+    function bit is_device(line_addr_t line_addr);
+      logic [AddrWidth-1:0] addr;
+      addr = {line_addr, 6'b0};
+      return devmem_size != 0 && addr >= devmem_base && addr - devmem_base < devmem_size;
+    endfunction
+
+    function line_t read(line_addr_t line_addr);
+      if (contents.exists(line_addr)) return contents[line_addr];
+      return is_device(line_addr) ? device_store.read(line_addr) : host_store.read(line_addr);
+    endfunction
+
+    function logic [WordsPerLine-1:0] poison_of(line_addr_t line_addr);
+      if (poison.exists(line_addr)) return poison[line_addr];
+      if (is_device(line_addr)) return device_store.is_poisoned(line_addr) ? '1 : '0;
+      return host_store.is_poisoned(line_addr) ? '1 : '0;
+    endfunction
+
+    // after a reset the memories hold the truth again
+    function void forget_cache();
+      contents.delete();
+      poison.delete();
+    endfunction
+
+    function void set_line(line_addr_t line_addr, line_t data, logic [WordsPerLine-1:0] poison_bits);
+      contents[line_addr] = data;
+      poison[line_addr] = poison_bits;
+    endfunction
+
+    function expect_t apply(req_t request);
+      expect_t result;
+      line_addr_t line_addr;
+      line_t line;
+      logic [WordsPerLine-1:0] poison_bits;
+      int unsigned offset;
+      int unsigned word;
+      word_t new_word;
+      word_t old_value;
+
+      result.status = ST_OK;
+      result.data = '0;
+      result.known = 1'b1;
+      if (request_is_error(request)) begin
+        result.status = ST_ERROR;
+        return result;
+      end
+
+      line_addr = request.addr[AddrWidth-1:LineOffsetWidth];
+      line = read(line_addr);
+      poison_bits = poison_of(line_addr);
+      offset = request.addr[5:0];
+      word = offset / 8;
+
+      if (request.op == OP_READ) begin
+        result.data = line;
+        if (poison_bits != 0) result.status = ST_POISON;
+        return result;
+      end
+
+      if (request.op == OP_WRITE) begin
+        // a partly enabled poisoned word stays poisoned and unchanged
+        for (int w = 0; w < WordsPerLine; w++) begin
+          logic [7:0] enables;
+          enables = request.be[8*w+:8];
+          if (poison_bits[w] && enables != 8'hFF) begin
+            if (enables != 0) result.status = ST_POISON;
+          end else begin
+            for (int b = 0; b < 8; b++) begin
+              if (enables[b]) line[64*w+8*b+:8] = request.data[64*w+8*b+:8];
+            end
+            if (enables == 8'hFF) poison_bits[w] = 1'b0;
+          end
+        end
+        set_line(line_addr, line, poison_bits);
+        return result;
+      end
+
+      result.known = atomic_word(request.op, request.size64, offset % 8,
+                                 line[WordWidth*word+:WordWidth], operand_of(request),
+                                 compare_of(request), new_word, old_value);
+      if (poison_bits[word]) begin
+        // a full-word store clears poison, every other atomic leaves the word as it was
+        result.status = ST_POISON;
+        if (request.size64 && request.op inside {OP_STORE, OP_SWAP}) begin
+          line[WordWidth*word+:WordWidth] = new_word;
+          poison_bits[word] = 1'b0;
+          set_line(line_addr, line, poison_bits);
+        end
+        return result;
+      end
+      if (request.size64) begin
+        result.data[8*offset+:64] = old_value;
+      end else begin
+        result.data[8*offset+:32] = old_value[31:0];
+      end
+      line[WordWidth*word+:WordWidth] = new_word;
+      set_line(line_addr, line, poison_bits);
+      return result;
+    endfunction
+  endclass
+
+  // one atomic seen at a port, with the old value it returned
+  typedef struct {
+    opcode_e op;
+    bit size64;
+    int unsigned offset;
+    word_t operand;
+    word_t compare;
+    word_t observed;
+    status_e status;
+  } observed_op_t;
+
+  // finds one serial order per word that explains every returned old value and the final value
+  class order_checker;
+    observed_op_t ops[MaxPorts][$];
+    int unsigned num_ports;
+    longint unsigned node_limit;
+    longint unsigned nodes;
+
+    function new(int unsigned ports);
+      num_ports = ports;
+      node_limit = 64'd20_000_000;
+    endfunction
+
+    function void clear();
+      for (int p = 0; p < MaxPorts; p++) ops[p].delete();
+    endfunction
+
+    function void record(int unsigned port, req_t request, status_e status, line_t data);
+      observed_op_t entry;
+      entry.op = request.op;
+      entry.size64 = request.size64;
+      entry.offset = request.addr[2:0];
+      entry.operand = operand_of(request);
+      entry.compare = compare_of(request);
+      entry.observed = request.size64 ? data[8*request.addr[5:0]+:64]
+                                      : 64'(data[8*request.addr[5:0]+:32]);
+      entry.status = status;
+      ops[port].push_back(entry);
+    endfunction
+
+    function int unsigned total();
+      int unsigned count;
+      count = 0;
+      for (int p = 0; p < num_ports; p++) count += ops[p].size();
+      return count;
+    endfunction
+
+    function bit explains(observed_op_t entry, word_t value, output word_t next);
+      word_t old_value;
+      void'(atomic_word(entry.op, entry.size64, entry.offset, value, entry.operand,
+                        entry.compare, next, old_value));
+      return old_value == entry.observed;
+    endfunction
+
+    function word_t state_key(int unsigned position[MaxPorts], word_t value);
+      word_t key;
+      key = mix64(value);
+      for (int p = 0; p < num_ports; p++) key = mix64(key ^ 64'(position[p]) ^ (64'(p) << 40));
+      return key;
+    endfunction
+
+    // depth-first search with forced steps for ops that leave the word unchanged
+    function bit search(word_t initial_value, word_t final_value, output string why);
+      int unsigned position[MaxPorts];
+      int unsigned frame_port[$];
+      word_t frame_value[$];
+      bit frame_forced[$];
+      bit visited[word_t];
+      word_t value;
+      word_t next;
+      int unsigned goal;
+      int unsigned try_from;
+      bit expand_only;
+      bit stepped;
+
+      for (int p = 0; p < MaxPorts; p++) position[p] = 0;
+      for (int p = 0; p < num_ports; p++) begin
+        foreach (ops[p][i]) begin
+          if (ops[p][i].status != ST_OK) begin
+            why = $sformatf("port %0d op %0d has status %0d", p, i, ops[p][i].status);
+            return 1'b0;
+          end
+        end
+      end
+      goal = total();
+      value = initial_value;
+      nodes = 0;
+      try_from = 0;
+      expand_only = 1'b0;
+
+      forever begin
+        nodes++;
+        if (nodes > node_limit) begin
+          why = $sformatf("search undecided after %0d nodes", nodes);
+          return 1'b0;
+        end
+
+        stepped = 1'b0;
+        if (!expand_only) begin
+          word_t key;
+          if (frame_port.size() == goal && value == final_value) begin
+            why = "";
+            return 1'b1;
+          end
+          key = state_key(position, value);
+          if (frame_port.size() == goal || visited.exists(key)) begin
+            stepped = 1'b0;
+          end else begin
+            visited[key] = 1'b1;
+            for (int p = 0; p < num_ports && !stepped; p++) begin
+              if (position[p] < ops[p].size() && explains(ops[p][position[p]], value, next)
+                  && next == value) begin
+                frame_port.push_back(p);
+                frame_value.push_back(value);
+                frame_forced.push_back(1'b1);
+                position[p]++;
+                stepped = 1'b1;
+              end
+            end
+            try_from = 0;
+            expand_only = !stepped;
+          end
+          if (stepped) continue;
+        end
+
+        if (expand_only) begin
+          for (int p = try_from; p < num_ports && !stepped; p++) begin
+            if (position[p] < ops[p].size() && explains(ops[p][position[p]], value, next)) begin
+              frame_port.push_back(p);
+              frame_value.push_back(value);
+              frame_forced.push_back(1'b0);
+              position[p]++;
+              value = next;
+              stepped = 1'b1;
+            end
+          end
+          expand_only = 1'b0;
+          if (stepped) continue;
+        end
+
+        // back up to the last frame with an untried alternative
+        begin
+          bit resumed;
+          resumed = 1'b0;
+          while (frame_port.size() != 0 && !resumed) begin
+            int unsigned port;
+            bit forced;
+            port = frame_port.pop_back();
+            value = frame_value.pop_back();
+            forced = frame_forced.pop_back();
+            position[port]--;
+            if (!forced) begin
+              try_from = port + 1;
+              expand_only = 1'b1;
+              resumed = 1'b1;
+            end
+          end
+          if (!resumed) begin
+            why = $sformatf("no serial order explains the %0d replies and final value %h",
+                            goal, final_value);
+            return 1'b0;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+endpackage
