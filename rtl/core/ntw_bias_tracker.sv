@@ -392,15 +392,19 @@ module ntw_bias_tracker
   assign table_take_fill = (table_state_q == TU_IDLE) && !snoop_table_req && !command_table_req
       && (miss_pending != '0);
 
-  ntw_rr_arb #(
-      .Width(Copies)
-  ) u_fill_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(miss_pending),
-      .advance(table_take_fill),
-      .grant(fill_grant)
-  );
+  if (Copies > 1) begin : g_fill_arb
+    ntw_rr_arb #(
+        .Width(Copies)
+    ) u_fill_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(miss_pending),
+        .advance(table_take_fill),
+        .grant(fill_grant)
+    );
+  end else begin : g_fill_single
+    assign fill_grant = miss_pending;
+  end
 
   always_comb begin
     fill_copy = '0;

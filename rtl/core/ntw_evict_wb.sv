@@ -63,6 +63,7 @@ module ntw_evict_wb
 );
 
   localparam int unsigned Entries = Cfg.evict_entries;
+  localparam int unsigned SlotWidth = (Entries > 1) ? $clog2(Entries) : 1;
 
   typedef logic [Entries-1:0] entry_mask_t;
 
@@ -82,6 +83,14 @@ module ntw_evict_wb
     end
     return index;
   endfunction
+
+  // entry arrays hold only the configured entries, so the upper index bits are
+  // zero in builds with fewer than sixteen
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SlotWidth-1:0] slot(input logic [EvictIdWidth-1:0] index);
+    return SlotWidth'(index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic entry_mask_t mask_of(input logic [EvictIdWidth-1:0] index);
     entry_mask_t onehot;
@@ -145,10 +154,10 @@ module ntw_evict_wb
   always_comb begin
     evict_bank_match_hit_s1 = bypass_hit_s1 || (match_mask_s1 != '0);
     evict_bank_match_entry_s1 = stored_entry_s1;
-    evict_bank_match_class_s1 = info_q[stored_entry_s1].line_class;
-    evict_bank_match_data_valid_s1 = has_data_q[stored_entry_s1] || data_bypass_s1;
-    evict_bank_match_data_s1 = data_q[stored_entry_s1];
-    evict_bank_match_poison_s1 = poison_q[stored_entry_s1];
+    evict_bank_match_class_s1 = info_q[slot(stored_entry_s1)].line_class;
+    evict_bank_match_data_valid_s1 = has_data_q[slot(stored_entry_s1)] || data_bypass_s1;
+    evict_bank_match_data_s1 = data_q[slot(stored_entry_s1)];
+    evict_bank_match_poison_s1 = poison_q[slot(stored_entry_s1)];
     if (data_bypass_s1) begin
       evict_bank_match_data_s1   = bank_evict_data_s6;
       evict_bank_match_poison_s1 = bank_evict_data_poison_s6;
@@ -216,9 +225,9 @@ module ntw_evict_wb
   always_comb begin
     evict_mem_wr_valid = write_busy_q;
     evict_mem_wr.index = MshrIdWidth'(write_entry_q);
-    evict_mem_wr.line_addr = info_q[write_entry_q].line_addr;
-    evict_mem_wr.data = data_q[write_entry_q];
-    evict_mem_wr.poison = poison_q[write_entry_q];
+    evict_mem_wr.line_addr = info_q[slot(write_entry_q)].line_addr;
+    evict_mem_wr.data = data_q[slot(write_entry_q)];
+    evict_mem_wr.poison = poison_q[slot(write_entry_q)];
   end
 
   // host writeback issue, after any device memory write of the entry
@@ -273,11 +282,11 @@ module ntw_evict_wb
     evict_host_req.id.kind = HID_EVICT;
     evict_host_req.id.bank = BankIdWidth'(BankId);
     evict_host_req.id.index = MshrIdWidth'(wb_entry_q);
-    evict_host_req.line_addr = info_q[wb_entry_q].line_addr;
-    evict_host_req.has_data = (info_q[wb_entry_q].line_class == LC_HOST_MEM);
-    evict_host_req.keep = info_q[wb_entry_q].keep;
-    evict_host_req.poison = poison_q[wb_entry_q] && evict_host_req.has_data;
-    evict_host_req.data = data_q[wb_entry_q];
+    evict_host_req.line_addr = info_q[slot(wb_entry_q)].line_addr;
+    evict_host_req.has_data = (info_q[slot(wb_entry_q)].line_class == LC_HOST_MEM);
+    evict_host_req.keep = info_q[slot(wb_entry_q)].keep;
+    evict_host_req.poison = poison_q[slot(wb_entry_q)] && evict_host_req.has_data;
+    evict_host_req.data = data_q[slot(wb_entry_q)];
   end
 
   // release, one entry per cycle
@@ -300,7 +309,7 @@ module ntw_evict_wb
   assign release_entry = index_of(release_grant);
   assign evict_bank_release_valid = (finished != '0);
   assign evict_bank_release_entry = release_entry;
-  assign evict_bank_release_line = info_q[release_entry].line_addr;
+  assign evict_bank_release_line = info_q[slot(release_entry)].line_addr;
 
   // events into the entries
   entry_mask_t data_mask;
@@ -347,7 +356,7 @@ module ntw_evict_wb
 
         // older entries of the line leave the order mask as they go
         if (evict_bank_release_valid) begin
-          order_q[entry][release_entry] <= 1'b0;
+          order_q[entry][slot(release_entry)] <= 1'b0;
         end
 
         if (new_mask_s2[entry]) begin
