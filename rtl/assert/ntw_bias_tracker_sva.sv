@@ -11,7 +11,6 @@ module ntw_bias_tracker_sva
     input logic [Banks-1:0] bias_bank_op_valid,
     input logic [Banks-1:0] bank_bias_op_ready,
     input line_op_t [Banks-1:0] bias_bank_op,
-    input logic [Banks-1:0] bank_bias_op_done_valid,
     input logic host_bias_req_valid,
     input logic bias_host_req_ready,
     input logic host_bias_flip_valid,
@@ -27,7 +26,6 @@ module ntw_bias_tracker_sva
     input logic bias_mem_wr_valid,
     input logic mem_bias_wr_ready,
     input mem_wr_req_t bias_mem_wr,
-    input logic [Banks-1:0] op_tag_pending,
     input logic command_flipping,
     input logic snoop_flipping
 );
@@ -39,10 +37,6 @@ module ntw_bias_tracker_sva
         |=> bias_bank_op_valid[bank] && $stable(
         bias_bank_op[bank]
     ));
-
-    // every completion belongs to an operation in flight
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bank_bias_op_done_valid[bank] |-> op_tag_pending[bank]);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)

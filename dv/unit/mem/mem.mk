@@ -28,12 +28,14 @@ $(MEM_BUILD)/devmem_port/Vtb_devmem_port: $(MEM_COMMON) rtl/core/ntw_devmem_port
 mem-devmem-port: $(MEM_BUILD)/devmem_port/Vtb_devmem_port
 	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
 
-$(MEM_BUILD)/bias_tracker/Vtb_bias_tracker: $(MEM_COMMON) rtl/core/ntw_bias_tracker.sv \
-    dv/unit/mem/tb_bias_tracker.sv dv/unit/mem/mem.vlt $(wildcard rtl/assert/ntw_bias_tracker_sva.sv)
+MEM_BIAS := rtl/core/ntw_bias_walker.sv rtl/core/ntw_bias_tracker.sv \
+  rtl/assert/ntw_bias_walker_sva.sv rtl/assert/ntw_bias_tracker_sva.sv
+
+$(MEM_BUILD)/bias_tracker/Vtb_bias_tracker: $(MEM_COMMON) $(MEM_BIAS) dv/unit/mem/tb_bias_tracker.sv \
+    dv/unit/mem/mem.vlt
 	mkdir -p $(MEM_BUILD)/bias_tracker
 	$(VERILATOR) $(MEM_VFLAGS) --Mdir $(MEM_BUILD)/bias_tracker --top-module tb_bias_tracker \
-	  $(MEM_COMMON) rtl/core/ntw_bias_tracker.sv $(wildcard rtl/assert/ntw_bias_tracker_sva.sv) \
-	  dv/unit/mem/tb_bias_tracker.sv
+	  $(MEM_COMMON) $(MEM_BIAS) dv/unit/mem/tb_bias_tracker.sv
 
 mem-bias-tracker: $(MEM_BUILD)/bias_tracker/Vtb_bias_tracker
 	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }

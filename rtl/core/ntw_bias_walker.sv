@@ -1,0 +1,499 @@
+module ntw_bias_walker
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // per-line flip operations, answered in order by each bank
+    output logic [Cfg.num_banks-1:0] bias_bank_op_valid,
+    input logic [Cfg.num_banks-1:0] bank_bias_op_ready,
+    output line_op_t [Cfg.num_banks-1:0] bias_bank_op,
+    input logic [Cfg.num_banks-1:0] bank_bias_op_done_valid,
+    input logic [Cfg.num_banks-1:0] bank_bias_op_done_owned,
+
+    // snoop-started flips
+    input logic host_bias_flip_valid,
+    output logic bias_host_flip_ready,
+    input logic [PageAddrWidth-1:0] host_bias_flip_page,
+    input logic [LineAddrWidth-1:0] host_bias_flip_line,
+    output logic bias_host_flip_done,
+
+    // flip commands from control
+    input logic ctrl_bias_cmd_valid,
+    output logic bias_ctrl_cmd_ready,
+    input logic [PageAddrWidth-1:0] ctrl_bias_cmd_page,
+    input logic ctrl_bias_cmd_to_device,
+    output logic bias_ctrl_busy,
+    output logic bias_ctrl_done,
+
+    // pages in flight and table word requests
+    output logic walker_command_flipping,
+    output logic [PageAddrWidth-1:0] walker_command_page,
+    output logic walker_command_to_device,
+    output logic walker_snoop_flipping,
+    output logic [PageAddrWidth-1:0] walker_snoop_page,
+    output logic walker_table_command_req,
+    output logic walker_table_command_update,
+    output logic walker_table_snoop_req,
+    input logic table_walker_command_done,
+    input logic table_walker_snoop_done,
+    input logic table_walker_result_bit
+);
+
+  localparam int unsigned Banks = Cfg.num_banks;
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned LineIdxWidth = $clog2(LinesPerPage);
+  localparam int unsigned OpDepth = 4;
+  localparam int unsigned OpCountWidth = $clog2(OpDepth + 1);
+  localparam int unsigned OutstandingWidth = $clog2(Banks * OpDepth + 1);
+  localparam int unsigned BackoffWidth = 6;
+
+  typedef enum logic {
+    CTX_COMMAND = 1'b0,
+    CTX_SNOOP   = 1'b1
+  } context_e;
+
+  typedef struct packed {
+    context_e owner;
+    logic [LineIdxWidth-1:0] line;
+    logic notify;
+  } op_tag_t;
+
+  function automatic logic [LineAddrWidth-1:0] line_of_page(input logic [PageAddrWidth-1:0] page,
+                                                            input logic [LineIdxWidth-1:0] line);
+    return {page, line};
+  endfunction
+
+  // flip context state
+  typedef enum logic [3:0] {
+    CMD_IDLE,
+    CMD_PROBE,
+    CMD_INVALIDATE,
+    CMD_ACQUIRE,
+    CMD_TO_DEVICE,
+    CMD_DRAIN,
+    CMD_BACKOFF,
+    CMD_UPDATE,
+    CMD_DONE
+  } command_state_e;
+
+  typedef enum logic [2:0] {
+    SNP_IDLE,
+    SNP_FIRST,
+    SNP_WALK,
+    SNP_DRAIN,
+    SNP_UPDATE
+  } snoop_state_e;
+
+  command_state_e command_state_q;
+  logic [PageAddrWidth-1:0] command_page_q;
+  logic command_to_device_q;
+  snoop_state_e snoop_state_q;
+  logic [PageAddrWidth-1:0] snoop_page_q;
+
+  logic command_flipping;
+  logic snoop_flipping;
+  logic rst_n_active_q;
+  line_op_e command_phase_done_q;
+  logic [BackoffWidth-1:0] command_backoff_q;
+
+  assign command_flipping = (command_state_q != CMD_IDLE);
+  assign snoop_flipping   = (snoop_state_q != SNP_IDLE);
+  logic command_table_req;
+  logic command_table_update;
+  logic snoop_table_req;
+  logic table_done_command;
+  logic table_done_snoop;
+  logic table_result_bit;
+
+  assign table_done_command = table_walker_command_done;
+  assign table_done_snoop   = table_walker_snoop_done;
+  assign table_result_bit   = table_walker_result_bit;
+
+  // ports open one cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_n_active_q <= 1'b0;
+    end else begin
+      rst_n_active_q <= 1'b1;
+    end
+  end
+
+  // per-bank operation registers and the tags of operations in flight
+  logic [Banks-1:0] op_valid_q;
+  line_op_t op_q[Banks];
+  logic [Banks-1:0] op_fire;
+  logic [Banks-1:0] op_room;
+  logic [Banks-1:0] op_load_snoop;
+  logic [Banks-1:0] op_load_command;
+  op_tag_t op_tag_in[Banks];
+  op_tag_t op_tag_out[Banks];
+  logic [Banks-1:0] op_tag_push_ready;
+  logic [Banks-1:0] op_tag_pending;
+  logic [OpCountWidth-1:0] op_tag_count[Banks];
+
+  logic snoop_op_want;
+  line_op_t snoop_op;
+  logic [BankIdWidth-1:0] snoop_op_bank;
+  op_tag_t snoop_op_tag;
+  logic snoop_op_taken;
+  logic command_op_want;
+  line_op_t command_op;
+  logic [BankIdWidth-1:0] command_op_bank;
+  op_tag_t command_op_tag;
+  logic command_op_taken;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      op_fire[bank] = op_valid_q[bank] && bank_bias_op_ready[bank];
+      op_room[bank] = (!op_valid_q[bank] || op_fire[bank]) && op_tag_push_ready[bank];
+      op_load_snoop[bank] = snoop_op_want && (snoop_op_bank == BankIdWidth'(bank)) && op_room[bank];
+      // the last tag slot of each bank is kept for the snoop context
+      op_load_command[bank] = command_op_want && (command_op_bank == BankIdWidth'(bank))
+          && op_room[bank] && !op_load_snoop[bank]
+          && (op_tag_count[bank] < OpCountWidth'(OpDepth - 1));
+      op_tag_in[bank] = op_load_snoop[bank] ? snoop_op_tag : command_op_tag;
+    end
+    snoop_op_taken   = (op_load_snoop != '0);
+    command_op_taken = (op_load_command != '0);
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_op
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_valid_q[bank] <= 1'b0;
+      end else begin
+        if (op_load_snoop[bank] || op_load_command[bank]) begin
+          op_valid_q[bank] <= 1'b1;
+        end else if (op_fire[bank]) begin
+          op_valid_q[bank] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (op_load_snoop[bank]) begin
+        op_q[bank] <= snoop_op;
+      end else if (op_load_command[bank]) begin
+        op_q[bank] <= command_op;
+      end
+    end
+
+    ntw_fifo #(
+        .T(op_tag_t),
+        .Depth(OpDepth)
+    ) u_op_tags (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(op_load_snoop[bank] || op_load_command[bank]),
+        .push_ready(op_tag_push_ready[bank]),
+        .push_data(op_tag_in[bank]),
+        .pop_valid(op_tag_pending[bank]),
+        .pop_ready(bank_bias_op_done_valid[bank]),
+        .pop_data(op_tag_out[bank]),
+        .count(op_tag_count[bank])
+    );
+
+    assign bias_bank_op_valid[bank] = op_valid_q[bank];
+    assign bias_bank_op[bank] = op_q[bank];
+  end
+
+  // operations completed this cycle, per context
+  logic [OutstandingWidth-1:0] command_done_count;
+  logic [OutstandingWidth-1:0] snoop_done_count;
+  logic [LinesPerPage-1:0] command_owned_set;
+  logic [LinesPerPage-1:0] command_owned_clear;
+  logic snoop_notify_done;
+
+  always_comb begin
+    command_done_count = '0;
+    snoop_done_count = '0;
+    command_owned_set = '0;
+    command_owned_clear = '0;
+    snoop_notify_done = 1'b0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (bank_bias_op_done_valid[bank] && op_tag_pending[bank]) begin
+        if (op_tag_out[bank].owner == CTX_SNOOP) begin
+          snoop_done_count = snoop_done_count + 1'b1;
+          snoop_notify_done |= op_tag_out[bank].notify;
+        end else begin
+          command_done_count = command_done_count + 1'b1;
+          if (bank_bias_op_done_owned[bank]) begin
+            command_owned_set[op_tag_out[bank].line] = 1'b1;
+          end else begin
+            command_owned_clear[op_tag_out[bank].line] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // command context, one page at a time in either direction
+  logic [LineIdxWidth:0] command_line_q;
+  logic [LinesPerPage-1:0] command_owned_q;
+  logic [OutstandingWidth-1:0] command_outstanding_q;
+  logic command_line_skip;
+  logic command_walk_end;
+  logic command_issue;
+  line_op_e command_phase_op;
+
+  always_comb begin
+    case (command_state_q)
+      CMD_ACQUIRE: command_phase_op = LOP_ACQUIRE;
+      CMD_TO_DEVICE: command_phase_op = LOP_TO_DEVICE;
+      default: command_phase_op = LOP_INVALIDATE;
+    endcase
+  end
+
+  // owned lines are not acquired again
+  assign command_line_skip = (command_state_q == CMD_ACQUIRE)
+      && command_owned_q[command_line_q[LineIdxWidth-1:0]];
+  assign command_walk_end = command_line_q[LineIdxWidth];
+  assign command_issue = (command_state_q inside {CMD_INVALIDATE, CMD_ACQUIRE, CMD_TO_DEVICE})
+      && !command_walk_end;
+  // a snoop-started flip suspends the command walk until it is done
+  assign command_op_want = command_issue && !command_line_skip && !snoop_flipping;
+  assign command_op.op = command_phase_op;
+  assign command_op.line_addr = line_of_page(command_page_q, command_line_q[LineIdxWidth-1:0]);
+  assign command_op_bank = bank_of(command_op.line_addr, BankBits);
+  assign command_op_tag = '{
+          owner: CTX_COMMAND,
+          line: command_line_q[LineIdxWidth-1:0],
+          notify: 1'b0
+      };
+
+  assign command_table_req = (command_state_q == CMD_PROBE) || (command_state_q == CMD_UPDATE);
+  assign command_table_update = (command_state_q == CMD_UPDATE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_state_q <= CMD_IDLE;
+      command_page_q <= '0;
+      command_to_device_q <= 1'b0;
+      command_line_q <= '0;
+      command_owned_q <= '0;
+      command_outstanding_q <= '0;
+    end else begin
+      command_outstanding_q <= command_outstanding_q + OutstandingWidth'(command_op_taken)
+          - command_done_count;
+      command_owned_q <= (command_owned_q | command_owned_set) & ~command_owned_clear;
+
+      if (command_issue && (command_line_skip || command_op_taken)) begin
+        command_line_q <= command_line_q + 1'b1;
+      end
+
+      case (command_state_q)
+        CMD_IDLE: begin
+          if (ctrl_bias_cmd_valid && rst_n_active_q) begin
+            command_state_q <= CMD_PROBE;
+            command_page_q <= ctrl_bias_cmd_page;
+            command_to_device_q <= ctrl_bias_cmd_to_device;
+          end
+        end
+        CMD_PROBE: begin
+          if (table_done_command) begin
+            command_line_q  <= '0;
+            command_owned_q <= '0;
+            if (table_result_bit == command_to_device_q) begin
+              command_state_q <= CMD_DONE;
+            end else begin
+              command_state_q <= command_to_device_q ? CMD_ACQUIRE : CMD_INVALIDATE;
+            end
+          end
+        end
+        CMD_INVALIDATE, CMD_ACQUIRE, CMD_TO_DEVICE: begin
+          if (command_walk_end) begin
+            command_state_q <= CMD_DRAIN;
+          end
+        end
+        CMD_DRAIN: begin
+          if (command_outstanding_q == '0) begin
+            command_line_q <= '0;
+            if (!command_to_device_q) begin
+              command_state_q <= CMD_UPDATE;
+            end else if (command_phase_done_q == LOP_ACQUIRE) begin
+              command_state_q <= CMD_TO_DEVICE;
+            end else if (command_owned_q == '1) begin
+              command_state_q <= CMD_UPDATE;
+            end else begin
+              command_state_q <= CMD_BACKOFF;
+            end
+          end
+        end
+        CMD_BACKOFF: begin
+          if (command_backoff_q == '1) begin
+            command_state_q <= CMD_ACQUIRE;
+          end
+        end
+        CMD_UPDATE: begin
+          if (table_done_command) begin
+            command_state_q <= CMD_DONE;
+          end
+        end
+        default: begin
+          command_state_q <= CMD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // lines lost to snoops are acquired again after a pause, which leaves the
+  // bank pipelines to other work while grants are on their way
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_backoff_q <= '0;
+    end else if (command_state_q == CMD_BACKOFF) begin
+      command_backoff_q <= command_backoff_q + 1'b1;
+    end else begin
+      command_backoff_q <= '0;
+    end
+  end
+
+  // the walk that the drain closes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_phase_done_q <= LOP_INVALIDATE;
+    end else if (command_issue) begin
+      command_phase_done_q <= command_phase_op;
+    end
+  end
+
+  assign bias_ctrl_cmd_ready = (command_state_q == CMD_IDLE) && rst_n_active_q;
+  assign bias_ctrl_busy = command_flipping;
+  assign bias_ctrl_done = (command_state_q == CMD_DONE);
+
+  // snoop context, device to host only with the snooped line first
+  logic [LineIdxWidth-1:0] snoop_first_q;
+  logic [LineIdxWidth:0] snoop_line_q;
+  logic [OutstandingWidth-1:0] snoop_outstanding_q;
+  logic snoop_extra_q;
+  logic [LineIdxWidth-1:0] snoop_extra_line_q;
+  logic snoop_first_sent_q;
+  logic snoop_accept;
+  logic snoop_accept_extra;
+  logic snoop_walk_skip;
+  logic snoop_walk_want;
+  logic snoop_walk_end;
+  logic snoop_first_want;
+
+  assign snoop_accept = (snoop_state_q == SNP_IDLE) && !snoop_extra_q && host_bias_flip_valid
+      && rst_n_active_q;
+
+  // a second snoop to the page in flight has its line flushed next
+  assign snoop_accept_extra = (snoop_state_q inside {SNP_WALK, SNP_DRAIN, SNP_UPDATE})
+      && host_bias_flip_valid && (host_bias_flip_page == snoop_page_q) && !snoop_extra_q;
+  assign bias_host_flip_ready = snoop_accept || snoop_accept_extra;
+
+  assign snoop_first_want = (snoop_state_q == SNP_FIRST) && !snoop_first_sent_q;
+  assign snoop_walk_end = snoop_line_q[LineIdxWidth];
+  assign snoop_walk_skip = (snoop_state_q == SNP_WALK) && !snoop_walk_end && !snoop_extra_q
+      && (snoop_line_q[LineIdxWidth-1:0] == snoop_first_q);
+  assign snoop_walk_want = (snoop_state_q == SNP_WALK) && !snoop_walk_end && !snoop_walk_skip;
+  assign snoop_op_want = snoop_first_want || snoop_extra_q || snoop_walk_want;
+
+  always_comb begin
+    snoop_op.op = LOP_INVALIDATE;
+    snoop_op_tag.owner = CTX_SNOOP;
+    if (snoop_first_want) begin
+      snoop_op.line_addr  = line_of_page(snoop_page_q, snoop_first_q);
+      snoop_op_tag.line   = snoop_first_q;
+      snoop_op_tag.notify = 1'b1;
+    end else if (snoop_extra_q) begin
+      snoop_op.line_addr  = line_of_page(snoop_page_q, snoop_extra_line_q);
+      snoop_op_tag.line   = snoop_extra_line_q;
+      snoop_op_tag.notify = 1'b1;
+    end else begin
+      snoop_op.line_addr  = line_of_page(snoop_page_q, snoop_line_q[LineIdxWidth-1:0]);
+      snoop_op_tag.line   = snoop_line_q[LineIdxWidth-1:0];
+      snoop_op_tag.notify = 1'b0;
+    end
+  end
+
+  assign snoop_op_bank   = bank_of(snoop_op.line_addr, BankBits);
+  assign snoop_table_req = (snoop_state_q == SNP_UPDATE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_state_q <= SNP_IDLE;
+      snoop_page_q <= '0;
+      snoop_first_q <= '0;
+      snoop_line_q <= '0;
+      snoop_outstanding_q <= '0;
+      snoop_extra_q <= 1'b0;
+      snoop_extra_line_q <= '0;
+      snoop_first_sent_q <= 1'b0;
+    end else begin
+      snoop_outstanding_q <= snoop_outstanding_q + OutstandingWidth'(snoop_op_taken)
+          - snoop_done_count;
+
+      if (snoop_accept_extra) begin
+        snoop_extra_q <= 1'b1;
+        snoop_extra_line_q <= host_bias_flip_line[LineIdxWidth-1:0];
+      end else if (snoop_extra_q && snoop_op_taken) begin
+        snoop_extra_q <= 1'b0;
+      end
+
+      if ((snoop_walk_want && !snoop_extra_q && snoop_op_taken) || snoop_walk_skip) begin
+        snoop_line_q <= snoop_line_q + 1'b1;
+      end
+
+      case (snoop_state_q)
+        SNP_IDLE: begin
+          if (snoop_accept) begin
+            snoop_state_q <= SNP_FIRST;
+            snoop_page_q <= host_bias_flip_page;
+            snoop_first_q <= host_bias_flip_line[LineIdxWidth-1:0];
+            snoop_first_sent_q <= 1'b0;
+            snoop_line_q <= '0;
+          end
+        end
+        SNP_FIRST: begin
+          if (snoop_first_want && snoop_op_taken) begin
+            snoop_first_sent_q <= 1'b1;
+          end
+          if (snoop_notify_done) begin
+            snoop_state_q <= SNP_WALK;
+          end
+        end
+        SNP_WALK: begin
+          if (snoop_walk_end && !snoop_extra_q) begin
+            snoop_state_q <= SNP_DRAIN;
+          end
+        end
+        SNP_DRAIN: begin
+          if ((snoop_outstanding_q == '0) && !snoop_extra_q) begin
+            snoop_state_q <= SNP_UPDATE;
+          end
+        end
+        SNP_UPDATE: begin
+          if (table_done_snoop) begin
+            snoop_state_q <= SNP_IDLE;
+          end
+        end
+        default: begin
+          snoop_state_q <= SNP_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign bias_host_flip_done = snoop_notify_done;
+
+  // pages in flight and table requests
+  assign walker_command_flipping = command_flipping;
+  assign walker_command_page = command_page_q;
+  assign walker_command_to_device = command_to_device_q;
+  assign walker_snoop_flipping = snoop_flipping;
+  assign walker_snoop_page = snoop_page_q;
+  assign walker_table_command_req = command_table_req;
+  assign walker_table_command_update = command_table_update;
+  assign walker_table_snoop_req = snoop_table_req;
+
+  // only the line within the page is taken from the snooped line
+  logic unused_flip_line;
+
+  assign unused_flip_line = ^host_bias_flip_line[LineAddrWidth-1:LineIdxWidth];
+
+endmodule
