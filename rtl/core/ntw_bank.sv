@@ -98,6 +98,7 @@ module ntw_bank
     logic from_replay;
     logic from_mshr;
     logic kill;
+    logic last_part;
     logic [MshrIndexWidth-1:0] mshr;
     logic [Ports-1:0] ports;
     bank_entry_t entry;
@@ -117,10 +118,15 @@ module ntw_bank
     logic evict;
     logic snoop;
     logic error;
+    logic atomic;
+    logic cas;
     logic [SetIdxWidth-1:0] set;
     logic [WayIdxWidth-1:0] way;
+    logic [WordIdxWidth-1:0] word;
     logic [Ports-1:0] ports;
-    logic [ReqTagWidth-1:0] tag;
+    member_t [Ports-1:0] members;
+    logic lead_size64;
+    logic lead_half;
     logic [EvictIdWidth-1:0] evict_entry;
     host_snp_rsp_t snoop_rsp;
     logic [DataWidth-1:0] data;
@@ -239,6 +245,10 @@ module ntw_bank
 
   bank_entry_t request_entry;
   logic [Ports-1:0] request_ports;
+  logic split_active_q;
+  logic [Ports-1:0] split_remaining_q;
+  logic [Ports-1:0] entry_members;
+  logic request_last;
   logic [1:0] reserve_in_flight;
   logic resources_free;
   logic [Ports-1:0] reserve_ports_s0;
@@ -250,7 +260,40 @@ module ntw_bank
   assign window_issue_slot = window_head_q + WindowPtrWidth'(window_issued_q);
   assign window_tail_slot = window_head_q + WindowPtrWidth'(window_count_q);
   assign request_entry = window_reissue ? window_q[window_issue_slot] : router_bank_entry;
-  assign request_ports = entry_ports(request_entry.member);
+  assign entry_members = entry_ports(
+      request_entry.member
+  ) & (split_active_q ? split_remaining_q : '1);
+
+  // a group goes out as runs of one opcode and size in port order, one run per cycle, so every
+  // run is a single combining segment
+  always_comb begin
+    logic run_started;
+    logic run_open;
+    opcode_e lead_op;
+    logic lead_size64;
+    request_ports = '0;
+    run_started = 1'b0;
+    run_open = 1'b1;
+    lead_op = OP_READ;
+    lead_size64 = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (entry_members[port]) begin
+        if (!run_started) begin
+          run_started = 1'b1;
+          lead_op = request_entry.member[port].op;
+          lead_size64 = request_entry.member[port].size64;
+          request_ports[port] = 1'b1;
+        end else if (run_open && (request_entry.member[port].op == lead_op)
+                     && (request_entry.member[port].size64 == lead_size64)) begin
+          request_ports[port] = 1'b1;
+        end else begin
+          run_open = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign request_last = ((entry_members & ~request_ports) == '0);
 
   // each queue entry in s1 or s2 may still need one mshr and one replay entry
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue)
@@ -259,19 +302,25 @@ module ntw_bank
       && (32'(replay_free_count) > 32'(reserve_in_flight))
       && ((request_ports & ~reply_issue_available) == '0);
 
-  assign take_snoop_defer = issue_enable && defer_pop_valid && snoop_slot_available;
-  assign take_snoop_mshr = issue_enable && !defer_pop_valid && mshr_issue_snoop_valid
+  // the rest of a group goes first when it can, so nothing else comes between its runs; it
+  // steps aside while it waits for resources, since fills and replays are what free them
+  logic split_go;
+
+  assign split_go = issue_enable && split_active_q && resources_free;
+  assign take_snoop_defer = issue_enable && !split_go && defer_pop_valid && snoop_slot_available;
+  assign take_snoop_mshr = issue_enable && !split_go && !defer_pop_valid && mshr_issue_snoop_valid
       && snoop_slot_available;
-  assign take_snoop_host = issue_enable && !defer_pop_valid && !mshr_issue_snoop_valid
-      && (defer_count == '0) && host_bank_snp_valid && snoop_slot_available;
+  assign take_snoop_host = issue_enable && !split_go && !defer_pop_valid
+      && !mshr_issue_snoop_valid && (defer_count == '0) && host_bank_snp_valid
+      && snoop_slot_available;
   assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
-  assign take_fill = issue_enable && !take_snoop && mshr_issue_fill_valid;
-  assign take_replay = issue_enable && !take_snoop && !take_fill && mshr_issue_replay_valid
-      && ((mshr_issue_replay_ports & ~reply_issue_available) == '0);
-  assign take_request = issue_enable && !take_snoop && !take_fill && !take_replay
-      && resources_free
+  assign take_fill = issue_enable && !split_go && !take_snoop && mshr_issue_fill_valid;
+  assign take_replay = issue_enable && !split_go && !take_snoop && !take_fill
+      && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0);
+  assign take_request = split_go || (issue_enable && !split_active_q && !take_snoop && !take_fill
+      && !take_replay && resources_free
       && (window_reissue ? !window_hold_q
-                         : (router_bank_valid && (32'(window_count_q) < WindowDepth)));
+                         : (router_bank_valid && (32'(window_count_q) < WindowDepth))));
   assign from_router = take_request && !window_reissue;
 
   assign bank_router_pop = from_router;
@@ -306,11 +355,13 @@ module ntw_bank
     end else if (take_replay) begin
       op_s0.kind = OPK_REQ;
       op_s0.from_replay = 1'b1;
+      op_s0.last_part = 1'b1;
       op_s0.mshr = mshr_issue_replay_index;
       op_s0.ports = mshr_issue_replay_ports;
     end else begin
       op_s0.kind = OPK_REQ;
       op_s0.from_queue = 1'b1;
+      op_s0.last_part = request_last;
       op_s0.entry = request_entry;
       op_s0.ports = request_ports;
     end
@@ -327,14 +378,22 @@ module ntw_bank
       window_issued_q <= '0;
       window_hold_q <= 1'b0;
       mshr_valid_prev_q <= '0;
+      split_active_q <= 1'b0;
+      split_remaining_q <= '0;
     end else begin
+      if (cancel_s2) begin
+        split_active_q <= 1'b0;
+      end else if (take_request) begin
+        split_active_q <= !request_last;
+        split_remaining_q <= entry_members & ~request_ports;
+      end
       window_head_q <= window_head_q + WindowPtrWidth'(queue_done_s2);
       window_count_q <= window_count_q + WindowCountWidth'(from_router)
           - WindowCountWidth'(queue_done_s2);
       if (cancel_s2) begin
         window_issued_q <= '0;
       end else begin
-        window_issued_q <= window_issued_q + WindowCountWidth'(take_request)
+        window_issued_q <= window_issued_q + WindowCountWidth'(take_request && request_last)
             - WindowCountWidth'(queue_done_s2);
       end
       if (cancel_s2) begin
@@ -413,6 +472,28 @@ module ntw_bank
       op_s1.entry.line_addr, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   );
 
+  // s1 combining inputs, one member per port
+  logic combine_valid_s1;
+  logic [Ports-1:0] combine_member_s1;
+  opcode_e [Ports-1:0] combine_op_s1;
+  logic [Ports-1:0] combine_size64_s1;
+  logic [Ports-1:0] combine_half_s1;
+  logic [Ports-1:0][WordWidth-1:0] combine_operand_s1;
+
+  assign combine_valid_s1 = op_s1.valid && (op_s1.kind == OPK_REQ);
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      combine_member_s1[port] = combine_valid_s1 && op_s1.ports[port] &&
+          is_combinable(op_s1.entry.member[port].op);
+      combine_op_s1[port] = op_s1.entry.member[port].op;
+      combine_size64_s1[port] = op_s1.entry.member[port].size64;
+      combine_half_s1[port] = op_s1.entry.member[port].half;
+      combine_operand_s1[port] = op_s1.entry.is_group ? op_s1.entry.data[port*WordWidth+:WordWidth]
+          : op_s1.entry.data[op_s1.entry.word_idx*WordWidth+:WordWidth];
+    end
+  end
+
   // s1 to s2
   logic [SetIdxWidth-1:0] set_s2_q;
   logic [LineTagWidth-1:0] tag_s2_q;
@@ -482,6 +563,7 @@ module ntw_bank
   opcode_e op_code_s2;
   logic req_s2;
   logic atomic_s2;
+  logic error_op_s2;
   logic own_s2;
   logic mshr_live_s2;
   logic evict_live_s2;
@@ -517,7 +599,8 @@ module ntw_bank
   assign op_code_s2 = op_s2_q.entry.member[op_s2_q.entry.port].op;
   assign req_s2 = op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_REQ);
   assign atomic_s2 = op_s2_q.entry.is_group || is_atomic(op_code_s2);
-  assign own_s2 = op_s2_q.entry.is_group || needs_own(op_code_s2);
+  assign error_op_s2 = !op_s2_q.entry.is_group && (op_code_s2 inside {OP_FADD, OP_RSVD});
+  assign own_s2 = op_s2_q.entry.is_group || (needs_own(op_code_s2) && !error_op_s2);
   assign mshr_live_s2 = mshr_match_s2_q && mshr_valid[mshr_match_index_s2_q];
 
   // an eviction entry released while the operation moved to s2 no longer holds the line
@@ -529,7 +612,7 @@ module ntw_bank
   assign victim_class_s2 = (victim_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
       victim_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   ) ? LC_HOST_BIAS : LC_HOST_MEM);
-  assign queue_done_s2 = req_s2 && op_s2_q.from_queue && !cancel_s2;
+  assign queue_done_s2 = req_s2 && op_s2_q.from_queue && !cancel_s2 && op_s2_q.last_part;
 
   always_comb begin
     do_hit_s2 = 1'b0;
@@ -557,7 +640,9 @@ module ntw_bank
         do_rearm_s2 = 1'b1;
       end
     end else if (req_s2) begin
-      if (mshr_live_s2) begin
+      if (error_op_s2) begin
+        do_hit_s2 = 1'b1;
+      end else if (mshr_live_s2) begin
         do_park_s2 = 1'b1;
       end else if (state_ok_s2 && !evict_live_s2) begin
         do_hit_s2 = 1'b1;
@@ -627,16 +712,22 @@ module ntw_bank
     late_s2.set = set_s2_q;
     late_s2.way = hit_way_s2;
     late_s2.ports = op_s2_q.ports;
-    late_s2.tag = op_s2_q.entry.member[op_s2_q.entry.port].tag;
+    late_s2.word = op_s2_q.entry.word_idx;
+    late_s2.members = op_s2_q.entry.member[Ports-1:0];
+    late_s2.lead_size64 = op_s2_q.entry.member[op_s2_q.entry.port].size64;
+    late_s2.lead_half = op_s2_q.entry.member[op_s2_q.entry.port].half;
     late_s2.data = op_s2_q.entry.data;
     late_s2.be = op_s2_q.entry.be;
     late_s2.evict_entry = evict_alloc_entry_s2;
     if (do_hit_s2) begin
       late_s2.valid = 1'b1;
-      late_s2.read  = 1'b1;
+      late_s2.read = 1'b1;
       late_s2.reply = 1'b1;
       late_s2.write = own_s2 && !atomic_s2;
-      late_s2.error = atomic_s2;
+      late_s2.read = !error_op_s2;
+      late_s2.error = error_op_s2;
+      late_s2.atomic = atomic_s2 && !late_s2.error;
+      late_s2.cas = !op_s2_q.entry.is_group && (op_code_s2 == OP_CAS);
     end
     if (do_evict_alloc_s2) begin
       late_s2.valid = 1'b1;
@@ -737,7 +828,7 @@ module ntw_bank
     end
   end
 
-  // s5: writes made after the array read are forwarded here, newest last
+  // s5 line after forwarding
   logic [DataWidth-1:0] line_s5;
   logic [WordsPerLine-1:0] poison_s5;
   logic [WordsPerLine-1:0] forwarded_s5;
@@ -745,6 +836,147 @@ module ntw_bank
   logic [WordsPerLine-1:0] ue_s5;
   line_write_t write_s5;
   late_t late_s5;
+
+  // combining unit; no chain is composed in front, so the carry-in is the identity
+  localparam int unsigned MapBits = 2 * WordWidth + 6;
+  localparam int unsigned SegmentWidth = (Ports > 1) ? $clog2(Ports) : 1;
+  localparam int unsigned SegmentCountWidth = $clog2(Ports + 1);
+
+  // every run issued is one segment, so only the first segment map is applied; the other
+  // outputs are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SegmentCountWidth-1:0] combine_segment_count_s1;
+  family_e combine_lead_family_s1;
+  logic combine_lead_two_lane_s1;
+  logic combine_lead_flexible_s1;
+  logic combine_lead_narrow_s1;
+  logic combine_valid_s5;
+  logic [Ports-1:0] combine_member_valid_s5;
+  logic [Ports-1:0][SegmentWidth-1:0] combine_member_segment_s5;
+  logic [Ports-1:0] combine_segment_valid_s5;
+  logic [Ports-1:0][MapBits-1:0] combine_segment_map_s5;
+  family_e [Ports-1:0] combine_segment_family_s5;
+  logic [Ports-1:0] combine_segment_two_lane_s5;
+  logic [Ports-1:0] combine_segment_flexible_s5;
+  logic [SegmentCountWidth-1:0] combine_segment_count_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Ports-1:0][MapBits-1:0] combine_prefix_map_s5;
+
+  ntw_combine #(
+      .Width (WordWidth),
+      .Inputs(Ports)
+  ) u_combine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s1_group_valid(combine_valid_s1),
+      .s1_member_valid(combine_member_s1),
+      .s1_op(combine_op_s1),
+      .s1_size64(combine_size64_s1),
+      .s1_half(combine_half_s1),
+      .s1_operand(combine_operand_s1),
+      .s1_segment_count(combine_segment_count_s1),
+      .s1_lead_family(combine_lead_family_s1),
+      .s1_lead_two_lane(combine_lead_two_lane_s1),
+      .s1_lead_flexible(combine_lead_flexible_s1),
+      .s1_lead_narrow(combine_lead_narrow_s1),
+      .s4_carry_in_map('0),
+      .s5_valid(combine_valid_s5),
+      .s5_member_valid(combine_member_valid_s5),
+      .s5_prefix_map(combine_prefix_map_s5),
+      .s5_member_segment(combine_member_segment_s5),
+      .s5_segment_valid(combine_segment_valid_s5),
+      .s5_segment_map(combine_segment_map_s5),
+      .s5_segment_family(combine_segment_family_s5),
+      .s5_segment_two_lane(combine_segment_two_lane_s5),
+      .s5_segment_flexible(combine_segment_flexible_s5),
+      .s5_segment_count(combine_segment_count_s5)
+  );
+
+  // atomic alu
+  localparam int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth;
+
+  logic [WordWidth-1:0] alu_result_s6;
+  logic alu_result_poison_s6;
+  logic alu_write_s6;
+  logic [Ports-1:0][WordWidth-1:0] alu_reply_s7;
+  logic alu_poison_s7;
+  logic [Ports-1:0][MapBits-1:0] prefix_map_s6_q;
+  logic [WordIdxWidth-1:0] cas_compare_word_s5;
+
+  // the fp32 lane is not used by this bank, and the reply ports come from the stage registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic alu_valid_s6;
+  logic [WordWidth-1:0] alu_start_s6;
+  logic alu_start_poison_s6;
+  logic [Ports-1:0] alu_reply_valid_s7;
+  logic [FaddLatency-1:0] alu_fadd_busy;
+  logic [FaddLatency-1:0][KeyWidth-1:0] alu_fadd_busy_key;
+  logic alu_fadd_done_valid;
+  logic [KeyWidth-1:0] alu_fadd_done_key;
+  logic [WordWidth-1:0] alu_fadd_done_word;
+  logic alu_fadd_done_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the compare value of a cas sits in the other half of the line
+  assign cas_compare_word_s5 = late_s5_q.word ^ WordIdxWidth'(WordsPerLine / 2);
+
+  always_ff @(posedge clk) begin
+    if (late_s5_q.valid && late_s5_q.atomic) begin
+      prefix_map_s6_q <= late_s5_q.cas ? '0 : combine_prefix_map_s5;
+    end
+  end
+
+  ntw_atomic_alu #(
+      .Width(WordWidth),
+      .Inputs(Ports),
+      .KeyWidth(KeyWidth)
+  ) u_alu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s5_valid(late_s5_q.valid && late_s5_q.atomic),
+      .s5_kind(late_s5_q.cas ? ALU_CAS : ALU_MAP),
+      .s5_word_key({late_s5_q.set, late_s5_q.way, late_s5_q.word}),
+      .s5_word(line_s5[late_s5_q.word*WordWidth+:WordWidth]),
+      .s5_poison(poison_s5[late_s5_q.word] || ue_s5[late_s5_q.word]),
+      .s5_map(combine_segment_map_s5[0]),
+      .s5_cas_compare(late_s5_q.data[cas_compare_word_s5*WordWidth+:WordWidth]),
+      .s5_cas_swap(late_s5_q.data[late_s5_q.word*WordWidth+:WordWidth]),
+      .s5_size64(late_s5_q.lead_size64),
+      .s5_half(late_s5_q.lead_half),
+      .s5_fadd_operand('0),
+      .s6_valid(alu_valid_s6),
+      .s6_start_value(alu_start_s6),
+      .s6_result(alu_result_s6),
+      .s6_poison(alu_start_poison_s6),
+      .s6_result_poison(alu_result_poison_s6),
+      .s6_write(alu_write_s6),
+      .s6_member_valid((late_s6_q.valid && late_s6_q.atomic) ? late_s6_q.ports : '0),
+      .s6_prefix_map(prefix_map_s6_q),
+      .s7_reply_valid(alu_reply_valid_s7),
+      .s7_reply(alu_reply_s7),
+      .s7_poison(alu_poison_s7),
+      .fadd_busy(alu_fadd_busy),
+      .fadd_busy_key(alu_fadd_busy_key),
+      .fadd_done_valid(alu_fadd_done_valid),
+      .fadd_done_key(alu_fadd_done_key),
+      .fadd_done_word(alu_fadd_done_word),
+      .fadd_done_poison(alu_fadd_done_poison)
+  );
+
+  // s6 line write with the alu word merged in
+  line_write_t write_s6;
+
+  always_comb begin
+    write_s6 = write_s6_q;
+    if (late_s6_q.valid && late_s6_q.atomic && alu_write_s6) begin
+      write_s6.valid = 1'b1;
+      write_s6.mask[late_s6_q.word] = 1'b1;
+      write_s6.data[late_s6_q.word*WordWidth+:WordWidth] = alu_result_s6;
+      write_s6.poison[late_s6_q.word] = alu_result_poison_s6;
+    end
+  end
+
+  // s5: writes made after the array read are forwarded here, newest last
 
   always_comb begin
     line_s5 = line_s5_q;
@@ -757,10 +989,10 @@ module ntw_bank
         poison_s5[word] = write_s7_q.poison[word];
         forwarded_s5[word] = 1'b1;
       end
-      if (write_s6_q.valid && (write_s6_q.set == late_s5_q.set)
-          && (write_s6_q.way == late_s5_q.way) && write_s6_q.mask[word]) begin
-        line_s5[word*WordWidth+:WordWidth] = write_s6_q.data[word*WordWidth+:WordWidth];
-        poison_s5[word] = write_s6_q.poison[word];
+      if (write_s6.valid && (write_s6.set == late_s5_q.set)
+          && (write_s6.way == late_s5_q.way) && write_s6.mask[word]) begin
+        line_s5[word*WordWidth+:WordWidth] = write_s6.data[word*WordWidth+:WordWidth];
+        poison_s5[word] = write_s6.poison[word];
         forwarded_s5[word] = 1'b1;
       end
     end
@@ -840,7 +1072,7 @@ module ntw_bank
       late_s6_q  <= late_s5;
       late_s7_q  <= late_s6_q;
       write_s6_q <= write_s5;
-      write_s7_q <= write_s6_q;
+      write_s7_q <= write_s6;
     end
   end
 
@@ -851,11 +1083,23 @@ module ntw_bank
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       reply_valid_s7[port] = late_s7_q.valid && late_s7_q.reply && late_s7_q.ports[port];
-      reply_rsp_s7[port].tag = late_s7_q.tag;
+      reply_rsp_s7[port].tag = late_s7_q.members[port].tag;
       reply_rsp_s7[port].data = late_s7_q.data;
+      if (late_s7_q.atomic) begin
+        reply_rsp_s7[port].data = '0;
+        if (late_s7_q.members[port].size64) begin
+          reply_rsp_s7[port].data[late_s7_q.word*WordWidth+:WordWidth] = alu_reply_s7[port];
+        end else if (late_s7_q.members[port].half) begin
+          reply_rsp_s7[port].data[late_s7_q.word*WordWidth+WordWidth/2+:WordWidth/2] =
+              alu_reply_s7[port][WordWidth-1:WordWidth/2];
+        end else begin
+          reply_rsp_s7[port].data[late_s7_q.word*WordWidth+:WordWidth/2] =
+              alu_reply_s7[port][WordWidth/2-1:0];
+        end
+      end
       if (late_s7_q.error) begin
         reply_rsp_s7[port].status = ST_ERROR;
-      end else if (late_s7_q.poison) begin
+      end else if (late_s7_q.atomic ? alu_poison_s7 : late_s7_q.poison) begin
         reply_rsp_s7[port].status = ST_POISON;
       end else begin
         reply_rsp_s7[port].status = ST_OK;
@@ -953,12 +1197,12 @@ module ntw_bank
       .s4_rd_ue(s4_rd_ue),
       .s4_rd_syndrome(s4_rd_syndrome),
       .s4_rd_poison(s4_rd_poison),
-      .wr_valid(write_s6_q.valid),
-      .wr_set(write_s6_q.set),
-      .wr_way(write_s6_q.way),
-      .wr_word_mask(write_s6_q.mask),
-      .wr_data(write_s6_q.data),
-      .wr_poison(write_s6_q.poison),
+      .wr_valid(write_s6.valid),
+      .wr_set(write_s6.set),
+      .wr_way(write_s6.way),
+      .wr_word_mask(write_s6.mask),
+      .wr_data(write_s6.data),
+      .wr_poison(write_s6.poison),
       .wb_almost_full(wb_almost_full)
   );
 

@@ -2,6 +2,8 @@ BANK_BUILD := $(BUILD)/bank
 BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/common/ntw_secded_enc.sv rtl/common/ntw_secded_dec.sv rtl/common/ntw_ram_1p.sv \
   rtl/common/ntw_ram_1r1w.sv rtl/core/ntw_tag_pipe.sv rtl/core/ntw_data_array.sv \
+  rtl/core/ntw_map_from_op.sv rtl/core/ntw_map_compose.sv rtl/core/ntw_map_apply.sv \
+  rtl/core/ntw_combine.sv rtl/core/ntw_fp32_add.sv rtl/core/ntw_atomic_alu.sv \
   rtl/core/ntw_evict_wb.sv rtl/core/ntw_mshr_replay.sv rtl/core/ntw_mshr.sv \
   rtl/core/ntw_bank_reply.sv rtl/core/ntw_bank.sv
 BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
@@ -34,3 +36,7 @@ BANK_ARGS_device_only := +requests=3000 +sets=2 +tags=12 +device_percent=100
 BANK_ARGS_snoops := +requests=3000 +sets=2 +tags=12 +snoop_permille=60
 BANK_ARGS_snoops_one_set := +requests=3000 +sets=1 +tags=10 +snoop_permille=100 +burst_percent=60
 BANK_ARGS_slow := +requests=1500 +sets=2 +tags=12 +max_delay=300 +ready_percent=40 +snoop_permille=20
+BANK_ARGS_atomics := +requests=3000 +sets=4 +tags=4 +atomic_percent=30 +group_percent=20
+BANK_ARGS_atomics_misses := +requests=3000 +sets=2 +tags=12 +atomic_percent=25 +group_percent=20
+BANK_ARGS_atomics_snoops := +requests=3000 +sets=1 +tags=10 +atomic_percent=25 +group_percent=20 \
+  +snoop_permille=60 +burst_percent=60

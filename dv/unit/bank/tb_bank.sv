@@ -22,6 +22,8 @@ module tb_bank;
   int unsigned ready_percent;
   int unsigned device_percent;
   int unsigned burst_percent;
+  int unsigned atomic_percent;
+  int unsigned group_percent;
 
   logic clk;
   logic rst_n;
@@ -194,44 +196,31 @@ module tb_bank;
     end
   endfunction
 
-  // reference: every line's write history from its owner port
-  data_t history[line_t][$];
-  int unsigned acked_version[line_t];
+  // reference: the bank applies the queue entries of one line in queue order, so every
+  // request's reply is known when it is queued
+  data_t current[line_t];
 
-  function automatic int unsigned owner_port(input line_t line);
-    return int'(line[9:8] ^ line[13:12]) % Ports;
-  endfunction
-
-  function automatic void touch_history(input line_t line);
-    if (!history.exists(line)) begin
-      history[line].push_back(initial_data(line));
-      acked_version[line] = 0;
+  function automatic data_t line_value(input line_t line);
+    if (!current.exists(line)) begin
+      current[line] = initial_data(line);
     end
+    return current[line];
   endfunction
 
   typedef struct {
     bit busy;
-    bit is_write;
     line_t line;
-    int unsigned low_version;
-    int unsigned write_version;
-    int unsigned port_sequence;
+    data_t expected;
+    status_e status;
   } outstanding_t;
 
   outstanding_t outstanding[Ports][1024];
   int unsigned outstanding_count[Ports];
   int unsigned next_tag[Ports];
-  int unsigned port_sequence[Ports];
-  int unsigned last_write_version[Ports][line_t];
   int unsigned issued;
   int unsigned completed;
-
-  typedef struct {
-    int unsigned order_index;
-    int unsigned version;
-  } observation_t;
-
-  observation_t observed[Ports][line_t][$];
+  int unsigned atomics_sent;
+  int unsigned groups_sent;
 
   bank_entry_t request_queue[$];
 
@@ -259,54 +248,181 @@ module tb_bank;
     return enables;
   endfunction
 
-  // build one request; false when the port has no tag free
-  function automatic bit make_request(input int unsigned port, input line_t line,
-                                      input bit is_write, input bit quiet);
-    bank_entry_t entry;
+  // one atomic on a lane of a 64-bit word, written from the opcode table
+  function automatic logic [63:0] apply_atomic(
+      input opcode_e op, input logic size64, input logic half, input logic [63:0] word,
+      input logic [63:0] operand, input logic [63:0] compare);
+    logic [63:0] x;
+    logic [63:0] v;
+    logic [63:0] c;
+    logic [63:0] result;
+    logic [63:0] mask;
+    int unsigned shift;
+    shift = (!size64 && half) ? 32 : 0;
+    mask = size64 ? '1 : 64'hffff_ffff;
+    x = (word >> shift) & mask;
+    v = (operand >> shift) & mask;
+    c = (compare >> shift) & mask;
+    case (op)
+      OP_LOAD: result = x;
+      OP_STORE, OP_SWAP: result = v;
+      OP_ADD: result = (x + v) & mask;
+      OP_AND: result = x & v;
+      OP_OR: result = x | v;
+      OP_XOR: result = x ^ v;
+      OP_SMIN, OP_SMAX: begin
+        logic less;
+        less   = size64 ? ($signed(x) < $signed(v)) : ($signed(x[31:0]) < $signed(v[31:0]));
+        result = ((op == OP_SMIN) == less) ? x : v;
+      end
+      OP_UMIN: result = (x < v) ? x : v;
+      OP_UMAX: result = (x > v) ? x : v;
+      OP_CAS: result = (x == c) ? v : x;
+      default: result = x;
+    endcase
+    return (word & ~(mask << shift)) | ((result & mask) << shift);
+  endfunction
+
+  function automatic data_t atomic_reply(input logic size64, input logic half,
+                                         input int unsigned word, input logic [63:0] old);
+    data_t reply;
+    reply = '0;
+    if (size64) begin
+      reply[word*64+:64] = old;
+    end else if (half) begin
+      reply[word*64+32+:32] = old[63:32];
+    end else begin
+      reply[word*64+:32] = old[31:0];
+    end
+    return reply;
+  endfunction
+
+  function automatic bit tag_free(input int unsigned port);
+    return (outstanding_count[port] < MaxOutstanding) && !outstanding[port][next_tag[port]].busy;
+  endfunction
+
+  function automatic int unsigned take_tag(input int unsigned port, input line_t line,
+                                           input data_t expected, input status_e status);
     int unsigned tag;
-    data_t merged;
-    if (outstanding_count[port] >= MaxOutstanding) begin
-      return 0;
-    end
     tag = next_tag[port];
-    if (outstanding[port][tag].busy) begin
+    next_tag[port] = (tag + 1) % 1024;
+    outstanding[port][tag] = '{busy: 1, line: line, expected: expected, status: status};
+    outstanding_count[port]++;
+    return tag;
+  endfunction
+
+  // a read, a write or a single atomic; false when the port has no tag free
+  function automatic bit make_request(input int unsigned port, input line_t line, input opcode_e op,
+                                      input bit counted);
+    bank_entry_t entry;
+    data_t value;
+    data_t expected;
+    status_e status;
+    int unsigned word;
+    logic size64;
+    logic half;
+    if (!tag_free(port)) begin
       return 0;
     end
-    next_tag[port] = (tag + 1) % 1024;
-    touch_history(line);
+    value = line_value(line);
     entry = '0;
     entry.line_addr = line;
     entry.port = PortIdWidth'(port);
-    entry.member[port].valid = 1'b1;
-    entry.member[port].op = is_write ? OP_WRITE : OP_READ;
-    entry.member[port].tag = ReqTagWidth'(tag);
-    outstanding[port][tag].busy = 1;
-    outstanding[port][tag].is_write = is_write;
-    outstanding[port][tag].line = line;
-    outstanding[port][tag].port_sequence = port_sequence[port]++;
-    outstanding[port][tag].low_version = acked_version[line];
-    if (last_write_version[port].exists(
-            line
-        ) && last_write_version[port][line] > outstanding[port][tag].low_version) begin
-      outstanding[port][tag].low_version = last_write_version[port][line];
-    end
-    if (is_write) begin
-      entry.data = random_data();
-      entry.be = random_enables();
-      merged = history[line][$];
-      for (int unsigned byte_idx = 0; byte_idx < ByteEnWidth; byte_idx++) begin
-        if (entry.be[byte_idx]) begin
-          merged[byte_idx*8+:8] = entry.data[byte_idx*8+:8];
+    entry.data = random_data();
+    word = $urandom_range(0, WordsPerLine - 1);
+    size64 = ($urandom_range(0, 1) != 0);
+    half = !size64 && ($urandom_range(0, 1) != 0);
+    status = ST_OK;
+    expected = '0;
+    case (op)
+      OP_READ: expected = value;
+      OP_WRITE: begin
+        entry.be = random_enables();
+        for (int unsigned byte_idx = 0; byte_idx < ByteEnWidth; byte_idx++) begin
+          if (entry.be[byte_idx]) begin
+            value[byte_idx*8+:8] = entry.data[byte_idx*8+:8];
+          end
         end
       end
-      history[line].push_back(merged);
-      outstanding[port][tag].write_version = history[line].size() - 1;
-      last_write_version[port][line] = history[line].size() - 1;
-    end
-    outstanding_count[port]++;
-    if (!quiet) begin
+      OP_FADD, OP_RSVD: status = ST_ERROR;
+      default: begin
+        logic [63:0] old;
+        old = value[word*64+:64];
+        // a cas matches its compare value half of the time
+        if ((op == OP_CAS) && ($urandom_range(0, 1) != 0)) begin
+          entry.data[(word^4)*64+:64] = old;
+        end
+        value[word*64+:64] = apply_atomic(op, size64, half, old, entry.data[word*64+:64],
+                                          entry.data[(word^4)*64+:64]);
+        expected = atomic_reply(size64, half, word, old);
+        atomics_sent++;
+      end
+    endcase
+    current[line] = value;
+    entry.word_idx = WordIdxWidth'(word);
+    entry.member[port].valid = 1'b1;
+    entry.member[port].op = op;
+    entry.member[port].size64 = size64;
+    entry.member[port].half = half;
+    entry.member[port].tag = ReqTagWidth'(take_tag(port, line, expected, status));
+    if (counted) begin
       issued++;
     end
+    request_queue.push_back(entry);
+    return 1;
+  endfunction
+
+  // a group: combinable atomics from several ports to one word, applied in port order
+  function automatic bit make_group(input line_t line, input bit same_op);
+    bank_entry_t entry;
+    data_t value;
+    int unsigned word;
+    logic [Ports-1:0] members;
+    opcode_e lead_op;
+    logic lead_size64;
+    members = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      members[port] = ($urandom_range(0, 2) != 0) && tag_free(port);
+    end
+    if ($countones(members) < 2) begin
+      return 0;
+    end
+    value = line_value(line);
+    word = $urandom_range(0, WordsPerLine - 1);
+    lead_op = opcode_e'($urandom_range(int'(OP_LOAD), int'(OP_UMAX)));
+    lead_size64 = ($urandom_range(0, 1) != 0);
+    entry = '0;
+    entry.is_group = 1'b1;
+    entry.line_addr = line;
+    entry.word_idx = WordIdxWidth'(word);
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (members[port]) begin
+        opcode_e op;
+        logic size64;
+        logic half;
+        logic [63:0] operand;
+        logic [63:0] old;
+        op = same_op ? lead_op : opcode_e'($urandom_range(int'(OP_LOAD), int'(OP_UMAX)));
+        size64 = same_op ? lead_size64 : ($urandom_range(0, 1) != 0);
+        half = !size64 && ($urandom_range(0, 1) != 0);
+        operand = {$urandom, $urandom};
+        old = value[word*64+:64];
+        value[word*64+:64] = apply_atomic(op, size64, half, old, operand, '0);
+        if (entry.member == '0) begin
+          entry.port = PortIdWidth'(port);
+        end
+        entry.member[port].valid = 1'b1;
+        entry.member[port].op = op;
+        entry.member[port].size64 = size64;
+        entry.member[port].half = half;
+        entry.member[port].tag =
+            ReqTagWidth'(take_tag(port, line, atomic_reply(size64, half, word, old), ST_OK));
+        entry.data[port*64+:64] = operand;
+        issued++;
+      end
+    end
+    current[line] = value;
+    groups_sent++;
     request_queue.push_back(entry);
     return 1;
   endfunction
@@ -328,8 +444,7 @@ module tb_bank;
 
   function automatic void check_response(input int unsigned port, input lane_rsp_t rsp);
     outstanding_t entry;
-    int unsigned tag;
-    int found;
+    int unsigned  tag;
     tag   = int'(rsp.tag);
     entry = outstanding[port][tag];
     checks++;
@@ -340,42 +455,19 @@ module tb_bank;
     outstanding[port][tag].busy = 0;
     outstanding_count[port]--;
     completed++;
-    if (rsp.status != ST_OK) begin
-      fail($sformatf("port %0d tag %0d line %h: status %0d", port, tag, entry.line, rsp.status));
-      return;
-    end
-    if (entry.is_write) begin
-      if (rsp.data != '0) begin
-        fail($sformatf("port %0d tag %0d: write reply data not zero", port, tag));
-      end
-      if (entry.write_version > acked_version[entry.line]) begin
-        acked_version[entry.line] = entry.write_version;
-      end
-      return;
-    end
-    found = -1;
-    for (
-        int version = int'(history[entry.line].size()) - 1;
-        version >= int'(entry.low_version);
-        version--
-    ) begin
-      if (history[entry.line][version] == rsp.data) begin
-        found = version;
-        break;
-      end
-    end
-    if (found < 0) begin
+    if (rsp.status != entry.status) begin
       fail($sformatf(
-           "port %0d tag %0d line %h: read data matches no version in [%0d, %0d]",
+           "port %0d tag %0d line %h: status %0d, expected %0d",
            port,
            tag,
            entry.line,
-           entry.low_version,
-           history[entry.line].size() - 1
+           rsp.status,
+           entry.status
            ));
-      return;
+    end else if (rsp.data != entry.expected) begin
+      fail($sformatf(
+           "port %0d tag %0d line %h: reply data differs from the model", port, tag, entry.line));
     end
-    observed[port][entry.line].push_back('{order_index: entry.port_sequence, version: found});
   endfunction
 
   // device memory: reads and writes with random delays
@@ -683,8 +775,8 @@ module tb_bank;
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned tag = 0; tag < 1024; tag++) begin
         if (outstanding[port][tag].busy) begin
-          $display("  outstanding port %0d tag %0d line %h write %0d", port, tag,
-                   outstanding[port][tag].line, outstanding[port][tag].is_write);
+          $display("  outstanding port %0d tag %0d line %h", port, tag,
+                   outstanding[port][tag].line);
         end
       end
     end
@@ -702,11 +794,25 @@ module tb_bank;
         for (int unsigned burst = 0; burst < bursts && made < count; burst++) begin
           line_t line;
           int unsigned port;
-          bit is_write;
+          int unsigned pick;
+          opcode_e op;
           line = pool[$urandom_range(0, pool.size()-1)];
-          is_write = ($urandom_range(0, 99) < write_percent);
-          port = is_write ? owner_port(line) : $urandom_range(0, Ports - 1);
-          if (make_request(port, line, is_write, 0)) begin
+          port = $urandom_range(0, Ports - 1);
+          pick = $urandom_range(0, 99);
+          if (pick < group_percent) begin
+            if (make_group(line, ($urandom_range(0, 3) != 0))) begin
+              made++;
+            end
+            continue;
+          end
+          if (pick < group_percent + atomic_percent) begin
+            op = opcode_e'($urandom_range(int'(OP_LOAD), int'(OP_CAS)));
+          end else if (pick < group_percent + atomic_percent + write_percent) begin
+            op = OP_WRITE;
+          end else begin
+            op = OP_READ;
+          end
+          if (make_request(port, line, op, 1)) begin
             made++;
           end
         end
@@ -759,41 +865,14 @@ module tb_bank;
     return 0;
   endfunction
 
-  // per-port order: later reads of a line never see an older version
-  function automatic void check_port_order();
-    for (int unsigned port = 0; port < Ports; port++) begin
-      foreach (observed[port][line]) begin
-        observation_t list[$];
-        list = observed[port][line];
-        list.sort() with (item.order_index);
-        for (int index = 1; index < list.size(); index++) begin
-          checks++;
-          if (list[index].version < list[index-1].version) begin
-            fail($sformatf(
-                 "port %0d line %h: read saw version %0d after version %0d",
-                 port,
-                 line,
-                 list[index].version,
-                 list[index-1].version
-                 ));
-          end
-        end
-      end
-    end
-  endfunction
-
   // final contents: one read of every line after the traffic has drained
   task automatic final_readback();
-    foreach (history[line]) begin
-      int unsigned port;
-      port = owner_port(line);
+    foreach (current[line]) begin
       while (!make_request(
-          port, line, 0, 1
+          0, line, OP_READ, 0
       )) begin
         @(negedge clk);
       end
-      // the read must see the last version
-      outstanding[port][(next_tag[port]+1023)%1024].low_version = history[line].size() - 1;
       while (request_queue.size() >= 8) begin
         @(negedge clk);
       end
@@ -811,6 +890,8 @@ module tb_bank;
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 80;
     if (!$value$plusargs("device_percent=%d", device_percent)) device_percent = 50;
     if (!$value$plusargs("burst_percent=%d", burst_percent)) burst_percent = 30;
+    if (!$value$plusargs("atomic_percent=%d", atomic_percent)) atomic_percent = 0;
+    if (!$value$plusargs("group_percent=%d", group_percent)) group_percent = 0;
     snoops_enabled = (snoop_percent != 0);
 
     window_base = make_line(0, DevTagBase) & ~line_t'((1 << 16) - 1);
@@ -833,10 +914,11 @@ module tb_bank;
     cycle = 0;
     issued = 0;
     completed = 0;
+    atomics_sent = 0;
+    groups_sent = 0;
     for (int unsigned port = 0; port < Ports; port++) begin
       outstanding_count[port] = 0;
       next_tag[port] = 0;
-      port_sequence[port] = 0;
     end
     host_bank_snp_valid = 1'b0;
     rst_n = 1'b0;
@@ -850,10 +932,9 @@ module tb_bank;
     snoops_enabled = 0;
     drain("snoops");
     final_readback();
-    check_port_order();
 
-    $display("RESULT %0d requests, %0d checks, %0d snoops answered, %0d cycles", completed, checks,
-             snoops_answered, cycle);
+    $display("RESULT %0d requests, %0d atomics, %0d groups, %0d snoops answered, %0d cycles",
+             completed, atomics_sent, groups_sent, snoops_answered, cycle);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
