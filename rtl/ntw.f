@@ -7,10 +7,25 @@ rtl/common/ntw_secded_dec.sv
 rtl/common/ntw_ram_1p.sv
 rtl/common/ntw_ram_1r1w.sv
 rtl/core/ntw_req_port.sv
+rtl/core/ntw_bank_queue.sv
 rtl/core/ntw_bank_router.sv
+rtl/core/ntw_map_from_op.sv
+rtl/core/ntw_map_compose.sv
+rtl/core/ntw_map_apply.sv
+rtl/core/ntw_combine.sv
+rtl/core/ntw_fp32_add.sv
+rtl/core/ntw_atomic_alu.sv
+rtl/core/ntw_tag_pipe.sv
+rtl/core/ntw_data_array.sv
+rtl/core/ntw_mshr_replay.sv
+rtl/core/ntw_mshr.sv
+rtl/core/ntw_evict_wb.sv
+rtl/core/ntw_bank_reply.sv
 rtl/core/ntw_bank.sv
 rtl/core/ntw_devmem_port.sv
 rtl/core/ntw_host_agent.sv
 rtl/core/ntw_bias_tracker.sv
+rtl/core/ntw_ctrl_log.sv
+rtl/core/ntw_ctrl_counters.sv
 rtl/core/ntw_ctrl.sv
 rtl/ntw_top.sv
