@@ -111,14 +111,26 @@ module ntw_ctrl
   localparam int unsigned IrqFlipDone = 2;
   localparam int unsigned IrqBits = 3;
 
+  // no wait states, but held low through reset
+  logic pready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+    end
+  end
+
+  assign apb_pready = pready_q;
+
   logic access;
   logic write_access;
   logic read_access;
 
-  assign access = apb_psel && apb_penable;
+  assign access = apb_psel && apb_penable && pready_q;
   assign write_access = access && apb_pwrite;
   assign read_access = access && !apb_pwrite;
-  assign apb_pready = 1'b1;
 
   // register state
   logic [PageWidth-1:0] devmem_base_q;

@@ -220,6 +220,8 @@ module tb_ctrl;
     mem_ctrl_err_valid = '0;
     mem_ctrl_err = '0;
     idle(3);
+    check(!apb_pready && !apb_pslverr && !irq && !ctrl_port_enable && ctrl_bank_range_valid == '0 &&
+          !ctrl_bias_cmd_valid, "outputs low in reset");
     rst_n = 1;
   endtask
 
