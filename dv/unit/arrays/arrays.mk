@@ -15,17 +15,15 @@ $(BUILD)/arrays/tag_%/Vtb_tag_pipe: $(ARRAYS_TAG_SOURCES)
 	  -o Vtb_tag_pipe $(ARRAYS_TAG_SOURCES) >$(BUILD)/arrays/tag_$*.build.log 2>&1 \
 	  || (cat $(BUILD)/arrays/tag_$*.build.log; exit 1)
 
-$(BUILD)/arrays/data/Vtb_data_array: $(ARRAYS_DATA_SOURCES)
+$(BUILD)/arrays/data_%/Vtb_data_array: $(ARRAYS_DATA_SOURCES)
 	mkdir -p $(BUILD)/arrays
-	$(VERILATOR) $(ARRAYS_FLAGS) --top-module tb_data_array -Mdir $(BUILD)/arrays/data \
-	  -o Vtb_data_array $(ARRAYS_DATA_SOURCES) >$(BUILD)/arrays/data.build.log 2>&1 \
-	  || (cat $(BUILD)/arrays/data.build.log; exit 1)
+	$(VERILATOR) $(ARRAYS_FLAGS) --top-module tb_data_array -GBuild=$* -Mdir $(BUILD)/arrays/data_$* \
+	  -o Vtb_data_array $(ARRAYS_DATA_SOURCES) >$(BUILD)/arrays/data_$*.build.log 2>&1 \
+	  || (cat $(BUILD)/arrays/data_$*.build.log; exit 1)
 
 # build 0 is the large configuration, 1 the small
 arrays-tag-test-%: $(BUILD)/arrays/tag_%/Vtb_tag_pipe
 	$(BUILD)/arrays/tag_$*/Vtb_tag_pipe +verilator+rand+reset+2 +verilator+seed+11
 
-arrays-data-test: $(BUILD)/arrays/data/Vtb_data_array
-	$(BUILD)/arrays/data/Vtb_data_array +verilator+rand+reset+2 +verilator+seed+13
-
-.PHONY: arrays-data-test
+arrays-data-test-%: $(BUILD)/arrays/data_%/Vtb_data_array
+	$(BUILD)/arrays/data_$*/Vtb_data_array +verilator+rand+reset+2 +verilator+seed+13

@@ -2,9 +2,11 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_data_array
   import ntw_pkg::*;
-;
+#(
+    parameter int unsigned Build = 0
+);
 
-  localparam cfg_t Cfg = CfgLarge;
+  localparam cfg_t Cfg = (Build == 1) ? CfgSmall : CfgLarge;
   localparam int unsigned Ways = Cfg.num_ways;
   localparam int unsigned Sets = Cfg.num_sets;
   localparam int unsigned Lines = Sets * Ways;
@@ -24,6 +26,7 @@ module tb_data_array
     logic [WordsPerLine-1:0] mask;
     logic [DataWidth-1:0] data;
     logic [WordsPerLine-1:0] poison;
+    logic [WordsPerLine*CodeWordWidth-1:0] flip;
   } op_t;
 
   typedef struct {
@@ -88,6 +91,8 @@ module tb_data_array
   read_expect_t reads[$];
   bit pending_valid;
   int pending_line;
+  bit code_forced;
+  logic [WordsPerLine*CodeWordWidth-1:0] corrupted_code;
   int cycle;
   int unsigned checks;
   int unsigned errors;
@@ -115,18 +120,6 @@ module tb_data_array
     return line % Ways;
   endfunction
 
-  // ram layout: sub-array by the low set bits, row by the rest of the set and the way
-  task automatic flip_bit(input int line, input int word, input int bit_index);
-    int sub = line_set(line) % 4;
-    int row = (line_set(line) / 4) * Ways + line_way(line);
-    int position = word * CodeWordWidth + bit_index;
-    unique case (sub)
-      0: dut.g_sub[0].u_ram.memory_q[row][position] ^= 1'b1;
-      1: dut.g_sub[1].u_ram.memory_q[row][position] ^= 1'b1;
-      2: dut.g_sub[2].u_ram.memory_q[row][position] ^= 1'b1;
-      default: dut.g_sub[3].u_ram.memory_q[row][position] ^= 1'b1;
-    endcase
-  endtask
 
   task automatic check_read(input read_expect_t expected);
     check(s4_rd_valid, "s4_rd_valid missing");
@@ -180,6 +173,7 @@ module tb_data_array
     op.read  = ($urandom_range(4) != 0);
     op.write = ($urandom_range(99) < write_percent) || !op.read;
     op.mask  = WordsPerLine'($urandom);
+    op.flip  = '0;
     if ($urandom_range(3) == 0) op.mask = '1;
     if (op.mask == '0) op.mask = 8'h01;
     for (int word = 0; word < WordsPerLine; word++) begin
@@ -207,8 +201,21 @@ module tb_data_array
           if (done.mask[word]) begin
             truth[done.line][word] = done.data[word*WordWidth+:WordWidth];
             truth_poison[done.line][word] = done.poison[word];
-            corruption[done.line][word] = CLEAN;
+            unique case ($countones(
+                done.flip[word*CodeWordWidth+:CodeWordWidth]
+            ))
+              0: corruption[done.line][word] = CLEAN;
+              1: corruption[done.line][word] = SINGLE;
+              default: corruption[done.line][word] = DOUBLE;
+            endcase
           end
+        end
+        // test-only backdoor: flip bits of the encoded write on its way into the array
+        if (done.flip != '0) begin
+          #1;
+          corrupted_code = dut.wr_code ^ done.flip;
+          force dut.wr_code = corrupted_code;
+          code_forced = 1'b1;
         end
       end
     end
@@ -249,6 +256,10 @@ module tb_data_array
     if (issue && wb_almost_full) hold_cycles++;
 
     @(negedge clk);
+    if (code_forced) begin
+      release dut.wr_code;
+      code_forced = 1'b0;
+    end
     cycle++;
     idle_inputs();
     if (reads.size() != 0 && reads[0].due == cycle) begin
@@ -279,6 +290,7 @@ module tb_data_array
     poison_words = 0;
     forwarded_reads = 0;
     pending_valid = 1'b0;
+    code_forced = 1'b0;
     idle_inputs();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -330,24 +342,22 @@ module tb_data_array
       automatic op_t op = random_op(line, 100, 25);
       op.read = 1'b0;
       op.mask = '1;
-      bank_cycle(1'b1, op);
-      quiesce();
       for (int word = 0; word < WordsPerLine; word++) begin
         automatic int kind = $urandom_range(3);
         automatic int first = $urandom_range(CodeWordWidth - 1);
         automatic int second = (first + 1 + $urandom_range(CodeWordWidth - 2)) % CodeWordWidth;
-        if (truth_poison[line][word]) poison_words++;
+        if (op.poison[word]) poison_words++;
         if (kind == 1) begin
-          flip_bit(line, word, first);
-          corruption[line][word] = SINGLE;
+          op.flip[word*CodeWordWidth+first] = 1'b1;
           singles++;
-        end else if (kind == 2 && !truth_poison[line][word]) begin
-          flip_bit(line, word, first);
-          flip_bit(line, word, second);
-          corruption[line][word] = DOUBLE;
+        end else if (kind == 2 && !op.poison[word]) begin
+          op.flip[word*CodeWordWidth+first]  = 1'b1;
+          op.flip[word*CodeWordWidth+second] = 1'b1;
           doubles++;
         end
       end
+      bank_cycle(1'b1, op);
+      quiesce();
       op = random_op(line, 0, 0);
       op.read = 1'b1;
       op.write = 1'b0;
@@ -359,8 +369,8 @@ module tb_data_array
       quiesce();
     end
 
-    $display("RESULT checks %0d reads %0d forwarded from writes in flight %0d", checks,
-             reads_checked, forwarded_reads);
+    $display("RESULT build %0d checks %0d reads %0d forwarded from writes in flight %0d", Build,
+             checks, reads_checked, forwarded_reads);
     $display("RESULT injected single %0d double %0d poisoned words %0d", singles, doubles,
              poison_words);
     $display("RESULT s0 hold %0d of 20000 cycles in uniform random traffic, %0d in all",

@@ -98,6 +98,7 @@ module tb_tag_pipe
   logic [LineTagWidth-1:0] truth_tag[Sets][Ways];
   corruption_e corruption[Sets][Ways];
   int last_write[Sets][Ways];
+  int corrupt_from[Sets][Ways];
   logic [Ways-2:0] plru[Sets];
   lookup_t at_s2;
   int cycle;
@@ -148,9 +149,22 @@ module tb_tag_pipe
     return bits;
   endfunction
 
-  // a code word bit of a way, through the ram model
-  task automatic flip_bit(input int set, input int way, input int bit_index);
-    dut.u_tag_ram.memory_q[set][way*CodeWidth+bit_index] ^= 1'b1;
+  // test-only backdoor: flip code word bits of the write stage on their way into the ram
+  logic [CodeWidth-1:0] inject_flip;
+  int inject_cycle;
+  bit inject_forced;
+
+  task automatic inject_step();
+    logic [Ways*CodeWidth-1:0] corrupted;
+    if (inject_forced) begin
+      release dut.ram_write_data;
+      inject_forced = 1'b0;
+    end
+    if (inject_cycle == cycle) begin
+      corrupted = dut.ram_write_data ^ {Ways{inject_flip}};
+      force dut.ram_write_data = corrupted;
+      inject_forced = 1'b1;
+    end
   endtask
 
   task automatic idle_inputs();
@@ -247,6 +261,7 @@ module tb_tag_pipe
     int way;
     bit valid_tag;
     logic [LineTagWidth-1:0] tag;
+    inject_step();
     // s2 side: pending ways and touch for the lookup now in s2
     if (at_s2.valid) begin
       s2_pending_ways = ($urandom_range(3) == 0) ? Ways'({$urandom}) : '0;
@@ -264,25 +279,6 @@ module tb_tag_pipe
     if (at_s2.valid && $urandom_range(3) != 0) begin
       s2_touch_valid = 1'b1;
       s2_touch_way   = WayIdxWidth'((hit_way >= 0) ? hit_way : $urandom_range(Ways - 1));
-    end
-
-    // backdoor errors on a way with no write in the write stage
-    if ($urandom_range(99) < inject_percent) begin
-      set = $urandom_range(set_span - 1);
-      way = $urandom_range(Ways - 1);
-      if (last_write[set][way] < cycle - 1 && corruption[set][way] == CLEAN) begin
-        int first = $urandom_range(CodeWidth - 1);
-        int second = (first + 1 + $urandom_range(CodeWidth - 2)) % CodeWidth;
-        flip_bit(set, way, first);
-        if ($urandom_range(1) == 0) begin
-          corruption[set][way] = SINGLE;
-          singles++;
-        end else begin
-          flip_bit(set, way, second);
-          corruption[set][way] = DOUBLE;
-          doubles++;
-        end
-      end
     end
 
     // state write, never a second valid copy of a tag in one set
@@ -305,6 +301,23 @@ module tb_tag_pipe
       truth_tag[set][way] = tag;
       corruption[set][way] = CLEAN;
       last_write[set][way] = cycle;
+      // the flipped code word reaches the ram two cycles on; the bypass covers it until then
+      if ($urandom_range(99) < inject_percent) begin
+        int first = $urandom_range(CodeWidth - 1);
+        int second = (first + 1 + $urandom_range(CodeWidth - 2)) % CodeWidth;
+        inject_flip = '0;
+        inject_flip[first] = 1'b1;
+        inject_cycle = cycle + 1;
+        corrupt_from[set][way] = cycle + 2;
+        if ($urandom_range(1) == 0) begin
+          corruption[set][way] = SINGLE;
+          singles++;
+        end else begin
+          inject_flip[second]  = 1'b1;
+          corruption[set][way] = DOUBLE;
+          doubles++;
+        end
+      end
     end
 
     // lookup, seeing every write up to this one and every touch before this cycle
@@ -321,7 +334,8 @@ module tb_tag_pipe
       for (int other = 0; other < Ways; other++) begin
         at_s2.state[other] = truth_state[set][other];
         at_s2.way_tag[other] = truth_tag[set][other];
-        at_s2.corruption[other] = corruption[set][other];
+        at_s2.corruption[other] = (cycle >= corrupt_from[set][other]) ? corruption[set][other]
+                                                                       : CLEAN;
         if (last_write[set][other] >= cycle - 1) bypassed++;
       end
     end
@@ -349,20 +363,18 @@ module tb_tag_pipe
       plru[set] = '0;
       for (int way = 0; way < Ways; way++) begin
         truth_state[set][way] = LS_I;
-        truth_tag[set][way]   = '0;
-        corruption[set][way]  = CLEAN;
-        last_write[set][way]  = -10;
+        truth_tag[set][way] = '0;
+        corruption[set][way] = CLEAN;
+        last_write[set][way] = -10;
+        corrupt_from[set][way] = 0;
       end
     end
     idle_inputs();
 
-    // garbage in the array before reset, the sweep must clear it
+    // the array starts from random contents, and the sweep must clear them
+    inject_cycle = -1;
+    inject_forced = 1'b0;
     rst_n = 1'b0;
-    for (int set = 0; set < Sets; set++) begin
-      for (int way = 0; way < Ways; way++) begin
-        dut.u_tag_ram.memory_q[set][way*CodeWidth+:CodeWidth] = CodeWidth'({$urandom, $urandom});
-      end
-    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     sweep_cycles = 0;
