@@ -368,7 +368,7 @@ module ntw_ctrl
           range_busy_q <= 1'b0;
         end
         range_pending_q <= range_pending_q & ~bank_ctrl_range_ready;
-        range_done_q <= range_done_q | (bank_ctrl_range_done & ~range_pending_q);
+        range_done_q <= range_done_q | (bank_ctrl_range_done & (~range_pending_q | bank_ctrl_range_ready));
       end
     end
   end

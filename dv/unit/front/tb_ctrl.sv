@@ -520,6 +520,11 @@ module tb_ctrl;
           end
         end
       end
+      // bank 1 reports done in the cycle it takes the command
+      if (!finished[1] && ctrl_bank_range_valid[1] && bank_ctrl_range_ready[1]) begin
+        bank_ctrl_range_done[1] = 1;
+        finished[1] = 1;
+      end
       #0.5;
       for (int bank = 0; bank < Banks; bank++) begin
         if (ctrl_bank_range_valid[bank] && bank_ctrl_range_ready[bank]) begin
