@@ -24,6 +24,7 @@ rtl/core/ntw_bank_reply.sv
 rtl/core/ntw_bank.sv
 rtl/core/ntw_devmem_port.sv
 rtl/core/ntw_host_agent.sv
+rtl/core/ntw_bias_walker.sv
 rtl/core/ntw_bias_tracker.sv
 rtl/core/ntw_ctrl_log.sv
 rtl/core/ntw_ctrl_counters.sv
