@@ -892,8 +892,20 @@ module ntw_bank
       .s5_segment_count(combine_segment_count_s5)
   );
 
-  // atomic alu
-  localparam int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth;
+  // atomic alu. The key carries a two-bit cycle count, so it never matches the alu's own
+  // forwards from s6 and s7: those miss a plain write that sits between two atomics on a word,
+  // while the line forwarding below covers both stages and every kind of write.
+  localparam int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 2;
+
+  logic [1:0] key_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_cycle_q <= '0;
+    end else begin
+      key_cycle_q <= key_cycle_q + 1'b1;
+    end
+  end
 
   logic [WordWidth-1:0] alu_result_s6;
   logic alu_result_poison_s6;
@@ -935,7 +947,7 @@ module ntw_bank
       .rst_n(rst_n),
       .s5_valid(late_s5_q.valid && late_s5_q.atomic),
       .s5_kind(late_s5_q.cas ? ALU_CAS : ALU_MAP),
-      .s5_word_key({late_s5_q.set, late_s5_q.way, late_s5_q.word}),
+      .s5_word_key({late_s5_q.set, late_s5_q.way, late_s5_q.word, key_cycle_q}),
       .s5_word(line_s5[late_s5_q.word*WordWidth+:WordWidth]),
       .s5_poison(poison_s5[late_s5_q.word] || ue_s5[late_s5_q.word]),
       .s5_map(combine_segment_map_s5[0]),

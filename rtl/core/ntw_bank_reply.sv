@@ -2,7 +2,9 @@ module ntw_bank_reply
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned LaneDepth = 4,
+    // a slot is held from s0 until the port takes the response, about nine cycles, so ten
+    // slots let a port be answered every cycle
+    parameter int unsigned LaneDepth = 10,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned SlotWidth = $clog2(LaneDepth + 1)
 ) (

@@ -40,3 +40,7 @@ BANK_ARGS_atomics := +requests=3000 +sets=4 +tags=4 +atomic_percent=30 +group_pe
 BANK_ARGS_atomics_misses := +requests=3000 +sets=2 +tags=12 +atomic_percent=25 +group_percent=20
 BANK_ARGS_atomics_snoops := +requests=3000 +sets=1 +tags=10 +atomic_percent=25 +group_percent=20 \
   +snoop_permille=60 +burst_percent=60
+BANK_ARGS_hot_line := +requests=4000 +sets=1 +tags=2 +atomic_percent=40 +write_percent=40 \
+  +burst_percent=90 +group_percent=10
+BANK_ARGS_hot_word := +hot_groups=2000 +requests=200 +sets=1 +tags=2 +device_percent=100 \
+  +ready_percent=100 +max_delay=8

@@ -24,6 +24,7 @@ module tb_bank;
   int unsigned burst_percent;
   int unsigned atomic_percent;
   int unsigned group_percent;
+  int unsigned hot_groups;
 
   logic clk;
   logic rst_n;
@@ -467,6 +468,12 @@ module tb_bank;
     end else if (rsp.data != entry.expected) begin
       fail($sformatf(
            "port %0d tag %0d line %h: reply data differs from the model", port, tag, entry.line));
+      for (int unsigned word = 0; word < WordsPerLine; word++) begin
+        if (rsp.data[word*64+:64] != entry.expected[word*64+:64]) begin
+          $display("  word %0d: got %h expected %h", word, rsp.data[word*64+:64],
+                   entry.expected[word*64+:64]);
+        end
+      end
     end
   endfunction
 
@@ -820,6 +827,58 @@ module tb_bank;
     end
   endtask
 
+  // hot word: full groups of one opcode to one word, measured from the first issue to the last
+  // response
+  task automatic hot_word(input int unsigned count);
+    line_t line;
+    int unsigned made;
+    int unsigned start_completed;
+    longint unsigned start_cycle;
+    line = pool[0];
+    made = 0;
+    start_completed = completed;
+    start_cycle = cycle;
+    while (made < count) begin
+      @(negedge clk);
+      while ((request_queue.size() < 8) && (made < count)) begin
+        bank_entry_t entry;
+        data_t value;
+        logic [63:0] old;
+        value = line_value(line);
+        entry = '0;
+        entry.is_group = 1'b1;
+        entry.line_addr = line;
+        entry.word_idx = '0;
+        for (int unsigned port = 0; port < Ports; port++) begin
+          logic [63:0] operand;
+          while (!tag_free(
+              port
+          )) begin
+            @(negedge clk);
+          end
+          operand = 64'(port + 1);
+          old = value[63:0];
+          value[63:0] = apply_atomic(OP_ADD, 1'b1, 1'b0, old, operand, '0);
+          entry.member[port].valid = 1'b1;
+          entry.member[port].op = OP_ADD;
+          entry.member[port].size64 = 1'b1;
+          entry.member[port].tag =
+              ReqTagWidth'(take_tag(port, line, atomic_reply(1'b1, 1'b0, 0, old), ST_OK));
+          entry.data[port*64+:64] = operand;
+          issued++;
+        end
+        current[line] = value;
+        groups_sent++;
+        request_queue.push_back(entry);
+        made++;
+      end
+    end
+    drain("hot word");
+    $display("RESULT hot word, %0d ports: %0d completions in %0d cycles, %0.2f per cycle", Ports,
+             completed - start_completed, cycle - start_cycle,
+             real'(completed - start_completed) / real'(cycle - start_cycle));
+  endtask
+
   task automatic drain(input string phase);
     longint unsigned start;
     int unsigned last_completed;
@@ -892,6 +951,7 @@ module tb_bank;
     if (!$value$plusargs("burst_percent=%d", burst_percent)) burst_percent = 30;
     if (!$value$plusargs("atomic_percent=%d", atomic_percent)) atomic_percent = 0;
     if (!$value$plusargs("group_percent=%d", group_percent)) group_percent = 0;
+    if (!$value$plusargs("hot_groups=%d", hot_groups)) hot_groups = 0;
     snoops_enabled = (snoop_percent != 0);
 
     window_base = make_line(0, DevTagBase) & ~line_t'((1 << 16) - 1);
@@ -927,6 +987,12 @@ module tb_bank;
     wait (bank_ctrl_sweep_done);
     @(negedge clk);
 
+    if (hot_groups != 0) begin
+      // warm the line so the measurement sees hits
+      void'(make_request(0, pool[0], OP_READ, 1));
+      drain("warm up");
+      hot_word(hot_groups);
+    end
     random_traffic(num_requests);
     drain("traffic");
     snoops_enabled = 0;
