@@ -6,7 +6,7 @@ ARRAYS_DATA_SOURCES := rtl/ntw_pkg.sv rtl/common/ntw_secded_enc.sv rtl/common/nt
   dv/unit/arrays/tb_data_array.sv
 
 # checkers sample the asynchronous reset in disable iff, which SYNCASYNCNET flags
-ARRAYS_FLAGS := --binary --assert --timing -Wall -Wno-UNUSEDPARAM -Wno-DECLFILENAME \
+ARRAYS_FLAGS := --binary -j 2 --assert --timing -Wall -Wno-UNUSEDPARAM -Wno-DECLFILENAME \
   -Wno-SYNCASYNCNET --x-initial unique --x-assign unique
 
 $(BUILD)/arrays/tag_%/Vtb_tag_pipe: $(ARRAYS_TAG_SOURCES)
