@@ -1,0 +1,265 @@
+==============
+Implementation
+==============
+
+Nottoway-ACC is implemented with the stock OpenROAD flow on the ASAP7 PDK,
+taken from ``$FLOW_HOME``. One flow configuration (``syn/config.mk``) and one
+constraint file (``syn/constraint.sdc``) serve every design top. The make
+variable ``NTW_TOP`` names the top, which is either a unit of ``rtl/core`` or a
+build of ``rtl/builds``, and ``NTW_PARAMS`` can override its parameters. The
+full block is past 40,000 cells, so layout runs unit by unit, and units that are
+themselves past that size run at a reduced width.
+
+Flow settings
+=============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Platform
+     - asap7, RVT cells
+   * - Front end
+     - slang, with the package and the top file read explicitly and every
+       other module loaded by name from ``rtl/core``, ``rtl/common`` and
+       ``rtl``
+   * - Defines
+     - ``NTW_ASAP7_MACROS``, which maps the RAM wrappers to macros
+   * - Synthesis
+     - ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``, so adders use
+       the flow's Kogge-Stone mapping
+   * - Corners
+     - WC (0.63 V, 100 C) for synthesis and optimization, WC and BC (0.77 V,
+       25 C) for timing
+   * - Macros
+     - ``fakeram7_*`` and ``fakeregfile_*`` in ``ADDITIONAL_LEFS`` and
+       ``ADDITIONAL_LIBS``, a 2 um halo, no GDS
+   * - Floorplan
+     - 40% core utilization, 0.60 placement density
+
+Constraints
+===========
+
+The clock ``clk`` has a period of 3.125 ns (320 MHz) at the WC corner. Every
+other port has separate minimum and maximum delays, given as fractions of the
+period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum
+     - Minimum
+     - Reason
+   * - Inputs
+     - 30%
+     - 5%
+     - The driver is a flop of the neighbouring unit or block plus the top
+       level wire. The earliest arrival is that flop with no logic.
+   * - Outputs
+     - 30%
+     - 0%
+     - The receiver needs its wire and setup time. Its hold is covered by its
+       own clock tree.
+   * - ``rst_n``
+     - false path
+     - false path
+     - Assertion is asynchronous and release goes through a reset
+       synchronizer. Recovery and removal are timed after placement.
+
+A unit without flops (``ntw_map_compose``, ``ntw_map_apply``) is timed against
+a virtual clock of the same period with zero port delays, so its slack is the
+period less its own input to output delay. Before placement the reset net is
+not buffered, so the synthesis report times data pins only and leaves out
+recovery and removal checks.
+
+RAM macros
+==========
+
+The RAM wrappers keep their behavioral model unless ``NTW_ASAP7_MACROS`` is
+defined. With the define, an array over 4,096 bits is tiled over the
+platform's macros, and smaller arrays stay behavioral and become flops. The
+wrapper picks the macro with the smallest total footprint, halo included,
+among the candidates below. The ports, parameters and read latency are the
+same as the behavioral model, and read data holds after a write or an idle
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size (build)
+     - Macro
+     - Tiling
+     - Macros
+   * - Data sub-array, ``ntw_ram_1p``
+     - 1,024 x 576, 72-bit granules (large)
+     - ``fakeram7_256x32``
+     - 4 deep, 3 wide per granule
+     - 96
+   * - Data sub-array, ``ntw_ram_1p``
+     - 512 x 576 (small)
+     - ``fakeram7_256x32``
+     - 2 deep, 3 wide per granule
+     - 48
+   * - Tag array, ``ntw_ram_1r1w``
+     - 256 x 672, 42-bit granules (large)
+     - ``fakeregfile_128x64``
+     - 2 deep, 11 wide
+     - 22
+   * - MSHR line buffer, ``ntw_ram_1r1w``
+     - 24 x 512
+     - ``fakeregfile_32x46``
+     - 1 deep, 12 wide
+     - 12
+
+The ``fakeram7`` macros are one-port with no write mask, so each 72-bit
+granule of the data array has its own column of macros, and a partial write
+enables only the columns of the granules being written. The ``fakeregfile``
+macros are one-read one-write with a bit write mask, so the per-way mask of
+the tag array is widened to bits and ways share macros. The candidates are
+``fakeram7_256x32``, ``fakeram7_2048x39`` and ``fakeram7_256x256`` for one port,
+and ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64`` for
+one read and one write.
+
+The macro simulation models in ``dv/syn`` are written for this project, because
+the platform's Verilog models do not match the macros' Liberty pins. They
+return the old contents when one address is read and written in the same
+cycle, like the behavioral model. That behaviour is not described by the
+macros' Liberty files and must be checked against the real memories. The
+testbench ``dv/syn/tb_ram_macros.sv`` compares a tiled data sub-array, a tag
+array and an MSHR buffer with a reference for 20,000 random cycles (``make
+syn-ram-check``). It passed with 0 errors.
+
+Make targets
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Work
+   * - ``make synth``
+     - The full-size design (``ntw_large``) is synthesized and timed at both
+       corners.
+   * - ``make synth-<top>``
+     - The same for one unit or build, at full size.
+   * - ``make pnr``
+     - Every design of ``NTW_PNR_UNITS`` is taken through the flow to
+       detailed routing and checked.
+   * - ``make pnr-<top>``
+     - The same for one unit, at the size given by ``NTW_PNR_PARAMS_<top>``.
+   * - ``make syn-ram-check``
+     - The tiled RAM wrappers are simulated against a reference.
+
+Every synthesis starts from a clean result, because modules loaded from the
+library folders are not dependencies of the flow's synthesis step. Each
+target writes a summary (``ntw_synth.rpt`` or ``ntw_route.rpt``) to the flow's
+report folder under ``build/syn``, with the worst 20 setup paths in
+``ntw_synth_paths.rpt`` and full reports of the worst three in
+``ntw_synth_worst.rpt``. The target fails when the summary is missing,
+incomplete or has an unparsed line, when a slack at either corner is negative
+or no path is timed, and for ``pnr`` when a net is unrouted, the router's DRC
+report is missing or has a violation. Layout runs ``ntw_combine`` at
+``Width 16`` and ``ntw_atomic_alu`` at full size.
+
+Results
+=======
+
+Synthesis and timing of the units
+---------------------------------
+
+Each figure below was produced by the flow's synthesis step followed by
+``syn/timing.tcl``, which are the two steps of ``make synth-<top>``. Slack is
+the worst setup slack at WC with ideal clocks and no wire load, before
+placement. Levels count the cells between the launching and capturing flop or
+port. Full size means the large build's configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - WC setup slack (ps)
+     - Worst path
+     - Levels
+   * - ``ntw_map_compose``
+     - 2,984
+     - 0
+     - 0
+     - 2,423
+     - ``second_map`` to ``composed_map``
+     - 14
+   * - ``ntw_map_apply``
+     - 1,775
+     - 0
+     - 0
+     - 2,398
+     - ``value`` to ``result``
+     - 16
+   * - ``ntw_fp32_add``
+     - 2,253
+     - 205
+     - 0
+     - 1,164
+     - ``in_b`` to ``smaller_1_q``
+     - 23
+   * - ``ntw_atomic_alu``
+     - 20,860
+     - 1,278
+     - 0
+     - 752
+     - ``s5_word_key`` to ``s6_result``
+     - 32
+   * - ``ntw_combine``
+     - 85,022
+     - 6,607
+     - 0
+     - -273
+     - ``s1_op`` to ``level_map`` (stage 2 register)
+     - 53
+   * - ``ntw_combine`` at ``Width 16``
+     - 24,928
+     - 2,095
+     - 0
+     - 304
+     - (reduced size, for layout)
+     -
+   * - ``ntw_tag_pipe``
+     - 39,748
+     - 4,093
+     - 22
+     - 229
+     - ``write_way_q`` to the tag macros' ``wmask_in``
+     - 3
+
+Hold slack before placement was positive in every unit at both corners.
+
+``ntw_combine`` fails by 273 ps. Its S1 stage runs, in one cycle, the map
+decode of every member (``ntw_map_from_op``), the serial segment boundary
+scan over the eight members, the segment numbering and key selection, the
+rebasing of constant maps and the first composition level
+(``ntw_map_compose``), and then registers ``level_map``. The path holds a
+ripple chain of majority cells in the composition. It must be fixed in the
+RTL, for example by registering the member maps and segment flags before the
+first composition level. The period is not relaxed.
+
+The worst path of ``ntw_tag_pipe`` is the decoded way mask driving 84 macro
+mask pins through one unbuffered gate. Placement buffers that net, so the
+figure is pessimistic before placement.
+
+``ntw_bank_router`` does not synthesize in the large build. Each bank queue
+(``storage_q`` in ``ntw_bank_queue``, 8 x 761 bits) is inferred as a memory of
+more than 4,096 bits, which the flow refuses. The queue takes two entries per
+cycle, so it cannot be a one-write macro and must be written as flops that
+Yosys does not infer as a memory.
+
+Layout
+------
+
+One layout of ``ntw_combine`` at ``Width 16`` was started with two cores. How
+far it got is stated below, and no layout has been completed yet, so ``make
+pnr`` has not passed.

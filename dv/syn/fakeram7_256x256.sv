@@ -1,0 +1,25 @@
+module fakeram7_256x256 (
+  input logic clk,
+  input logic ce_in,
+  input logic we_in,
+  input logic [7:0] addr_in,
+  input logic [255:0] wd_in,
+  output logic [255:0] rd_out
+);
+
+  logic [255:0] memory_q[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory_q[addr_in] <= wd_in;
+    end
+  end
+
+  // a write leaves the output as it was
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= memory_q[addr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+include syn/syn.mk

@@ -1,0 +1,55 @@
+# one config for every design top: NTW_TOP names a unit of rtl/core or a
+# build of rtl/builds, NTW_PARAMS overrides its parameters as name value pairs
+NTW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+NTW_TOP ?= ntw_combine
+NTW_PARAMS ?=
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(NTW_TOP)
+export DESIGN_NICKNAME = $(NTW_TOP)
+
+# sources
+#
+# the top file and the package are read explicitly and every other module is
+# loaded by name from the library folders, so a unit elaborates even while
+# files it does not use are being edited
+NTW_TOP_FILE := $(firstword $(wildcard $(addsuffix /$(NTW_TOP).sv,\
+  $(NTW_ROOT)/rtl/core $(NTW_ROOT)/rtl/builds $(NTW_ROOT)/rtl)))
+ifeq ($(NTW_TOP_FILE),)
+  $(error no source file for design top $(NTW_TOP))
+endif
+
+export VERILOG_FILES = $(NTW_ROOT)/rtl/ntw_pkg.sv $(NTW_TOP_FILE)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = -y $(NTW_ROOT)/rtl/core -y $(NTW_ROOT)/rtl/common \
+  -y $(NTW_ROOT)/rtl --libext .sv
+export VERILOG_DEFINES = -D NTW_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(NTW_PARAMS)
+export SDC_FILE = $(NTW_ROOT)/syn/constraint.sdc
+
+# synthesis
+#
+# adders are left to the flow's Kogge-Stone mapping and abc is skipped, which
+# keeps wide adders from becoming ripple chains
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# memory macros used by the RAM wrappers
+NTW_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram7_256x256 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(NTW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(NTW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
