@@ -26,6 +26,8 @@ module ntw_bias_tracker_sva
     input logic bias_mem_wr_valid,
     input logic mem_bias_wr_ready,
     input mem_wr_req_t bias_mem_wr,
+    input logic host_miss_push,
+    input logic host_miss_valid_q,
     input logic command_flipping,
     input logic snoop_flipping
 );
@@ -58,6 +60,9 @@ module ntw_bias_tracker_sva
   assert property (@(posedge clk) disable iff (!rst_n) bias_ctrl_cmd_ready |-> !command_flipping);
   assert property (@(posedge clk) disable iff (!rst_n) bias_host_flip_done |-> snoop_flipping);
   assert property (@(posedge clk) disable iff (!rst_n) bias_ctrl_done |-> bias_ctrl_busy);
+
+  // the host agent has one lookup open at a time, so its miss slot never overflows
+  assert property (@(posedge clk) disable iff (!rst_n) host_miss_push |-> !host_miss_valid_q);
 
   // quiet in reset
   assert property (@(posedge clk)

@@ -71,6 +71,8 @@ module ntw_bias_tracker
   localparam int unsigned TableWordBits = 64;
   localparam int unsigned LineWordBits = $clog2(DataWidth / TableWordBits);
   localparam logic [MshrIdWidth-1:0] TableSlot = '0;
+  localparam int unsigned MissDepth = 4;
+  localparam int unsigned MissCountWidth = $clog2(MissDepth + 1);
 
   typedef struct packed {
     logic [EntryTagWidth-1:0] tag;
@@ -117,11 +119,13 @@ module ntw_bias_tracker
     TU_READ_WAIT,
     TU_WRITE,
     TU_WRITE_WAIT,
-    TU_FINISH
+    TU_FINISH,
+    TU_ANSWER
   } table_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TU_OWN_FILL,
+    TU_OWN_HOST,
     TU_OWN_COMMAND,
     TU_OWN_SNOOP
   } table_owner_e;
@@ -155,6 +159,11 @@ module ntw_bias_tracker
   logic [Entries-1:0] entry_valid_q;
   logic [Copies-1:0] miss_pop;
   logic [Copies-1:0] miss_pending;
+  logic [Copies-1:0] fill_ready;
+  logic host_miss_push;
+  lookup_t lookup_b_host;
+  logic host_miss_valid_q;
+  lookup_t host_miss_q;
   lookup_t miss_head[Copies];
   logic [Banks-1:0] hit_rsp_valid;
   bias_rsp_t hit_rsp[Banks];
@@ -168,7 +177,7 @@ module ntw_bias_tracker
     lookup_t candidate[Requesters];
     logic [Requesters-1:0] grant;
     logic [RequesterWidth-1:0] winner;
-    logic [1:0] miss_count;
+    logic [MissCountWidth-1:0] miss_count;
     logic unused_miss_room;
     logic accept_a;
     lookup_t lookup_a;
@@ -198,8 +207,11 @@ module ntw_bias_tracker
           !page_flipping(host_bias_req_page);
     end
 
-    // a lookup enters only while no miss waits, so both slots cover the two in flight
-    assign accept_a = rst_n_active_q && (miss_count == '0) && (request != '0);
+    // hits go on under misses; a lookup enters while the miss queue has room for
+    // it and for the one ahead of it, and never in the install cycle, so the
+    // answer of a fill in the next cycle meets no hit of the same copy
+    assign accept_a = rst_n_active_q && (miss_count < MissCountWidth'(MissDepth - 1))
+        && (table_state_q != TU_FINISH) && (request != '0);
 
     ntw_rr_arb #(
         .Width(Requesters)
@@ -281,14 +293,24 @@ module ntw_bias_tracker
       assign host_hit_device = device_b;
     end
 
-    // misses wait for the table unit
+    // misses wait for the table unit; the host's one open lookup has its own
+    // slot, fetched first, so a snooped page's bias never queues behind bank misses
+    logic host_miss_b;
+
+    assign host_miss_b = miss_b && (lookup_b_q.requester == RequesterWidth'(HostRequester));
+
+    if (copy == 0) begin : g_host_miss
+      assign host_miss_push = host_miss_b;
+      assign lookup_b_host  = lookup_b_q;
+    end
+
     ntw_fifo #(
         .T(lookup_t),
-        .Depth(2)
+        .Depth(MissDepth)
     ) u_miss_fifo (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(miss_b),
+        .push_valid(miss_b && !host_miss_b),
         .push_ready(unused_miss_room),
         .push_data(lookup_b_q),
         .pop_valid(miss_pending[copy]),
@@ -330,6 +352,8 @@ module ntw_bias_tracker
   logic table_take_snoop;
   logic table_take_command;
   logic table_take_fill;
+  logic table_take_host;
+  logic host_fill_ready;
   logic [Copies-1:0] fill_grant;
   logic [CopyWidth-1:0] fill_copy;
   logic table_done_command;
@@ -338,10 +362,39 @@ module ntw_bias_tracker
   logic [PageAddrWidth-1:0] table_request_page;
   logic [LineAddrWidth-1:0] table_line_addr;
 
-  assign table_take_snoop = (table_state_q == TU_IDLE) && snoop_table_req;
-  assign table_take_command = (table_state_q == TU_IDLE) && !snoop_table_req && command_table_req;
-  assign table_take_fill = (table_state_q == TU_IDLE) && !snoop_table_req && !command_table_req
-      && (miss_pending != '0);
+  // a miss to a flipping page is fetched only after the flip, because a walker
+  // that passed over its waiting lookup would not see a line filled with the old bias
+  always_comb begin
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      fill_ready[copy] = miss_pending[copy] && !page_flipping(miss_head[copy].page);
+    end
+  end
+
+  assign host_fill_ready = host_miss_valid_q && !page_flipping(host_miss_q.page);
+  assign table_take_host = (table_state_q == TU_IDLE) && host_fill_ready;
+  assign table_take_snoop = (table_state_q == TU_IDLE) && !host_fill_ready && snoop_table_req;
+  assign table_take_command = (table_state_q == TU_IDLE) && !host_fill_ready && !snoop_table_req
+      && command_table_req;
+  assign table_take_fill = (table_state_q == TU_IDLE) && !host_fill_ready && !snoop_table_req
+      && !command_table_req && (fill_ready != '0);
+
+  // host lookup slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_miss_valid_q <= 1'b0;
+    end else if (host_miss_push) begin
+      host_miss_valid_q <= 1'b1;
+    end else if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_HOST)) begin
+      host_miss_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_miss_push) begin
+      host_miss_q <= lookup_b_host;
+    end
+  end
+
 
   if (Copies > 1) begin : g_fill_arb
     ntw_rr_arb #(
@@ -349,12 +402,12 @@ module ntw_bias_tracker
     ) u_fill_arb (
         .clk(clk),
         .rst_n(rst_n),
-        .request(miss_pending),
+        .request(fill_ready),
         .advance(table_take_fill),
         .grant(fill_grant)
     );
   end else begin : g_fill_single
-    assign fill_grant = miss_pending;
+    assign fill_grant = fill_ready;
   end
 
   always_comb begin
@@ -382,7 +435,11 @@ module ntw_bias_tracker
     end else begin
       case (table_state_q)
         TU_IDLE: begin
-          if (table_take_snoop) begin
+          if (table_take_host) begin
+            table_state_q  <= TU_READ;
+            table_owner_q  <= TU_OWN_HOST;
+            table_update_q <= 1'b0;
+          end else if (table_take_snoop) begin
             table_state_q   <= TU_READ;
             table_owner_q   <= TU_OWN_SNOOP;
             table_update_q  <= 1'b1;
@@ -421,6 +478,9 @@ module ntw_bias_tracker
             table_state_q <= TU_FINISH;
           end
         end
+        TU_FINISH: begin
+          table_state_q <= TU_ANSWER;
+        end
         default: begin
           table_state_q <= TU_IDLE;
         end
@@ -436,6 +496,8 @@ module ntw_bias_tracker
       table_lookup_q.page <= table_request_page;
     end else if (table_take_fill) begin
       table_lookup_q <= miss_head[fill_copy];
+    end else if (table_take_host) begin
+      table_lookup_q <= host_miss_q;
     end
     if ((table_state_q == TU_READ_WAIT) && mem_bias_rd_valid) begin
       table_line_q <= mem_bias_rd.data;
@@ -458,12 +520,12 @@ module ntw_bias_tracker
 
   // results; a bad table read answers host bias and is not cached
   assign table_result_bit = !table_bad_q && table_word[bit_of(table_lookup_q.page)];
-  assign table_done_command = (table_state_q == TU_FINISH) && (table_owner_q == TU_OWN_COMMAND);
-  assign table_done_snoop = (table_state_q == TU_FINISH) && (table_owner_q == TU_OWN_SNOOP);
+  assign table_done_command = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_COMMAND);
+  assign table_done_snoop = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
 
   always_comb begin
     miss_pop = '0;
-    if ((table_state_q == TU_FINISH) && (table_owner_q == TU_OWN_FILL)) begin
+    if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_FILL)) begin
       miss_pop[table_copy_q] = 1'b1;
     end
   end
@@ -473,9 +535,8 @@ module ntw_bias_tracker
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bias_bank_rsp_valid[bank] = hit_rsp_valid[bank];
       bias_bank_rsp[bank] = hit_rsp[bank];
-      if ((table_state_q == TU_FINISH) && (table_owner_q == TU_OWN_FILL)
-          && (int'(table_copy_q) * GroupBanks + int'(table_lookup_q.requester) == int'(bank))
-          && (table_lookup_q.requester != RequesterWidth'(HostRequester))) begin
+      if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_FILL)
+          && (int'(table_copy_q) * GroupBanks + int'(table_lookup_q.requester) == int'(bank))) begin
         bias_bank_rsp_valid[bank] = 1'b1;
         bias_bank_rsp[bank].index = table_lookup_q.index;
         bias_bank_rsp[bank].device_bias = table_result_bit;
@@ -483,8 +544,7 @@ module ntw_bias_tracker
     end
     bias_host_rsp_valid  = host_hit_valid;
     bias_host_rsp_device = host_hit_device;
-    if ((table_state_q == TU_FINISH) && (table_owner_q == TU_OWN_FILL)
-        && (table_lookup_q.requester == RequesterWidth'(HostRequester))) begin
+    if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_HOST)) begin
       bias_host_rsp_valid  = 1'b1;
       bias_host_rsp_device = table_result_bit;
     end

@@ -196,6 +196,13 @@ module ntw_devmem_port
 
   assign r_error = (r_q.resp == AXI_SLVERR) || (r_q.resp == AXI_DECERR);
 
+  // read records for the error log
+  logic r_log;
+  logic r_poison_log;
+
+  assign r_log = r_valid_q && r_error;
+  assign r_poison_log = r_valid_q && r_q.id.from_bias && r_q.user && !r_error;
+
   always_comb begin
     for (int unsigned bank = 0; bank < GroupBanks; bank++) begin
       mem_bank_rd_valid[bank]  = r_valid_q && !r_q.id.from_bias && (r_q.id.bank == 2'(bank));
@@ -305,8 +312,8 @@ module ntw_devmem_port
 
   assign b_error = (b_q.resp == AXI_SLVERR) || (b_q.resp == AXI_DECERR);
 
-  // a read error takes the log port first, and the write response waits a cycle
-  assign b_hold = b_valid_q && b_error && r_valid_q && r_error;
+  // a read record takes the log port first, and the write response waits a cycle
+  assign b_hold = b_valid_q && b_error && (r_log || r_poison_log);
   assign b_advance = b_valid_q && !b_hold;
   assign axi_b_ready = active_q && (!b_valid_q || b_advance);
   assign b_fire = axi_b_valid && axi_b_ready;
@@ -341,13 +348,9 @@ module ntw_devmem_port
   end
 
   // error log: read errors, poisoned table reads, then write errors
-  logic r_log;
-  logic r_poison_log;
-  axi_id_t log_id;
+  axi_id_t   log_id;
   axi_resp_e log_resp;
 
-  assign r_log = r_valid_q && r_error;
-  assign r_poison_log = r_valid_q && r_q.id.from_bias && r_q.user && !r_error;
 
   always_comb begin
     mem_ctrl_err_valid = r_log || r_poison_log || (b_advance && b_error);

@@ -9,6 +9,7 @@ module tb_bias_tracker;
   localparam logic [PageAddrWidth-1:0] DevPage0 = 36'h0_0010_0000;
   localparam int unsigned ConflictPages = 131072;
   localparam int unsigned SnoopBound = 400;
+  localparam int unsigned HostLookupBound = 276;
 
   logic clk;
   logic rst_n;
@@ -208,6 +209,7 @@ module tb_bias_tracker;
   lookup_slot_t slots[Banks + 1][Lookups];
   int unsigned lookup_pct;
   int unsigned lookups_answered;
+  int unsigned host_lookups;
   int unsigned table_reads;
   longint last_table_write;
   logic [PageAddrWidth-1:0] last_written_page;
@@ -243,6 +245,15 @@ module tb_bias_tracker;
     snoop_flip.active   = 0;
   endtask
 
+  function automatic bit host_lookup_open();
+    for (int unsigned slot = 0; slot < Lookups; slot++) begin
+      if (slots[Banks][slot].busy) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic [PageAddrWidth-1:0] random_page();
     return page_pool[$urandom_range(page_pool.size()-1)];
   endfunction
@@ -266,7 +277,10 @@ module tb_bias_tracker;
 
     // lookups
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
-      if (!presented[requester].presented && $urandom_range(99) < lookup_pct) begin
+      // the host agent has one lookup open at a time, and its answers carry no index
+      if (!presented[requester].presented && $urandom_range(
+              99
+          ) < lookup_pct && !(requester == Banks && host_lookup_open())) begin
         for (int unsigned slot = 0; slot < Lookups; slot++) begin
           if (!presented[requester].presented && !slots[requester][slot].busy) begin
             presented[requester] = '{
@@ -426,11 +440,22 @@ module tb_bias_tracker;
           logic [PageAddrWidth-1:0] page;
           bit expected;
           page = slots[requester][slot].page;
+          check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1) && !(in_flip(
+                snoop_flip, page) && cycle_count > snoop_flip.start + 1), $sformatf(
+                "lookup of page %h answered while the page flips", page));
           expected = bad_line.exists(table_line(page)) ? 1'b0 : ref_bias(page);
           // a table write between acceptance and answer leaves either value
           if (!(last_written_page == page && last_table_write >= slots[requester][slot].accepted)) begin
             check(device == expected, $sformatf(
                   "lookup of page %h answered %0b, table holds %0b", page, device, expected));
+          end
+          // the snoop bound allows a snooped page's lookup 276 cycles, miss included
+          if (requester == Banks) begin
+            check(cycle_count - slots[requester][slot].accepted <= HostLookupBound, $sformatf(
+                  "host lookup answered after %0d cycles",
+                  cycle_count - slots[requester][slot].accepted
+                  ));
+            host_lookups++;
           end
           slots[requester][slot].busy = 0;
           lookups_answered++;
@@ -607,7 +632,9 @@ module tb_bias_tracker;
   endtask
 
   task automatic do_reset();
-    rst_n = 0;
+    // a falling edge starts the asynchronous reset from any initial value
+    rst_n = 1;
+    #1 rst_n = 0;
     bank_bias_req_valid = '0;
     host_bias_req_valid = 0;
     host_bias_flip_valid = 0;
@@ -639,6 +666,7 @@ module tb_bias_tracker;
     checks = 0;
     cycle_count = 0;
     lookups_answered = 0;
+    host_lookups = 0;
     table_reads = 0;
     table_updates = 0;
     flips_done = 0;
@@ -746,15 +774,23 @@ module tb_bias_tracker;
     repeat (2000) tick();
     check(table_reads > reads_before, "no table reads after reset");
 
-    // drain
+    // drain; bank misses wait for one table read each, in turn
     lookup_pct = 0;
-    repeat (400) tick();
+    repeat (1500) tick();
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
       for (int unsigned slot = 0; slot < Lookups; slot++) begin
-        check(!slots[requester][slot].busy, "lookup never answered");
+        check(!slots[requester][slot].busy, $sformatf(
+              "lookup never answered: requester %0d slot %0d page %h taken at %0d",
+              requester,
+              slot,
+              slots[requester][slot].page,
+              slots[requester][slot].accepted
+              ));
       end
     end
 
+    check(host_lookups > 0, "no host lookup ran");
+    $display("bias_tracker: %0d host lookups", host_lookups);
     $display(
         "bias_tracker: %0d lookups, %0d table reads, %0d table updates, %0d flips, %0d lost lines, %0d checks",
         lookups_answered, table_reads, table_updates, flips_done, lost_lines, checks);

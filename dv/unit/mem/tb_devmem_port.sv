@@ -531,7 +531,9 @@ module tb_devmem_port;
   end
 
   task automatic run_reset();
-    rst_n = 1'b0;
+    // a falling edge starts the asynchronous reset from any initial value
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     bank_mem_rd_valid = '0;
     bank_mem_wr_valid = '0;
     bias_mem_rd_valid = 0;
@@ -597,8 +599,13 @@ module tb_devmem_port;
       settle++;
     end
     repeat (10) cycle();
-    check(sub_reads.size() == 0 && sub_writes.size() == 0 && expect_log.size() == 0,
-          "traffic or error records left after the drain");
+    check(sub_reads.size() == 0 && sub_writes.size() == 0 && expect_log.size() == 0, $sformatf(
+          "left after the drain: %0d reads, %0d writes, %0d error records %p",
+          sub_reads.size(),
+          sub_writes.size(),
+          expect_log.size(),
+          expect_log
+          ));
     check(read_errors_seen > 0 && write_errors_seen > 0 && poison_seen > 0,
           "errors or poison never exercised");
 

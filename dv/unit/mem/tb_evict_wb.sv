@@ -528,7 +528,9 @@ module tb_evict_wb;
     host_evict_ack_valid = 0;
     mem_evict_wr_ready = 0;
     host_evict_req_ready = 0;
-    rst_n = 1'b0;
+    // a falling edge starts the asynchronous reset from any initial value
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
     idle(2);

@@ -319,9 +319,10 @@ module tb_host_agent;
     host_req_ready = ($urandom_range(99) < host_ready_pct);
 
     // host replies, good ones and unexpected ones, in any order
+    // the response channel is taken in every cycle once the agent is enabled
     host_rsp_valid = 0;
     foreach (replies[index]) begin
-      if (!host_rsp_valid && replies[index].due <= cycle_count) begin
+      if (ctrl_host_enable && !host_rsp_valid && replies[index].due <= cycle_count) begin
         host_rsp_valid = 1;
         host_rsp = replies[index].rsp;
         if (replies[index].bad) begin
@@ -332,7 +333,7 @@ module tb_host_agent;
         replies.delete(index);
       end
     end
-    if (!host_rsp_valid && $urandom_range(99) < bad_pct) begin
+    if (ctrl_host_enable && !host_rsp_valid && $urandom_range(99) < bad_pct) begin
       host_rsp_t rsp;
       rsp.op = host_rsp_op_e'($urandom_range(3));
       rsp.has_data = 1;
@@ -604,7 +605,9 @@ module tb_host_agent;
   endtask
 
   task automatic do_reset();
-    rst_n = 0;
+    // a falling edge starts the asynchronous reset from any initial value
+    rst_n = 1;
+    #1 rst_n = 0;
     ctrl_host_enable = 0;
     bank_host_req_valid = '0;
     host_rsp_valid = 0;
@@ -641,7 +644,7 @@ module tb_host_agent;
     check(replies.size() == 0 && loaded.size() == 0 && delivered_expect.size() == 0,
           "requests or responses left after the drain");
     check(error_expect.size() == 0, $sformatf(
-          "%0d expected error records never logged", error_expect.size()));
+          "%0d expected error records never logged: %p", error_expect.size(), error_expect));
     foreach (snoops[slot]) begin
       check(!snoops[slot].open, $sformatf("snoop %0d never answered", slot));
     end
