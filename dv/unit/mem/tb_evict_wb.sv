@@ -463,6 +463,36 @@ module tb_evict_wb;
     entry = last_alloc_entry;
   endtask
 
+  // reset in mid-traffic; the responders forget what they held, as the block's
+  // subordinates are reset with it
+  task automatic mid_reset();
+    bank_evict_alloc_valid_s2 = 0;
+    bank_evict_flush_valid_s2 = 0;
+    bank_evict_data_valid_s6 = 0;
+    bank_evict_snoop_taken_valid = 0;
+    mem_evict_wr_rsp_valid = 0;
+    host_evict_ack_valid = 0;
+    rst_n = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      model[entry].valid = 1'b0;
+    end
+    write_rsp_queue.delete();
+    ack_queue.delete();
+    data_queue.delete();
+    release_order.delete();
+    allocations = releases;
+    repeat (3) begin
+      @(negedge clk);
+      #1;
+      check(
+          !evict_mem_wr_valid && !evict_host_req_valid && !evict_bank_release_valid
+            && int'(evict_bank_free_count) == Entries,
+          "buffer active in reset");
+    end
+    @(posedge clk);
+    #2 rst_n = 1'b1;
+  endtask
+
   // pick a host entry that is the newest of its line and holds data
   function automatic int taken_candidate();
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -606,6 +636,9 @@ module tb_evict_wb;
     rsp_delay_max   = 60;
     for (int unsigned step = 0; step < 20000; step++) begin
       int unsigned pick;
+      if (step == 10000) begin
+        mid_reset();
+      end
       pick = $urandom_range(PoolLines - 1);
       knob_match_line = pool_line($urandom_range(PoolLines - 1));
       if (model_free() > 0 && $urandom_range(99) < 35) begin
