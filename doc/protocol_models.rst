@@ -17,7 +17,10 @@ point is not reached.
 Results
 =======
 
-The figures below were measured with ``make model`` on an 8-thread machine.
+The figures below were measured with ``make model`` on an 8-thread machine
+whose load average from other jobs was about 20, so the run times are upper
+figures. Each verifier uses every hardware thread. The run time covers the
+verifier only, not the translation and the C compile.
 
 .. list-table::
    :header-rows: 1
@@ -31,13 +34,13 @@ The figures below were measured with ``make model`` on an 8-thread machine.
    * - ``ntw_messages``
      - 341,993
      - 2,095,852
-     - 10 s
+     - 28 s
      - Pass
    * - ``ntw_pipeline``
-     - not yet run
-     -
-     -
-     -
+     - 2,241,276
+     - 5,291,474
+     - 114 s
+     - Pass
 
 Message model
 =============
@@ -205,6 +208,149 @@ What it leaves out
   are always installed in the cache.
 * Suspension of a flip to device bias of another page by a snoop-started flip.
 
+Pipeline model
+==============
+
+Contents
+--------
+
+The model is one bank, advanced by a clock rule. Each clock runs S2, then the
+S1 match of the operation moving to S2, then the S0 select. This order is the
+bypass the architecture states: an S1 lookup sees the tag state, MSHR
+allocation and victim written at S2 in the same cycle. S3 to S7 are left out
+because they write no line state in this model (see below). Ports, the host
+and WB_ACK act between clocks in any order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Part
+     - State
+   * - Tag array
+     - One set with one way, holding a line, its state (I, S, E, M) and data
+   * - S1, S2
+     - The operation (queue request, fill pass, replay or snoop) and the
+       matches taken at S1: MSHR, eviction entry, parked requests, tag state
+   * - MSHRs
+     - Line, phase (waiting for an eviction, waiting for a grant, granted,
+       fill pass issued, replaying, draining replies), request sent, upgrade
+       after the shared grant, grant and its data, and the merged reads and
+       chained atomics in order
+   * - Replay buffer
+     - Parked requests in arrival order, each marked when issued
+   * - Eviction buffer
+     - One entry with line, data and whether a snoop took the data
+   * - Bank queue
+     - Requests in port arrival order, with the issue pointer used for
+       cancellation
+   * - Parked snoop
+     - The snoop waiting in an MSHR and the count of replays parked before it
+   * - Host
+     - One outstanding snoop, the directory and memory per line
+
+S0 selects, in priority order, a snoop (new or parked and ready), a fill pass
+of a granted MSHR, the next replay of a replaying MSHR, and the queue head. The
+queue head issues only when there are more free MSHRs and more free replay
+entries than queue requests in S1 and S2, which is its worst-case reservation.
+
+At S2 a queue request hits, joins its line's MSHR, parks, or misses. A read
+joins as a merged read until an atomic has joined, and an atomic joins the
+chain until the fill pass has run. A request to a line with parked requests
+parks. A miss takes the way (dropping a clean victim or writing a dirty one to
+the eviction entry) and allocates an MSHR. A miss whose way is pending, or
+whose dirty victim finds the eviction entry full, is cancelled with the queue
+request in S1 and both are issued again in order. A miss to a line in the
+eviction buffer allocates its MSHR but sends nothing until WB_ACK.
+
+The fill pass sets the phase to fill-issued at S0, which closes the chain for
+later lookups. At S2 it installs the grant, answers merged reads and applies
+the chain. If the grant was GRANT_S and atomics are chained, it answers the
+reads and sends UPGRADE. A replay takes effect at S2 only if its MSHR is still
+replaying and it is the oldest parked request of its line. A replay that lacks
+the state it needs re-arms the MSHR, and every parked request of the line is
+issued again after the next grant. A snoop waits in the MSHR while a grant's
+fill pass is pending or replays parked before it remain, and requests parked
+after it replay after it. After its last replay the MSHR drains its replies
+for one cycle and is freed.
+
+Size
+----
+
+Two lines collide in the one way, so each miss needs a victim. There are two
+MSHRs, two replay entries, one eviction entry and a bank queue of two. Two
+ports each send two requests, each a READ, WRITE (a plain write, which parks)
+or ADD (a combinable atomic) to either line. The host grants in any order (S
+or E for RD_SHARED), sends one snoop (SNP_INV or SNP_SHARED) to either line at
+any time, and returns WB_ACK at any time. Data is held as its age, 0 or 1.
+Lines are a scalarset, so Rumur explores one of each pair of symmetric states.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - Per-port order
+     - When a request takes effect, every earlier request of its port to the
+       same line has taken effect.
+   * - Read data
+     - A read takes effect on data of age 0, whether it hits, is answered at
+       the fill or replays.
+   * - Every held line holds the latest write
+     - A valid way has data of age 0.
+   * - Ownership is recorded by the host
+     - A way in E or M is owned in the host directory, and one in S is at
+       least shared.
+   * - One MSHR per line
+     - No two valid MSHRs hold the same line.
+   * - Exactly once
+     - A request never takes effect twice, and when the bank is idle every
+       request sent has taken effect.
+   * - Reservations
+     - The replay buffer, the MSHR table and the member lists never overflow.
+   * - Progress
+     - From every reachable state an idle bank is reachable (Rumur
+       ``liveness``), and a state with no enabled rule is an error. A finished
+       run starts again, so its end is not taken for a deadlock.
+
+Cover points make the run fail unless it reaches a victim written back while
+its line is requested again, a snoop parked behind a fill, a replay that
+re-arms its MSHR, two requests to one line in S1 and S2, and a queue request
+that meets a pending way.
+
+Rules the model follows
+-----------------------
+
+* A group at S2 when the fill pass is in S1 hands its append to the fill pass,
+  modelled as joining an MSHR whose fill pass has issued.
+* A request that meets an MSHR draining its replies takes the hit path when
+  the line's state is enough. Otherwise it is cancelled and issued again,
+  because a second MSHR for the line is not allowed.
+* WB_ACK can free the eviction entry between a snoop's S1 match and its S2. The
+  snoop then answers from the line state at S2, which is invalid, with RSP_I.
+* A replay issued before its MSHR re-armed is dropped at S2 and stays parked.
+
+What it leaves out
+------------------
+
+* The walker and range operations. Their line handling (wait for the MSHR,
+  write back, invalidate) is checked in the message model. With a walker the
+  state space grew sixfold and the run did not finish in five minutes.
+* The data array, its write buffer and forwarding. A write takes effect at S2,
+  which the forwarding network makes true for every later read.
+* Combining groups, segments, the combining buffer and its capacity. Each
+  queue entry is one request, and the chain keeps requests rather than word
+  maps.
+* Response lanes. Replies drain in the cycle after the pass that produced
+  them.
+* CAS, FADD, ECC, poison, bias lookups, flips and reset.
+* More than one way, PLRU, more than one snoop per run and more than two
+  requests per port.
+
 Counterexamples
 ===============
 
@@ -306,16 +452,84 @@ must become a directed RTL test.
        issued before the page reached device bias.
      - Snoop issued while a flip to device bias completes.
 
-The first version of the model found one fault of its own property: a
-device-bias line that a running flip to host bias has already flushed can be
-held by the host CPU before the flip ends. This is correct, because a miss to
-the page waits for the flip, so the bias invariant allows it.
+
+Pipeline counterexamples
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 25 25
+
+   * - Id
+     - Case
+     - Rule
+     - Directed test
+   * - P1
+     - Line X invalid. Port 1 sends WRITE X and port 0 sends ADD X in the
+       next cycle. The WRITE allocates an MSHR at S2 while the ADD is in S1.
+       Without the S2 to S1 bypass the ADD sees no MSHR and allocates a second
+       one for X.
+     - MSHR allocation and victim choice at S2 bypass to S1.
+     - Design review case O5, with the two requests from different ports in
+       consecutive cycles. Expect one RD_OWN and the ADD chained.
+   * - P2
+     - Line X invalid. Port 0 sends two READs of X, which allocate an MSHR
+       (RD_SHARED). Port 1 sends WRITE X and READ X, which park. GRANT_S
+       arrives, the fill answers the reads, and the WRITE replays, lacks E and
+       re-arms the MSHR with UPGRADE. The READ, issued one cycle behind it, hits
+       S and takes effect before port 1's WRITE.
+     - A replay takes effect only while its MSHR is replaying and only as the
+       oldest parked request of its line.
+     - GRANT_S with a parked WRITE and READ from one port, replayed back to
+       back. Expect the READ to return the WRITE's data.
+   * - P3
+     - An ADD reaches a line whose MSHR has applied its chain and is draining
+       replies. If the chain is still open it joins it and is never applied,
+       and its response is lost.
+     - The fill pass closes the chain. Afterwards the request takes the hit
+       path or waits.
+     - Design review case O4. Hold the response lane after a fill and send an
+       ADD to the line. Expect the ADD applied once.
+   * - P4
+     - Line X invalid, a WRITE misses (RD_OWN) and a second WRITE parks.
+       GRANT_E arrives and SNP_INV follows it. If the snoop is answered from
+       the state before the fill pass, the device answers RSP_I and then
+       installs E.
+     - A snoop waits for a pending fill pass.
+     - SNP_INV in the cycle after the grant, with the fill pass waiting for
+       S0. Expect RSP_I with the data of both WRITEs.
+   * - P5
+     - Two requests issue with no replay entry reserved and both park. The
+       replay buffer overflows.
+     - The queue head issues only with its worst-case reservation.
+     - Fill the replay buffer from one port and check that the queue head
+       waits.
+   * - P6
+     - A snoop matches the eviction entry at S1, and WB_ACK frees the entry
+       before the snoop reaches S2. A design that reads the entry at S2
+       answers from a freed entry.
+     - The snoop answers from the state at S2.
+     - WB_ACK in the cycle after a snoop to the evicted line. Expect RSP_I
+       without data.
+
+The first version of the message model had one property that was too strong.
+A device-bias line already flushed by a running flip to host bias can be held
+by the host CPU before the flip ends. This is correct, because a miss to the
+page waits for the flip, so the bias invariant allows it. The first version of
+the pipeline model dropped chained atomics when a fill came in S, which was a
+fault of the model and not of the design.
+
+One rule of the architecture is not needed by any property of the pipeline
+model. A snoop answered before the replays parked before it (rather than
+waiting for them) broke no property, because a replay that lacks state re-arms
+the MSHR and holds every later replay, so order is kept either way. The wait
+is kept because the architecture states it.
 
 Planted faults
 --------------
 
-Each property was shown to fail on a fault planted in a scratch copy of the
-message model. No fault or switch for one is kept in the repository.
+Each model was shown to fail on faults planted in a scratch copy. No fault or
+switch for one is kept in the repository.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +557,13 @@ message model. No fault or switch for one is kept in the repository.
      - Progress (liveness)
    * - Snoop may overtake an earlier grant (M9)
      - Every copy holds the latest write
+   * - No S2 to S1 bypass of the MSHR match (P1)
+     - One MSHR per line
+   * - Replay not held after its MSHR re-arms (P2)
+     - Per-port order
+   * - Chain left open while replies drain (P3)
+     - Exactly once
+   * - Snoop not held by a pending fill pass (P4)
+     - Ownership is recorded by the host
+   * - Queue head issued without reservation (P5)
+     - Reservations
