@@ -148,8 +148,9 @@ Rules the model follows
 -----------------------
 
 The model follows the interface specification (sections Host link and Bias
-flips and the host). These rules had to be chosen where the architecture left
-a choice, and each is needed by a property.
+flips and the host). The rules below were chosen where the architecture left a
+choice. Where the opposite choice breaks a property, the counterexample is
+listed under Counterexamples.
 
 * After any grant, GRANT_S included, a snoop to the line waits until that
   grant's fill has completed. A fill that needs more ownership re-arms the MSHR
@@ -178,7 +179,11 @@ a choice, and each is needed by a property.
   RD_OWN (or UPGRADE from S) at once. An MSHR already waiting for a grant is
   marked to end with ownership and re-arms with UPGRADE if it fills in S. A
   line with no MSHR gets a flip acquisition that behaves like an MSHR with no
-  requests.
+  requests. The interface specification gives flip acquisitions their own
+  host IDs. If the RTL acquires a line with such an ID while the line's MSHR
+  waits for the flip's lookup, that MSHR must look up the tags again when the
+  flip ends, because the line may by then be held in DC or DD. That variant
+  is not modelled.
 * A flip to host bias flushes the page's lines in any order, so the snooped
   line can go first. The walker waits for an MSHR reading device memory and
   passes over an MSHR waiting for the flip's lookup. A snoop to a device-bias
@@ -206,6 +211,8 @@ What it leaves out
   cancels an unpresented writeback is not explored.
 * A flip's grant data written to device memory instead of the cache. Grants
   are always installed in the cache.
+* A flip acquisition with its own host ID beside an MSHR that waits for the
+  flip's lookup (see the rules above).
 * Suspension of a flip to device bias of another page by a snoop-started flip.
 
 Pipeline model
