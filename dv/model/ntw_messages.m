@@ -1,5 +1,3 @@
--- host link ownership protocol: one device cache, one host with one cpu cache
-
 const
   NUM_LINES : 2;
   MAX_AGE : 2;

@@ -1,5 +1,3 @@
--- bank pipeline, cycle by cycle: one set of one way shared by two lines
-
 const
   NUM_LINES : 2;
   NUM_PORTS : 2;

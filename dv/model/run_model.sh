@@ -1,6 +1,5 @@
 #!/bin/sh
 # usage: run_model.sh <model.m> <build dir> <timeout seconds>
-# prints one result line and exits 0 only when the model passes
 model=$1
 build=$2
 limit=$3
