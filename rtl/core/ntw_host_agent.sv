@@ -61,6 +61,8 @@ module ntw_host_agent
   localparam int unsigned IdEntries = 1 << HostIdWidth;
   localparam int unsigned SnoopSlots = 1 << SnoopIdWidth;
   localparam int unsigned PageLineBits = PageOffsetWidth - LineOffsetWidth;
+  localparam int unsigned BiasQueueDepth = 4;
+  localparam int unsigned BiasQueueCountWidth = $clog2(BiasQueueDepth + 1);
 
   typedef struct packed {
     host_req_op_e op;
@@ -299,7 +301,7 @@ module ntw_host_agent
 
   // a response error takes the log port first, and the snoop waits a cycle
   assign snp_drop = snp_valid_q && snp_duplicate && !rsp_bad;
-  assign snp_to_bias = snp_valid_q && !snp_duplicate && snp_devmem && (bias_state_q == BIAS_IDLE);
+  assign snp_to_bias = snp_valid_q && !snp_duplicate && snp_devmem && bias_queue_room;
   assign snp_to_bank = snp_valid_q && !snp_duplicate && !snp_devmem
       && snp_out_free[snp_bank] && !snp_out_load_bias[snp_bank];
   assign snp_advance = snp_drop || snp_to_bias || snp_to_bank;
@@ -324,6 +326,31 @@ module ntw_host_agent
     end
   end
 
+  // device memory snoops wait in a queue for the bias check, one at a time, so
+  // snoops to host memory lines are not held up behind them
+  logic bias_queue_room;
+  logic bias_queue_valid;
+  logic bias_take;
+  host_snp_t bias_queue_head;
+  logic [BiasQueueCountWidth-1:0] unused_bias_queue_count;
+
+  assign bias_take = (bias_state_q == BIAS_IDLE) && bias_queue_valid;
+
+  ntw_fifo #(
+      .T(host_snp_t),
+      .Depth(BiasQueueDepth)
+  ) u_bias_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(snp_to_bias),
+      .push_ready(bias_queue_room),
+      .push_data(snp_q),
+      .pop_valid(bias_queue_valid),
+      .pop_ready(bias_take),
+      .pop_data(bias_queue_head),
+      .count(unused_bias_queue_count)
+  );
+
   // device memory snoops: a device-bias page is flipped to host bias first
   assign bias_bank = BankSelWidth'(bank_of(bias_snp_q.line_addr, BankBits));
 
@@ -333,7 +360,7 @@ module ntw_host_agent
     end else begin
       case (bias_state_q)
         BIAS_IDLE: begin
-          if (snp_to_bias) begin
+          if (bias_queue_valid) begin
             bias_state_q <= BIAS_LOOKUP;
           end
         end
@@ -367,8 +394,8 @@ module ntw_host_agent
   end
 
   always_ff @(posedge clk) begin
-    if (snp_to_bias) begin
-      bias_snp_q <= snp_q;
+    if (bias_take) begin
+      bias_snp_q <= bias_queue_head;
     end
   end
 
