@@ -234,6 +234,7 @@ module ntw_host_agent
   logic [BankSelWidth-1:0] snp_bank;
   logic snp_drop;
   logic snp_to_bias;
+  logic bias_queue_room;
   logic snp_to_bank;
   logic [SnoopSlots-1:0] open_q;
   logic [LineAddrWidth-1:0] open_line_q[SnoopSlots];
@@ -328,7 +329,6 @@ module ntw_host_agent
 
   // device memory snoops wait in a queue for the bias check, one at a time, so
   // snoops to host memory lines are not held up behind them
-  logic bias_queue_room;
   logic bias_queue_valid;
   logic bias_take;
   host_snp_t bias_queue_head;
