@@ -88,7 +88,8 @@ module ntw_bank
   typedef enum logic [1:0] {
     OPK_REQ,
     OPK_FILL,
-    OPK_SNOOP
+    OPK_SNOOP,
+    OPK_WALK
   } op_kind_e;
 
   typedef struct packed {
@@ -106,6 +107,9 @@ module ntw_bank
     line_state_e fill_state;
     logic fill_has_data;
     logic [WayIdxWidth-1:0] fill_way;
+    logic walk_range;
+    line_op_e walk_op;
+    logic [SetIdxWidth-1:0] walk_set;
   } op_t;
 
   // work done after s2, on one way of one set
@@ -180,7 +184,10 @@ module ntw_bank
 
   // pipeline registers
   op_t op_s1_q;
+  // the walker's set is read at s1 only
+  /* verilator lint_off UNUSEDSIGNAL */
   op_t op_s2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   late_t late_s3_q;
   late_t late_s4_q;
   late_t late_s5_q;
@@ -218,7 +225,31 @@ module ntw_bank
   logic cancel_s2;
   logic queue_done_s2;
 
-  // s0 select: snoops, fills, replays, then queue entries
+  // walkers: one bias line operation and one range walk at a time, each with at most one pass
+  // in the pipeline
+  logic line_op_valid_q;
+  line_op_t line_op_q;
+  logic line_op_busy_q;
+  logic line_op_hold_q;
+  logic line_op_wait_q;
+  logic [EvictIdWidth-1:0] line_op_entry_q;
+  logic range_valid_q;
+  range_op_t range_q;
+  logic [SetIdxWidth:0] range_set_q;
+  logic range_busy_q;
+  logic range_hold_q;
+  logic [Cfg.evict_entries-1:0] range_entries_q;
+  logic walk_line_ready;
+  logic walk_range_ready;
+  logic take_walk;
+
+  assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
+  assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
+      && (32'(range_set_q) < Cfg.num_sets);
+  assign bank_bias_op_ready = !line_op_valid_q;
+  assign bank_ctrl_range_ready = !range_valid_q;
+
+  // s0 select: snoops, fills, replays, walkers, then queue entries
   logic issue_enable;
   logic snoop_slot_available;
   logic defer_pop_valid;
@@ -317,8 +348,10 @@ module ntw_bank
   assign take_fill = issue_enable && !split_go && !take_snoop && mshr_issue_fill_valid;
   assign take_replay = issue_enable && !split_go && !take_snoop && !take_fill
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0);
+  assign take_walk = issue_enable && !split_go && !take_snoop && !take_fill && !take_replay
+      && (walk_line_ready || walk_range_ready);
   assign take_request = split_go || (issue_enable && !split_active_q && !take_snoop && !take_fill
-      && !take_replay && resources_free
+      && !take_replay && !take_walk && resources_free
       && (window_reissue ? !window_hold_q
                          : (router_bank_valid && (32'(window_count_q) < WindowDepth))));
   assign from_router = take_request && !window_reissue;
@@ -337,7 +370,7 @@ module ntw_bank
 
   always_comb begin
     op_s0 = '0;
-    op_s0.valid = take_snoop || take_fill || take_replay || take_request;
+    op_s0.valid = take_snoop || take_fill || take_replay || take_walk || take_request;
     if (take_snoop) begin
       op_s0.kind = OPK_SNOOP;
       op_s0.from_mshr = take_snoop_defer ? defer_head.from_mshr : take_snoop_mshr;
@@ -352,6 +385,12 @@ module ntw_bank
       op_s0.fill_state = mshr_issue_fill_state;
       op_s0.fill_has_data = mshr_issue_fill_has_data;
       op_s0.fill_way = mshr_issue_fill_way;
+    end else if (take_walk) begin
+      op_s0.kind = OPK_WALK;
+      op_s0.walk_range = !walk_line_ready;
+      op_s0.walk_op = line_op_q.op;
+      op_s0.walk_set = SetIdxWidth'(range_set_q);
+      op_s0.entry.line_addr = line_op_q.line_addr;
     end else if (take_replay) begin
       op_s0.kind = OPK_REQ;
       op_s0.from_replay = 1'b1;
@@ -466,7 +505,9 @@ module ntw_bank
     end
   end
 
-  assign set_s1 = set_of(op_s1.entry.line_addr, BankBits);
+  assign set_s1 = ((op_s1.kind == OPK_WALK) && op_s1.walk_range) ? op_s1.walk_set : set_of(
+      op_s1.entry.line_addr, BankBits
+  );
   assign tag_s1 = tag_of(op_s1.entry.line_addr, BankBits);
   assign devmem_s1 = in_devmem(
       op_s1.entry.line_addr, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
@@ -560,6 +601,8 @@ module ntw_bank
   line_state_e victim_state_s2;
 
   // s2 decision
+  logic walk_alloc_s2;
+  logic walk_alloc_upgrade_s2;
   opcode_e op_code_s2;
   logic req_s2;
   logic atomic_s2;
@@ -664,6 +707,12 @@ module ntw_bank
       do_fill_s2 = 1'b1;
     end
 
+    if (walk_alloc_s2) begin
+      do_alloc_s2 = 1'b1;
+      do_upgrade_s2 = walk_alloc_upgrade_s2;
+      do_evict_alloc_s2 = !walk_alloc_upgrade_s2 && victim_dirty_s2;
+    end
+
     // snoops: wait in a granted mshr, retry while a victim's data is on its way, else answer
     if (op_s2_q.valid && (op_s2_q.kind == OPK_SNOOP)) begin
       if (!op_s2_q.from_mshr && mshr_live_s2 && mshr_granted[mshr_match_index_s2_q]) begin
@@ -676,6 +725,135 @@ module ntw_bank
       end else begin
         do_snoop_answer_s2 = 1'b1;
         copy_lost_s2 = mshr_live_s2 && hit_s2 && (op_s2_q.snoop.op == SNP_INV);
+      end
+    end
+  end
+
+  // walker passes: a line operation acts on its line, a range pass on the first line of its set
+  // in the range that needs work
+  logic walk_s2;
+  logic walk_done_s2;
+  logic walk_owned_s2;
+  logic walk_retry_s2;
+  logic walk_wait_s2;
+  logic walk_next_set_s2;
+  logic walk_evict_s2;
+  logic walk_flush_s2;
+  logic walk_tag_write_s2;
+  line_state_e walk_tag_state_s2;
+  logic [WayIdxWidth-1:0] walk_way_s2;
+  logic [LineTagWidth-1:0] walk_tag_s2;
+  line_state_e walk_state_s2;
+  logic [LineAddrWidth-1:0] walk_line_s2;
+  line_class_e walk_class_s2;
+  logic [Ways-1:0] range_match_s2;
+  logic [Ways-1:0] range_ready_s2;
+  logic [Mshrs-1:0] mshr_bias_pending;
+
+  assign walk_s2 = op_s2_q.valid && (op_s2_q.kind == OPK_WALK);
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      logic [LineAddrWidth-1:0] way_line;
+      way_line = line_of(BankIdWidth'(BankId), set_s2_q, way_tag_s2[way], BankBits);
+      range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
+          && (way_line < range_q.end_line)
+          && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
+    end
+    range_ready_s2 = range_match_s2 & ~pending_ways_s2_q;
+  end
+
+  always_comb begin
+    walk_way_s2 = hit_way_s2;
+    for (int way = int'(Ways) - 1; way >= 0; way--) begin
+      if (op_s2_q.walk_range && range_ready_s2[way]) begin
+        walk_way_s2 = WayIdxWidth'(way);
+      end
+    end
+  end
+
+  assign walk_tag_s2 = op_s2_q.walk_range ? way_tag_s2[walk_way_s2] : tag_s2_q;
+  assign walk_state_s2 = op_s2_q.walk_range ? way_state_s2[walk_way_s2] : hit_state_s2;
+  assign walk_line_s2 = line_of(BankIdWidth'(BankId), set_s2_q, walk_tag_s2, BankBits);
+  assign walk_class_s2 = (walk_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
+      walk_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
+  ) ? LC_HOST_BIAS : LC_HOST_MEM);
+
+  always_comb begin
+    logic dirty;
+    logic present;
+    walk_done_s2 = 1'b0;
+    walk_owned_s2 = 1'b0;
+    walk_retry_s2 = 1'b0;
+    walk_wait_s2 = 1'b0;
+    walk_next_set_s2 = 1'b0;
+    walk_evict_s2 = 1'b0;
+    walk_flush_s2 = 1'b0;
+    walk_tag_write_s2 = 1'b0;
+    walk_tag_state_s2 = LS_I;
+    walk_alloc_s2 = 1'b0;
+    walk_alloc_upgrade_s2 = 1'b0;
+    dirty = walk_state_s2 inside {LS_M, LS_DD};
+    present = op_s2_q.walk_range ? (range_ready_s2 != '0) : hit_s2;
+
+    if (walk_s2 && op_s2_q.walk_range) begin
+      if (range_ready_s2 == '0) begin
+        walk_retry_s2 = (range_match_s2 != '0);
+        walk_next_set_s2 = (range_match_s2 == '0);
+      end else if (dirty && (evict_free_count == '0)) begin
+        walk_retry_s2 = 1'b1;
+      end else begin
+        walk_tag_write_s2 = 1'b1;
+        walk_evict_s2 = dirty && range_q.invalidate;
+        walk_flush_s2 = dirty && !range_q.invalidate;
+        walk_tag_state_s2 = range_q.invalidate ? LS_I : ((walk_state_s2 == LS_DD) ? LS_DC : LS_E);
+      end
+    end else if (walk_s2) begin
+      // a miss still waiting for its bias has sent nothing and holds no data, so an invalidate
+      // passes over it
+      if ((mshr_live_s2 && !((op_s2_q.walk_op == LOP_INVALIDATE)
+                              && mshr_bias_pending[mshr_match_index_s2_q])) || evict_live_s2) begin
+        walk_retry_s2 = 1'b1;
+      end else begin
+        unique case (op_s2_q.walk_op)
+          LOP_INVALIDATE, LOP_FLUSH: begin
+            if (present && dirty && (evict_free_count == '0)) begin
+              walk_retry_s2 = 1'b1;
+            end else if (present) begin
+              walk_tag_write_s2 = 1'b1;
+              walk_evict_s2 = dirty && (op_s2_q.walk_op == LOP_INVALIDATE);
+              walk_flush_s2 = dirty && (op_s2_q.walk_op == LOP_FLUSH);
+              walk_tag_state_s2 = (op_s2_q.walk_op == LOP_INVALIDATE) ? LS_I
+                  : ((walk_state_s2 == LS_DD) ? LS_DC : ((walk_state_s2 == LS_M) ? LS_E
+                                                         : walk_state_s2));
+              walk_wait_s2 = dirty;
+              walk_done_s2 = !dirty;
+            end else begin
+              walk_done_s2 = 1'b1;
+            end
+          end
+          LOP_ACQUIRE: begin
+            if (present && (hit_state_s2 != LS_S)) begin
+              walk_done_s2  = 1'b1;
+              walk_owned_s2 = 1'b1;
+            end else if (present) begin
+              walk_alloc_s2 = 1'b1;
+              walk_alloc_upgrade_s2 = 1'b1;
+              walk_retry_s2 = 1'b1;
+            end else if (!victim_valid_s2 || (victim_dirty_s2 && (evict_free_count == '0))) begin
+              walk_retry_s2 = 1'b1;
+            end else begin
+              walk_alloc_s2 = 1'b1;
+              walk_retry_s2 = 1'b1;
+            end
+          end
+          default: begin
+            walk_done_s2 = 1'b1;
+            walk_owned_s2 = present && (hit_state_s2 != LS_S);
+            walk_tag_write_s2 = present && (hit_state_s2 inside {LS_E, LS_M});
+            walk_tag_state_s2 = (hit_state_s2 == LS_M) ? LS_DD : LS_DC;
+          end
+        endcase
       end
     end
   end
@@ -699,10 +877,14 @@ module ntw_bank
       tag_wr_way_s2   = op_s2_q.fill_way;
       tag_wr_state_s2 = op_s2_q.fill_state;
     end
-    if (do_snoop_answer_s2 && !do_snoop_from_evict_s2 && hit_s2
-        && (hit_state_s2 inside {LS_S, LS_E, LS_M})) begin
+    if (do_snoop_answer_s2 && hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M})) begin
       tag_wr_valid_s2 = 1'b1;
       tag_wr_state_s2 = (op_s2_q.snoop.op == SNP_SHARED) ? LS_S : LS_I;
+    end
+    if (walk_tag_write_s2) begin
+      tag_wr_valid_s2 = 1'b1;
+      tag_wr_way_s2   = walk_way_s2;
+      tag_wr_state_s2 = walk_tag_state_s2;
     end
   end
 
@@ -735,6 +917,12 @@ module ntw_bank
       late_s2.evict = 1'b1;
       late_s2.way   = victim_way_s2;
     end
+    if (walk_evict_s2 || walk_flush_s2) begin
+      late_s2.valid = 1'b1;
+      late_s2.read  = 1'b1;
+      late_s2.evict = 1'b1;
+      late_s2.way   = walk_way_s2;
+    end
     if (do_fill_s2 && op_s2_q.fill_has_data) begin
       late_s2.valid = 1'b1;
       late_s2.fill = 1'b1;
@@ -748,6 +936,9 @@ module ntw_bank
       late_s2.snoop_rsp.id = op_s2_q.snoop.id;
       late_s2.snoop_rsp.op = SRSP_I;
       if (do_snoop_from_evict_s2) begin
+        if (hit_s2 && (op_s2_q.snoop.op == SNP_SHARED)) begin
+          late_s2.snoop_rsp.op = SRSP_S;
+        end
         late_s2.snoop_rsp.has_data = evict_match_dirty_s2_q;
         late_s2.data = evict_match_data_s2_q;
         late_s2.poison = evict_match_poison_s2_q;
@@ -1188,7 +1379,7 @@ module ntw_bank
       .wr_valid(tag_wr_valid_s2),
       .wr_set(set_s2_q),
       .wr_way(tag_wr_way_s2),
-      .wr_tag(tag_s2_q),
+      .wr_tag(walk_tag_write_s2 ? walk_tag_s2 : tag_s2_q),
       .wr_state(tag_wr_state_s2)
   );
 
@@ -1246,10 +1437,12 @@ module ntw_bank
       .decide_mshr_alloc_set_s2(set_s2_q),
       .decide_mshr_alloc_way_s2(do_upgrade_s2 ? hit_way_s2 : victim_way_s2),
       .decide_mshr_alloc_devmem_s2(devmem_s2_q),
-      .decide_mshr_alloc_own_s2(own_s2),
+      .decide_mshr_alloc_own_s2(own_s2 || walk_alloc_s2),
       .decide_mshr_alloc_upgrade_s2(do_upgrade_s2),
       .decide_mshr_alloc_evict_wait_s2(do_evict_wait_s2),
       .decide_mshr_alloc_evict_entry_s2(evict_match_entry_s2_q),
+      .decide_mshr_alloc_host_bias_s2(walk_alloc_s2),
+      .mshr_bias_pending(mshr_bias_pending),
       .mshr_alloc_index(mshr_alloc_index_s2),
       .mshr_free_count(mshr_free_count),
       .decide_mshr_park_s2(do_park_s2),
@@ -1317,11 +1510,11 @@ module ntw_bank
   ) u_evict (
       .clk(clk),
       .rst_n(rst_n),
-      .bank_evict_alloc_valid_s2(do_evict_alloc_s2),
-      .bank_evict_flush_valid_s2(1'b0),
-      .bank_evict_line_s2(victim_line_s2),
-      .bank_evict_state_s2(victim_state_s2),
-      .bank_evict_class_s2(victim_class_s2),
+      .bank_evict_alloc_valid_s2(do_evict_alloc_s2 || walk_evict_s2),
+      .bank_evict_flush_valid_s2(walk_flush_s2),
+      .bank_evict_line_s2((walk_evict_s2 || walk_flush_s2) ? walk_line_s2 : victim_line_s2),
+      .bank_evict_state_s2((walk_evict_s2 || walk_flush_s2) ? walk_state_s2 : victim_state_s2),
+      .bank_evict_class_s2((walk_evict_s2 || walk_flush_s2) ? walk_class_s2 : victim_class_s2),
       .evict_bank_entry_s2(evict_alloc_entry_s2),
       .evict_bank_free_count(evict_free_count),
       .bank_evict_data_valid_s6(late_s6_q.valid && late_s6_q.evict),
@@ -1427,15 +1620,113 @@ module ntw_bank
   assign bank_ctrl_err_valid = ((ce_s5 | ue_s5) != '0) || tag_err_s3_q;
   assign bank_ctrl_err = ((ce_s5 | ue_s5) != '0) ? data_err_rec_s5 : tag_err_rec_s3_q;
 
-  // walker operations are not handled by this revision of the bank
-  logic unused_walker_inputs;
+  // walker state
+  logic line_op_done_q;
+  logic line_op_owned_q;
+  logic range_done_q;
+  logic [Cfg.evict_entries-1:0] release_mask;
 
-  assign unused_walker_inputs = bias_bank_op_valid ^ (^bias_bank_op) ^ ctrl_bank_range_valid
-      ^ (^ctrl_bank_range);
-  assign bank_bias_op_ready = 1'b0;
-  assign bank_bias_op_done_valid = 1'b0;
-  assign bank_bias_op_done_owned = 1'b0;
-  assign bank_ctrl_range_ready = 1'b0;
-  assign bank_ctrl_range_done = 1'b0;
+  always_comb begin
+    release_mask = '0;
+    if (evict_release_valid) begin
+      release_mask[evict_release_entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_op_valid_q <= 1'b0;
+      line_op_busy_q <= 1'b0;
+      line_op_hold_q <= 1'b0;
+      line_op_wait_q <= 1'b0;
+      line_op_entry_q <= '0;
+      line_op_done_q <= 1'b0;
+      line_op_owned_q <= 1'b0;
+      range_valid_q <= 1'b0;
+      range_set_q <= '0;
+      range_busy_q <= 1'b0;
+      range_hold_q <= 1'b0;
+      range_entries_q <= '0;
+      range_done_q <= 1'b0;
+    end else begin
+      line_op_done_q <= 1'b0;
+      line_op_owned_q <= 1'b0;
+      range_done_q <= 1'b0;
+
+      // bias line operation
+      if (bias_bank_op_valid && bank_bias_op_ready) begin
+        line_op_valid_q <= 1'b1;
+      end
+      if (take_walk && walk_line_ready) begin
+        line_op_busy_q <= 1'b1;
+      end
+      if (window_wake) begin
+        line_op_hold_q <= 1'b0;
+      end
+      if (walk_s2 && !op_s2_q.walk_range) begin
+        line_op_busy_q <= 1'b0;
+        if (walk_retry_s2) begin
+          line_op_hold_q <= 1'b1;
+        end
+        if (walk_wait_s2) begin
+          line_op_wait_q  <= 1'b1;
+          line_op_entry_q <= evict_alloc_entry_s2;
+        end
+        if (walk_done_s2) begin
+          line_op_valid_q <= 1'b0;
+          line_op_done_q  <= 1'b1;
+          line_op_owned_q <= walk_owned_s2;
+        end
+      end
+      if (line_op_wait_q && evict_release_valid && (evict_release_entry == line_op_entry_q)) begin
+        line_op_wait_q  <= 1'b0;
+        line_op_valid_q <= 1'b0;
+        line_op_done_q  <= 1'b1;
+      end
+
+      // range walk
+      if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
+        range_valid_q <= 1'b1;
+        range_set_q <= '0;
+        range_entries_q <= '0;
+      end
+      if (take_walk && !walk_line_ready) begin
+        range_busy_q <= 1'b1;
+      end
+      if (window_wake) begin
+        range_hold_q <= 1'b0;
+      end
+      range_entries_q <= (range_entries_q & ~release_mask)
+          | ((walk_s2 && op_s2_q.walk_range && (walk_evict_s2 || walk_flush_s2))
+             ? (Cfg.evict_entries'(1) << evict_alloc_entry_s2) : '0);
+      if (walk_s2 && op_s2_q.walk_range) begin
+        range_busy_q <= 1'b0;
+        if (walk_retry_s2) begin
+          range_hold_q <= 1'b1;
+        end
+        if (walk_next_set_s2) begin
+          range_set_q <= range_set_q + 1'b1;
+        end
+      end
+      if (range_valid_q && !range_busy_q && (32'(range_set_q) >= Cfg.num_sets)
+          && (range_entries_q == '0) && !(ctrl_bank_range_valid && bank_ctrl_range_ready)) begin
+        range_valid_q <= 1'b0;
+        range_done_q  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bias_bank_op_valid && bank_bias_op_ready) begin
+      line_op_q <= bias_bank_op;
+    end
+    if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
+      range_q <= ctrl_bank_range;
+    end
+  end
+
+  assign bank_bias_op_done_valid = line_op_done_q;
+  assign bank_bias_op_done_owned = line_op_owned_q;
+  assign bank_ctrl_range_done = range_done_q;
 
 endmodule

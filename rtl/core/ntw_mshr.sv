@@ -33,6 +33,8 @@ module ntw_mshr
     input logic decide_mshr_alloc_upgrade_s2,
     input logic decide_mshr_alloc_evict_wait_s2,
     input logic [EvictIdWidth-1:0] decide_mshr_alloc_evict_entry_s2,
+    input logic decide_mshr_alloc_host_bias_s2,
+    output logic [Mshrs-1:0] mshr_bias_pending,
     output logic [IndexWidth-1:0] mshr_alloc_index,
     output logic [CountWidth-1:0] mshr_free_count,
 
@@ -172,6 +174,7 @@ module ntw_mshr
     assign valid[slot] = (entry_q[slot].state != MS_IDLE);
     assign mshr_granted[slot] = entry_q[slot].granted;
     assign entry_line[slot] = entry_q[slot].line_addr;
+    assign mshr_bias_pending[slot] = entry_q[slot].state inside {MS_BIAS_REQ, MS_BIAS_WAIT};
   end
 
   assign mshr_valid = valid;
@@ -527,7 +530,8 @@ module ntw_mshr
           entry.evict_entry = decide_mshr_alloc_evict_entry_s2;
           if (decide_mshr_alloc_evict_wait_s2) begin
             entry.state = MS_EVICT_WAIT;
-          end else if (decide_mshr_alloc_devmem_s2 && !decide_mshr_alloc_upgrade_s2) begin
+          end else if (decide_mshr_alloc_devmem_s2 && !decide_mshr_alloc_upgrade_s2
+                       && !decide_mshr_alloc_host_bias_s2) begin
             entry.state = MS_BIAS_REQ;
           end else begin
             entry.state = MS_HOST_REQ;

@@ -25,6 +25,7 @@ module tb_bank;
   int unsigned atomic_percent;
   int unsigned group_percent;
   int unsigned hot_groups;
+  bit maintenance;
 
   logic clk;
   logic rst_n;
@@ -66,6 +67,10 @@ module tb_bank;
   logic bias_bank_rsp_valid;
   bias_rsp_t bias_bank_rsp;
   logic bank_bias_op_ready;
+  logic bias_bank_op_valid;
+  line_op_t bias_bank_op;
+  logic ctrl_bank_range_valid;
+  range_op_t ctrl_bank_range;
   logic bank_bias_op_done_valid;
   logic bank_bias_op_done_owned;
   logic bank_ctrl_range_ready;
@@ -115,14 +120,14 @@ module tb_bank;
       .bank_bias_req(bank_bias_req),
       .bias_bank_rsp_valid(bias_bank_rsp_valid),
       .bias_bank_rsp(bias_bank_rsp),
-      .bias_bank_op_valid(1'b0),
+      .bias_bank_op_valid(bias_bank_op_valid),
       .bank_bias_op_ready(bank_bias_op_ready),
-      .bias_bank_op('0),
+      .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
-      .ctrl_bank_range_valid(1'b0),
+      .ctrl_bank_range_valid(ctrl_bank_range_valid),
       .bank_ctrl_range_ready(bank_ctrl_range_ready),
-      .ctrl_bank_range('0),
+      .ctrl_bank_range(ctrl_bank_range),
       .bank_ctrl_range_done(bank_ctrl_range_done),
       .bank_ctrl_events(bank_ctrl_events),
       .bank_ctrl_err_valid(bank_ctrl_err_valid),
@@ -879,6 +884,80 @@ module tb_bank;
              real'(completed - start_completed) / real'(cycle - start_cycle));
   endtask
 
+  // maintenance: every line of the model must sit in its backing store afterwards
+  function automatic void check_backing(input string phase);
+    foreach (current[line]) begin
+      checks++;
+      if (load_backing(line) != current[line]) begin
+        fail($sformatf("%s: backing store of line %h differs from the model", phase, line));
+      end
+    end
+  endfunction
+
+  task automatic range_walk(input bit invalidate);
+    longint unsigned start;
+    ctrl_bank_range.start_line = '0;
+    ctrl_bank_range.end_line = '1;
+    ctrl_bank_range.invalidate = invalidate;
+    ctrl_bank_range_valid = 1'b1;
+    while (!bank_ctrl_range_ready) @(negedge clk);
+    @(negedge clk);
+    ctrl_bank_range_valid = 1'b0;
+    start = cycle;
+    while (!range_done_seen) begin
+      @(negedge clk);
+      if (cycle - start > StallLimit) begin
+        fail("range operation did not complete");
+        return;
+      end
+    end
+    range_done_seen = 0;
+    // the last writebacks are acknowledged before done, so the stores are current
+    check_backing(invalidate ? "range invalidate" : "range flush");
+  endtask
+
+  // device-to-host invalidate of every device-bias line in the pool
+  task automatic line_invalidates();
+    foreach (pool[index]) begin
+      line_t line;
+      longint unsigned start;
+      line = pool[index];
+      if (!(is_devmem(line) && page_device_bias(line[LineAddrWidth-1-:PageAddrWidth]))) begin
+        continue;
+      end
+      bias_bank_op = '{op: LOP_INVALIDATE, line_addr: line};
+      bias_bank_op_valid = 1'b1;
+      while (!bank_bias_op_ready) @(negedge clk);
+      @(negedge clk);
+      bias_bank_op_valid = 1'b0;
+      start = cycle;
+      while (!line_done_seen) begin
+        @(negedge clk);
+        if (cycle - start > StallLimit) begin
+          fail("line invalidate did not complete");
+          return;
+        end
+      end
+      line_done_seen = 0;
+      checks++;
+      if (current.exists(line) && (load_backing(line) != current[line])) begin
+        fail($sformatf("line %h: device memory differs from the model after invalidate", line));
+      end
+    end
+  endtask
+
+  bit range_done_seen;
+  bit line_done_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && bank_ctrl_range_done) begin
+      range_done_seen = 1;
+    end
+    if (rst_n && bank_bias_op_done_valid) begin
+      line_done_seen = 1;
+    end
+  end
+
   task automatic drain(input string phase);
     longint unsigned start;
     int unsigned last_completed;
@@ -952,6 +1031,13 @@ module tb_bank;
     if (!$value$plusargs("atomic_percent=%d", atomic_percent)) atomic_percent = 0;
     if (!$value$plusargs("group_percent=%d", group_percent)) group_percent = 0;
     if (!$value$plusargs("hot_groups=%d", hot_groups)) hot_groups = 0;
+    maintenance = $test$plusargs("maintenance");
+    range_done_seen = 0;
+    line_done_seen = 0;
+    bias_bank_op_valid = 1'b0;
+    bias_bank_op = '0;
+    ctrl_bank_range_valid = 1'b0;
+    ctrl_bank_range = '0;
     snoops_enabled = (snoop_percent != 0);
 
     window_base = make_line(0, DevTagBase) & ~line_t'((1 << 16) - 1);
@@ -997,6 +1083,13 @@ module tb_bank;
     drain("traffic");
     snoops_enabled = 0;
     drain("snoops");
+    if (maintenance) begin
+      line_invalidates();
+      range_walk(0);
+      random_traffic(num_requests / 4);
+      drain("traffic after flush");
+      range_walk(1);
+    end
     final_readback();
 
     $display("RESULT %0d requests, %0d atomics, %0d groups, %0d snoops answered, %0d cycles",
