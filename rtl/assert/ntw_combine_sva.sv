@@ -176,6 +176,11 @@ module ntw_combine_sva
     family_e key_family;
     logic key_two_lane;
     logic [SegmentWidth-1:0] segment;
+    logic [Inputs-1:0] found;
+    family_e family;
+    logic two_lane;
+    logic narrow;
+    logic start;
     group_s1 = '0;
     group_s1.group_valid = s1_group_valid;
     group_s1.member_valid = s1_member_valid & {Inputs{s1_group_valid}};
@@ -190,19 +195,15 @@ module ntw_combine_sva
     key_two_lane = 1'b0;
     segment = '0;
     for (int unsigned i = 0; i < Inputs; i++) begin
-      family_e family;
-      logic two_lane;
-      logic constant;
-      logic start;
       family = family_of(s1_op[i]);
       two_lane = !s1_size64[i] && (family != FAM_BOOL);
-      constant = s1_op[i] inside {OP_STORE, OP_SWAP};
+      narrow = (s1_op[i] inside {OP_STORE, OP_SWAP}) && !s1_size64[i];
       start = 1'b0;
       if (group_s1.member_valid[i]) begin
         if (family != FAM_NONE) begin
           start = fixed ? ((family != key_family) || (two_lane != key_two_lane))
                         : (narrow_open && word_mode(family, two_lane));
-        end else if (constant && !s1_size64[i]) begin
+        end else if (narrow) begin
           start = fixed && word_mode(key_family, key_two_lane);
         end
         if (open && start) begin
@@ -211,28 +212,43 @@ module ntw_combine_sva
           narrow_open = 1'b0;
         end
         if (family != FAM_NONE) begin
-          if (!fixed) begin
-            group_s1.segment_fixed[segment] = 1'b1;
-            group_s1.segment_family[segment] = family;
-            group_s1.segment_two_lane[segment] = two_lane;
-          end
           fixed = 1'b1;
           key_family = family;
           key_two_lane = two_lane;
         end
-        if (constant && !s1_size64[i]) begin
+        if (narrow) begin
           narrow_open = 1'b1;
-          if (segment == '0) group_s1.lead_narrow = 1'b1;
         end
         open = 1'b1;
       end
       group_s1.segment[i] = segment;
     end
     group_s1.count = open ? CountWidth'(segment) + 1'b1 : '0;
+
+    // each segment is keyed by its first member that is not a load or a constant
+    found = '0;
+    for (int unsigned s = 0; s < Inputs; s++) begin
+      for (int unsigned i = 0; i < Inputs; i++) begin
+        family   = family_of(s1_op[i]);
+        two_lane = !s1_size64[i] && (family != FAM_BOOL);
+        narrow   = (s1_op[i] inside {OP_STORE, OP_SWAP}) && !s1_size64[i];
+        if (group_s1.member_valid[i] && (group_s1.segment[i] == SegmentWidth'(s))) begin
+          if ((family != FAM_NONE) && !found[s]) begin
+            found[s] = 1'b1;
+            group_s1.segment_fixed[s] = 1'b1;
+            group_s1.segment_family[s] = family;
+            group_s1.segment_two_lane[s] = two_lane;
+          end
+          if (narrow && (s == 0)) begin
+            group_s1.lead_narrow = 1'b1;
+          end
+        end
+      end
+    end
   end
 
   // reference pipeline, s2 to s5
-  group_t group_q[2:Latency+1];
+  group_t [Latency+1:2] group_q;
   logic [Latency+1:2] valid_q;
   word_map_t carry_s5;
 
@@ -282,23 +298,34 @@ module ntw_combine_sva
 
   always_comb begin
     logic [Width-1:0] value;
+    logic [Inputs-1:0][Width-1:0] after;
+    logic [Inputs-1:0] seen;
     value = map_value(carry_s5, start_s5);
-    segment_start_s5 = '0;
-    segment_end_s5 = '0;
-    segment_start_s5[0] = start_s5;
     for (int unsigned i = 0; i < Inputs; i++) begin
       old_s5[i] = value;
       if (group_s5.member_valid[i]) begin
-        if (s5_member_segment[i] != '0 &&
-            (i == 0 || s5_member_segment[i] != s5_member_segment[(i+Inputs-1)%Inputs])) begin
-          segment_start_s5[s5_member_segment[i]] = value;
-        end
         value = serial_op(group_s5.op[i], group_s5.size64[i], group_s5.half[i], group_s5.operand[i],
                           value);
-        segment_end_s5[s5_member_segment[i]] = value;
       end
+      after[i] = value;
     end
     final_s5 = value;
+
+    // segment 0 starts before the carry-in, the others at their first member
+    seen = '0;
+    segment_start_s5 = '0;
+    segment_end_s5 = '0;
+    for (int unsigned s = 0; s < Inputs; s++) begin
+      for (int unsigned i = 0; i < Inputs; i++) begin
+        if (group_s5.member_valid[i] && (s5_member_segment[i] == SegmentWidth'(s))) begin
+          if (!seen[s]) begin
+            segment_start_s5[s] = (s == 0) ? start_s5 : old_s5[i];
+          end
+          seen[s] = 1'b1;
+          segment_end_s5[s] = after[i];
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -397,7 +424,7 @@ module ntw_combine_sva
 
 `ifdef FORMAL
   // immediate forms for the proof; yosys takes no implication or sequence here
-  always @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       assume (members_ok_s1);
       assume (carry_ok_s4);

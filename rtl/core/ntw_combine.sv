@@ -252,12 +252,12 @@ module ntw_combine
   assign s1_lead_narrow   = lead_narrow_s1;
 
   // level l of the prefix runs in stage l
-  word_map_t [Inputs-1:0] level_map[1:Levels];
-  logic [Inputs-1:0] level_flag[1:Levels];
-  word_map_t [Inputs-1:0] level_result[1:Levels];
-  logic [Inputs-1:0] level_result_flag[1:Levels];
+  word_map_t [Levels:1][Inputs-1:0] level_map;
+  logic [Levels:1][Inputs-1:0] level_flag;
+  word_map_t [Levels:1][Inputs-1:0] level_result;
+  logic [Levels:1][Inputs-1:0] level_result_flag;
   logic [Levels:1] level_valid;
-  group_info_t level_info[1:Levels];
+  group_info_t [Levels:1] level_info;
 
   // constants take their segment's family; invalid members are the identity
   always_comb begin
@@ -301,6 +301,10 @@ module ntw_combine
       end
     end
   end
+
+  // the last level's segment flags have no reader
+  logic unused_last_flags;
+  assign unused_last_flags = ^level_result_flag[Levels];
 
   // s2 and s3 registers
   for (genvar l = 2; l <= Levels; l++) begin : g_stage

@@ -5,6 +5,7 @@ COMBINE_MAP_RTL := rtl/ntw_pkg.sv rtl/core/ntw_map_apply.sv rtl/core/ntw_map_com
 COMBINE_TB_PKG := dv/unit/combine/combine_model_pkg.sv dv/unit/combine/combine_encode_pkg.sv
 COMBINE_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   --build-jobs 2
+# a checker assertion ends the run before the testbench can print its verdict
 COMBINE_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 combine-map-%: $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) dv/unit/combine/tb_map.sv
@@ -12,7 +13,7 @@ combine-map-%: $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) dv/unit/combine/tb_map.sv
 	$(VERILATOR) $(COMBINE_VFLAGS) --top-module tb_map -GWidth=$* --Mdir $(COMBINE_BUILD)/map$* \
 	  -o tb rtl/lint.vlt dv/unit/combine/tb.vlt $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) \
 	  dv/unit/combine/tb_map.sv
-	$(COMBINE_BUILD)/map$*/tb $(COMBINE_RUN_FLAGS)
+	$(COMBINE_BUILD)/map$*/tb $(COMBINE_RUN_FLAGS) || { echo "TEST FAILED"; exit 1; }
 
 # combine-unit-<width>-<inputs>-<group percent>; one build serves every group rate
 COMBINE_UNIT_RTL := $(COMBINE_MAP_RTL) rtl/core/ntw_combine.sv rtl/assert/ntw_combine_sva.sv
@@ -29,4 +30,4 @@ combine-unit-%:
 	$(MAKE) --no-print-directory \
 	  $(COMBINE_BUILD)/unit$(call combine_word,$*,1)-$(call combine_word,$*,2)/tb
 	$(COMBINE_BUILD)/unit$(call combine_word,$*,1)-$(call combine_word,$*,2)/tb \
-	  $(COMBINE_RUN_FLAGS) +group_percent=$(call combine_word,$*,3)
+	  $(COMBINE_RUN_FLAGS) +group_percent=$(call combine_word,$*,3) || { echo "TEST FAILED"; exit 1; }
