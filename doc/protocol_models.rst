@@ -356,7 +356,11 @@ What it leaves out
   them.
 * CAS, FADD, ECC, poison, bias lookups, flips and reset.
 * More than one way, PLRU, more than one snoop per run and more than two
-  requests per port.
+  requests per port. With one way, a request to a line just chosen as victim
+  always finds the way pending and is cancelled, so the bypass of a new victim
+  into the eviction-buffer match (the second case of design review case O5) is
+  never needed. A fault planted there passed, and that case is left to its
+  directed test.
 
 Counterexamples
 ===============

@@ -447,6 +447,9 @@ begin
   else
     mshr_send(n, RD_OWN);
   endif;
+  if !s2.match_evict then
+    mshr[n].phase := MSHR_WAIT;
+  endif;
   if r.cmd = CMD_WRITE then
     park(r);
   else
