@@ -501,11 +501,11 @@ module ntw_mshr
 
   assign host_fire_index = host_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+  mshr_entry_t [Mshrs-1:0] entry_next;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+      begin
         mshr_entry_t entry;
         logic alloc_here;
         logic park_here;
@@ -653,8 +653,16 @@ module ntw_mshr
           entry.state = MS_IDLE;
         end
 
-        entry_q[slot] <= entry;
+        entry_next[slot] = entry;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else begin
+      entry_q <= entry_next;
     end
   end
 
