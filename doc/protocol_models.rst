@@ -18,8 +18,8 @@ Results
 =======
 
 The figures below were measured with ``make model`` on an 8-thread machine
-whose load average from other jobs was about 20, so the run times are upper
-figures. Each verifier uses every hardware thread. The run time covers the
+whose load average from other jobs was between 14 and 19, so the run times
+are upper figures. Each verifier uses every hardware thread. The run time covers the
 verifier only, not the translation and the C compile.
 
 .. list-table::
@@ -34,12 +34,12 @@ verifier only, not the translation and the C compile.
    * - ``ntw_messages``
      - 341,993
      - 2,095,852
-     - 28 s
+     - 21 s
      - Pass
    * - ``ntw_pipeline``
      - 2,241,276
      - 5,291,474
-     - 114 s
+     - 87 s
      - Pass
 
 Message model
