@@ -1220,6 +1220,10 @@ The outcome of other breaches is not specified.
   outstanding snoops.
 * The host may hold ``host_req_ready`` or ``host_snp_rsp_ready`` low for any
   number of cycles. The snoop bound assumes ``host_snp_rsp_ready`` is high.
+* A WRITEBACK whose line the host no longer records as held by the device
+  (because a snoop took it after the eviction) is acknowledged with WB_ACK and
+  its data discarded. Writing it to memory would undo a later write by a host
+  CPU. The message model found this case (see the protocol model notes).
 
 Device memory
 =============
