@@ -704,6 +704,29 @@ module tb_bias_tracker;
           lookups_answered
           ));
 
+    // lookup rate with every bank asking in every cycle for pages of cached
+    // words; a device memory read needs one lookup per line, so 0.90 read beats
+    // per cycle per manager need 0.90 lookups per cycle per copy
+    begin
+      logic [PageAddrWidth-1:0] saved_pool[$];
+      int unsigned answered_before;
+      real rate;
+      saved_pool = page_pool;
+      page_pool.delete();
+      for (int unsigned offset = 64; offset < 256; offset++) begin
+        page_pool.push_back(DevPage0 + PageAddrWidth'(offset));
+      end
+      lookup_pct = 100;
+      repeat (500) tick();
+      answered_before = lookups_answered;
+      repeat (2000) tick();
+      rate = real'(lookups_answered - answered_before) / (2000.0 * real'(Cfg.bias_copies));
+      $display("RESULT bias lookups per cycle per copy, cached words: %0.3f (0.90 needed)", rate);
+      check(rate >= 0.90, "bias lookups below 0.90 per cycle per copy");
+      page_pool  = saved_pool;
+      lookup_pct = 30;
+    end
+
     // device to host under lookups, the flipping page among them
     flip_page = page_with_bias(1'b1, 3);
     page_pool.push_back(flip_page);
