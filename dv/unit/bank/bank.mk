@@ -30,16 +30,20 @@ bank-%: $(BANK_BUILD)/Vtb_bank
 
 BANK_ARGS_hits := +requests=2000 +sets=4 +tags=4 +write_percent=40
 BANK_ARGS_misses := +requests=3000 +sets=2 +tags=12 +write_percent=40
-BANK_ARGS_one_set := +requests=3000 +sets=1 +tags=14 +write_percent=50 +burst_percent=60
+BANK_ARGS_one_set := +requests=3000 +sets=1 +tags=14 +write_percent=50 +burst_percent=60 \
+  +require0=miss_bypass +require1=victim_bypass +require2=merged +require3=cancel \
+  +require4=read_after_evict +require5=dirty_victim
 BANK_ARGS_host_only := +requests=3000 +sets=2 +tags=12 +device_percent=0
 BANK_ARGS_device_only := +requests=3000 +sets=2 +tags=12 +device_percent=100
 BANK_ARGS_snoops := +requests=3000 +sets=2 +tags=12 +snoop_permille=60
-BANK_ARGS_snoops_one_set := +requests=3000 +sets=1 +tags=10 +snoop_permille=100 +burst_percent=60
+BANK_ARGS_snoops_one_set := +requests=3000 +sets=1 +tags=10 +snoop_permille=100 +burst_percent=60 \
+  +require0=snoop_state +require1=snoop_evict +require2=snoop_park +require3=snoop_defer \
+  +require4=rearm +require5=upgrade
 BANK_ARGS_slow := +requests=1500 +sets=2 +tags=12 +max_delay=300 +ready_percent=40 +snoop_permille=20
 BANK_ARGS_atomics := +requests=3000 +sets=4 +tags=4 +atomic_percent=30 +group_percent=20
 BANK_ARGS_atomics_misses := +requests=3000 +sets=2 +tags=12 +atomic_percent=25 +group_percent=20
 BANK_ARGS_atomics_snoops := +requests=3000 +sets=1 +tags=10 +atomic_percent=25 +group_percent=20 \
-  +snoop_permille=60 +burst_percent=60
+  +snoop_permille=60 +burst_percent=60 +require0=group_split +require1=snoop_park
 BANK_ARGS_hot_line := +requests=4000 +sets=1 +tags=2 +atomic_percent=40 +write_percent=40 \
   +burst_percent=90 +group_percent=10
 BANK_ARGS_hot_word := +hot_groups=2000 +requests=200 +sets=1 +tags=2 +device_percent=100 \

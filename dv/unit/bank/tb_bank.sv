@@ -884,6 +884,59 @@ module tb_bank;
              real'(completed - start_completed) / real'(cycle - start_cycle));
   endtask
 
+  // corner cases reached, read from the design's decision signals; a test that names a case
+  // with +require=<name> fails when the case never happened
+  int unsigned event_count[string];
+
+  function automatic void count_event(input string name, input bit happened);
+    if (!event_count.exists(name)) begin
+      event_count[name] = 0;
+    end
+    if (happened) begin
+      event_count[name]++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_event("miss_bypass",
+                  dut.op_s1_q.valid && (dut.op_s1_q.kind == 0) && dut.u_mshr.alloc_bypass_s1);
+      count_event("victim_bypass",
+                  dut.op_s1_q.valid && (dut.op_s1_q.kind == 0) && dut.u_evict.bypass_hit_s1);
+      count_event("merged", dut.do_park_s2 && !dut.do_alloc_s2);
+      count_event("cancel", dut.cancel_s2);
+      count_event("read_after_evict", dut.do_evict_wait_s2);
+      count_event("upgrade", dut.do_upgrade_s2);
+      count_event("rearm", dut.do_rearm_s2);
+      count_event("dirty_victim", dut.do_evict_alloc_s2);
+      count_event("snoop_state", dut.do_snoop_answer_s2 && !dut.do_snoop_from_evict_s2);
+      count_event("snoop_evict", dut.do_snoop_from_evict_s2);
+      count_event("snoop_park", dut.do_snoop_park_s2);
+      count_event("snoop_defer", dut.do_snoop_defer_s2);
+      count_event("group_split", dut.split_go);
+    end
+  end
+
+  function automatic void report_events();
+    string line;
+    string required;
+    line = "";
+    foreach (event_count[name]) begin
+      line = {line, $sformatf(" %s=%0d", name, event_count[name])};
+    end
+    $display("RESULT events:%s", line);
+    for (int index = 0; index < 8; index++) begin
+      string key;
+      key = $sformatf("require%0d=%%s", index);
+      if ($value$plusargs(key, required)) begin
+        checks++;
+        if (!event_count.exists(required) || (event_count[required] == 0)) begin
+          fail($sformatf("case %s was never reached", required));
+        end
+      end
+    end
+  endfunction
+
   // maintenance: every line of the model must sit in its backing store afterwards
   function automatic void check_backing(input string phase);
     foreach (current[line]) begin
@@ -1092,6 +1145,7 @@ module tb_bank;
     end
     final_readback();
 
+    report_events();
     $display("RESULT %0d requests, %0d atomics, %0d groups, %0d snoops answered, %0d cycles",
              completed, atomics_sent, groups_sent, snoops_answered, cycle);
     if (errors == 0 && checks > 0) begin
