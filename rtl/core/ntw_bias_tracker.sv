@@ -353,6 +353,7 @@ module ntw_bias_tracker
   logic table_take_command;
   logic table_take_fill;
   logic table_take_host;
+  logic fill_answer;
   logic host_fill_ready;
   logic [Copies-1:0] fill_grant;
   logic [CopyWidth-1:0] fill_copy;
@@ -378,13 +379,17 @@ module ntw_bias_tracker
   assign table_take_fill = (table_state_q == TU_IDLE) && !host_fill_ready && !snoop_table_req
       && !command_table_req && (fill_ready != '0);
 
+  // a fetch that a flip of its page overtook is dropped and made again after
+  // the flip, so a lookup passed over by the walker never gets the old bias
+  assign fill_answer = (table_state_q == TU_ANSWER) && !page_flipping(table_lookup_q.page);
+
   // host lookup slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_miss_valid_q <= 1'b0;
     end else if (host_miss_push) begin
       host_miss_valid_q <= 1'b1;
-    end else if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_HOST)) begin
+    end else if (fill_answer && (table_owner_q == TU_OWN_HOST)) begin
       host_miss_valid_q <= 1'b0;
     end
   end
@@ -525,7 +530,7 @@ module ntw_bias_tracker
 
   always_comb begin
     miss_pop = '0;
-    if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_FILL)) begin
+    if (fill_answer && (table_owner_q == TU_OWN_FILL)) begin
       miss_pop[table_copy_q] = 1'b1;
     end
   end
@@ -535,7 +540,7 @@ module ntw_bias_tracker
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bias_bank_rsp_valid[bank] = hit_rsp_valid[bank];
       bias_bank_rsp[bank] = hit_rsp[bank];
-      if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_FILL)
+      if (fill_answer && (table_owner_q == TU_OWN_FILL)
           && (int'(table_copy_q) * GroupBanks + int'(table_lookup_q.requester) == int'(bank))) begin
         bias_bank_rsp_valid[bank] = 1'b1;
         bias_bank_rsp[bank].index = table_lookup_q.index;
@@ -544,7 +549,7 @@ module ntw_bias_tracker
     end
     bias_host_rsp_valid  = host_hit_valid;
     bias_host_rsp_device = host_hit_device;
-    if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_HOST)) begin
+    if (fill_answer && (table_owner_q == TU_OWN_HOST)) begin
       bias_host_rsp_valid  = 1'b1;
       bias_host_rsp_device = table_result_bit;
     end

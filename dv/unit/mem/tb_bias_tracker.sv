@@ -442,7 +442,13 @@ module tb_bias_tracker;
           page = slots[requester][slot].page;
           check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1) && !(in_flip(
                 snoop_flip, page) && cycle_count > snoop_flip.start + 1), $sformatf(
-                "lookup of page %h answered while the page flips", page));
+                "lookup of page %h answered while the page flips (taken %0d, flips from %0d and %0d, requester %0d)",
+                page,
+                slots[requester][slot].accepted,
+                command_flip.start,
+                snoop_flip.start,
+                requester
+                ));
           expected = bad_line.exists(table_line(page)) ? 1'b0 : ref_bias(page);
           // a table write between acceptance and answer leaves either value
           if (!(last_written_page == page && last_table_write >= slots[requester][slot].accepted)) begin
