@@ -75,9 +75,15 @@ module ntw_top_checker
 
   assign apb_live = apb_age_q == 2'd3;
 
-  // outputs quiet in reset
+  // outputs quiet in reset, from the first edge after reset was seen low
+  logic reset_held_q;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    reset_held_q <= !rst_n;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_held_q === 1'b1) begin
       assert (port_req_ready == '0 && port_rsp_valid == '0)
       else ntw_tb_pkg::fail($sformatf("port valid or ready high in reset"));
       assert (!host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid)

@@ -118,6 +118,8 @@ module ntw_tb_axi_mem
             if (pick < 0 || (reorder && ($urandom % due_count) == 0)) pick = i;
           end
         end
+        // the oldest read goes first once it is late, so every read returns within 64 cycles
+        if (read_list.size() != 0 && read_list[0].due + 16 <= cycle) pick = 0;
         if (pick >= 0) begin
           axi_r_t beat;
           line_addr_t line_addr;

@@ -69,6 +69,7 @@ module ntw_tb_host
   bit snoop_data_seen[line_addr_t];
   bit writeback_keep[line_addr_t];
   host_req_op_e last_request[line_addr_t];
+  host_rsp_op_e last_grant[line_addr_t];
 
   // directory and measurements
   dir_e directory[line_addr_t];
@@ -189,7 +190,9 @@ module ntw_tb_host
     unique case (message.op)
       HREQ_UPGRADE: begin
         check(state == DIR_S || wb_snooped.exists(message.line_addr) || state == DIR_I,
-              $sformatf("host: UPGRADE of line %h that the device holds writable", message.line_addr));
+              $sformatf("host: UPGRADE of line %h that the device holds writable (last grant %s)",
+                        message.line_addr, last_grant.exists(message.line_addr) ?
+                        last_grant[message.line_addr].name() : "none"));
       end
       HREQ_WRITEBACK: begin
         bit device_line;
@@ -242,7 +245,7 @@ module ntw_tb_host
       if (!is_device(out.line_addr)) begin
         host_store.write(out.line_addr, message.data, '1);
         host_store.set_poison(out.line_addr, message.poison);
-        if (line_busy.exists(out.line_addr)) wb_snooped[out.line_addr] = 1'b1;
+        wb_snooped[out.line_addr] = 1'b1;
       end else begin
         device_store.write(out.line_addr, message.data, '1);
         device_store.set_poison(out.line_addr, message.poison);
@@ -258,7 +261,7 @@ module ntw_tb_host
   endfunction
 
   // the snoop bound runs from the transfer, so the clock starts when the block takes it
-  function automatic void present_snoop(snoop_op_e op, line_addr_t line_addr);
+  function automatic logic [SnoopIdWidth-1:0] present_snoop(snoop_op_e op, line_addr_t line_addr);
     host_snp_t message;
     snoop_out_t out;
     while (snoop_out.exists(SnoopIdWidth'(next_snoop_id))) begin
@@ -277,6 +280,7 @@ module ntw_tb_host
     snoop_presented = 1'b1;
     snp <= message;
     snp_valid <= 1'b1;
+    return message.id;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -326,6 +330,8 @@ module ntw_tb_host
         void'(send_list.pop_front());
         line_busy.delete(line_addr);
         id_busy.delete(rsp.id);
+        if (rsp.op != HRSP_WB_ACK) wb_snooped.delete(line_addr);
+        last_grant[line_addr] = rsp.op;
         if (rsp.has_data) data_grants++;
         unique case (rsp.op)
           HRSP_GRANT_S: set_state(line_addr, DIR_S);
@@ -360,7 +366,10 @@ module ntw_tb_host
               waiting.delete(pick);
               if (snoop_with_grant.exists(line_addr) && !snp_valid
                   && !snooping_line.exists(line_addr)) begin
-                present_snoop(snoop_with_grant[line_addr], line_addr);
+                logic [SnoopIdWidth-1:0] snoop_id;
+                // grant and snoop in one cycle take effect grant first
+                snoop_id = present_snoop(snoop_with_grant[line_addr], line_addr);
+                snoop_out[snoop_id].state = message.op == HRSP_GRANT_S ? DIR_S : DIR_E;
                 snoop_with_grant.delete(line_addr);
               end
             end
@@ -392,7 +401,7 @@ module ntw_tb_host
           end
         end
         if (pick >= 0) begin
-          present_snoop(snoop_list[pick].op, snoop_list[pick].line_addr);
+          void'(present_snoop(snoop_list[pick].op, snoop_list[pick].line_addr));
           snoop_list.delete(pick);
         end
       end

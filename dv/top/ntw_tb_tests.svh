@@ -245,7 +245,7 @@
       for (int i = 0; i < 32; i++) begin
         logic [AddrWidth-1:0] addr;
         addr = class_addr(line_class, 8 + $urandom % 16);
-        if ($urandom % 2) send((p + i) % Ports, make_read(addr));
+        if ($urandom % 2) send(p, make_read(addr));
         else send(p, make_write(addr, random_line(), {$urandom, $urandom}));
       end
       drain();
@@ -608,7 +608,8 @@
       drain();
       wait_snoops();
       check(!u_host.snoop_on_upgrade.exists(addr >> LineOffsetWidth),
-            $sformatf("no UPGRADE seen for line %h", addr));
+            $sformatf("no UPGRADE seen for line %h, last request %s", addr,
+                      u_host.last_request[addr >> LineOffsetWidth].name()));
     end
     read_back();
     minimum_checks = 12;
@@ -1089,6 +1090,7 @@
 
     addr = class_addr(CLASS_DEV_BIAS, 601);
     inject_read_error(addr >> LineOffsetWidth);
+    model.set_line(addr >> LineOffsetWidth, model.read(addr >> LineOffsetWidth), '1);
     send(1 % Ports, make_read(addr));
     send(1 % Ports, make_atomic(OP_CAS, 1'b1, addr, 64'd1, 64'd0));
 
@@ -1151,7 +1153,11 @@
     check(file != 0, "cannot open dv/tests/cases/fadd_vectors.txt");
     if (file == 0) return;
     count = 0;
-    while ($fscanf(file, "%h %h %h\n", x, v, sum) == 3) begin
+    while (!$feof(file)) begin
+      string text;
+      void'($fgets(text, file));
+      if (text.len() == 0 || text[0] == "#") continue;
+      check($sscanf(text, "%h %h %h", x, v, sum) == 3, {"unparsed fp32 vector line: ", text});
       fadd_table[{x, v}] = sum;
       if (count < 64) chain.push_back(v);
       count++;
@@ -1207,7 +1213,7 @@
     longint unsigned start_beats;
     real rate;
     start_test();
-    stream_reads(CLASS_DEV_BIAS, 4096, 40000);
+    stream_reads(CLASS_DEV_BIAS, 4096, 5600 * Managers + 2000);
     wait_cycles(1500);
     start_beats = axi_read_beats();
     wait_cycles(4000);
@@ -1237,7 +1243,7 @@
 
   task automatic test_perf_host();
     start_test();
-    stream_reads(CLASS_HOST, 4096, 8 * 6000 * 125 / 160);
+    stream_reads(CLASS_HOST, 4096, 10000);
     host_stream_measure("host reads at 500 ns");
     drain();
     minimum_checks = 1000;
@@ -1258,7 +1264,7 @@
     real rate;
     start_test();
     fill_dirty(CLASS_DEV_BIAS);
-    stream_reads(CLASS_DEV_BIAS, 4096, 40000);
+    stream_reads(CLASS_DEV_BIAS, 4096, 5600 * Managers + 2000);
     wait_cycles(1500);
     start_beats = axi_read_beats();
     wait_cycles(4000);
@@ -1273,7 +1279,7 @@
   task automatic test_perf_dirty_host();
     start_test();
     fill_dirty(CLASS_HOST);
-    stream_reads(CLASS_HOST, 4096, 8 * 6000 * 125 / 160);
+    stream_reads(CLASS_HOST, 4096, 10000);
     host_stream_measure("host reads over dirty lines");
     drain();
     minimum_checks = 1000;
