@@ -7,6 +7,9 @@ formal: formal-combine
 
 # bmc_inputs2 is bounded at the depth in combine.sby; prove_inputs2 is unbounded (abc pdr).
 # sby reads the file list relative to the directory it runs in.
+# The same properties at eight inputs were run as a bmc with yices and with bitwuzla and
+# neither decided step 5 (the first cycle a group reaches s5) within ten minutes, so eight
+# inputs are left to the unit testbench and its bound checker.
 formal-combine:
 	mkdir -p $(FORMAL_BUILD)/combine
 	@status=0; \
