@@ -6,7 +6,7 @@ COMMON_SOURCES := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv
 $(BUILD)/common/Vtb_common: $(COMMON_SOURCES)
 	mkdir -p $(BUILD)/common
 	$(VERILATOR) --binary --assert --timing -Wall -Wno-UNUSEDPARAM -Wno-DECLFILENAME -Wno-SYNCASYNCNET \
-	  --x-initial unique --x-assign unique --top-module tb_common \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps --top-module tb_common \
 	  -Mdir $(BUILD)/common -o Vtb_common $(COMMON_SOURCES) >$(BUILD)/common.build.log 2>&1 \
 	  || (cat $(BUILD)/common.build.log; exit 1)
 
