@@ -52,3 +52,4 @@ BANK_ARGS_maintenance := +requests=2000 +sets=2 +tags=12 +atomic_percent=20 +wri
   +maintenance
 BANK_ARGS_maintenance_snoops := +requests=2000 +sets=1 +tags=10 +atomic_percent=20 \
   +write_percent=40 +snoop_permille=40 +maintenance
+BANK_ARGS_fadd := +requests=2000 +sets=2 +tags=4 +atomic_percent=40 +fadd_percent=50

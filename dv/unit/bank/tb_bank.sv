@@ -25,6 +25,7 @@ module tb_bank;
   int unsigned atomic_percent;
   int unsigned group_percent;
   int unsigned hot_groups;
+  int unsigned fadd_percent;
   bit maintenance;
 
   logic clk;
@@ -289,6 +290,17 @@ module tb_bank;
     return (word & ~(mask << shift)) | ((result & mask) << shift);
   endfunction
 
+  // fp32 sum, round to nearest even; a double holds the exact sum of two floats closely enough
+  // that rounding it again to float gives the same result, and every nan becomes the default
+  function automatic logic [31:0] fp32_add(input logic [31:0] left, input logic [31:0] right);
+    logic [31:0] sum;
+    sum = $shortrealtobits($bitstoshortreal(left) + $bitstoshortreal(right));
+    if ((sum[30:23] == 8'hff) && (sum[22:0] != '0)) begin
+      sum = 32'h7fc0_0000;
+    end
+    return sum;
+  endfunction
+
   function automatic data_t atomic_reply(input logic size64, input logic half,
                                          input int unsigned word, input logic [63:0] old);
     data_t reply;
@@ -350,7 +362,27 @@ module tb_bank;
           end
         end
       end
-      OP_FADD, OP_RSVD: status = ST_ERROR;
+      OP_RSVD: status = ST_ERROR;
+      OP_FADD: begin
+        logic [63:0] old;
+        logic [31:0] sum;
+        old = value[word*64+:64];
+        if (size64) begin
+          status = ST_ERROR;
+        end else begin
+          sum = fp32_add(
+              half ? old[63:32] : old[31:0],
+              half ? entry.data[word*64+32+:32] : entry.data[word*64+:32]
+          );
+          if (half) begin
+            value[word*64+32+:32] = sum;
+          end else begin
+            value[word*64+:32] = sum;
+          end
+          expected = atomic_reply(1'b0, half, word, old);
+          atomics_sent++;
+        end
+      end
       default: begin
         logic [63:0] old;
         old = value[word*64+:64];
@@ -819,6 +851,9 @@ module tb_bank;
           end
           if (pick < group_percent + atomic_percent) begin
             op = opcode_e'($urandom_range(int'(OP_LOAD), int'(OP_CAS)));
+            if ($urandom_range(0, 99) < fadd_percent) begin
+              op = OP_FADD;
+            end
           end else if (pick < group_percent + atomic_percent + write_percent) begin
             op = OP_WRITE;
           end else begin
@@ -1084,6 +1119,7 @@ module tb_bank;
     if (!$value$plusargs("atomic_percent=%d", atomic_percent)) atomic_percent = 0;
     if (!$value$plusargs("group_percent=%d", group_percent)) group_percent = 0;
     if (!$value$plusargs("hot_groups=%d", hot_groups)) hot_groups = 0;
+    if (!$value$plusargs("fadd_percent=%d", fadd_percent)) fadd_percent = 0;
     maintenance = $test$plusargs("maintenance");
     range_done_seen = 0;
     line_done_seen = 0;
