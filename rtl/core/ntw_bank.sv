@@ -225,29 +225,13 @@ module ntw_bank
   logic cancel_s2;
   logic queue_done_s2;
 
-  // walkers: one bias line operation and one range walk at a time, each with at most one pass
-  // in the pipeline
-  logic line_op_valid_q;
-  line_op_t line_op_q;
-  logic line_op_busy_q;
-  logic line_op_hold_q;
-  logic line_op_wait_q;
-  logic [EvictIdWidth-1:0] line_op_entry_q;
-  logic range_valid_q;
-  range_op_t range_q;
-  logic [SetIdxWidth:0] range_set_q;
-  logic range_busy_q;
-  logic range_hold_q;
-  logic [Cfg.evict_entries-1:0] range_entries_q;
-  logic walk_line_ready;
-  logic walk_range_ready;
+  // walkers
+  logic walk_issue_valid;
+  logic walk_issue_range;
+  line_op_e walk_issue_op;
+  logic [LineAddrWidth-1:0] walk_issue_line;
+  logic [SetIdxWidth-1:0] walk_issue_set;
   logic take_walk;
-
-  assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
-  assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
-      && (32'(range_set_q) < Cfg.num_sets);
-  assign bank_bias_op_ready = !line_op_valid_q;
-  assign bank_ctrl_range_ready = !range_valid_q;
 
   // s0 select: snoops, fills, replays, walkers, then queue entries
   logic issue_enable;
@@ -349,7 +333,7 @@ module ntw_bank
   assign take_replay = issue_enable && !split_go && !take_snoop && !take_fill
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0);
   assign take_walk = issue_enable && !split_go && !take_snoop && !take_fill && !take_replay
-      && (walk_line_ready || walk_range_ready);
+      && walk_issue_valid;
   assign take_request = split_go || (issue_enable && !split_active_q && !take_snoop && !take_fill
       && !take_replay && !take_walk && resources_free
       && (window_reissue ? !window_hold_q
@@ -387,10 +371,10 @@ module ntw_bank
       op_s0.fill_way = mshr_issue_fill_way;
     end else if (take_walk) begin
       op_s0.kind = OPK_WALK;
-      op_s0.walk_range = !walk_line_ready;
-      op_s0.walk_op = line_op_q.op;
-      op_s0.walk_set = SetIdxWidth'(range_set_q);
-      op_s0.entry.line_addr = line_op_q.line_addr;
+      op_s0.walk_range = walk_issue_range;
+      op_s0.walk_op = walk_issue_op;
+      op_s0.walk_set = walk_issue_set;
+      op_s0.entry.line_addr = walk_issue_line;
     end else if (take_replay) begin
       op_s0.kind = OPK_REQ;
       op_s0.from_replay = 1'b1;
@@ -729,14 +713,7 @@ module ntw_bank
     end
   end
 
-  // walker passes: a line operation acts on its line, a range pass on the first line of its set
-  // in the range that needs work
-  logic walk_s2;
-  logic walk_done_s2;
-  logic walk_owned_s2;
-  logic walk_retry_s2;
-  logic walk_wait_s2;
-  logic walk_next_set_s2;
+  // walker passes
   logic walk_evict_s2;
   logic walk_flush_s2;
   logic walk_tag_write_s2;
@@ -746,117 +723,64 @@ module ntw_bank
   line_state_e walk_state_s2;
   logic [LineAddrWidth-1:0] walk_line_s2;
   line_class_e walk_class_s2;
-  logic [Ways-1:0] range_match_s2;
-  logic [Ways-1:0] range_ready_s2;
   logic [Mshrs-1:0] mshr_bias_pending;
 
-  assign walk_s2 = op_s2_q.valid && (op_s2_q.kind == OPK_WALK);
-
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      logic [LineAddrWidth-1:0] way_line;
-      way_line = line_of(BankIdWidth'(BankId), set_s2_q, way_tag_s2[way], BankBits);
-      range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
-          && (way_line < range_q.end_line)
-          && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
-    end
-    range_ready_s2 = range_match_s2 & ~pending_ways_s2_q;
-  end
-
-  always_comb begin
-    walk_way_s2 = hit_way_s2;
-    for (int way = int'(Ways) - 1; way >= 0; way--) begin
-      if (op_s2_q.walk_range && range_ready_s2[way]) begin
-        walk_way_s2 = WayIdxWidth'(way);
-      end
-    end
-  end
-
-  assign walk_tag_s2 = op_s2_q.walk_range ? way_tag_s2[walk_way_s2] : tag_s2_q;
-  assign walk_state_s2 = op_s2_q.walk_range ? way_state_s2[walk_way_s2] : hit_state_s2;
-  assign walk_line_s2 = line_of(BankIdWidth'(BankId), set_s2_q, walk_tag_s2, BankBits);
-  assign walk_class_s2 = (walk_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
-      walk_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
-  ) ? LC_HOST_BIAS : LC_HOST_MEM);
-
-  always_comb begin
-    logic dirty;
-    logic present;
-    walk_done_s2 = 1'b0;
-    walk_owned_s2 = 1'b0;
-    walk_retry_s2 = 1'b0;
-    walk_wait_s2 = 1'b0;
-    walk_next_set_s2 = 1'b0;
-    walk_evict_s2 = 1'b0;
-    walk_flush_s2 = 1'b0;
-    walk_tag_write_s2 = 1'b0;
-    walk_tag_state_s2 = LS_I;
-    walk_alloc_s2 = 1'b0;
-    walk_alloc_upgrade_s2 = 1'b0;
-    dirty = walk_state_s2 inside {LS_M, LS_DD};
-    present = op_s2_q.walk_range ? (range_ready_s2 != '0) : hit_s2;
-
-    if (walk_s2 && op_s2_q.walk_range) begin
-      if (range_ready_s2 == '0) begin
-        walk_retry_s2 = (range_match_s2 != '0);
-        walk_next_set_s2 = (range_match_s2 == '0);
-      end else if (dirty && (evict_free_count == '0)) begin
-        walk_retry_s2 = 1'b1;
-      end else begin
-        walk_tag_write_s2 = 1'b1;
-        walk_evict_s2 = dirty && range_q.invalidate;
-        walk_flush_s2 = dirty && !range_q.invalidate;
-        walk_tag_state_s2 = range_q.invalidate ? LS_I : ((walk_state_s2 == LS_DD) ? LS_DC : LS_E);
-      end
-    end else if (walk_s2) begin
-      // a miss still waiting for its bias has sent nothing and holds no data, so an invalidate
-      // passes over it
-      if ((mshr_live_s2 && !((op_s2_q.walk_op == LOP_INVALIDATE)
-                              && mshr_bias_pending[mshr_match_index_s2_q])) || evict_live_s2) begin
-        walk_retry_s2 = 1'b1;
-      end else begin
-        unique case (op_s2_q.walk_op)
-          LOP_INVALIDATE, LOP_FLUSH: begin
-            if (present && dirty && (evict_free_count == '0)) begin
-              walk_retry_s2 = 1'b1;
-            end else if (present) begin
-              walk_tag_write_s2 = 1'b1;
-              walk_evict_s2 = dirty && (op_s2_q.walk_op == LOP_INVALIDATE);
-              walk_flush_s2 = dirty && (op_s2_q.walk_op == LOP_FLUSH);
-              walk_tag_state_s2 = (op_s2_q.walk_op == LOP_INVALIDATE) ? LS_I
-                  : ((walk_state_s2 == LS_DD) ? LS_DC : ((walk_state_s2 == LS_M) ? LS_E
-                                                         : walk_state_s2));
-              walk_wait_s2 = dirty;
-              walk_done_s2 = !dirty;
-            end else begin
-              walk_done_s2 = 1'b1;
-            end
-          end
-          LOP_ACQUIRE: begin
-            if (present && (hit_state_s2 != LS_S)) begin
-              walk_done_s2  = 1'b1;
-              walk_owned_s2 = 1'b1;
-            end else if (present) begin
-              walk_alloc_s2 = 1'b1;
-              walk_alloc_upgrade_s2 = 1'b1;
-              walk_retry_s2 = 1'b1;
-            end else if (!victim_valid_s2 || (victim_dirty_s2 && (evict_free_count == '0))) begin
-              walk_retry_s2 = 1'b1;
-            end else begin
-              walk_alloc_s2 = 1'b1;
-              walk_retry_s2 = 1'b1;
-            end
-          end
-          default: begin
-            walk_done_s2 = 1'b1;
-            walk_owned_s2 = present && (hit_state_s2 != LS_S);
-            walk_tag_write_s2 = present && (hit_state_s2 inside {LS_E, LS_M});
-            walk_tag_state_s2 = (hit_state_s2 == LS_M) ? LS_DD : LS_DC;
-          end
-        endcase
-      end
-    end
-  end
+  ntw_bank_walker #(
+      .Cfg(Cfg),
+      .BankId(BankId)
+  ) u_walker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_bank_devmem_base(ctrl_bank_devmem_base),
+      .ctrl_bank_devmem_limit(ctrl_bank_devmem_limit),
+      .bias_bank_op_valid(bias_bank_op_valid),
+      .bank_bias_op_ready(bank_bias_op_ready),
+      .bias_bank_op(bias_bank_op),
+      .bank_bias_op_done_valid(bank_bias_op_done_valid),
+      .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .ctrl_bank_range_valid(ctrl_bank_range_valid),
+      .bank_ctrl_range_ready(bank_ctrl_range_ready),
+      .ctrl_bank_range(ctrl_bank_range),
+      .bank_ctrl_range_done(bank_ctrl_range_done),
+      .walk_issue_valid(walk_issue_valid),
+      .walk_issue_range(walk_issue_range),
+      .walk_issue_op(walk_issue_op),
+      .walk_issue_line(walk_issue_line),
+      .walk_issue_set(walk_issue_set),
+      .issue_walk_take_s0(take_walk),
+      .walk_wake(window_wake),
+      .walk_valid_s2(op_s2_q.valid && (op_s2_q.kind == OPK_WALK)),
+      .walk_range_s2(op_s2_q.walk_range),
+      .walk_op_s2(op_s2_q.walk_op),
+      .set_s2(set_s2_q),
+      .tag_s2(tag_s2_q),
+      .way_state_s2(way_state_s2),
+      .way_tag_s2(way_tag_s2),
+      .pending_ways_s2(pending_ways_s2_q),
+      .hit_s2(hit_s2),
+      .hit_way_s2(hit_way_s2),
+      .hit_state_s2(hit_state_s2),
+      .mshr_live_s2(mshr_live_s2),
+      .mshr_bias_wait_s2(mshr_bias_pending[mshr_match_index_s2_q]),
+      .evict_live_s2(evict_live_s2),
+      .evict_free_s2(evict_free_count != '0),
+      .victim_valid_s2(victim_valid_s2),
+      .victim_dirty_s2(victim_dirty_s2),
+      .evict_alloc_entry_s2(evict_alloc_entry_s2),
+      .evict_release_valid(evict_release_valid),
+      .evict_release_entry(evict_release_entry),
+      .walk_evict_s2(walk_evict_s2),
+      .walk_flush_s2(walk_flush_s2),
+      .walk_tag_write_s2(walk_tag_write_s2),
+      .walk_tag_state_s2(walk_tag_state_s2),
+      .walk_way_s2(walk_way_s2),
+      .walk_tag_s2(walk_tag_s2),
+      .walk_state_s2(walk_state_s2),
+      .walk_line_s2(walk_line_s2),
+      .walk_class_s2(walk_class_s2),
+      .walk_alloc_s2(walk_alloc_s2),
+      .walk_alloc_upgrade_s2(walk_alloc_upgrade_s2)
+  );
 
   // tag write: written line, cleared victim, filled line or snooped state
   always_comb begin
@@ -1619,114 +1543,5 @@ module ntw_bank
 
   assign bank_ctrl_err_valid = ((ce_s5 | ue_s5) != '0) || tag_err_s3_q;
   assign bank_ctrl_err = ((ce_s5 | ue_s5) != '0) ? data_err_rec_s5 : tag_err_rec_s3_q;
-
-  // walker state
-  logic line_op_done_q;
-  logic line_op_owned_q;
-  logic range_done_q;
-  logic [Cfg.evict_entries-1:0] release_mask;
-
-  always_comb begin
-    release_mask = '0;
-    if (evict_release_valid) begin
-      release_mask[evict_release_entry] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_op_valid_q <= 1'b0;
-      line_op_busy_q <= 1'b0;
-      line_op_hold_q <= 1'b0;
-      line_op_wait_q <= 1'b0;
-      line_op_entry_q <= '0;
-      line_op_done_q <= 1'b0;
-      line_op_owned_q <= 1'b0;
-      range_valid_q <= 1'b0;
-      range_set_q <= '0;
-      range_busy_q <= 1'b0;
-      range_hold_q <= 1'b0;
-      range_entries_q <= '0;
-      range_done_q <= 1'b0;
-    end else begin
-      line_op_done_q <= 1'b0;
-      line_op_owned_q <= 1'b0;
-      range_done_q <= 1'b0;
-
-      // bias line operation
-      if (bias_bank_op_valid && bank_bias_op_ready) begin
-        line_op_valid_q <= 1'b1;
-      end
-      if (take_walk && walk_line_ready) begin
-        line_op_busy_q <= 1'b1;
-      end
-      if (window_wake) begin
-        line_op_hold_q <= 1'b0;
-      end
-      if (walk_s2 && !op_s2_q.walk_range) begin
-        line_op_busy_q <= 1'b0;
-        if (walk_retry_s2) begin
-          line_op_hold_q <= 1'b1;
-        end
-        if (walk_wait_s2) begin
-          line_op_wait_q  <= 1'b1;
-          line_op_entry_q <= evict_alloc_entry_s2;
-        end
-        if (walk_done_s2) begin
-          line_op_valid_q <= 1'b0;
-          line_op_done_q  <= 1'b1;
-          line_op_owned_q <= walk_owned_s2;
-        end
-      end
-      if (line_op_wait_q && evict_release_valid && (evict_release_entry == line_op_entry_q)) begin
-        line_op_wait_q  <= 1'b0;
-        line_op_valid_q <= 1'b0;
-        line_op_done_q  <= 1'b1;
-      end
-
-      // range walk
-      if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
-        range_valid_q <= 1'b1;
-        range_set_q <= '0;
-        range_entries_q <= '0;
-      end
-      if (take_walk && !walk_line_ready) begin
-        range_busy_q <= 1'b1;
-      end
-      if (window_wake) begin
-        range_hold_q <= 1'b0;
-      end
-      range_entries_q <= (range_entries_q & ~release_mask)
-          | ((walk_s2 && op_s2_q.walk_range && (walk_evict_s2 || walk_flush_s2))
-             ? (Cfg.evict_entries'(1) << evict_alloc_entry_s2) : '0);
-      if (walk_s2 && op_s2_q.walk_range) begin
-        range_busy_q <= 1'b0;
-        if (walk_retry_s2) begin
-          range_hold_q <= 1'b1;
-        end
-        if (walk_next_set_s2) begin
-          range_set_q <= range_set_q + 1'b1;
-        end
-      end
-      if (range_valid_q && !range_busy_q && (32'(range_set_q) >= Cfg.num_sets)
-          && (range_entries_q == '0) && !(ctrl_bank_range_valid && bank_ctrl_range_ready)) begin
-        range_valid_q <= 1'b0;
-        range_done_q  <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bias_bank_op_valid && bank_bias_op_ready) begin
-      line_op_q <= bias_bank_op;
-    end
-    if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
-      range_q <= ctrl_bank_range;
-    end
-  end
-
-  assign bank_bias_op_done_valid = line_op_done_q;
-  assign bank_bias_op_done_owned = line_op_owned_q;
-  assign bank_ctrl_range_done = range_done_q;
 
 endmodule

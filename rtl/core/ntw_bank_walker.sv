@@ -1,0 +1,334 @@
+module ntw_bank_walker
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    parameter int unsigned BankId = 0,
+    localparam int unsigned Ways = Cfg.num_ways,
+    localparam int unsigned BankBits = $clog2(Cfg.num_banks)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [LineAddrWidth-1:0] ctrl_bank_devmem_base,
+    input logic [LineAddrWidth-1:0] ctrl_bank_devmem_limit,
+
+    // bias line operations
+    input logic bias_bank_op_valid,
+    output logic bank_bias_op_ready,
+    input line_op_t bias_bank_op,
+    output logic bank_bias_op_done_valid,
+    output logic bank_bias_op_done_owned,
+
+    // range flush and invalidate
+    input logic ctrl_bank_range_valid,
+    output logic bank_ctrl_range_ready,
+    input range_op_t ctrl_bank_range,
+    output logic bank_ctrl_range_done,
+
+    // s0 pass
+    output logic walk_issue_valid,
+    output logic walk_issue_range,
+    output line_op_e walk_issue_op,
+    output logic [LineAddrWidth-1:0] walk_issue_line,
+    output logic [SetIdxWidth-1:0] walk_issue_set,
+    input logic issue_walk_take_s0,
+    input logic walk_wake,
+
+    // s2 view of the pass
+    input logic walk_valid_s2,
+    input logic walk_range_s2,
+    input line_op_e walk_op_s2,
+    input logic [SetIdxWidth-1:0] set_s2,
+    input logic [LineTagWidth-1:0] tag_s2,
+    input line_state_e [Ways-1:0] way_state_s2,
+    input logic [Ways-1:0][LineTagWidth-1:0] way_tag_s2,
+    input logic [Ways-1:0] pending_ways_s2,
+    input logic hit_s2,
+    input logic [WayIdxWidth-1:0] hit_way_s2,
+    input line_state_e hit_state_s2,
+    input logic mshr_live_s2,
+    input logic mshr_bias_wait_s2,
+    input logic evict_live_s2,
+    input logic evict_free_s2,
+    input logic victim_valid_s2,
+    input logic victim_dirty_s2,
+    input logic [EvictIdWidth-1:0] evict_alloc_entry_s2,
+    input logic evict_release_valid,
+    input logic [EvictIdWidth-1:0] evict_release_entry,
+
+    // s2 actions
+    output logic walk_evict_s2,
+    output logic walk_flush_s2,
+    output logic walk_tag_write_s2,
+    output line_state_e walk_tag_state_s2,
+    output logic [WayIdxWidth-1:0] walk_way_s2,
+    output logic [LineTagWidth-1:0] walk_tag_s2,
+    output line_state_e walk_state_s2,
+    output logic [LineAddrWidth-1:0] walk_line_s2,
+    output line_class_e walk_class_s2,
+    output logic walk_alloc_s2,
+    output logic walk_alloc_upgrade_s2
+);
+
+  function automatic logic in_devmem(input logic [LineAddrWidth-1:0] line_addr,
+                                     input logic [LineAddrWidth-1:0] base,
+                                     input logic [LineAddrWidth-1:0] limit);
+    return (line_addr >= base) && (line_addr < limit);
+  endfunction
+
+  // walkers: one bias line operation and one range walk at a time, each with at most one pass
+  // in the pipeline
+  logic line_op_valid_q;
+  line_op_t line_op_q;
+  logic line_op_busy_q;
+  logic line_op_hold_q;
+  logic line_op_wait_q;
+  logic [EvictIdWidth-1:0] line_op_entry_q;
+  logic range_valid_q;
+  range_op_t range_q;
+  logic [SetIdxWidth:0] range_set_q;
+  logic range_busy_q;
+  logic range_hold_q;
+  logic [Cfg.evict_entries-1:0] range_entries_q;
+  logic walk_line_ready;
+  logic walk_range_ready;
+
+  assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
+  assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
+      && (32'(range_set_q) < Cfg.num_sets);
+  assign bank_bias_op_ready = !line_op_valid_q;
+  assign bank_ctrl_range_ready = !range_valid_q;
+  assign walk_issue_valid = walk_line_ready || walk_range_ready;
+  assign walk_issue_range = !walk_line_ready;
+  assign walk_issue_op = line_op_q.op;
+  assign walk_issue_line = line_op_q.line_addr;
+  assign walk_issue_set = SetIdxWidth'(range_set_q);
+
+  // walker passes: a line operation acts on its line, a range pass on the first line of its set
+  // in the range that needs work
+  logic walk_s2;
+  logic walk_done_s2;
+  logic walk_owned_s2;
+  logic walk_retry_s2;
+  logic walk_wait_s2;
+  logic walk_next_set_s2;
+  logic [Ways-1:0] range_match_s2;
+  logic [Ways-1:0] range_ready_s2;
+
+  assign walk_s2 = walk_valid_s2;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      logic [LineAddrWidth-1:0] way_line;
+      way_line = line_of(BankIdWidth'(BankId), set_s2, way_tag_s2[way], BankBits);
+      range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
+          && (way_line < range_q.end_line)
+          && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
+    end
+    range_ready_s2 = range_match_s2 & ~pending_ways_s2;
+  end
+
+  always_comb begin
+    walk_way_s2 = hit_way_s2;
+    for (int way = int'(Ways) - 1; way >= 0; way--) begin
+      if (walk_range_s2 && range_ready_s2[way]) begin
+        walk_way_s2 = WayIdxWidth'(way);
+      end
+    end
+  end
+
+  assign walk_tag_s2 = walk_range_s2 ? way_tag_s2[walk_way_s2] : tag_s2;
+  assign walk_state_s2 = walk_range_s2 ? way_state_s2[walk_way_s2] : hit_state_s2;
+  assign walk_line_s2 = line_of(BankIdWidth'(BankId), set_s2, walk_tag_s2, BankBits);
+  assign walk_class_s2 = (walk_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
+      walk_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
+  ) ? LC_HOST_BIAS : LC_HOST_MEM);
+
+  always_comb begin
+    logic dirty;
+    logic present;
+    walk_done_s2 = 1'b0;
+    walk_owned_s2 = 1'b0;
+    walk_retry_s2 = 1'b0;
+    walk_wait_s2 = 1'b0;
+    walk_next_set_s2 = 1'b0;
+    walk_evict_s2 = 1'b0;
+    walk_flush_s2 = 1'b0;
+    walk_tag_write_s2 = 1'b0;
+    walk_tag_state_s2 = LS_I;
+    walk_alloc_s2 = 1'b0;
+    walk_alloc_upgrade_s2 = 1'b0;
+    dirty = walk_state_s2 inside {LS_M, LS_DD};
+    present = walk_range_s2 ? (range_ready_s2 != '0) : hit_s2;
+
+    if (walk_s2 && walk_range_s2) begin
+      if (range_ready_s2 == '0) begin
+        walk_retry_s2 = (range_match_s2 != '0);
+        walk_next_set_s2 = (range_match_s2 == '0);
+      end else if (dirty && !evict_free_s2) begin
+        walk_retry_s2 = 1'b1;
+      end else begin
+        walk_tag_write_s2 = 1'b1;
+        walk_evict_s2 = dirty && range_q.invalidate;
+        walk_flush_s2 = dirty && !range_q.invalidate;
+        walk_tag_state_s2 = range_q.invalidate ? LS_I : ((walk_state_s2 == LS_DD) ? LS_DC : LS_E);
+      end
+    end else if (walk_s2) begin
+      // a miss still waiting for its bias has sent nothing and holds no data, so an invalidate
+      // passes over it
+      if ((mshr_live_s2 && !((walk_op_s2 == LOP_INVALIDATE)
+                              && mshr_bias_wait_s2)) || evict_live_s2) begin
+        walk_retry_s2 = 1'b1;
+      end else begin
+        unique case (walk_op_s2)
+          LOP_INVALIDATE, LOP_FLUSH: begin
+            if (present && dirty && !evict_free_s2) begin
+              walk_retry_s2 = 1'b1;
+            end else if (present) begin
+              walk_tag_write_s2 = 1'b1;
+              walk_evict_s2 = dirty && (walk_op_s2 == LOP_INVALIDATE);
+              walk_flush_s2 = dirty && (walk_op_s2 == LOP_FLUSH);
+              walk_tag_state_s2 = (walk_op_s2 == LOP_INVALIDATE) ? LS_I
+                  : ((walk_state_s2 == LS_DD) ? LS_DC : ((walk_state_s2 == LS_M) ? LS_E
+                                                         : walk_state_s2));
+              walk_wait_s2 = dirty;
+              walk_done_s2 = !dirty;
+            end else begin
+              walk_done_s2 = 1'b1;
+            end
+          end
+          LOP_ACQUIRE: begin
+            if (present && (hit_state_s2 != LS_S)) begin
+              walk_done_s2  = 1'b1;
+              walk_owned_s2 = 1'b1;
+            end else if (present) begin
+              walk_alloc_s2 = 1'b1;
+              walk_alloc_upgrade_s2 = 1'b1;
+              walk_retry_s2 = 1'b1;
+            end else if (!victim_valid_s2 || (victim_dirty_s2 && !evict_free_s2)) begin
+              walk_retry_s2 = 1'b1;
+            end else begin
+              walk_alloc_s2 = 1'b1;
+              walk_retry_s2 = 1'b1;
+            end
+          end
+          default: begin
+            walk_done_s2 = 1'b1;
+            walk_owned_s2 = present && (hit_state_s2 != LS_S);
+            walk_tag_write_s2 = present && (hit_state_s2 inside {LS_E, LS_M});
+            walk_tag_state_s2 = (hit_state_s2 == LS_M) ? LS_DD : LS_DC;
+          end
+        endcase
+      end
+    end
+  end
+
+  // walker state
+  logic line_op_done_q;
+  logic line_op_owned_q;
+  logic range_done_q;
+  logic [Cfg.evict_entries-1:0] release_mask;
+
+  always_comb begin
+    release_mask = '0;
+    if (evict_release_valid) begin
+      release_mask[evict_release_entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_op_valid_q <= 1'b0;
+      line_op_busy_q <= 1'b0;
+      line_op_hold_q <= 1'b0;
+      line_op_wait_q <= 1'b0;
+      line_op_entry_q <= '0;
+      line_op_done_q <= 1'b0;
+      line_op_owned_q <= 1'b0;
+      range_valid_q <= 1'b0;
+      range_set_q <= '0;
+      range_busy_q <= 1'b0;
+      range_hold_q <= 1'b0;
+      range_entries_q <= '0;
+      range_done_q <= 1'b0;
+    end else begin
+      line_op_done_q <= 1'b0;
+      line_op_owned_q <= 1'b0;
+      range_done_q <= 1'b0;
+
+      // bias line operation
+      if (bias_bank_op_valid && bank_bias_op_ready) begin
+        line_op_valid_q <= 1'b1;
+      end
+      if (issue_walk_take_s0 && walk_line_ready) begin
+        line_op_busy_q <= 1'b1;
+      end
+      if (walk_wake) begin
+        line_op_hold_q <= 1'b0;
+      end
+      if (walk_s2 && !walk_range_s2) begin
+        line_op_busy_q <= 1'b0;
+        if (walk_retry_s2) begin
+          line_op_hold_q <= 1'b1;
+        end
+        if (walk_wait_s2) begin
+          line_op_wait_q  <= 1'b1;
+          line_op_entry_q <= evict_alloc_entry_s2;
+        end
+        if (walk_done_s2) begin
+          line_op_valid_q <= 1'b0;
+          line_op_done_q  <= 1'b1;
+          line_op_owned_q <= walk_owned_s2;
+        end
+      end
+      if (line_op_wait_q && evict_release_valid && (evict_release_entry == line_op_entry_q)) begin
+        line_op_wait_q  <= 1'b0;
+        line_op_valid_q <= 1'b0;
+        line_op_done_q  <= 1'b1;
+      end
+
+      // range walk
+      if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
+        range_valid_q <= 1'b1;
+        range_set_q <= '0;
+        range_entries_q <= '0;
+      end
+      if (issue_walk_take_s0 && !walk_line_ready) begin
+        range_busy_q <= 1'b1;
+      end
+      if (walk_wake) begin
+        range_hold_q <= 1'b0;
+      end
+      range_entries_q <= (range_entries_q & ~release_mask)
+          | ((walk_s2 && walk_range_s2 && (walk_evict_s2 || walk_flush_s2))
+             ? (Cfg.evict_entries'(1) << evict_alloc_entry_s2) : '0);
+      if (walk_s2 && walk_range_s2) begin
+        range_busy_q <= 1'b0;
+        if (walk_retry_s2) begin
+          range_hold_q <= 1'b1;
+        end
+        if (walk_next_set_s2) begin
+          range_set_q <= range_set_q + 1'b1;
+        end
+      end
+      if (range_valid_q && !range_busy_q && (32'(range_set_q) >= Cfg.num_sets)
+          && (range_entries_q == '0) && !(ctrl_bank_range_valid && bank_ctrl_range_ready)) begin
+        range_valid_q <= 1'b0;
+        range_done_q  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bias_bank_op_valid && bank_bias_op_ready) begin
+      line_op_q <= bias_bank_op;
+    end
+    if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
+      range_q <= ctrl_bank_range;
+    end
+  end
+
+  assign bank_bias_op_done_valid = line_op_done_q;
+  assign bank_bias_op_done_owned = line_op_owned_q;
+  assign bank_ctrl_range_done = range_done_q;
+
+endmodule
