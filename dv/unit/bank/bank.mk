@@ -49,7 +49,7 @@ BANK_ARGS_hot_line := +requests=4000 +sets=1 +tags=2 +atomic_percent=40 +write_p
 BANK_ARGS_hot_word := +hot_groups=2000 +requests=200 +sets=1 +tags=2 +device_percent=100 \
   +ready_percent=100 +max_delay=8
 BANK_ARGS_maintenance := +requests=2000 +sets=2 +tags=12 +atomic_percent=20 +write_percent=40 \
-  +maintenance
+  +maintenance +require0=acquire_fetch +require1=walk_writeback
 BANK_ARGS_maintenance_snoops := +requests=2000 +sets=1 +tags=10 +atomic_percent=20 \
-  +write_percent=40 +snoop_permille=40 +maintenance
+  +write_percent=40 +snoop_permille=40 +maintenance +require0=walk_writeback +require1=snoop_park
 BANK_ARGS_fadd := +requests=2000 +sets=2 +tags=4 +atomic_percent=40 +fadd_percent=50

@@ -949,6 +949,8 @@ module tb_bank;
       count_event("snoop_park", dut.do_snoop_park_s2);
       count_event("snoop_defer", dut.do_snoop_defer_s2);
       count_event("group_split", dut.split_go);
+      count_event("acquire_fetch", dut.walk_alloc_s2);
+      count_event("walk_writeback", dut.walk_evict_s2 || dut.walk_flush_s2);
     end
   end
 
@@ -1034,15 +1036,53 @@ module tb_bank;
     end
   endtask
 
+  // host-to-device steps on every host-bias line of the pool: acquire, then move to device
+  // states; both must report the line owned
+  task automatic line_acquires();
+    foreach (pool[index]) begin
+      line_t line;
+      line = pool[index];
+      if (!is_devmem(line) || page_device_bias(line[LineAddrWidth-1-:PageAddrWidth])) begin
+        continue;
+      end
+      line_operation(LOP_ACQUIRE, line, 1);
+      line_operation(LOP_TO_DEVICE, line, 1);
+    end
+  endtask
+
+  task automatic line_operation(input line_op_e op, input line_t line, input bit owned);
+    longint unsigned start;
+    bias_bank_op = '{op: op, line_addr: line};
+    bias_bank_op_valid = 1'b1;
+    while (!bank_bias_op_ready) @(negedge clk);
+    @(negedge clk);
+    bias_bank_op_valid = 1'b0;
+    start = cycle;
+    while (!line_done_seen) begin
+      @(negedge clk);
+      if (cycle - start > StallLimit) begin
+        fail($sformatf("line operation %0d on %h did not complete", op, line));
+        return;
+      end
+    end
+    line_done_seen = 0;
+    checks++;
+    if (line_done_owned != owned) begin
+      fail($sformatf("line operation %0d on %h reported owned %0d", op, line, line_done_owned));
+    end
+  endtask
+
   bit range_done_seen;
   bit line_done_seen;
+  bit line_done_owned;
 
   always @(posedge clk) begin
     if (rst_n && bank_ctrl_range_done) begin
       range_done_seen = 1;
     end
     if (rst_n && bank_bias_op_done_valid) begin
-      line_done_seen = 1;
+      line_done_seen  = 1;
+      line_done_owned = bank_bias_op_done_owned;
     end
   end
 
@@ -1174,6 +1214,7 @@ module tb_bank;
     drain("snoops");
     if (maintenance) begin
       line_invalidates();
+      line_acquires();
       range_walk(0);
       random_traffic(num_requests / 4);
       drain("traffic after flush");
