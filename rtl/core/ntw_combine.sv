@@ -78,6 +78,11 @@ module ntw_combine
 
   localparam word_map_t IdentityMap = '0;
 
+  // three levels reach eight members; lanes need an even word
+  if ((Inputs > (1 << Levels)) || (Inputs < 1) || (Width < 4) || ((Width % 2) != 0)) begin : g_bad_size
+    $error("ntw_combine supports 1 to 8 inputs and an even width of at least 4");
+  end
+
   function automatic logic word_mode(input key_t key);
     return (key.family inside {FAM_ADD, FAM_SCLAMP, FAM_UCLAMP}) && !key.two_lane;
   endfunction

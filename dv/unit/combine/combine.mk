@@ -5,9 +5,9 @@ COMBINE_MAP_RTL := rtl/ntw_pkg.sv rtl/core/ntw_map_apply.sv rtl/core/ntw_map_com
 COMBINE_TB_PKG := dv/unit/combine/combine_model_pkg.sv dv/unit/combine/combine_encode_pkg.sv
 COMBINE_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   --build-jobs 2
-# a checker assertion ends the run before the testbench can print its verdict
 COMBINE_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+# a checker assertion ends a run before the testbench prints its verdict, so make prints it
 combine-map-%: $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) dv/unit/combine/tb_map.sv
 	mkdir -p $(COMBINE_BUILD)/map$*
 	$(VERILATOR) $(COMBINE_VFLAGS) --top-module tb_map -GWidth=$* --Mdir $(COMBINE_BUILD)/map$* \
