@@ -174,7 +174,8 @@ Each figure below was produced by the flow's synthesis step followed by
 ``syn/timing.tcl``, which are the two steps of ``make synth-<top>``. Slack is
 the worst setup slack at WC with ideal clocks and no wire load, before
 placement. Levels count the cells between the launching and capturing flop or
-port. Full size means the large build's configuration.
+port. A unit runs in the large build's configuration unless the table gives
+parameters, which were set through ``NTW_PARAMS``.
 
 .. list-table::
    :header-rows: 1
@@ -228,6 +229,13 @@ port. Full size means the large build's configuration.
      - 304
      - (reduced size, for layout)
      -
+   * - ``ntw_bank_router`` at ``Cfg CfgSmall``
+     - 332,838
+     - 47,010
+     - 0
+     - 532
+     - ``port_router_bank`` to ``router_port_ready``
+     - 15
    * - ``ntw_tag_pipe``
      - 39,748
      - 4,093
@@ -255,11 +263,52 @@ figure is pessimistic before placement.
 (``storage_q`` in ``ntw_bank_queue``, 8 x 761 bits) is inferred as a memory of
 more than 4,096 bits, which the flow refuses. The queue takes two entries per
 cycle, so it cannot be a one-write macro and must be written as flops that
-Yosys does not infer as a memory.
+Yosys does not infer as a memory. The row above comes from the small build's
+configuration with the flow's memory limit raised to 16,384 bits on the
+command line (``SYNTH_MEMORY_MAX_BITS=16384``), which ``make synth`` does not
+do. Its queues alone hold 48,704 bits of flops. Its worst path runs from an
+input port to an output port, so ``router_port_ready`` depends in the same
+cycle on ``port_router_bank``.
 
 Layout
 ------
 
-One layout of ``ntw_combine`` at ``Width 16`` was started with two cores. How
-far it got is stated below, and no layout has been completed yet, so ``make
-pnr`` has not passed.
+One layout of ``ntw_combine`` at ``Width 16`` has been run with two cores,
+with the same configuration and steps as ``make pnr-ntw_combine``. It reached
+detailed routing, which had not finished when this was written, so ``make pnr``
+has not passed for any unit. The slack figures below come from the flow's own
+stage reports, at WC with placement or global routing parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - WC setup slack (ps)
+     - Note
+   * - Floorplan
+     - 24,936
+     - 304
+     - 40% utilization
+   * - Detailed placement
+     - 25,194
+     - -50
+     - before clock tree synthesis and repair
+   * - Clock tree
+     - 25,194
+     - 33
+     -
+   * - Global routing
+     - 25,194
+     - 4.6
+     - no hold violation, minimum period 3.120 ns
+
+Not run
+-------
+
+``make synth`` of the full-size design (``ntw_large``) has not been run to
+completion. It was started once and stopped during elaboration, so that the
+layout above could keep the machine. Every bank holds the full-width
+``ntw_combine`` (85,022 cells) and at least 406 macros (384 for the data array
+and 22 for the tags). ``make pnr`` of ``ntw_atomic_alu`` and the gate-level
+simulation of a routed netlist have not been run.

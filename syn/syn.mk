@@ -1,17 +1,8 @@
-# synthesis and layout with the OpenROAD flow in $FLOW_HOME
-#
-#   make synth                      full-size design, synthesized and timed
-#   make synth-<top>                one unit or build, same checks
-#   make pnr                        every design of NTW_PNR_UNITS to routing
-#   make pnr-<top>                  one unit to routing
-#
-# NTW_PNR_PARAMS_<top> sets the reduced size of a top for layout, as
-# parameter name value pairs; synthesis always takes the full size.
-
 NTW_SYNTH_TOP ?= ntw_large
 NTW_PNR_UNITS ?= ntw_combine ntw_atomic_alu
 
-# ntw_combine is past 40,000 cells at full width
+# reduced sizes for layout, as parameter name value pairs; ntw_combine is past
+# 40,000 cells at full width
 NTW_PNR_PARAMS_ntw_combine ?= Width 16
 
 NTW_NUM_CORES ?= 2

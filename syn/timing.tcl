@@ -1,8 +1,6 @@
-# Timing and routing summary of one flow result, run by the flow's `run`
-# target. NTW_STAGE is synth or route. The summary goes to
-# $REPORTS_DIR/ntw_<stage>.rpt as one "name value" line per figure and ends
-# with "complete 1"; the make rules read nothing else, so a summary cut short
-# by an error fails them.
+# The summary holds one "name value" line per figure and ends with
+# "complete 1". The make rules read only the summary, so one cut short by an
+# error fails them.
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(NTW_STAGE)
