@@ -124,6 +124,7 @@ module ntw_bank
     logic error;
     logic atomic;
     logic cas;
+    logic fadd;
     logic [SetIdxWidth-1:0] set;
     logic [WayIdxWidth-1:0] way;
     logic [WordIdxWidth-1:0] word;
@@ -214,6 +215,7 @@ module ntw_bank
   logic mshr_issue_replay_valid;
   logic [MshrIndexWidth-1:0] mshr_issue_replay_index;
   logic [Ports-1:0] mshr_issue_replay_ports;
+  logic mshr_issue_replay_fadd;
   logic [MshrCountWidth-1:0] mshr_free_count;
   logic [ReplayCountWidth-1:0] replay_free_count;
   logic [Mshrs-1:0] mshr_valid;
@@ -269,7 +271,25 @@ module ntw_bank
   logic [Ports-1:0] reserve_ports_s0;
   op_t op_s0;
 
-  assign issue_enable = sweep_done && !wb_almost_full;
+  // an fp32 add writes its word FaddLatency cycles after s5, so the cycles behind it stay empty:
+  // the write takes the free s6 slot and the next operation on the word sees the sum
+  logic [$clog2(FaddLatency+1)-1:0] fadd_hold_q;
+  logic fadd_issue_s0;
+
+  assign issue_enable = sweep_done && !wb_almost_full && (fadd_hold_q == '0);
+  assign fadd_issue_s0 = (take_replay && mshr_issue_replay_fadd)
+      || (take_request && !request_entry.is_group
+          && (request_entry.member[request_entry.port].op == OP_FADD));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fadd_hold_q <= '0;
+    end else if (fadd_issue_s0) begin
+      fadd_hold_q <= ($clog2(FaddLatency + 1))'(FaddLatency);
+    end else if (fadd_hold_q != '0) begin
+      fadd_hold_q <= fadd_hold_q - 1'b1;
+    end
+  end
 
   assign window_reissue = (window_issued_q != window_count_q);
   assign window_issue_slot = window_head_q + WindowPtrWidth'(window_issued_q);
@@ -591,6 +611,7 @@ module ntw_bank
   logic req_s2;
   logic atomic_s2;
   logic error_op_s2;
+  logic fadd_s2;
   logic own_s2;
   logic mshr_live_s2;
   logic evict_live_s2;
@@ -626,7 +647,9 @@ module ntw_bank
   assign op_code_s2 = op_s2_q.entry.member[op_s2_q.entry.port].op;
   assign req_s2 = op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_REQ);
   assign atomic_s2 = op_s2_q.entry.is_group || is_atomic(op_code_s2);
-  assign error_op_s2 = !op_s2_q.entry.is_group && (op_code_s2 inside {OP_FADD, OP_RSVD});
+  assign error_op_s2 = !op_s2_q.entry.is_group && ((op_code_s2 == OP_RSVD)
+      || ((op_code_s2 == OP_FADD) && op_s2_q.entry.member[op_s2_q.entry.port].size64));
+  assign fadd_s2 = !op_s2_q.entry.is_group && (op_code_s2 == OP_FADD);
   assign own_s2 = op_s2_q.entry.is_group || (needs_own(op_code_s2) && !error_op_s2);
   assign mshr_live_s2 = mshr_match_s2_q && mshr_valid[mshr_match_index_s2_q];
 
@@ -834,6 +857,7 @@ module ntw_bank
       late_s2.error = error_op_s2;
       late_s2.atomic = atomic_s2 && !late_s2.error;
       late_s2.cas = !op_s2_q.entry.is_group && (op_code_s2 == OP_CAS);
+      late_s2.fadd = fadd_s2;
     end
     if (do_evict_alloc_s2) begin
       late_s2.valid = 1'b1;
@@ -1030,7 +1054,12 @@ module ntw_bank
   logic [Ports-1:0][MapBits-1:0] prefix_map_s6_q;
   logic [WordIdxWidth-1:0] cas_compare_word_s5;
 
-  // the fp32 lane is not used by this bank, and the reply ports come from the stage registers
+  logic alu_fadd_done_valid;
+  logic [KeyWidth-1:0] alu_fadd_done_key;
+  logic [WordWidth-1:0] alu_fadd_done_word;
+  logic alu_fadd_done_poison;
+  // the fp32 busy outputs are not needed because the cycles behind a sum stay empty, and the
+  // reply ports come from the stage registers
   /* verilator lint_off UNUSEDSIGNAL */
   logic alu_valid_s6;
   logic [WordWidth-1:0] alu_start_s6;
@@ -1038,10 +1067,6 @@ module ntw_bank
   logic [Ports-1:0] alu_reply_valid_s7;
   logic [FaddLatency-1:0] alu_fadd_busy;
   logic [FaddLatency-1:0][KeyWidth-1:0] alu_fadd_busy_key;
-  logic alu_fadd_done_valid;
-  logic [KeyWidth-1:0] alu_fadd_done_key;
-  logic [WordWidth-1:0] alu_fadd_done_word;
-  logic alu_fadd_done_poison;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the compare value of a cas sits in the other half of the line
@@ -1049,7 +1074,7 @@ module ntw_bank
 
   always_ff @(posedge clk) begin
     if (late_s5_q.valid && late_s5_q.atomic) begin
-      prefix_map_s6_q <= late_s5_q.cas ? '0 : combine_prefix_map_s5;
+      prefix_map_s6_q <= (late_s5_q.cas || late_s5_q.fadd) ? '0 : combine_prefix_map_s5;
     end
   end
 
@@ -1061,7 +1086,7 @@ module ntw_bank
       .clk(clk),
       .rst_n(rst_n),
       .s5_valid(late_s5_q.valid && late_s5_q.atomic),
-      .s5_kind(late_s5_q.cas ? ALU_CAS : ALU_MAP),
+      .s5_kind(late_s5_q.fadd ? ALU_FADD : (late_s5_q.cas ? ALU_CAS : ALU_MAP)),
       .s5_word_key({late_s5_q.set, late_s5_q.way, late_s5_q.word, key_cycle_q}),
       .s5_word(line_s5[late_s5_q.word*WordWidth+:WordWidth]),
       .s5_poison(poison_s5[late_s5_q.word] || ue_s5[late_s5_q.word]),
@@ -1070,7 +1095,9 @@ module ntw_bank
       .s5_cas_swap(late_s5_q.data[late_s5_q.word*WordWidth+:WordWidth]),
       .s5_size64(late_s5_q.lead_size64),
       .s5_half(late_s5_q.lead_half),
-      .s5_fadd_operand('0),
+      .s5_fadd_operand(late_s5_q.lead_half
+                        ? late_s5_q.data[late_s5_q.word*WordWidth+WordWidth/2+:WordWidth/2]
+                        : late_s5_q.data[late_s5_q.word*WordWidth+:WordWidth/2]),
       .s6_valid(alu_valid_s6),
       .s6_start_value(alu_start_s6),
       .s6_result(alu_result_s6),
@@ -1090,8 +1117,17 @@ module ntw_bank
       .fadd_done_poison(alu_fadd_done_poison)
   );
 
-  // s6 line write with the alu word merged in
+  // s6 line write with the alu word merged in, or an fp32 sum in its reserved slot
   line_write_t write_s6;
+  logic [SetIdxWidth-1:0] fadd_set;
+  logic [WayIdxWidth-1:0] fadd_way;
+  logic [WordIdxWidth-1:0] fadd_word;
+  // the cycle count in the key only keeps the alu's forwards from matching
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] fadd_cycle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {fadd_set, fadd_way, fadd_word, fadd_cycle} = alu_fadd_done_key;
 
   always_comb begin
     write_s6 = write_s6_q;
@@ -1100,6 +1136,15 @@ module ntw_bank
       write_s6.mask[late_s6_q.word] = 1'b1;
       write_s6.data[late_s6_q.word*WordWidth+:WordWidth] = alu_result_s6;
       write_s6.poison[late_s6_q.word] = alu_result_poison_s6;
+    end
+    if (alu_fadd_done_valid) begin
+      write_s6 = '0;
+      write_s6.valid = 1'b1;
+      write_s6.set = fadd_set;
+      write_s6.way = fadd_way;
+      write_s6.mask[fadd_word] = 1'b1;
+      write_s6.data[fadd_word*WordWidth+:WordWidth] = alu_fadd_done_word;
+      write_s6.poison[fadd_word] = alu_fadd_done_poison;
     end
   end
 
@@ -1374,6 +1419,7 @@ module ntw_bank
       .decide_mshr_park_entry_s2(op_s2_q.entry),
       .decide_mshr_park_ports_s2(op_s2_q.ports),
       .decide_mshr_park_own_s2(own_s2),
+      .decide_mshr_park_fadd_s2(fadd_s2),
       .replay_free_count(replay_free_count),
       .decide_mshr_replay_done_s2(do_replay_done_s2),
       .decide_mshr_replay_rearm_s2(do_rearm_s2),
@@ -1400,6 +1446,7 @@ module ntw_bank
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(mshr_issue_replay_ports),
+      .mshr_issue_replay_fadd(mshr_issue_replay_fadd),
       .issue_mshr_replay_take_s0(take_replay),
       .mshr_pipe_replay_entry_s1(replay_entry_s1),
       .mshr_pipe_fill_data_s1(fill_data_s1),

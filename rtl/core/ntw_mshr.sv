@@ -44,6 +44,7 @@ module ntw_mshr
     input bank_entry_t decide_mshr_park_entry_s2,
     input logic [Ports-1:0] decide_mshr_park_ports_s2,
     input logic decide_mshr_park_own_s2,
+    input logic decide_mshr_park_fadd_s2,
     output logic [ReplayCountWidth-1:0] replay_free_count,
     input logic decide_mshr_replay_done_s2,
     input logic decide_mshr_replay_rearm_s2,
@@ -74,6 +75,7 @@ module ntw_mshr
     output logic mshr_issue_replay_valid,
     output logic [IndexWidth-1:0] mshr_issue_replay_index,
     output logic [Ports-1:0] mshr_issue_replay_ports,
+    output logic mshr_issue_replay_fadd,
     input logic issue_mshr_replay_take_s0,
 
     // s1 bodies of the operation issued at s0
@@ -214,6 +216,7 @@ module ntw_mshr
   // replay lists
   logic [Mshrs-1:0] list_nonempty;
   logic [Mshrs-1:0][Ports-1:0] list_head_ports;
+  logic [Mshrs-1:0] list_head_fadd;
   logic [Mshrs-1:0][ReplayCountWidth-1:0] list_count;
 
   ntw_mshr_replay #(
@@ -225,6 +228,7 @@ module ntw_mshr
       .decide_replay_append_list_s2(decide_mshr_park_index_s2),
       .decide_replay_append_entry_s2(decide_mshr_park_entry_s2),
       .decide_replay_append_ports_s2(decide_mshr_park_ports_s2),
+      .decide_replay_append_fadd_s2(decide_mshr_park_fadd_s2),
       .replay_free_count(replay_free_count),
       .decide_replay_pop_s2(decide_mshr_replay_done_s2),
       .decide_replay_pop_list_s2(decide_mshr_replay_index_s2),
@@ -233,6 +237,7 @@ module ntw_mshr
       .replay_pipe_entry_s1(mshr_pipe_replay_entry_s1),
       .replay_list_nonempty(list_nonempty),
       .replay_list_head_ports(list_head_ports),
+      .replay_list_head_fadd(list_head_fadd),
       .replay_list_count(list_count)
   );
 
@@ -302,6 +307,7 @@ module ntw_mshr
   assign mshr_issue_replay_valid = (replay_ready != '0);
   assign mshr_issue_replay_index = index_of(replay_grant);
   assign mshr_issue_replay_ports = list_head_ports[mshr_issue_replay_index];
+  assign mshr_issue_replay_fadd = list_head_fadd[mshr_issue_replay_index];
 
   // host requests
   logic [Mshrs-1:0] host_ready;

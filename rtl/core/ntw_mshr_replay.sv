@@ -17,6 +17,7 @@ module ntw_mshr_replay
     input logic [ListWidth-1:0] decide_replay_append_list_s2,
     input bank_entry_t decide_replay_append_entry_s2,
     input logic [Ports-1:0] decide_replay_append_ports_s2,
+    input logic decide_replay_append_fadd_s2,
     output logic [CountWidth-1:0] replay_free_count,
 
     // head leaves at s2
@@ -31,6 +32,7 @@ module ntw_mshr_replay
     // per-list status
     output logic [Lists-1:0] replay_list_nonempty,
     output logic [Lists-1:0][Ports-1:0] replay_list_head_ports,
+    output logic [Lists-1:0] replay_list_head_fadd,
     output logic [Lists-1:0][CountWidth-1:0] replay_list_count
 );
 
@@ -39,6 +41,7 @@ module ntw_mshr_replay
   logic [Entries-1:0] used_q;
   logic [Entries-1:0][EntryWidth-1:0] next_q;
   logic [Entries-1:0][Ports-1:0] ports_q;
+  logic [Entries-1:0] fadd_q;
   logic [Lists-1:0][EntryWidth-1:0] head_q;
   logic [Lists-1:0][EntryWidth-1:0] tail_q;
   logic [Lists-1:0][CountWidth-1:0] count_q;
@@ -86,6 +89,7 @@ module ntw_mshr_replay
   always_ff @(posedge clk) begin
     if (decide_replay_append_s2) begin
       ports_q[free_index] <= decide_replay_append_ports_s2;
+      fadd_q[free_index] <= decide_replay_append_fadd_s2;
       tail_q[decide_replay_append_list_s2] <= free_index;
       if (count_q[decide_replay_append_list_s2] == '0) begin
         head_q[decide_replay_append_list_s2] <= free_index;
@@ -101,6 +105,7 @@ module ntw_mshr_replay
   for (genvar list = 0; list < Lists; list++) begin : g_status
     assign replay_list_nonempty[list] = (count_q[list] != '0);
     assign replay_list_head_ports[list] = ports_q[head_q[list]];
+    assign replay_list_head_fadd[list] = fadd_q[head_q[list]];
     assign replay_list_count[list] = count_q[list];
   end
 

@@ -10,5 +10,3 @@ lint_off -rule BLKSEQ -file "*dv/unit/bank/tb_*"
 // the small build's eight ways leave the top way bit of the unit ports unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ntw_tag_pipe.sv" -match "*way'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ntw_data_array.sv" -match "*way'*"
-// the model's fp32 sum is formed in double and rounded once to single, which is exact for one add
-lint_off -rule SHORTREAL -file "*dv/unit/bank/tb_*"

@@ -290,15 +290,68 @@ module tb_bank;
     return (word & ~(mask << shift)) | ((result & mask) << shift);
   endfunction
 
-  // fp32 sum, round to nearest even; a double holds the exact sum of two floats closely enough
-  // that rounding it again to float gives the same result, and every nan becomes the default
-  function automatic logic [31:0] fp32_add(input logic [31:0] left, input logic [31:0] right);
-    logic [31:0] sum;
-    sum = $shortrealtobits($bitstoshortreal(left) + $bitstoshortreal(right));
-    if ((sum[30:23] == 8'hff) && (sum[22:0] != '0)) begin
-      sum = 32'h7fc0_0000;
+  // fp32 sum, round to nearest even. Both values are exact in a double, their sum is rounded
+  // once to 53 bits and then to 24, which gives the same result as one rounding for a single add.
+  function automatic real power_of_two(input int exponent);
+    return $bitstoreal({1'b0, 11'(exponent + 1023), 52'h0});
+  endfunction
+
+  function automatic real fp32_value(input logic [31:0] bits);
+    real magnitude;
+    if (bits[30:23] == 8'hff) begin
+      magnitude = $bitstoreal(64'h7ff0_0000_0000_0000);
+    end else if (bits[30:23] == 8'h00) begin
+      magnitude = real'(bits[22:0]) * power_of_two(-149);
+    end else begin
+      magnitude = (1.0 + real'(bits[22:0]) / 8388608.0) * power_of_two(int'(bits[30:23]) - 127);
     end
-    return sum;
+    return bits[31] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic logic [31:0] fp32_round(input real value);
+    logic [63:0] bits;
+    logic [52:0] full;
+    int exponent;
+    int shift;
+    logic [52:0] kept;
+    logic [52:0] rest;
+    logic round_up;
+    logic [31:0] result;
+    bits = $realtobits(value);
+    if (bits[62:52] == 11'h7ff) begin
+      return (bits[51:0] != '0) ? 32'h7fc0_0000 : {bits[63], 31'h7f80_0000};
+    end
+    if (bits[62:0] == '0) begin
+      return {bits[63], 31'h0};
+    end
+    full = {1'b1, bits[51:0]};
+    exponent = int'(bits[62:52]) - 1023 + 127;
+    // bits of the 53-bit significand that the single keeps
+    shift = (exponent >= 1) ? 29 : 29 + 1 - exponent;
+    if (shift > 53) begin
+      return {bits[63], 31'h0};
+    end
+    kept = full >> shift;
+    rest = full & ((53'(1) << shift) - 1);
+    round_up = rest[shift-1] && (((rest & ((53'(1) << (shift - 1)) - 1)) != '0) || kept[0]);
+    if (exponent >= 1) begin
+      result = {1'b0, 8'(exponent), kept[22:0]} + 32'(round_up);
+      if (exponent >= 255 || result[30:23] == 8'hff) begin
+        result = 32'h7f80_0000;
+      end
+    end else begin
+      result = 32'(kept) + 32'(round_up);
+    end
+    result[31] = bits[63];
+    return result;
+  endfunction
+
+  function automatic logic [31:0] fp32_add(input logic [31:0] left, input logic [31:0] right);
+    if (((left[30:23] == 8'hff) && (left[22:0] != '0))
+        || ((right[30:23] == 8'hff) && (right[22:0] != '0))) begin
+      return 32'h7fc0_0000;
+    end
+    return fp32_round(fp32_value(left) + fp32_value(right));
   endfunction
 
   function automatic data_t atomic_reply(input logic size64, input logic half,
