@@ -21,6 +21,7 @@ rtl/core/ntw_mshr_replay.sv
 rtl/core/ntw_mshr.sv
 rtl/core/ntw_evict_wb.sv
 rtl/core/ntw_bank_reply.sv
+rtl/core/ntw_bank_walker.sv
 rtl/core/ntw_bank.sv
 rtl/core/ntw_devmem_port.sv
 rtl/core/ntw_host_agent.sv
