@@ -310,7 +310,7 @@ package ntw_tb_pkg;
 
     function new(int unsigned ports);
       num_ports = ports;
-      node_limit = 64'd20_000_000;
+      node_limit = 64'd4_000_000;
     endfunction
 
     function void clear();
@@ -342,6 +342,17 @@ package ntw_tb_pkg;
       void'(atomic_word(entry.op, entry.size64, entry.offset, value, entry.operand,
                         entry.compare, next, old_value));
       return old_value == entry.observed;
+    endfunction
+
+    // a value some port's next reply can explain, or the final value once every op is placed
+    function bit viable(int unsigned position[MaxPorts], word_t value, int unsigned placed,
+                        int unsigned goal, word_t final_value);
+      word_t next;
+      if (placed == goal) return value == final_value;
+      for (int p = 0; p < num_ports; p++) begin
+        if (position[p] < ops[p].size() && explains(ops[p][position[p]], value, next)) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function word_t state_key(int unsigned position[MaxPorts], word_t value);
@@ -417,7 +428,14 @@ package ntw_tb_pkg;
 
         if (expand_only) begin
           for (int p = try_from; p < num_ports && !stepped; p++) begin
-            if (position[p] < ops[p].size() && explains(ops[p][position[p]], value, next)) begin
+            bit fits;
+            fits = position[p] < ops[p].size() && explains(ops[p][position[p]], value, next);
+            if (fits) begin
+              position[p]++;
+              fits = viable(position, next, frame_port.size() + 1, goal, final_value);
+              position[p]--;
+            end
+            if (fits) begin
               frame_port.push_back(p);
               frame_value.push_back(value);
               frame_forced.push_back(1'b0);

@@ -104,7 +104,7 @@
     check(expected.status == ST_POISON && model.poison_of(line_addr) == 0,
           "self-test: store64 clears poison");
 
-    // order word_check: a valid interleaving is found, a corrupted one is refused
+    // order checker: a valid interleaving is found, a corrupted one is refused
     word_check = new(3);
     begin
       word_t value;
@@ -131,11 +131,34 @@
         positions[p]++;
         value = next;
       end
-      check(word_check.search(64'd1000, value, why), {"self-test: order word_check misses a valid order ",
+      check(word_check.search(64'd1000, value, why), {"self-test: order checker misses a valid order ",
                                                   why});
-      check(!word_check.search(64'd1000, value + 1, why), "self-test: order word_check accepts a wrong final value");
+      check(!word_check.search(64'd1000, value + 1, why), "self-test: order checker accepts a wrong final value");
       word_check.ops[1][2].observed ^= 64'h10;
-      check(!word_check.search(64'd1000, value, why), "self-test: order word_check accepts a wrong reply");
+      check(!word_check.search(64'd1000, value, why), "self-test: order checker accepts a wrong reply");
+    end
+
+    // order checker on a long mixed-family stream from eight ports
+    word_check = new(8);
+    begin
+      word_t value;
+      value = 64'h1234;
+      for (int step = 0; step < 8000; step++) begin
+        req_t request;
+        line_t reply;
+        word_t next;
+        opcode_e op;
+        op = opcode_e'(OP_ADD + $urandom % 8);
+        request = make_atomic(op, 1'b1, DevBiasBase, op == OP_ADD ? 64'($urandom % 16)
+                                                               : {$urandom, $urandom});
+        void'(atomic_word(op, 1'b1, 0, value, operand_of(request), '0, next, old_value));
+        reply = '0;
+        reply[63:0] = old_value;
+        word_check.record($urandom % 8, request, ST_OK, reply);
+        value = next;
+      end
+      check(word_check.search(64'h1234, value, why), {"self-test: mixed stream not ordered ", why});
+      $display("self-test: mixed stream of 8000 ops ordered in %0d nodes", word_check.nodes);
     end
 
     // device memory model through manager 0
