@@ -1,0 +1,185 @@
+=============
+Formal proofs
+=============
+
+The proofs run SymbiYosys on single units at the formal configuration
+(``CfgFormal``: 2 ports, 1 bank, 2 ways, 4 sets, 2 MSHRs, a queue depth of 4,
+4 replay entries). Yosys reads the sources with ``read_slang``. Each unit has a
+proof wrapper in ``dv/formal/<unit>/`` that drives the unit's inputs freely,
+states the environment's rules as assumptions and instantiates the unit's
+checker. The checker lives in ``rtl/assert/<module>_formal_sva.sv``. Under
+``FORMAL`` it states each property as an immediate assertion, which is the form
+Yosys takes. Otherwise it states the same property as a concurrent assertion and
+is bound into the unit, so Verilator checks it in simulation.
+
+``make formal`` runs every proof and every simulation of the checkers. Each
+task prints its status, depth and run time, and the target fails unless every
+task reports PASS. A missing tool, a time-out (``PROOF_TIMEOUT``, 600 s) or a
+task without a status counts as a failure.
+
+Bank router
+===========
+
+The wrapper presents a free request on each port in every cycle and holds it
+until it is taken. The bank pops its queue head freely. Only the payload that
+the router inspects is free: the opcode, ``size64``, the low 7 address bits (two
+lines of eight words) and the low 2 tag bits. The other address, tag, data and
+byte-enable bits are zero. A requester never reuses a tag on a port while it is
+in flight, which the checker tracks with one bit per port and tag.
+
+Requests are followed as tokens. A free input chooses which accepted request of
+a port becomes the first token, and a later accepted request of the same port
+to the same line becomes the second. The checker proves:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - Nothing lost
+     - From the second cycle after it is accepted, the first token's bank has a
+       valid queue head, and at most ``queue_depth - 1`` other entries leave
+       that bank before the token does.
+   * - Intact
+     - The entry that carries the token has the token's line, word, opcode,
+       size and half, and a single entry has the token's port.
+   * - Nothing duplicated
+     - Once the token has left, no entry carrying its port and tag leaves
+       until that tag is accepted again.
+   * - Per-port order
+     - The second token never leaves while the first is still queued.
+   * - No starvation
+     - A waiting request is refused in at most ``num_ports - 1`` cycles in
+       which its bank has a credit.
+   * - Credits
+     - The queue count and the credit count never exceed ``queue_depth``, and
+       the entries pushed in a cycle always fit.
+
+The bound on progress is counted in pops because the router cannot leave a
+queue faster than its bank pops it. The bank's own bound is not proved (see
+`Not proved`_).
+
+MSHR replay buffer
+==================
+
+The wrapper appends, pops and reads the replay lists freely. Each parked
+entry is known by its line and the tag of its head port, with one free line
+bit and two free tag bits. The environment keeps the bank's rules: a park uses
+a free entry, only a nonempty list is popped or read, a list is not read in the
+cycle its head leaves, and a park and a pop never come in the same cycle,
+because S2 holds one operation. Note that the list counts in
+``ntw_mshr_replay`` rely on the last rule, because a park and a pop on one list
+in the same cycle lose the count.
+
+The checker keeps reference lists in parking order and proves that every list
+count equals the reference count, that the free count plus all list counts is
+the number of entries, and that every read returns the reference head. Together
+these show that a parked request replays in parking order and exactly once.
+
+Results
+=======
+
+The run times were measured with ``make formal`` on an 8-thread machine shared
+with other jobs at a load average between 12 and 18, so they are upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 22 12 12 10 14
+
+   * - Unit
+     - Size
+     - Property
+     - Engine
+     - Depth
+     - Status
+     - Target
+   * - ``ntw_bank_router``
+     - 2 ports, 1 bank, depth 4
+     - all router properties above
+     - smtbmc yices
+     - 10
+     - Pass, 64 s
+     - ``formal-router``
+   * - ``ntw_mshr_replay``
+     - 2 lists, 4 entries
+     - counts, free count, replay order
+     - smtbmc yices
+     - 12
+     - Pass, 56 s
+     - ``formal-mshr``
+   * - ``ntw_mshr_replay``
+     - 2 lists, 4 entries
+     - counts, free count, replay order
+     - abc pdr
+     - unbounded
+     - Pass, 127 s
+     - ``formal-mshr``
+
+``formal-sva-router`` runs the router testbench of the large and small builds
+with the router checker bound, and ``formal-sva-mshr`` runs three bank tests
+(``one_set``, ``snoops_one_set``, ``atomics_snoops``) with the replay checker
+bound. In simulation every accepted request is watched in turn.
+
+Every property was shown to fail once on a fault planted in a copy of the RTL
+outside the repository:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Property
+     - Fault
+     - Failing step
+   * - Nothing lost (head)
+     - queue head valid only with two entries
+     - 3
+   * - Nothing lost (pops)
+     - queue head read one entry late when two are held
+     - 7
+   * - Intact
+     - group member opcode taken from the head port
+     - 3
+   * - Nothing duplicated
+     - queue head kept when the last entry is popped
+     - 4
+   * - Per-port order
+     - queue head read one entry late when two are held
+     - 4
+   * - No starvation
+     - rotation pointer never moves
+     - 6
+   * - Credits (count)
+     - credits reset to ``queue_depth + 1``
+     - 1
+   * - Credits (push)
+     - a returned credit counted twice
+     - 6
+   * - Replay list count
+     - park count taken from the pop list
+     - 3
+   * - Replay free count
+     - a popped entry not freed
+     - 3
+   * - Replay order
+     - replay read at the list tail
+     - 4
+
+For the two faults that other properties catch first, the other assertions
+were removed from the scratch copy, so that the failure shows the property
+under test.
+
+Not proved
+==========
+
+The following proofs were not run, and the properties they would cover are
+checked only by simulation:
+
+* The router's abc pdr task (``prove`` in ``router.sby``) proved six of its nine
+  assertions and left three undecided after seven minutes, so the router proof
+  is bounded at depth 10 and the unbounded task is not part of ``make formal``.
+* At most one MSHR per line and no MSHR freed with replays or a snoop pending
+  (``ntw_mshr``). These need a model of the S1 match and the S2 decisions
+  around the unit and were not attempted.
+* Exclusive ownership and bounded completion of queue entries and snoops
+  (``ntw_bank``). The bank was not elaborated for a proof.

@@ -1,0 +1,26 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 10
+prove: mode prove
+
+[engines]
+bmc: smtbmc yices
+prove: abc pdr
+
+[script]
+read_slang -D FORMAL --top ntw_bank_router_formal ntw_pkg.sv ntw_bank_queue.sv ntw_bank_router.sv ntw_bank_router_formal_sva.sv ntw_bank_router_formal.sv
+prep -top ntw_bank_router_formal
+memory_map
+opt -full
+async2sync
+
+[files]
+../../../rtl/ntw_pkg.sv
+../../../rtl/core/ntw_bank_queue.sv
+../../../rtl/core/ntw_bank_router.sv
+../../../rtl/assert/ntw_bank_router_formal_sva.sv
+ntw_bank_router_formal.sv
