@@ -22,6 +22,10 @@ rtl/core/ntw_mshr.sv
 rtl/core/ntw_evict_wb.sv
 rtl/core/ntw_bank_reply.sv
 rtl/core/ntw_bank_walker.sv
+rtl/core/ntw_bank_pkg.sv
+rtl/core/ntw_bank_issue.sv
+rtl/core/ntw_bank_lookup.sv
+rtl/core/ntw_bank_data.sv
 rtl/core/ntw_bank.sv
 rtl/core/ntw_devmem_port.sv
 rtl/core/ntw_host_agent.sv

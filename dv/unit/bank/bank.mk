@@ -5,7 +5,9 @@ BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/core/ntw_map_from_op.sv rtl/core/ntw_map_compose.sv rtl/core/ntw_map_apply.sv \
   rtl/core/ntw_combine.sv rtl/core/ntw_fp32_add.sv rtl/core/ntw_atomic_alu.sv \
   rtl/core/ntw_evict_wb.sv rtl/core/ntw_mshr_replay.sv rtl/core/ntw_mshr.sv \
-  rtl/core/ntw_bank_reply.sv rtl/core/ntw_bank_walker.sv rtl/core/ntw_bank.sv
+  rtl/core/ntw_bank_reply.sv rtl/core/ntw_bank_walker.sv rtl/core/ntw_bank_pkg.sv \
+  rtl/core/ntw_bank_issue.sv rtl/core/ntw_bank_lookup.sv rtl/core/ntw_bank_data.sv \
+  rtl/core/ntw_bank.sv
 BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
   rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_bank_sva.sv \
   rtl/assert/ntw_bank_reply_sva.sv

@@ -1,0 +1,325 @@
+module ntw_bank_issue
+  import ntw_pkg::*;
+  import ntw_bank_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    parameter type op_t = logic,
+    parameter int unsigned WindowDepth = 4,
+    parameter int unsigned SnoopSlots = 2,
+    localparam int unsigned Ports = Cfg.num_ports,
+    localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned MshrIndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1),
+    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1),
+    localparam int unsigned SnoopSlotWidth = $clog2(SnoopSlots + 1),
+    localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sweep_done,
+    input logic wb_almost_full,
+
+    // input queue head
+    input logic router_bank_valid,
+    input bank_entry_t router_bank_entry,
+    output logic bank_router_pop,
+
+    // snoops from the host, the mshr file and the deferred queue
+    input logic host_bank_snp_valid,
+    input host_snp_t host_bank_snp,
+    output logic bank_host_snp_ready,
+    input logic defer_pop_valid,
+    input deferred_snoop_t defer_head,
+    input logic defer_empty,
+    output logic take_snoop_defer,
+    input logic mshr_issue_snoop_valid,
+    input logic [MshrIndexWidth-1:0] mshr_issue_snoop_index,
+    input host_snp_t mshr_issue_snoop,
+    output logic take_snoop_mshr,
+
+    // fills and replays
+    input logic mshr_issue_fill_valid,
+    input logic [MshrIndexWidth-1:0] mshr_issue_fill_index,
+    input logic [LineAddrWidth-1:0] mshr_issue_fill_line,
+    input logic [WayIdxWidth-1:0] mshr_issue_fill_way,
+    input line_state_e mshr_issue_fill_state,
+    input logic mshr_issue_fill_has_data,
+    output logic take_fill,
+    input logic mshr_issue_replay_valid,
+    input logic [MshrIndexWidth-1:0] mshr_issue_replay_index,
+    input logic [Ports-1:0] mshr_issue_replay_ports,
+    input logic mshr_issue_replay_fadd,
+    output logic take_replay,
+
+    // walkers
+    input logic walk_issue_valid,
+    input logic walk_issue_range,
+    input line_op_e walk_issue_op,
+    input logic [LineAddrWidth-1:0] walk_issue_line,
+    input logic [SetIdxWidth-1:0] walk_issue_set,
+    output logic take_walk,
+
+    // reservations
+    input logic [MshrCountWidth-1:0] mshr_free_count,
+    input logic [ReplayCountWidth-1:0] replay_free_count,
+    input logic [Ports-1:0] reply_issue_available,
+    output logic [Ports-1:0] reserve_ports_s0,
+    input logic [SnoopSlotWidth-1:0] snoop_occupied,
+    input logic snoop_release_s2,
+    input logic snoop_push_s7,
+
+    // window rewind and wake
+    input logic [Mshrs-1:0] mshr_valid,
+    input logic evict_release_valid,
+    input logic queue_op_s2,
+    input logic queue_done_s2,
+    input logic cancel_s2,
+    output logic window_wake,
+    output logic [WindowCountWidth-1:0] window_count_q,
+    output logic [WindowCountWidth-1:0] window_issued_q,
+    output logic window_hold_q,
+    output logic split_go,
+
+    output op_t op_s1_q
+);
+
+  localparam int unsigned WindowPtrWidth = $clog2(WindowDepth);
+
+  function automatic logic [Ports-1:0] entry_ports(input member_t [MaxPorts-1:0] members);
+    logic [Ports-1:0] ports;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      ports[port] = members[port].valid;
+    end
+    return ports;
+  endfunction
+
+  // s0 select: snoops, fills, replays, walkers, then queue entries
+  logic issue_enable;
+  logic snoop_slot_available;
+  logic take_snoop_host;
+  logic take_snoop;
+  logic take_request;
+  logic from_router;
+  logic [Mshrs-1:0] mshr_valid_prev_q;
+
+  bank_entry_t window_q[WindowDepth];
+  logic [WindowPtrWidth-1:0] window_head_q;
+  logic window_reissue;
+  logic [WindowPtrWidth-1:0] window_issue_slot;
+  logic [WindowPtrWidth-1:0] window_tail_slot;
+
+  bank_entry_t request_entry;
+  logic [Ports-1:0] request_ports;
+  logic split_active_q;
+  logic [Ports-1:0] split_remaining_q;
+  logic [Ports-1:0] entry_members;
+  logic request_last;
+  logic [1:0] reserve_in_flight;
+  logic resources_free;
+  op_t op_s0;
+
+  // an fp32 add writes its word FaddLatency cycles after s5, so the cycles behind it stay empty:
+  // the write takes the free s6 slot and the next operation on the word sees the sum
+  logic [$clog2(FaddLatency+1)-1:0] fadd_hold_q;
+  logic fadd_issue_s0;
+
+  assign issue_enable = sweep_done && !wb_almost_full && (fadd_hold_q == '0);
+  assign fadd_issue_s0 = (take_replay && mshr_issue_replay_fadd)
+      || (take_request && !request_entry.is_group
+          && (request_entry.member[request_entry.port].op == OP_FADD));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fadd_hold_q <= '0;
+    end else if (fadd_issue_s0) begin
+      fadd_hold_q <= ($clog2(FaddLatency + 1))'(FaddLatency);
+    end else if (fadd_hold_q != '0) begin
+      fadd_hold_q <= fadd_hold_q - 1'b1;
+    end
+  end
+
+  assign window_reissue = (window_issued_q != window_count_q);
+  assign window_issue_slot = window_head_q + WindowPtrWidth'(window_issued_q);
+  assign window_tail_slot = window_head_q + WindowPtrWidth'(window_count_q);
+  assign request_entry = window_reissue ? window_q[window_issue_slot] : router_bank_entry;
+  assign entry_members = entry_ports(
+      request_entry.member
+  ) & (split_active_q ? split_remaining_q : '1);
+
+  // a group goes out as runs of one opcode and size in port order, one run per cycle, so every
+  // run is a single combining segment
+  always_comb begin
+    logic run_started;
+    logic run_open;
+    opcode_e lead_op;
+    logic lead_size64;
+    request_ports = '0;
+    run_started = 1'b0;
+    run_open = 1'b1;
+    lead_op = OP_READ;
+    lead_size64 = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (entry_members[port]) begin
+        if (!run_started) begin
+          run_started = 1'b1;
+          lead_op = request_entry.member[port].op;
+          lead_size64 = request_entry.member[port].size64;
+          request_ports[port] = 1'b1;
+        end else if (run_open && (request_entry.member[port].op == lead_op)
+                     && (request_entry.member[port].size64 == lead_size64)) begin
+          request_ports[port] = 1'b1;
+        end else begin
+          run_open = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign request_last = ((entry_members & ~request_ports) == '0);
+
+  // each queue entry in s1 or s2 may still need one mshr and one replay entry
+  assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
+  assign resources_free = (32'(mshr_free_count) > 32'(reserve_in_flight))
+      && (32'(replay_free_count) > 32'(reserve_in_flight))
+      && ((request_ports & ~reply_issue_available) == '0);
+
+  // the rest of a group goes first when it can, so nothing else comes between its runs; it
+  // steps aside while it waits for resources, since fills and replays are what free them
+  assign split_go = issue_enable && split_active_q && resources_free;
+  assign take_snoop_defer = issue_enable && !split_go && defer_pop_valid && snoop_slot_available;
+  assign take_snoop_mshr = issue_enable && !split_go && !defer_pop_valid && mshr_issue_snoop_valid
+      && snoop_slot_available;
+  assign take_snoop_host = issue_enable && !split_go && !defer_pop_valid
+      && !mshr_issue_snoop_valid && defer_empty && host_bank_snp_valid
+      && snoop_slot_available;
+  assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
+  assign take_fill = issue_enable && !split_go && !take_snoop && mshr_issue_fill_valid;
+  assign take_replay = issue_enable && !split_go && !take_snoop && !take_fill
+      && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0);
+  assign take_walk = issue_enable && !split_go && !take_snoop && !take_fill && !take_replay
+      && walk_issue_valid;
+  assign take_request = split_go || (issue_enable && !split_active_q && !take_snoop && !take_fill
+      && !take_replay && !take_walk && resources_free
+      && (window_reissue ? !window_hold_q
+                         : (router_bank_valid && (32'(window_count_q) < WindowDepth))));
+  assign from_router = take_request && !window_reissue;
+
+  assign bank_router_pop = from_router;
+  assign bank_host_snp_ready = take_snoop_host;
+
+  always_comb begin
+    reserve_ports_s0 = '0;
+    if (take_replay) begin
+      reserve_ports_s0 = mshr_issue_replay_ports;
+    end else if (take_request) begin
+      reserve_ports_s0 = request_ports;
+    end
+  end
+
+  always_comb begin
+    op_s0 = '0;
+    op_s0.valid = take_snoop || take_fill || take_replay || take_walk || take_request;
+    if (take_snoop) begin
+      op_s0.kind = OPK_SNOOP;
+      op_s0.from_mshr = take_snoop_defer ? defer_head.from_mshr : take_snoop_mshr;
+      op_s0.snoop = take_snoop_defer ? defer_head.snoop
+                  : (take_snoop_mshr ? mshr_issue_snoop : host_bank_snp);
+      op_s0.entry.line_addr = op_s0.snoop.line_addr;
+      op_s0.mshr = mshr_issue_snoop_index;
+    end else if (take_fill) begin
+      op_s0.kind = OPK_FILL;
+      op_s0.mshr = mshr_issue_fill_index;
+      op_s0.entry.line_addr = mshr_issue_fill_line;
+      op_s0.fill_state = mshr_issue_fill_state;
+      op_s0.fill_has_data = mshr_issue_fill_has_data;
+      op_s0.fill_way = mshr_issue_fill_way;
+    end else if (take_walk) begin
+      op_s0.kind = OPK_WALK;
+      op_s0.walk_range = walk_issue_range;
+      op_s0.walk_op = walk_issue_op;
+      op_s0.walk_set = walk_issue_set;
+      op_s0.entry.line_addr = walk_issue_line;
+    end else if (take_replay) begin
+      op_s0.kind = OPK_REQ;
+      op_s0.from_replay = 1'b1;
+      op_s0.last_part = 1'b1;
+      op_s0.mshr = mshr_issue_replay_index;
+      op_s0.ports = mshr_issue_replay_ports;
+    end else begin
+      op_s0.kind = OPK_REQ;
+      op_s0.from_queue = 1'b1;
+      op_s0.last_part = request_last;
+      op_s0.entry = request_entry;
+      op_s0.ports = request_ports;
+    end
+  end
+
+  // issue window: a queue entry stays here from issue until it passes s2, so a cancel can
+  // rewind to it and send it and every younger entry again in order
+  assign window_wake = evict_release_valid || ((mshr_valid_prev_q & ~mshr_valid) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_head_q <= '0;
+      window_count_q <= '0;
+      window_issued_q <= '0;
+      window_hold_q <= 1'b0;
+      mshr_valid_prev_q <= '0;
+      split_active_q <= 1'b0;
+      split_remaining_q <= '0;
+    end else begin
+      if (cancel_s2) begin
+        split_active_q <= 1'b0;
+      end else if (take_request) begin
+        split_active_q <= !request_last;
+        split_remaining_q <= entry_members & ~request_ports;
+      end
+      window_head_q <= window_head_q + WindowPtrWidth'(queue_done_s2);
+      window_count_q <= window_count_q + WindowCountWidth'(from_router)
+          - WindowCountWidth'(queue_done_s2);
+      if (cancel_s2) begin
+        window_issued_q <= '0;
+      end else begin
+        window_issued_q <= window_issued_q + WindowCountWidth'(take_request && request_last)
+            - WindowCountWidth'(queue_done_s2);
+      end
+      if (cancel_s2) begin
+        window_hold_q <= 1'b1;
+      end else if (window_wake) begin
+        window_hold_q <= 1'b0;
+      end
+      mshr_valid_prev_q <= mshr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (from_router) begin
+      window_q[window_tail_slot] <= router_bank_entry;
+    end
+  end
+
+  // snoop response slots, reserved at s0
+  logic [SnoopSlotWidth-1:0] snoop_reserved_q;
+
+  assign snoop_slot_available = (32'(snoop_reserved_q) + 32'(snoop_occupied)) < SnoopSlots;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_reserved_q <= '0;
+    end else if (take_snoop || snoop_release_s2 || snoop_push_s7) begin
+      snoop_reserved_q <= snoop_reserved_q + SnoopSlotWidth'(take_snoop)
+          - SnoopSlotWidth'(snoop_release_s2) - SnoopSlotWidth'(snoop_push_s7);
+    end
+  end
+
+  // s0 to s1; a cancel at s2 also takes the queue entry issued in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s1_q <= '0;
+    end else begin
+      op_s1_q <= op_s0;
+      op_s1_q.kill <= cancel_s2 && op_s0.from_queue;
+    end
+  end
+
+endmodule

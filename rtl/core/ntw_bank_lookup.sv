@@ -1,0 +1,419 @@
+module ntw_bank_lookup
+  import ntw_pkg::*;
+  import ntw_bank_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    parameter int unsigned BankId = 0,
+    parameter type op_t = logic,
+    parameter type late_t = logic,
+    localparam int unsigned Ports = Cfg.num_ports,
+    localparam int unsigned Ways = Cfg.num_ways,
+    localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned MshrIndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned EvictCountWidth = $clog2(Cfg.evict_entries + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [LineAddrWidth-1:0] ctrl_bank_devmem_base,
+    input logic [LineAddrWidth-1:0] ctrl_bank_devmem_limit,
+
+    // s1 operation and its bodies from the mshr file
+    input op_t op_s1_q,
+    input bank_entry_t replay_entry_s1,
+    input logic [DataWidth-1:0] fill_data_s1,
+    input logic fill_poison_s1,
+    output logic [LineAddrWidth-1:0] line_s1,
+    output logic [SetIdxWidth-1:0] set_s1,
+    output logic [LineTagWidth-1:0] tag_s1,
+
+    // s1 combining inputs
+    output logic combine_valid_s1,
+    output logic [Ports-1:0] combine_member_s1,
+    output opcode_e [Ports-1:0] combine_op_s1,
+    output logic [Ports-1:0] combine_size64_s1,
+    output logic [Ports-1:0] combine_half_s1,
+    output logic [Ports-1:0][WordWidth-1:0] combine_operand_s1,
+
+    // s1 address matches
+    input logic mshr_match_s1,
+    input logic [MshrIndexWidth-1:0] mshr_match_index_s1,
+    input logic [Ways-1:0] pending_ways_s1,
+    input logic evict_match_s1,
+    input logic [EvictIdWidth-1:0] evict_match_entry_s1,
+    input line_class_e evict_match_class_s1,
+    input logic evict_match_data_valid_s1,
+    input logic [DataWidth-1:0] evict_match_data_s1,
+    input logic evict_match_poison_s1,
+
+    // mshr and eviction buffer state
+    input logic [Mshrs-1:0] mshr_valid,
+    input logic [Mshrs-1:0] mshr_granted,
+    input logic evict_release_valid,
+    input logic [EvictIdWidth-1:0] evict_release_entry,
+    input logic [EvictCountWidth-1:0] evict_free_count,
+    input logic [EvictIdWidth-1:0] evict_alloc_entry_s2,
+
+    // s2 tag result
+    input logic hit_s2,
+    input logic [WayIdxWidth-1:0] hit_way_s2,
+    input line_state_e hit_state_s2,
+    input logic victim_valid_s2,
+    input logic [WayIdxWidth-1:0] victim_way_s2,
+    input logic [LineTagWidth-1:0] victim_tag_s2,
+    input line_state_e victim_state_s2,
+
+    // walker passes
+    input logic walk_alloc_s2,
+    input logic walk_alloc_upgrade_s2,
+    input logic walk_evict_s2,
+    input logic walk_flush_s2,
+    input logic walk_tag_write_s2,
+    input line_state_e walk_tag_state_s2,
+    input logic [WayIdxWidth-1:0] walk_way_s2,
+
+    // s2 registers
+    output op_t op_s2_q,
+    output logic [SetIdxWidth-1:0] set_s2_q,
+    output logic [LineTagWidth-1:0] tag_s2_q,
+    output logic devmem_s2_q,
+    output logic [MshrIndexWidth-1:0] mshr_match_index_s2_q,
+    output logic [Ways-1:0] pending_ways_s2_q,
+    output logic [EvictIdWidth-1:0] evict_match_entry_s2_q,
+    output logic evict_match_dirty_s2_q,
+
+    // s2 decision
+    output logic req_s2,
+    output logic atomic_s2,
+    output logic fadd_s2,
+    output logic own_s2,
+    output logic mshr_live_s2,
+    output logic evict_live_s2,
+    output logic victim_dirty_s2,
+    output logic [LineAddrWidth-1:0] victim_line_s2,
+    output line_class_e victim_class_s2,
+    output logic queue_done_s2,
+    output logic cancel_s2,
+    output logic do_hit_s2,
+    output logic do_park_s2,
+    output logic do_alloc_s2,
+    output logic do_upgrade_s2,
+    output logic do_evict_wait_s2,
+    output logic do_rearm_s2,
+    output logic do_replay_done_s2,
+    output logic do_fill_s2,
+    output logic do_snoop_park_s2,
+    output logic do_snoop_defer_s2,
+    output logic do_snoop_answer_s2,
+    output logic do_snoop_from_evict_s2,
+    output logic do_evict_alloc_s2,
+    output logic copy_lost_s2,
+
+    // tag write, work for s3 and reservations handed back
+    output logic tag_wr_valid_s2,
+    output logic [WayIdxWidth-1:0] tag_wr_way_s2,
+    output line_state_e tag_wr_state_s2,
+    output late_t late_s2,
+    output logic [Ports-1:0] reply_release_s2,
+    output logic snoop_release_s2
+);
+
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+
+  function automatic logic needs_own(input opcode_e op);
+    return op != OP_READ;
+  endfunction
+
+  function automatic logic state_allows(input line_state_e state, input logic own);
+    if (own) begin
+      return state inside {LS_E, LS_M, LS_DC, LS_DD};
+    end
+    return state != LS_I;
+  endfunction
+
+  function automatic line_state_e written_state(input line_state_e state);
+    return (state inside {LS_DC, LS_DD}) ? LS_DD : LS_M;
+  endfunction
+
+  function automatic logic in_devmem(input logic [LineAddrWidth-1:0] line_addr,
+                                     input logic [LineAddrWidth-1:0] base,
+                                     input logic [LineAddrWidth-1:0] limit);
+    return (line_addr >= base) && (line_addr < limit);
+  endfunction
+
+  // s1: bodies from the mshr, placement and address matches
+  op_t  op_s1;
+  logic devmem_s1;
+
+  always_comb begin
+    op_s1 = op_s1_q;
+    if (op_s1_q.from_replay) begin
+      op_s1.entry = replay_entry_s1;
+    end
+    if (cancel_s2 && op_s1_q.from_queue) begin
+      op_s1.kill = 1'b1;
+    end
+  end
+
+  assign line_s1 = op_s1.entry.line_addr;
+  assign set_s1 = ((op_s1.kind == OPK_WALK) && op_s1.walk_range) ? op_s1.walk_set : set_of(
+      op_s1.entry.line_addr, BankBits
+  );
+  assign tag_s1 = tag_of(op_s1.entry.line_addr, BankBits);
+  assign devmem_s1 = in_devmem(
+      op_s1.entry.line_addr, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
+  );
+
+  // s1 combining inputs, one member per port
+  assign combine_valid_s1 = op_s1.valid && (op_s1.kind == OPK_REQ);
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      combine_member_s1[port] = combine_valid_s1 && op_s1.ports[port] &&
+          is_combinable(op_s1.entry.member[port].op);
+      combine_op_s1[port] = op_s1.entry.member[port].op;
+      combine_size64_s1[port] = op_s1.entry.member[port].size64;
+      combine_half_s1[port] = op_s1.entry.member[port].half;
+      combine_operand_s1[port] = op_s1.entry.is_group ? op_s1.entry.data[port*WordWidth+:WordWidth]
+          : op_s1.entry.data[op_s1.entry.word_idx*WordWidth+:WordWidth];
+    end
+  end
+
+  // s1 to s2
+  logic mshr_match_s2_q;
+  logic evict_match_s2_q;
+  logic evict_match_data_valid_s2_q;
+  logic [DataWidth-1:0] evict_match_data_s2_q;
+  logic evict_match_poison_s2_q;
+  logic [DataWidth-1:0] fill_data_s2_q;
+  logic fill_poison_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s2_q <= '0;
+    end else begin
+      op_s2_q <= op_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_s1_q.valid) begin
+      set_s2_q <= set_s1;
+      tag_s2_q <= tag_s1;
+      devmem_s2_q <= devmem_s1;
+      mshr_match_s2_q <= mshr_match_s1;
+      mshr_match_index_s2_q <= mshr_match_index_s1;
+      pending_ways_s2_q <= pending_ways_s1;
+      evict_match_s2_q <= evict_match_s1
+          && !(evict_release_valid && (evict_release_entry == evict_match_entry_s1));
+      evict_match_entry_s2_q <= evict_match_entry_s1;
+      evict_match_data_valid_s2_q <= evict_match_data_valid_s1;
+      evict_match_dirty_s2_q <= (evict_match_class_s1 != LC_DEV_BIAS);
+      evict_match_data_s2_q <= evict_match_data_s1;
+      evict_match_poison_s2_q <= evict_match_poison_s1;
+      fill_data_s2_q <= fill_data_s1;
+      fill_poison_s2_q <= fill_poison_s1;
+    end
+  end
+
+  // s2 decision
+  opcode_e op_code_s2;
+  logic error_op_s2;
+  logic state_ok_s2;
+
+  assign op_code_s2 = op_s2_q.entry.member[op_s2_q.entry.port].op;
+  assign req_s2 = op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_REQ);
+  assign atomic_s2 = op_s2_q.entry.is_group || is_atomic(op_code_s2);
+  assign error_op_s2 = !op_s2_q.entry.is_group && ((op_code_s2 == OP_RSVD)
+      || ((op_code_s2 == OP_FADD) && op_s2_q.entry.member[op_s2_q.entry.port].size64));
+  assign fadd_s2 = !op_s2_q.entry.is_group && (op_code_s2 == OP_FADD);
+  assign own_s2 = op_s2_q.entry.is_group || (needs_own(op_code_s2) && !error_op_s2);
+  assign mshr_live_s2 = mshr_match_s2_q && mshr_valid[mshr_match_index_s2_q];
+
+  // an eviction entry released while the operation moved to s2 no longer holds the line
+  assign evict_live_s2 = evict_match_s2_q
+      && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
+  assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
+  assign victim_dirty_s2 = victim_state_s2 inside {LS_M, LS_DD};
+  assign victim_line_s2 = line_of(BankIdWidth'(BankId), set_s2_q, victim_tag_s2, BankBits);
+  assign victim_class_s2 = (victim_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
+      victim_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
+  ) ? LC_HOST_BIAS : LC_HOST_MEM);
+  assign queue_done_s2 = req_s2 && op_s2_q.from_queue && !cancel_s2 && op_s2_q.last_part;
+
+  always_comb begin
+    do_hit_s2 = 1'b0;
+    do_park_s2 = 1'b0;
+    do_alloc_s2 = 1'b0;
+    do_upgrade_s2 = 1'b0;
+    do_evict_wait_s2 = 1'b0;
+    do_rearm_s2 = 1'b0;
+    do_replay_done_s2 = 1'b0;
+    do_fill_s2 = 1'b0;
+    do_snoop_park_s2 = 1'b0;
+    do_snoop_defer_s2 = 1'b0;
+    do_snoop_answer_s2 = 1'b0;
+    do_snoop_from_evict_s2 = 1'b0;
+    do_evict_alloc_s2 = 1'b0;
+    copy_lost_s2 = 1'b0;
+    cancel_s2 = 1'b0;
+
+    // requests: replays own their mshr, queue entries park behind any mshr on the line
+    if (req_s2 && op_s2_q.from_replay) begin
+      if (state_ok_s2) begin
+        do_hit_s2 = 1'b1;
+        do_replay_done_s2 = 1'b1;
+      end else begin
+        do_rearm_s2 = 1'b1;
+      end
+    end else if (req_s2) begin
+      if (error_op_s2) begin
+        do_hit_s2 = 1'b1;
+      end else if (mshr_live_s2) begin
+        do_park_s2 = 1'b1;
+      end else if (state_ok_s2 && !evict_live_s2) begin
+        do_hit_s2 = 1'b1;
+      end else if (hit_s2 && own_s2 && (hit_state_s2 == LS_S)) begin
+        do_alloc_s2 = 1'b1;
+        do_upgrade_s2 = 1'b1;
+        do_park_s2 = 1'b1;
+      end else if (!victim_valid_s2 || (victim_dirty_s2 && (evict_free_count == '0))) begin
+        cancel_s2 = 1'b1;
+      end else begin
+        do_alloc_s2 = 1'b1;
+        do_park_s2 = 1'b1;
+        do_evict_wait_s2 = evict_live_s2;
+        do_evict_alloc_s2 = victim_dirty_s2;
+      end
+    end
+
+    if (op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_FILL)) begin
+      do_fill_s2 = 1'b1;
+    end
+
+    if (walk_alloc_s2) begin
+      do_alloc_s2 = 1'b1;
+      do_upgrade_s2 = walk_alloc_upgrade_s2;
+      do_evict_alloc_s2 = !walk_alloc_upgrade_s2 && victim_dirty_s2;
+    end
+
+    // snoops: wait in a granted mshr, retry while a victim's data is on its way, else answer
+    if (op_s2_q.valid && (op_s2_q.kind == OPK_SNOOP)) begin
+      if (!op_s2_q.from_mshr && mshr_live_s2 && mshr_granted[mshr_match_index_s2_q]) begin
+        do_snoop_park_s2 = 1'b1;
+      end else if (evict_live_s2 && !evict_match_data_valid_s2_q) begin
+        do_snoop_defer_s2 = 1'b1;
+      end else if (evict_live_s2) begin
+        do_snoop_from_evict_s2 = 1'b1;
+        do_snoop_answer_s2 = 1'b1;
+      end else begin
+        do_snoop_answer_s2 = 1'b1;
+        copy_lost_s2 = mshr_live_s2 && hit_s2 && (op_s2_q.snoop.op == SNP_INV);
+      end
+    end
+  end
+
+  // tag write: written line, cleared victim, filled line or snooped state
+  always_comb begin
+    tag_wr_valid_s2 = 1'b0;
+    tag_wr_way_s2   = hit_way_s2;
+    tag_wr_state_s2 = hit_state_s2;
+    if (do_hit_s2 && own_s2 && (written_state(hit_state_s2) != hit_state_s2)) begin
+      tag_wr_valid_s2 = 1'b1;
+      tag_wr_state_s2 = written_state(hit_state_s2);
+    end
+    if (do_alloc_s2 && !do_upgrade_s2) begin
+      tag_wr_valid_s2 = (victim_state_s2 != LS_I);
+      tag_wr_way_s2   = victim_way_s2;
+      tag_wr_state_s2 = LS_I;
+    end
+    if (do_fill_s2) begin
+      tag_wr_valid_s2 = 1'b1;
+      tag_wr_way_s2   = op_s2_q.fill_way;
+      tag_wr_state_s2 = op_s2_q.fill_state;
+    end
+    if (do_snoop_answer_s2 && hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M})) begin
+      tag_wr_valid_s2 = 1'b1;
+      tag_wr_state_s2 = (op_s2_q.snoop.op == SNP_SHARED) ? LS_S : LS_I;
+    end
+    if (walk_tag_write_s2) begin
+      tag_wr_valid_s2 = 1'b1;
+      tag_wr_way_s2   = walk_way_s2;
+      tag_wr_state_s2 = walk_tag_state_s2;
+    end
+  end
+
+  // work for s3 and beyond
+  always_comb begin
+    late_s2 = '0;
+    late_s2.set = set_s2_q;
+    late_s2.way = hit_way_s2;
+    late_s2.ports = op_s2_q.ports;
+    late_s2.word = op_s2_q.entry.word_idx;
+    late_s2.members = op_s2_q.entry.member[Ports-1:0];
+    late_s2.lead_size64 = op_s2_q.entry.member[op_s2_q.entry.port].size64;
+    late_s2.lead_half = op_s2_q.entry.member[op_s2_q.entry.port].half;
+    late_s2.data = op_s2_q.entry.data;
+    late_s2.be = op_s2_q.entry.be;
+    late_s2.evict_entry = evict_alloc_entry_s2;
+    if (do_hit_s2) begin
+      late_s2.valid = 1'b1;
+      late_s2.read = 1'b1;
+      late_s2.reply = 1'b1;
+      late_s2.write = own_s2 && !atomic_s2;
+      late_s2.read = !error_op_s2;
+      late_s2.error = error_op_s2;
+      late_s2.atomic = atomic_s2 && !late_s2.error;
+      late_s2.cas = !op_s2_q.entry.is_group && (op_code_s2 == OP_CAS);
+      late_s2.fadd = fadd_s2;
+    end
+    if (do_evict_alloc_s2) begin
+      late_s2.valid = 1'b1;
+      late_s2.read  = 1'b1;
+      late_s2.evict = 1'b1;
+      late_s2.way   = victim_way_s2;
+    end
+    if (walk_evict_s2 || walk_flush_s2) begin
+      late_s2.valid = 1'b1;
+      late_s2.read  = 1'b1;
+      late_s2.evict = 1'b1;
+      late_s2.way   = walk_way_s2;
+    end
+    if (do_fill_s2 && op_s2_q.fill_has_data) begin
+      late_s2.valid = 1'b1;
+      late_s2.fill = 1'b1;
+      late_s2.way = op_s2_q.fill_way;
+      late_s2.data = fill_data_s2_q;
+      late_s2.poison = fill_poison_s2_q;
+    end
+    if (do_snoop_answer_s2) begin
+      late_s2.valid = 1'b1;
+      late_s2.snoop = 1'b1;
+      late_s2.snoop_rsp.id = op_s2_q.snoop.id;
+      late_s2.snoop_rsp.op = SRSP_I;
+      if (do_snoop_from_evict_s2) begin
+        if (hit_s2 && (op_s2_q.snoop.op == SNP_SHARED)) begin
+          late_s2.snoop_rsp.op = SRSP_S;
+        end
+        late_s2.snoop_rsp.has_data = evict_match_dirty_s2_q;
+        late_s2.data = evict_match_data_s2_q;
+        late_s2.poison = evict_match_poison_s2_q;
+      end else if (hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M})) begin
+        late_s2.snoop_rsp.op = (op_s2_q.snoop.op == SNP_SHARED) ? SRSP_S : SRSP_I;
+        late_s2.snoop_rsp.has_data = (hit_state_s2 == LS_M);
+        late_s2.read = (hit_state_s2 == LS_M);
+      end
+    end
+  end
+
+  // reservations handed back at s2
+  always_comb begin
+    reply_release_s2 = '0;
+    if (op_s2_q.valid && (op_s2_q.kind == OPK_REQ) && !do_hit_s2) begin
+      reply_release_s2 = op_s2_q.ports;
+    end
+  end
+
+  assign snoop_release_s2 = op_s2_q.valid && (op_s2_q.kind == OPK_SNOOP)
+      && (do_snoop_park_s2 || do_snoop_defer_s2);
+
+endmodule
