@@ -75,17 +75,12 @@ module ntw_top_checker
 
   assign apb_live = apb_age_q == 2'd3;
 
-  // outputs quiet in reset, from the first edge after reset was seen low
-  logic reset_held_q;
-
+  // outputs quiet in reset; the first edge is skipped because flops hold their random start value
   always @(posedge clk) begin
-    reset_held_q <= !rst_n;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n && reset_held_q === 1'b1) begin
+    if (!rst_n && ntw_tb_pkg::cycle >= 1) begin
       assert (port_req_ready == '0 && port_rsp_valid == '0)
-      else ntw_tb_pkg::fail($sformatf("port valid or ready high in reset"));
+      else ntw_tb_pkg::fail($sformatf("port valid or ready high in reset (req_ready %b, rsp_valid %b)",
+                                      port_req_ready, port_rsp_valid));
       assert (!host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid)
       else ntw_tb_pkg::fail($sformatf("host link valid or ready high in reset"));
       assert (axi_aw_valid == '0 && axi_w_valid == '0 && axi_ar_valid == '0

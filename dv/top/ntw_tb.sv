@@ -413,8 +413,9 @@ module ntw_tb;
     check(message.status != ST_RSVD, $sformatf("port %0d tag %0d: status code 3", p, message.tag));
     unique case (entry.item.mode)
       MODE_PREDICT: begin
-        check(entry.expected.known, $sformatf("port %0d: no reference value for %s at %h", p,
-                                              request.op.name(), request.addr));
+        check(entry.expected.known, $sformatf("port %0d: no reference value for %s at %h, operand %h",
+                                              p, request.op.name(), request.addr,
+                                              operand_of(request)));
         check(message.status == entry.expected.status,
               $sformatf("port %0d %s %h tag %0d: status %s, expected %s", p, request.op.name(),
                         request.addr, message.tag, message.status.name(),

@@ -189,7 +189,9 @@ module ntw_tb_host
     entry.lost = 1'b0;
     unique case (message.op)
       HREQ_UPGRADE: begin
-        check(state == DIR_S || wb_snooped.exists(message.line_addr) || state == DIR_I,
+        // an UPGRADE can overtake the answer to a snoop that left the line shared
+        check(state == DIR_S || wb_snooped.exists(message.line_addr) || state == DIR_I
+              || snooping_line.exists(message.line_addr),
               $sformatf("host: UPGRADE of line %h that the device holds writable (last grant %s)",
                         message.line_addr, last_grant.exists(message.line_addr) ?
                         last_grant[message.line_addr].name() : "none"));
@@ -309,8 +311,8 @@ module ntw_tb_host
       snp <= '0;
     end else begin
       snoop_presented = 1'b0;
-      if (req_valid && req_ready) take_request(req);
       if (snp_rsp_valid && snp_rsp_ready) take_snoop_response(snp_rsp);
+      if (req_valid && req_ready) take_request(req);
 
       // grants become due, one data grant per token
       tokens = tokens + lines_per_cycle;

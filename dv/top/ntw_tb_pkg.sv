@@ -8,7 +8,7 @@ package ntw_tb_pkg;
   // check bookkeeping shared by every model
   int unsigned checks_run;
   int unsigned errors_seen;
-  longint unsigned cycle;
+  longint unsigned cycle = 0;
 
   function automatic void check(input bit ok, input string what);
     checks_run++;

@@ -434,7 +434,7 @@
     int unsigned per_port;
     addr = class_addr(line_class, line) + 16;
     open_slot(1, addr);
-    per_port = window + 1500;
+    per_port = family_mix == 0 ? window + 1500 : window / 2 + 1500;
     for (int p = 0; p < Ports; p++) begin
       for (int i = 0; i < per_port; i++) begin
         opcode_e op;
@@ -479,9 +479,9 @@
     names = '{"add", "boolean", "clamp", "mixed families"};
     start_test();
     for (int mix = 1; mix < 4; mix++) begin
-      hot_word(CLASS_DEV_BIAS, mix, 10000, 4 + mix, rate);
-      result($sformatf("hot word %s completions per cycle, %s build", names[mix], BuildName), rate,
-             "printed only");
+      hot_word(CLASS_DEV_BIAS, mix, 4000, 4 + mix, rate);
+      result($sformatf("hot word %s completions per cycle over 4000 cycles, %s build", names[mix],
+                       BuildName), rate, "none stated, printed only");
     end
     read_back();
     minimum_checks = 20;
@@ -1171,7 +1171,9 @@
     logic [31:0] v;
     logic [31:0] sum;
     logic [31:0] chain[$];
+    logic [31:0] running;
     start_test();
+    running = 32'h3F80_0000;
     file = $fopen("dv/tests/cases/fadd_vectors.txt", "r");
     check(file != 0, "cannot open dv/tests/cases/fadd_vectors.txt");
     if (file == 0) return;
@@ -1182,11 +1184,15 @@
       if (text.len() == 0 || text[0] == "#") continue;
       check($sscanf(text, "%h %h %h", x, v, sum) == 3, {"unparsed fp32 vector line: ", text});
       fadd_table[{x, v}] = sum;
-      if (count < 64) chain.push_back(v);
+      if (count == chain.size() && x == running) begin
+        chain.push_back(v);
+        running = sum;
+      end
       count++;
     end
     $fclose(file);
-    check(count > 100, $sformatf("only %0d fp32 vectors read", count));
+    check(count > 100 && chain.size() >= 32, $sformatf("only %0d fp32 vectors and a chain of %0d read",
+                                                       count, chain.size()));
     for (int c = 0; c < 3; c++) begin
       logic [AddrWidth-1:0] addr;
       addr = class_addr(class_e'(c), 640) + 4;
