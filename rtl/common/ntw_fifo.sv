@@ -1,22 +1,22 @@
 module ntw_fifo #(
-  parameter type T = logic,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter type T = logic,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic push_valid,
-  output logic push_ready,
-  input T push_data,
-  output logic pop_valid,
-  input logic pop_ready,
-  output T pop_data,
-  output logic [CountWidth-1:0] count
+    input logic clk,
+    input logic rst_n,
+    input logic push_valid,
+    output logic push_ready,
+    input T push_data,
+    output logic pop_valid,
+    input logic pop_ready,
+    output T pop_data,
+    output logic [CountWidth-1:0] count
 );
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
-  T storage_q[Depth];
+  T [Depth-1:0] storage_q;
   logic [PtrWidth-1:0] head_q;
   logic [PtrWidth-1:0] tail_q;
   logic [CountWidth-1:0] count_q;
@@ -37,8 +37,8 @@ module ntw_fifo #(
   // pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q <= '0;
-      tail_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
       count_q <= '0;
     end else begin
       if (push_fire) begin
@@ -53,10 +53,12 @@ module ntw_fifo #(
     end
   end
 
-  // storage
-  always_ff @(posedge clk) begin
-    if (push_fire) begin
-      storage_q[tail_q] <= push_data;
+  // storage, one register per slot so that synthesis keeps it out of memory inference
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (push_fire && (tail_q == PtrWidth'(slot))) begin
+        storage_q[slot] <= push_data;
+      end
     end
   end
 

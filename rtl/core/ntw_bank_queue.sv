@@ -19,7 +19,7 @@ module ntw_bank_queue
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
-  bank_entry_t storage_q[Depth];
+  bank_entry_t [Depth-1:0] storage_q;
   logic [PtrWidth-1:0] head_q;
   logic [PtrWidth-1:0] tail_q;
   logic [PtrWidth-1:0] tail_next;
@@ -61,13 +61,18 @@ module ntw_bank_queue
     end
   end
 
-  // storage
-  always_ff @(posedge clk) begin
-    if (push_fire[0]) begin
-      storage_q[tail_q] <= push_entry[0];
-    end
-    if (push_fire[1]) begin
-      storage_q[tail_next] <= push_entry[1];
+  // storage, one register per slot so that synthesis keeps it out of memory inference
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
+    logic write_first;
+    logic write_second;
+
+    assign write_first  = push_fire[0] && (tail_q == PtrWidth'(slot));
+    assign write_second = push_fire[1] && (tail_next == PtrWidth'(slot));
+
+    always_ff @(posedge clk) begin
+      if (write_first || write_second) begin
+        storage_q[slot] <= write_second ? push_entry[1] : push_entry[0];
+      end
     end
   end
 
