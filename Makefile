@@ -33,3 +33,8 @@ include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
 clean:
 	rm -rf $(BUILD)
+
+# deliberate one-line faults, each applied to a copy of the tree
+MUTANT_UNITS ?= all
+mutants:
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 4

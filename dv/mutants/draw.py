@@ -10,10 +10,13 @@ import argparse
 import pathlib
 import re
 import subprocess
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
+HEADER = ("# deliberate test bugs: each row is a one-line fault that make mutants applies "
+          "to a copy of the tree, never to the product\n"
+          "id\tunit\tfile\tline\tclass\told\tnew\ttest\n")
 
 # fixed operator list, tried in this order
 OPERATORS = [
@@ -33,7 +36,10 @@ OPERATORS = [
     (r"(?<=\s)\^(?=\s)", "&"),
 ]
 
-CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|pop|push|grant|pending|full|empty|count|credit|hit|fire|done|busy)")
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|pop|push|grant|pending|full|empty|count|credit|hit|fire|done|busy)|&&|\|\||1'b[01]")
+# inverting a reset branch breaks every test at once, and a loop header mostly
+# indexes past an array, so neither says anything about the tests
+RESET_BRANCH = re.compile(r"if \(!?rst_n\)|^\s*for \(")
 SKIP = re.compile(r"^\s*(//|module|endmodule|input|output|parameter|localparam|typedef|import|`|\)|\(|end|begin|logic|genvar|function|endfunction|return|bind|assert|\.)")
 
 
@@ -45,7 +51,7 @@ def candidates(files):
     rows = []
     for path in files:
         for number, text in enumerate(path.read_text().splitlines(), 1):
-            if SKIP.match(text) or not text.strip():
+            if SKIP.match(text) or not text.strip() or RESET_BRANCH.search(text):
                 continue
             code = text.split("//")[0]
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
@@ -65,10 +71,11 @@ def mutate(text):
 
 
 def shuffled(lines, count, seed):
-    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 100000"], capture_output=True).stdout
-    pathlib.Path("/tmp/ntw_mutant_source").write_bytes(source)
-    result = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/ntw_mutant_source"],
-                            input="\n".join(lines), capture_output=True, text=True, check=True)
+    with tempfile.NamedTemporaryFile() as source:
+        source.write((seed + "\n").encode() * 20000)
+        source.flush()
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                                input="\n".join(lines), capture_output=True, text=True, check=True)
     return result.stdout.splitlines()
 
 
@@ -81,7 +88,7 @@ def main():
     args = parser.parse_args()
     tests = dict(pair.split("=") for pair in args.tests.split(","))
     files = [ROOT / name for name in args.files]
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    existing = TABLE.read_text().splitlines()[2:] if TABLE.exists() else []
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
     pool = [row for row in candidates(files) if (row[0], str(row[1])) not in taken]
     rows = []

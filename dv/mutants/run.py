@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 """Applies each row of dv/mutants/mutants.tsv to a copy of the tree and runs its test.
 
+These are deliberate test bugs, applied only to copies under build/mutants/.
 A mutant is killed when its test fails a check or trips the testbench's cycle
-watchdog. A build error, a crash or a wall-clock time-out is not a kill. Rows whose
-unit is not listed in --units are reported as not run.
+watchdog. A build error, a crash or a wall-clock time-out is not a kill. A
+survivor whose id is listed in dv/known_issues.txt is reported and does not
+fail the run.
 """
 import argparse
+import concurrent.futures
 import pathlib
 import shutil
 import subprocess
@@ -24,58 +27,88 @@ def test_command(name):
     sys.exit(f"test {name} is not registered")
 
 
+def run_test(name, work):
+    timeout, command = test_command(name)
+    try:
+        result = subprocess.run(command, shell=True, cwd=work, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    output = result.stdout + result.stderr
+    if "Exiting due to" in output:
+        return "NO BUILD"
+    if result.returncode == 0 and "TEST PASSED" in output.splitlines():
+        return "SURVIVED"
+    if any(mark in output for mark in ("TEST FAILED", "Assertion failed", "%Fatal", "watchdog")):
+        return "KILLED"
+    return "UNDECIDED"
+
+
+def run_row(row):
+    ident, unit, file, line, kind, old, new, test = row
+    work = ROOT / "build" / "mutants" / ident
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item)
+        else:
+            shutil.copy(source, work / item)
+    target = work / file
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(line) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        matches = [number for number, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            shutil.rmtree(work, ignore_errors=True)
+            return ident, "GONE", f"{file}: line no longer found"
+        index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    target.write_text("".join(lines))
+    verdict = "SURVIVED"
+    for name in test.split("+"):
+        verdict = run_test(name, work)
+        if verdict != "SURVIVED":
+            break
+    shutil.rmtree(work, ignore_errors=True)
+    return ident, verdict, f"{unit} {file}:{index + 1} [{old}] -> [{new}] by {test}"
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--units", default="", help="comma separated units to run")
+    parser.add_argument("--units", default="all", help="comma separated units, or all")
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
-    units = set(filter(None, args.units.split(",")))
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
-    killed = survived = broken = 0
-    for ident, unit, file, line, kind, old, new, test in rows:
-        if unit not in units:
-            print(f"NOT RUN {ident} {unit}: unit tests not yet passing")
-            continue
-        work = ROOT / "build" / "mutants" / ident
-        shutil.rmtree(work, ignore_errors=True)
-        work.mkdir(parents=True)
-        for item in ("rtl", "dv", "Makefile"):
-            source = ROOT / item
-            (shutil.copytree if source.is_dir() else shutil.copy)(source, work / item)
-        target = work / file
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(line) - 1
-        if index >= len(lines) or lines[index].strip() != old:
-            matches = [n for n, text in enumerate(lines) if text.strip() == old]
-            if len(matches) != 1:
-                print(f"GONE {ident}: line no longer found in {file}")
-                broken += 1
-                continue
-            index = matches[0]
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + new + "\n"
-        target.write_text("".join(lines))
-        timeout, command = test_command(test)
-        try:
-            result = subprocess.run(command, shell=True, cwd=work, capture_output=True, text=True,
-                                    timeout=timeout)
-            output = result.stdout + result.stderr
-            if "Exiting due to" in output:
-                verdict = "NO BUILD"
-            elif result.returncode == 0 and "TEST PASSED" in output.splitlines():
-                verdict = "SURVIVED"
-            elif any(mark in output for mark in ("TEST FAILED", "Assertion failed", "%Fatal", "watchdog")):
-                verdict = "KILLED"
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[2:] if line.strip()]
+    if args.units != "all":
+        units = set(args.units.split(","))
+        for row in rows:
+            if row[1] not in units:
+                print(f"NOT RUN {row[0]} {row[1]}: its unit is not selected")
+        rows = [row for row in rows if row[1] in units]
+    known = set()
+    known_file = ROOT / "dv" / "known_issues.txt"
+    if known_file.exists():
+        known = {line.split()[0] for line in known_file.read_text().splitlines() if line.strip()}
+    counts = {}
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, verdict, what in pool.map(run_row, rows):
+            counts[verdict] = counts.get(verdict, 0) + 1
+            if verdict in ("SURVIVED", "TIMEOUT", "UNDECIDED"):
+                if ident in known:
+                    print(f"KNOWN {verdict} {ident} {what}")
+                else:
+                    failed += 1
+                    print(f"{verdict} {ident} {what}")
             else:
-                verdict = "UNDECIDED"
-        except subprocess.TimeoutExpired:
-            verdict = "TIMEOUT"
-        print(f"{verdict} {ident} {unit} {file}:{index + 1} [{old}] -> [{new}] by {test}")
-        killed += verdict == "KILLED"
-        survived += verdict in ("SURVIVED", "TIMEOUT", "UNDECIDED")
-        broken += verdict == "NO BUILD"
-        shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants: {killed} killed, {survived} survived, {broken} did not build or are gone")
-    return 1 if survived else 0
+                print(f"{verdict} {ident} {what}")
+            sys.stdout.flush()
+    summary = ", ".join(f"{count} {verdict.lower()}" for verdict, count in sorted(counts.items()))
+    print(f"mutants: {summary}")
+    return 1 if failed or not rows else 0
 
 
 if __name__ == "__main__":
