@@ -77,6 +77,25 @@ count equals the reference count, that the free count plus all list counts is
 the number of entries, and that every read returns the reference head. Together
 these show that a parked request replays in parking order and exactly once.
 
+MSHR file
+=========
+
+The wrapper models the bank around ``ntw_mshr`` with one operation per stage.
+In every cycle S0 issues a request to any line (two free line bits), a fill
+pass or a replay pass that the unit offers, or nothing. The request's S1 match
+is registered into S2, where the bank's rules decide: a request whose MSHR is
+still valid parks on it, and any other request may allocate a free MSHR and
+park on it. A fill pass completes at S2, and a replay pass completes or
+re-arms its MSHR. Host grants, device memory reads, bias answers and eviction
+releases arrive freely for any MSHR index. Snoops are not driven, so the proof
+covers no snoop held in an MSHR.
+
+The checker proves that no two valid MSHRs hold one line, and that an MSHR is
+never free while requests are parked on it or while a fill or replay pass for it
+is between S0 and S2. A cover task shows that both MSHRs are allocated, that
+requests park on a live MSHR, that replays complete and re-arm, and that an
+MSHR is freed, within its depth.
+
 Results
 =======
 
@@ -99,27 +118,49 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
      - all router properties above
      - smtbmc yices
      - 10
-     - Pass, 64 s
+     - Pass, 97 s
      - ``formal-router``
    * - ``ntw_mshr_replay``
      - 2 lists, 4 entries
      - counts, free count, replay order
      - smtbmc yices
      - 12
-     - Pass, 56 s
-     - ``formal-mshr``
+     - Pass, 94 s
+     - ``formal-replay``
    * - ``ntw_mshr_replay``
      - 2 lists, 4 entries
      - counts, free count, replay order
      - abc pdr
      - unbounded
-     - Pass, 127 s
+     - Pass, 118 s
+     - ``formal-replay``
+   * - ``ntw_mshr``
+     - 2 MSHRs, 4 replay entries
+     - reachability of the cases below
+     - smtbmc yices (cover)
+     - 24
+     - Pass, 6 s
+     - ``formal-mshr``
+   * - ``ntw_mshr``
+     - 2 MSHRs, 4 replay entries
+     - one MSHR per line, no MSHR freed with work pending
+     - smtbmc yices
+     - 20
+     - Pass, 3 s
+     - ``formal-mshr``
+   * - ``ntw_mshr``
+     - 2 MSHRs, 4 replay entries
+     - one MSHR per line, no MSHR freed with work pending
+     - abc pdr
+     - unbounded
+     - Pass, 4 s
      - ``formal-mshr``
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs three bank tests
-(``one_set``, ``snoops_one_set``, ``atomics_snoops``) with the replay checker
-bound. In simulation every accepted request is watched in turn.
+(``one_set``, ``snoops_one_set``, ``atomics_snoops``) with the MSHR and replay
+checkers bound. In simulation the router checker watches every accepted request
+in turn. The concurrent forms were not separately shown to fail.
 
 Every property was shown to fail once on a fault planted in a copy of the RTL
 outside the repository:
@@ -164,6 +205,12 @@ outside the repository:
    * - Replay order
      - replay read at the list tail
      - 4
+   * - One MSHR per line
+     - S2 allocation not bypassed into the S1 match
+     - 5
+   * - No MSHR freed with work pending
+     - MSHR freed with a nonempty replay list
+     - 10
 
 For the two faults that other properties catch first, the other assertions
 were removed from the scratch copy, so that the failure shows the property
@@ -172,14 +219,16 @@ under test.
 Not proved
 ==========
 
-The following proofs were not run, and the properties they would cover are
-checked only by simulation:
+The following were proved only to a bound, or not at all, and are otherwise
+checked by simulation:
 
 * The router's abc pdr task (``prove`` in ``router.sby``) proved six of its nine
-  assertions and left three undecided after seven minutes, so the router proof
+  assertions and left three undecided after ten minutes, so the router proof
   is bounded at depth 10 and the unbounded task is not part of ``make formal``.
-* At most one MSHR per line and no MSHR freed with replays or a snoop pending
-  (``ntw_mshr``). These need a model of the S1 match and the S2 decisions
-  around the unit and were not attempted.
+* Snoops held in an MSHR (``ntw_mshr``), and replies still waiting in the
+  combining buffer when an MSHR is freed, which the bank tracks outside the
+  unit.
 * Exclusive ownership and bounded completion of queue entries and snoops
-  (``ntw_bank``). The bank was not elaborated for a proof.
+  (``ntw_bank``). The bank elaborates with ``read_slang`` at the formal
+  configuration (11,340 cells before flattening), but no proof of it has been
+  written.

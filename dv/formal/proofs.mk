@@ -3,8 +3,8 @@ PROOF_BUILD := $(BUILD)/formal
 PROOF_TIMEOUT ?= 600
 SBY ?= sby
 
-.PHONY: formal-router formal-mshr formal-sva-router formal-sva-mshr
-formal: formal-router formal-mshr formal-sva-router formal-sva-mshr
+.PHONY: formal-router formal-replay formal-mshr formal-sva-router formal-sva-mshr
+formal: formal-router formal-replay formal-mshr formal-sva-router formal-sva-mshr
 
 # unit folder, sby file, tasks
 define proof_run
@@ -12,23 +12,28 @@ define proof_run
 	@status=0; \
 	for task in $(3); do \
 	  start=$$(date +%s); \
+	  run=$(PROOF_BUILD)/$(1)/$(basename $(2))_$$task; \
 	  (cd dv/formal/$(1) && timeout $(PROOF_TIMEOUT) $(SBY) -f \
-	    -d $(abspath $(PROOF_BUILD))/$(1)/$$task $(2) $$task) > $(PROOF_BUILD)/$(1)/$$task.log 2>&1; \
-	  result=$$(head -n 1 $(PROOF_BUILD)/$(1)/$$task/status 2>/dev/null | cut -d' ' -f1); \
+	    -d $(abspath $(PROOF_BUILD))/$(1)/$(basename $(2))_$$task $(2) $$task) > $$run.log 2>&1; \
+	  result=$$(head -n 1 $$run/status 2>/dev/null | cut -d' ' -f1); \
 	  depth=$$(sed -n "s/^$$task: depth //p" dv/formal/$(1)/$(2)); \
 	  if [ -z "$$depth" ]; then depth=unbounded; fi; \
-	  echo "formal $(1) $$task: $${result:-NO STATUS} (depth $$depth, $$(( $$(date +%s) - start )) s)"; \
+	  echo "formal $(basename $(2)) $$task: $${result:-NO STATUS} (depth $$depth, $$(( $$(date +%s) - start )) s)"; \
 	  if [ "$$result" != "PASS" ]; then status=1; fi; \
 	done; \
 	exit $$status
 endef
 
-# abc pdr left part of the router proof undecided after seven minutes, so only the bmc runs here
+# abc pdr left part of the router proof undecided after ten minutes, so only the bmc runs here
 formal-router:
 	$(call proof_run,router,router.sby,bmc)
 
-formal-mshr:
+formal-replay:
 	$(call proof_run,mshr,replay.sby,bmc prove)
+
+# the cover task shows that both mshrs fill, park, replay, re-arm and free within its depth
+formal-mshr:
+	$(call proof_run,mshr,mshr.sby,cover bmc prove)
 
 # the same router properties as concurrent assertions, in the router testbench of both builds
 SVA_ROUTER_SOURCES := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
@@ -51,15 +56,16 @@ formal-sva-router:
 	done; \
 	exit $$status
 
-# the replay buffer properties as concurrent assertions, in the bank testbench
+# the mshr and replay buffer properties as concurrent assertions, in the bank testbench
 SVA_BANK_DIR := $(PROOF_BUILD)/sva/bank
 SVA_BANK_TESTS := one_set snoops_one_set atomics_snoops
 
-$(SVA_BANK_DIR)/Vtb_bank: $(BANK_RTL) $(BANK_SVA) rtl/assert/ntw_mshr_replay_formal_sva.sv \
-    dv/unit/bank/tb_bank.sv
+SVA_BANK_FORMAL := rtl/assert/ntw_mshr_formal_sva.sv rtl/assert/ntw_mshr_replay_formal_sva.sv
+
+$(SVA_BANK_DIR)/Vtb_bank: $(BANK_RTL) $(BANK_SVA) $(SVA_BANK_FORMAL) dv/unit/bank/tb_bank.sv
 	mkdir -p $(SVA_BANK_DIR)
 	$(VERILATOR) $(BANK_VFLAGS) --Mdir $(SVA_BANK_DIR) --top-module tb_bank $(BANK_RTL) $(BANK_SVA) \
-	  rtl/assert/ntw_mshr_replay_formal_sva.sv dv/unit/bank/tb_bank.sv > $(SVA_BANK_DIR).build.log 2>&1 \
+	  $(SVA_BANK_FORMAL) dv/unit/bank/tb_bank.sv > $(SVA_BANK_DIR).build.log 2>&1 \
 	  || { tail -20 $(SVA_BANK_DIR).build.log; exit 1; }
 
 formal-sva-mshr: $(SVA_BANK_DIR)/Vtb_bank
@@ -72,6 +78,6 @@ formal-sva-mshr: $(SVA_BANK_DIR)/Vtb_bank
 	  esac; \
 	  if $(SVA_BANK_DIR)/Vtb_bank $(BANK_RUN) $$args > $(SVA_BANK_DIR).$$test.log 2>&1 && \
 	     grep -q "TEST PASSED" $(SVA_BANK_DIR).$$test.log; then result=PASS; else result=FAIL; status=1; fi; \
-	  echo "formal sva replay bank $$test: $$result"; \
+	  echo "formal sva mshr bank $$test: $$result"; \
 	done; \
 	exit $$status

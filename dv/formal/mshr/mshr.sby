@@ -1,0 +1,32 @@
+[tasks]
+cover
+bmc
+prove
+
+[options]
+bmc: mode bmc
+cover: mode cover
+cover: depth 24
+bmc: depth 20
+prove: mode prove
+
+[engines]
+bmc: smtbmc yices
+cover: smtbmc yices
+prove: abc pdr
+
+[script]
+read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
+prep -top ntw_mshr_formal
+memory_map
+opt -full
+async2sync
+
+[files]
+../../../rtl/ntw_pkg.sv
+../../../rtl/common/ntw_rr_arb.sv
+../../../rtl/common/ntw_ram_1r1w.sv
+../../../rtl/core/ntw_mshr_replay.sv
+../../../rtl/core/ntw_mshr.sv
+../../../rtl/assert/ntw_mshr_formal_sva.sv
+ntw_mshr_formal.sv

@@ -1,0 +1,297 @@
+module ntw_mshr_formal
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgFormal,
+    // free line bits; the rest are zero
+    parameter int unsigned LineBits = 2,
+    localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned Ways = Cfg.num_ways,
+    localparam int unsigned Ports = Cfg.num_ports,
+    localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned CountWidth = $clog2(Mshrs + 1),
+    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // s0 choice: a request, a fill pass, a replay pass or nothing
+    input logic [1:0] issue_kind_s0,
+    input logic [LineBits-1:0] issue_line_s0,
+
+    // s2 choices
+    input logic request_alloc_pick,
+    input logic request_park_pick,
+    input logic replay_done_pick,
+    input logic alloc_devmem,
+    input logic alloc_own,
+    input logic alloc_upgrade,
+    input logic alloc_evict_wait,
+    input logic alloc_host_bias,
+    input logic alloc_way,
+    input logic park_own,
+    input logic park_fadd,
+    input logic rearm_upgrade,
+    input logic rearm_own,
+
+    // responders
+    input logic host_mshr_req_ready,
+    input logic host_mshr_rsp_valid,
+    input host_rsp_op_e host_rsp_op,
+    input logic host_rsp_has_data,
+    input logic [IndexWidth-1:0] host_rsp_index,
+    input logic mem_bank_rd_ready,
+    input logic mem_bank_rd_valid,
+    input logic [IndexWidth-1:0] mem_rsp_index,
+    input logic bias_bank_req_ready,
+    input logic bias_bank_rsp_valid,
+    input logic [IndexWidth-1:0] bias_rsp_index,
+    input logic bias_rsp_device,
+    input logic evict_mshr_release_valid,
+    input logic evict_mshr_release_entry
+);
+
+  localparam logic [1:0] KindNone = 2'd0;
+  localparam logic [1:0] KindRequest = 2'd1;
+  localparam logic [1:0] KindFill = 2'd2;
+  localparam logic [1:0] KindReplay = 2'd3;
+
+  logic mshr_pipe_match_s1;
+  logic [IndexWidth-1:0] mshr_pipe_match_index_s1;
+  logic [Ways-1:0] mshr_pipe_pending_ways_s1;
+  logic [Mshrs-1:0] mshr_valid;
+  logic [Mshrs-1:0] mshr_granted;
+  logic [Mshrs-1:0] mshr_bias_pending;
+  logic [IndexWidth-1:0] mshr_alloc_index;
+  logic [CountWidth-1:0] mshr_free_count;
+  logic [ReplayCountWidth-1:0] replay_free_count;
+  logic mshr_issue_snoop_valid;
+  logic [IndexWidth-1:0] mshr_issue_snoop_index;
+  host_snp_t mshr_issue_snoop;
+  logic mshr_issue_fill_valid;
+  logic [IndexWidth-1:0] mshr_issue_fill_index;
+  logic [LineAddrWidth-1:0] mshr_issue_fill_line;
+  logic [WayIdxWidth-1:0] mshr_issue_fill_way;
+  line_state_e mshr_issue_fill_state;
+  logic mshr_issue_fill_has_data;
+  logic mshr_issue_replay_valid;
+  logic [IndexWidth-1:0] mshr_issue_replay_index;
+  logic [Ports-1:0] mshr_issue_replay_ports;
+  logic mshr_issue_replay_fadd;
+  bank_entry_t mshr_pipe_replay_entry_s1;
+  logic [DataWidth-1:0] mshr_pipe_fill_data_s1;
+  logic mshr_pipe_fill_poison_s1;
+  logic mshr_host_req_valid;
+  host_req_t mshr_host_req;
+  logic bank_mem_rd_valid;
+  mem_rd_req_t bank_mem_rd;
+  logic bank_bias_req_valid;
+  bias_req_t bank_bias_req;
+
+  // the run starts in reset; later resets are free
+  logic first_cycle = 1'b1;
+
+  always @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always @* begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+  end
+
+  // s0 issue: a fill or replay pass only when the mshr offers one
+  logic issue_fill_s0;
+  logic issue_replay_s0;
+  logic issue_request_s0;
+
+  assign issue_request_s0 = (issue_kind_s0 == KindRequest);
+  assign issue_fill_s0 = (issue_kind_s0 == KindFill) && mshr_issue_fill_valid;
+  assign issue_replay_s0 = (issue_kind_s0 == KindReplay) && mshr_issue_replay_valid;
+
+  // s1 and s2 registers
+  logic [1:0] kind_s1_q;
+  logic [LineAddrWidth-1:0] line_s1_q;
+  logic [IndexWidth-1:0] index_s1_q;
+  logic [1:0] kind_s2_q;
+  logic [LineAddrWidth-1:0] line_s2_q;
+  logic [IndexWidth-1:0] index_s2_q;
+  logic match_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_s1_q <= KindNone;
+      kind_s2_q <= KindNone;
+    end else begin
+      kind_s1_q <= issue_request_s0 ? KindRequest :
+          issue_fill_s0 ? KindFill : issue_replay_s0 ? KindReplay : KindNone;
+      kind_s2_q <= kind_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_s1_q  <= LineAddrWidth'(issue_line_s0);
+    index_s1_q <= issue_fill_s0 ? mshr_issue_fill_index : mshr_issue_replay_index;
+    line_s2_q  <= line_s1_q;
+    index_s2_q <= (kind_s1_q == KindRequest) ? mshr_pipe_match_index_s1 : index_s1_q;
+    match_s2_q <= mshr_pipe_match_s1;
+  end
+
+  // s2 decisions as the bank makes them
+  logic live_s2;
+  logic request_s2;
+  logic decide_alloc_s2;
+  logic decide_park_s2;
+  logic [IndexWidth-1:0] decide_park_index_s2;
+  bank_entry_t decide_park_entry_s2;
+
+  assign request_s2 = (kind_s2_q == KindRequest);
+  assign live_s2 = match_s2_q && mshr_valid[index_s2_q];
+  assign decide_alloc_s2 = request_s2 && !live_s2 && request_alloc_pick &&
+      (mshr_free_count != '0) && (replay_free_count != '0);
+  assign decide_park_s2 = request_s2 && (replay_free_count != '0) &&
+      (live_s2 ? request_park_pick : decide_alloc_s2);
+  assign decide_park_index_s2 = live_s2 ? index_s2_q : mshr_alloc_index;
+
+  always_comb begin
+    decide_park_entry_s2 = '0;
+    decide_park_entry_s2.line_addr = line_s2_q;
+    decide_park_entry_s2.member[0].valid = 1'b1;
+  end
+
+  host_rsp_t   host_mshr_rsp;
+  mem_rd_rsp_t mem_bank_rd;
+  bias_rsp_t   bias_bank_rsp;
+
+  always_comb begin
+    host_mshr_rsp = '0;
+    host_mshr_rsp.op = host_rsp_op;
+    host_mshr_rsp.id.kind = HID_MSHR;
+    host_mshr_rsp.id.index = MshrIdWidth'(host_rsp_index);
+    host_mshr_rsp.has_data = host_rsp_has_data;
+    mem_bank_rd = '0;
+    mem_bank_rd.index = MshrIdWidth'(mem_rsp_index);
+    bias_bank_rsp = '0;
+    bias_bank_rsp.index = MshrIdWidth'(bias_rsp_index);
+    bias_bank_rsp.device_bias = bias_rsp_device;
+  end
+
+  ntw_mshr #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_mshr_line_s1(line_s1_q),
+      .pipe_mshr_set_s1(set_of(line_s1_q, 0)),
+      .mshr_pipe_match_s1(mshr_pipe_match_s1),
+      .mshr_pipe_match_index_s1(mshr_pipe_match_index_s1),
+      .mshr_pipe_pending_ways_s1(mshr_pipe_pending_ways_s1),
+      .mshr_valid(mshr_valid),
+      .mshr_granted(mshr_granted),
+      .decide_mshr_alloc_s2(decide_alloc_s2),
+      .decide_mshr_alloc_line_s2(line_s2_q),
+      .decide_mshr_alloc_set_s2(set_of(line_s2_q, 0)),
+      .decide_mshr_alloc_way_s2(WayIdxWidth'(alloc_way)),
+      .decide_mshr_alloc_devmem_s2(alloc_devmem),
+      .decide_mshr_alloc_own_s2(alloc_own),
+      .decide_mshr_alloc_upgrade_s2(alloc_upgrade),
+      .decide_mshr_alloc_evict_wait_s2(alloc_evict_wait),
+      .decide_mshr_alloc_evict_entry_s2('0),
+      .decide_mshr_alloc_host_bias_s2(alloc_host_bias),
+      .mshr_bias_pending(mshr_bias_pending),
+      .mshr_alloc_index(mshr_alloc_index),
+      .mshr_free_count(mshr_free_count),
+      .decide_mshr_park_s2(decide_park_s2),
+      .decide_mshr_park_index_s2(decide_park_index_s2),
+      .decide_mshr_park_entry_s2(decide_park_entry_s2),
+      .decide_mshr_park_ports_s2(Ports'(1)),
+      .decide_mshr_park_own_s2(park_own),
+      .decide_mshr_park_fadd_s2(park_fadd),
+      .replay_free_count(replay_free_count),
+      .decide_mshr_replay_done_s2((kind_s2_q == KindReplay) && replay_done_pick),
+      .decide_mshr_replay_rearm_s2((kind_s2_q == KindReplay) && !replay_done_pick),
+      .decide_mshr_rearm_upgrade_s2(rearm_upgrade),
+      .decide_mshr_rearm_own_s2(rearm_own),
+      .decide_mshr_replay_index_s2(index_s2_q),
+      .decide_mshr_fill_done_s2(kind_s2_q == KindFill),
+      .decide_mshr_fill_index_s2(index_s2_q),
+      .decide_mshr_snoop_park_s2(1'b0),
+      .decide_mshr_snoop_index_s2('0),
+      .decide_mshr_snoop_s2('0),
+      .decide_mshr_copy_lost_s2(1'b0),
+      .mshr_issue_snoop_valid(mshr_issue_snoop_valid),
+      .mshr_issue_snoop_index(mshr_issue_snoop_index),
+      .mshr_issue_snoop(mshr_issue_snoop),
+      .issue_mshr_snoop_take_s0(1'b0),
+      .mshr_issue_fill_valid(mshr_issue_fill_valid),
+      .mshr_issue_fill_index(mshr_issue_fill_index),
+      .mshr_issue_fill_line(mshr_issue_fill_line),
+      .mshr_issue_fill_way(mshr_issue_fill_way),
+      .mshr_issue_fill_state(mshr_issue_fill_state),
+      .mshr_issue_fill_has_data(mshr_issue_fill_has_data),
+      .issue_mshr_fill_take_s0(issue_fill_s0),
+      .mshr_issue_replay_valid(mshr_issue_replay_valid),
+      .mshr_issue_replay_index(mshr_issue_replay_index),
+      .mshr_issue_replay_ports(mshr_issue_replay_ports),
+      .mshr_issue_replay_fadd(mshr_issue_replay_fadd),
+      .issue_mshr_replay_take_s0(issue_replay_s0),
+      .mshr_pipe_replay_entry_s1(mshr_pipe_replay_entry_s1),
+      .mshr_pipe_fill_data_s1(mshr_pipe_fill_data_s1),
+      .mshr_pipe_fill_poison_s1(mshr_pipe_fill_poison_s1),
+      .mshr_host_req_valid(mshr_host_req_valid),
+      .host_mshr_req_ready(host_mshr_req_ready),
+      .mshr_host_req(mshr_host_req),
+      .host_mshr_rsp_valid(host_mshr_rsp_valid),
+      .host_mshr_rsp(host_mshr_rsp),
+      .bank_mem_rd_valid(bank_mem_rd_valid),
+      .mem_bank_rd_ready(mem_bank_rd_ready),
+      .bank_mem_rd(bank_mem_rd),
+      .mem_bank_rd_valid(mem_bank_rd_valid),
+      .mem_bank_rd(mem_bank_rd),
+      .bank_bias_req_valid(bank_bias_req_valid),
+      .bias_bank_req_ready(bias_bank_req_ready),
+      .bank_bias_req(bank_bias_req),
+      .bias_bank_rsp_valid(bias_bank_rsp_valid),
+      .bias_bank_rsp(bias_bank_rsp),
+      .evict_mshr_release_valid(evict_mshr_release_valid),
+      .evict_mshr_release_entry(EvictIdWidth'(evict_mshr_release_entry))
+  );
+
+  // reachability of the cases the proof is about
+  logic [Mshrs-1:0] valid_prev_q;
+
+  always_ff @(posedge clk) begin
+    valid_prev_q <= mshr_valid;
+  end
+
+  always @* begin
+    if (rst_n && !first_cycle) begin
+      cover (&mshr_valid);
+      cover ((kind_s2_q == KindReplay) && replay_done_pick);
+      cover ((kind_s2_q == KindReplay) && !replay_done_pick);
+      cover (decide_park_s2 && live_s2);
+      cover ((valid_prev_q & ~mshr_valid) != '0);
+      cover (decide_alloc_s2 && (mshr_pipe_match_s1 == 1'b0) && match_s2_q);
+    end
+  end
+
+  ntw_mshr_formal_sva #(
+      .Cfg(Cfg)
+  ) u_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(u_dut.valid),
+      .entry_line(u_dut.entry_line),
+      .list_count(u_dut.list_count),
+      .issue_mshr_fill_take_s0(issue_fill_s0),
+      .mshr_issue_fill_index(mshr_issue_fill_index),
+      .decide_mshr_fill_done_s2(kind_s2_q == KindFill),
+      .decide_mshr_fill_index_s2(index_s2_q),
+      .issue_mshr_replay_take_s0(issue_replay_s0),
+      .mshr_issue_replay_index(mshr_issue_replay_index),
+      .decide_mshr_replay_done_s2((kind_s2_q == KindReplay) && replay_done_pick),
+      .decide_mshr_replay_rearm_s2((kind_s2_q == KindReplay) && !replay_done_pick),
+      .decide_mshr_replay_index_s2(index_s2_q)
+  );
+
+endmodule

@@ -1,0 +1,110 @@
+module ntw_mshr_formal_sva
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [Mshrs-1:0] valid,
+    input logic [Mshrs-1:0][LineAddrWidth-1:0] entry_line,
+    input logic [Mshrs-1:0][ReplayCountWidth-1:0] list_count,
+    input logic issue_mshr_fill_take_s0,
+    input logic [IndexWidth-1:0] mshr_issue_fill_index,
+    input logic decide_mshr_fill_done_s2,
+    input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
+    input logic issue_mshr_replay_take_s0,
+    input logic [IndexWidth-1:0] mshr_issue_replay_index,
+    input logic decide_mshr_replay_done_s2,
+    input logic decide_mshr_replay_rearm_s2,
+    input logic [IndexWidth-1:0] decide_mshr_replay_index_s2
+);
+
+  // fill and replay passes between s0 and s2
+  logic [Mshrs-1:0] fill_flight_q;
+  logic [Mshrs-1:0] replay_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_flight_q   <= '0;
+      replay_flight_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+        if (decide_mshr_fill_done_s2 && (decide_mshr_fill_index_s2 == IndexWidth'(slot))) begin
+          fill_flight_q[slot] <= 1'b0;
+        end else if (issue_mshr_fill_take_s0 && (mshr_issue_fill_index == IndexWidth'(slot))) begin
+          fill_flight_q[slot] <= 1'b1;
+        end
+        if ((decide_mshr_replay_done_s2 || decide_mshr_replay_rearm_s2) &&
+            (decide_mshr_replay_index_s2 == IndexWidth'(slot))) begin
+          replay_flight_q[slot] <= 1'b0;
+        end else if (issue_mshr_replay_take_s0 && (mshr_issue_replay_index == IndexWidth'(slot))) begin
+          replay_flight_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic one_per_line;
+  logic [Mshrs-1:0] held_ok;
+
+  always_comb begin
+    one_per_line = 1'b1;
+    for (int unsigned first = 0; first < Mshrs; first++) begin
+      for (int unsigned second = first + 1; second < Mshrs; second++) begin
+        if (valid[first] && valid[second] && (entry_line[first] == entry_line[second])) begin
+          one_per_line = 1'b0;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+      held_ok[slot] = valid[slot] ||
+          ((list_count[slot] == '0) && !fill_flight_q[slot] && !replay_flight_q[slot]);
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (one_per_line);
+      assert (&held_ok);
+    end
+  end
+`else
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // at most one mshr per line
+  assert_one_per_line :
+  assert property (one_per_line);
+
+  // no mshr is free while requests are parked on it or a pass for it is in flight
+  assert_free_when_idle :
+  assert property (&held_ok);
+`endif
+
+endmodule
+
+`ifndef FORMAL
+bind ntw_mshr ntw_mshr_formal_sva #(
+    .Cfg(Cfg)
+) u_mshr_formal_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(valid),
+    .entry_line(entry_line),
+    .list_count(list_count),
+    .issue_mshr_fill_take_s0(issue_mshr_fill_take_s0),
+    .mshr_issue_fill_index(mshr_issue_fill_index),
+    .decide_mshr_fill_done_s2(decide_mshr_fill_done_s2),
+    .decide_mshr_fill_index_s2(decide_mshr_fill_index_s2),
+    .issue_mshr_replay_take_s0(issue_mshr_replay_take_s0),
+    .mshr_issue_replay_index(mshr_issue_replay_index),
+    .decide_mshr_replay_done_s2(decide_mshr_replay_done_s2),
+    .decide_mshr_replay_rearm_s2(decide_mshr_replay_rearm_s2),
+    .decide_mshr_replay_index_s2(decide_mshr_replay_index_s2)
+);
+`endif
