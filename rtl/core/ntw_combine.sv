@@ -59,6 +59,18 @@ module ntw_combine
   } key_t;
 
   typedef struct packed {
+    logic strict;
+    key_t key;
+    logic narrow;
+  } scan_t;
+
+  typedef struct packed {
+    logic strict;
+    key_t key;
+    logic boundary;
+  } forward_t;
+
+  typedef struct packed {
     logic valid;
     logic boundary;
     logic last;
@@ -85,6 +97,32 @@ module ntw_combine
 
   function automatic logic word_mode(input key_t key);
     return (key.family inside {FAM_ADD, FAM_SCLAMP, FAM_UCLAMP}) && !key.two_lane;
+  endfunction
+
+  // nearest strict member and the narrow constants after it
+  function automatic scan_t scan_join(input scan_t earlier, input scan_t later);
+    scan_t joined;
+    joined = later;
+    if (!later.strict) begin
+      joined.strict = earlier.strict;
+      joined.key = earlier.key;
+      joined.narrow = earlier.narrow || later.narrow;
+    end
+    return joined;
+  endfunction
+
+  // loads and constants compose as boolean maps
+  function automatic word_map_t compose_constants(input word_map_t first_map,
+                                                  input word_map_t second_map);
+    word_map_t composed;
+    composed = second_map;
+    if (second_map.family == FAM_NONE) begin
+      composed = first_map;
+    end else if (first_map.family != FAM_NONE) begin
+      composed.a = first_map.a & second_map.a;
+      composed.b = (first_map.b & second_map.a) ^ second_map.b;
+    end
+    return composed;
   endfunction
 
   // A constant travels as a boolean map whose lanes are each all-constant or all-kept, so
@@ -159,92 +197,163 @@ module ntw_combine
     );
   end
 
+  // s1 member roles; an invalid member acts as a load
+  logic [Inputs-1:0] strict_s1;
+  logic [Inputs-1:0] narrow_valid_s1;
+  logic [Inputs-1:0] constant_valid_s1;
+  key_t [Inputs-1:0] strict_key_s1;
+  word_map_t [Inputs-1:0] member_map_s1;
+
+  for (genvar i = 0; i < Inputs; i++) begin : g_role
+    assign strict_s1[i] = member_valid_s1[i] && !flexible_s1[i];
+    assign narrow_valid_s1[i] = member_valid_s1[i] && narrow_s1[i];
+    assign constant_valid_s1[i] = member_valid_s1[i] && flexible_s1[i]
+        && (native_family_s1[i] == FAM_BOOL);
+    assign strict_key_s1[i] = strict_s1[i] ?
+        '{family: native_family_s1[i], two_lane: native_two_lane_s1[i]} :
+        '{family: FAM_NONE, two_lane: 1'b0};
+    assign member_map_s1[i] = member_valid_s1[i] ? word_map_t'(native_map_s1[i]) : IdentityMap;
+  end
+
+  // s1 nearest strict member before each member
+  //
+  // every strict member of a segment has the segment's key, and after a strict member only a
+  // narrow constant under a word-mode key starts a segment, so the nearest strict member and
+  // the narrow constants since it decide each boundary.
+  scan_t [Inputs-1:0] before_s1;
+  scan_t [Inputs-1:0] through_s1;
+
+  always_comb begin
+    scan_t [Inputs-1:0] prefix;
+    scan_t [Inputs-1:0] next;
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      prefix[i] = '{strict: strict_s1[i], key: strict_key_s1[i], narrow: narrow_valid_s1[i]};
+    end
+    for (int unsigned span = 1; span < Inputs; span = span * 2) begin
+      next = prefix;
+      for (int unsigned i = span; i < Inputs; i++) begin
+        next[i] = scan_join(prefix[i-span], prefix[i]);
+      end
+      prefix = next;
+    end
+    through_s1 = prefix;
+    before_s1  = '0;
+    for (int unsigned i = 1; i < Inputs; i++) begin
+      before_s1[i] = prefix[i-1];
+    end
+  end
+
   // s1 segment boundaries
   logic [Inputs-1:0] boundary_s1;
 
   always_comb begin
-    logic open;
-    logic fixed;
-    logic narrow_open;
-    key_t key;
-    key_t member_key;
-    open = 1'b0;
-    fixed = 1'b0;
-    narrow_open = 1'b0;
-    key = '0;
-    boundary_s1 = '0;
+    logic closed;
     for (int unsigned i = 0; i < Inputs; i++) begin
-      member_key = '{family: native_family_s1[i], two_lane: native_two_lane_s1[i]};
-      if (member_valid_s1[i]) begin
-        if (open && !flexible_s1[i] && fixed && (member_key != key)) begin
-          boundary_s1[i] = 1'b1;
-        end
-        if (open && !flexible_s1[i] && !fixed && narrow_open && word_mode(member_key)) begin
-          boundary_s1[i] = 1'b1;
-        end
-        if (open && narrow_s1[i] && fixed && word_mode(key)) begin
-          boundary_s1[i] = 1'b1;
-        end
-        if (boundary_s1[i]) begin
-          fixed = 1'b0;
-          narrow_open = 1'b0;
-        end
-        if (!flexible_s1[i]) begin
-          fixed = 1'b1;
-          key   = member_key;
-        end
-        if (narrow_s1[i]) begin
-          narrow_open = 1'b1;
-        end
-        open = 1'b1;
+      closed = before_s1[i].strict && word_mode(before_s1[i].key) && before_s1[i].narrow;
+      if (!member_valid_s1[i]) begin
+        boundary_s1[i] = 1'b0;
+      end else if (flexible_s1[i]) begin
+        boundary_s1[i] = narrow_s1[i] && before_s1[i].strict && word_mode(before_s1[i].key) &&
+            !before_s1[i].narrow;
+      end else if (!before_s1[i].strict || closed) begin
+        boundary_s1[i] = before_s1[i].narrow && word_mode(strict_key_s1[i]);
+      end else begin
+        boundary_s1[i] = (strict_key_s1[i] != before_s1[i].key);
       end
     end
   end
 
-  // s1 segment numbers, keys and counts
+  // s1 segment key of each member for rebasing
+  //
+  // a member outside the segment of the strict member before it is in a segment with no
+  // strict member yet, which the next strict member joins unless it starts a segment.
+  key_t [Inputs-1:0] rebase_key_s1;
+
+  always_comb begin
+    forward_t [Inputs-1:0] suffix;
+    forward_t [Inputs-1:0] next;
+    forward_t after;
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      suffix[i] = '{strict: strict_s1[i], key: strict_key_s1[i], boundary: boundary_s1[i]};
+    end
+    for (int unsigned span = 1; span < Inputs; span = span * 2) begin
+      next = suffix;
+      for (int unsigned i = 0; i + span < Inputs; i++) begin
+        next[i] = suffix[i].strict ? suffix[i] : suffix[i+span];
+      end
+      suffix = next;
+    end
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      after = (i + 1 < Inputs) ? suffix[(i+1)%Inputs] : '0;
+      if (through_s1[i].strict && !(word_mode(through_s1[i].key) && through_s1[i].narrow)) begin
+        rebase_key_s1[i] = through_s1[i].key;
+      end else if (after.strict && !after.boundary) begin
+        rebase_key_s1[i] = after.key;
+      end else begin
+        rebase_key_s1[i] = '{family: FAM_NONE, two_lane: 1'b0};
+      end
+    end
+  end
+
+  // s1 segment numbers by a prefix count of boundaries
+  logic [Inputs-1:0][SegmentWidth-1:0] segment_s1;
+
+  always_comb begin
+    logic [Inputs-1:0][SegmentWidth-1:0] count;
+    logic [Inputs-1:0][SegmentWidth-1:0] next;
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      count[i] = SegmentWidth'(boundary_s1[i]);
+    end
+    for (int unsigned span = 1; span < Inputs; span = span * 2) begin
+      next = count;
+      for (int unsigned i = span; i < Inputs; i++) begin
+        next[i] = count[i] + count[i-span];
+      end
+      count = next;
+    end
+    segment_s1 = count;
+  end
+
+  // s1 segment keys and counts
   group_info_t info_s1;
   logic lead_narrow_s1;
 
   always_comb begin
-    logic [SegmentWidth-1:0] segment;
     logic [Inputs-1:0] found;
     logic [Inputs-1:0] has_constant;
+    key_t key;
     info_s1 = '0;
-    segment = '0;
     for (int unsigned i = 0; i < Inputs; i++) begin
-      if (boundary_s1[i]) begin
-        segment = segment + 1'b1;
-      end
       info_s1.member[i].valid = member_valid_s1[i];
       info_s1.member[i].boundary = boundary_s1[i];
-      info_s1.member[i].segment = segment;
+      info_s1.member[i].segment = segment_s1[i];
       info_s1.member[i].last = (i == Inputs - 1) || boundary_s1[(i+1)%Inputs];
     end
-    info_s1.count = (member_valid_s1 != '0) ? CountWidth'(segment) + 1'b1 : '0;
+    info_s1.count = (member_valid_s1 != '0) ? CountWidth'(segment_s1[Inputs-1]) + 1'b1 : '0;
 
     found = '0;
     has_constant = '0;
     lead_narrow_s1 = 1'b0;
     for (int unsigned s = 0; s < Inputs; s++) begin
+      key = '0;
       for (int unsigned i = 0; i < Inputs; i++) begin
-        if (member_valid_s1[i] && (info_s1.member[i].segment == SegmentWidth'(s))) begin
-          if (!flexible_s1[i] && !found[s]) begin
+        if (segment_s1[i] == SegmentWidth'(s)) begin
+          if (strict_s1[i]) begin
             found[s] = 1'b1;
-            info_s1.segment[s].key = '{
-                family: native_family_s1[i],
-                two_lane: native_two_lane_s1[i]
-            };
+            key = key | strict_key_s1[i];
           end
-          if (flexible_s1[i] && (native_family_s1[i] == FAM_BOOL)) begin
+          if (constant_valid_s1[i]) begin
             has_constant[s] = 1'b1;
           end
-          if (narrow_s1[i] && (s == 0)) begin
+          if (narrow_valid_s1[i] && (s == 0)) begin
             lead_narrow_s1 = 1'b1;
           end
         end
       end
       info_s1.segment[s].flexible = !found[s];
-      if (!found[s]) begin
+      if (found[s]) begin
+        info_s1.segment[s].key = key;
+      end else begin
         info_s1.segment[s].key = '{family: has_constant[s] ? FAM_BOOL : FAM_NONE, two_lane: 1'b0};
       end
     end
@@ -256,34 +365,75 @@ module ntw_combine
   assign s1_lead_flexible = info_s1.segment[0].flexible;
   assign s1_lead_narrow   = lead_narrow_s1;
 
-  // level l of the prefix runs in stage l
-  word_map_t [Levels:1][Inputs-1:0] level_map;
-  logic [Levels:1][Inputs-1:0] level_flag;
+  // level l of the prefix runs in stage l; level 1 is built from the members directly
+  word_map_t [Levels:2][Inputs-1:0] level_map;
+  logic [Levels:2][Inputs-1:0] level_flag;
   word_map_t [Levels:1][Inputs-1:0] level_result;
   logic [Levels:1][Inputs-1:0] level_result_flag;
   logic [Levels:1] level_valid;
   group_info_t [Levels:1] level_info;
 
-  // constants take their segment's family; invalid members are the identity
-  always_comb begin
-    for (int unsigned i = 0; i < Inputs; i++) begin
-      if (!member_valid_s1[i]) begin
-        level_map[1][i] = IdentityMap;
-      end else if (flexible_s1[i]) begin
-        level_map[1][i] =
-            rebase(word_map_t'(native_map_s1[i]), info_s1.segment[info_s1.member[i].segment].key);
-      end else begin
-        level_map[1][i] = word_map_t'(native_map_s1[i]);
-      end
-    end
-  end
-
-  assign level_flag[1]  = boundary_s1;
   assign level_valid[1] = s1_group_valid;
   assign level_info[1]  = info_s1;
 
+  // s1 first level
+  //
+  // a pair with no boundary between them shares a segment, so a strict member gives its
+  // partner's key and the pair composes before the scan is done. two constants compose as
+  // boolean maps and are rebased afterwards, which gives the same map because a narrow
+  // constant never joins a word-mode segment.
+  for (genvar i = 0; i < Inputs; i++) begin : g_first
+    if ((i % 2) == 0) begin : g_left
+      assign level_result[1][i] = strict_s1[i] ? member_map_s1[i] : rebase(
+          member_map_s1[i], rebase_key_s1[i]
+      );
+      assign level_result_flag[1][i] = boundary_s1[i];
+    end else begin : g_right
+      localparam int unsigned Left = i - 1;
+      word_map_t local_left;
+      word_map_t local_right;
+      logic [MapBits-1:0] composed;
+      word_map_t constants;
+      word_map_t flexible_base;
+      word_map_t flexible_result;
+      logic use_composed;
+
+      assign local_left = strict_s1[Left] ? member_map_s1[Left] : rebase(
+          member_map_s1[Left], strict_key_s1[i]
+      );
+      assign local_right = strict_s1[i] ? member_map_s1[i] : rebase(
+          member_map_s1[i], strict_key_s1[Left]
+      );
+
+      ntw_map_compose #(
+          .Width(Width)
+      ) u_compose (
+          .first_map(local_left),
+          .second_map(local_right),
+          .composed_map(composed)
+      );
+
+      assign constants = compose_constants(member_map_s1[Left], member_map_s1[i]);
+      assign flexible_base = boundary_s1[i] ? member_map_s1[i] : constants;
+      assign flexible_result = rebase(flexible_base, rebase_key_s1[i]);
+      assign use_composed = !boundary_s1[i] && (strict_s1[Left] || strict_s1[i]);
+
+      always_comb begin
+        if (use_composed) begin
+          level_result[1][i] = word_map_t'(composed);
+        end else if (strict_s1[i]) begin
+          level_result[1][i] = member_map_s1[i];
+        end else begin
+          level_result[1][i] = flexible_result;
+        end
+      end
+
+      assign level_result_flag[1][i] = boundary_s1[i] || boundary_s1[Left];
+    end
+  end
+
   // segmented ladner-fischer network, one composition per node per level
-  for (genvar l = 1; l <= Levels; l++) begin : g_level
+  for (genvar l = 2; l <= Levels; l++) begin : g_level
     localparam int unsigned Span = 1 << (l - 1);
     for (genvar i = 0; i < Inputs; i++) begin : g_node
       if ((i & Span) != 0) begin : g_compose
