@@ -216,12 +216,12 @@ parameters, which were set through ``NTW_PARAMS``.
      - ``s5_word_key`` to ``s6_result``
      - 32
    * - ``ntw_combine``
-     - 85,022
+     - 94,703
      - 6,607
      - 0
-     - -273
-     - ``s1_op`` to ``level_map`` (stage 2 register)
-     - 53
+     - 227
+     - ``s1_op`` to ``s1_segment_count`` (S1 output)
+     - 24
    * - ``ntw_combine`` at ``Width 16``
      - 24,928
      - 2,095
@@ -246,29 +246,21 @@ parameters, which were set through ``NTW_PARAMS``.
 
 Hold slack before placement was positive in every unit at both corners.
 
-``ntw_combine`` fails by 273 ps. Its S1 stage runs, in one cycle, the map
-decode of every member (``ntw_map_from_op``), the serial segment boundary
-scan over the eight members, the segment numbering and key selection, the
-rebasing of constant maps and the first composition level
-(``ntw_map_compose``), and then registers ``level_map``. The path holds a
-ripple chain of majority cells in the composition. It must be fixed in the
-RTL, for example by registering the member maps and segment flags before the
-first composition level. The period is not relaxed.
+``ntw_combine`` first failed by 273 ps, on a serial segment boundary scan in
+S1 ahead of the first composition level. The scan is now a log-depth prefix
+and the first level composes each pair under its partner's own key, with the
+scan result selecting late. The unit meets 3.125 ns with 227 ps to spare.
 
 The worst path of ``ntw_tag_pipe`` is the decoded way mask driving 84 macro
 mask pins through one unbuffered gate. Placement buffers that net, so the
 figure is pessimistic before placement.
 
-``ntw_bank_router`` does not synthesize in the large build. Each bank queue
-(``storage_q`` in ``ntw_bank_queue``, 8 x 761 bits) is inferred as a memory of
-more than 4,096 bits, which the flow refuses. The queue takes two entries per
-cycle, so it cannot be a one-write macro and must be written as flops that
-Yosys does not infer as a memory. The row above comes from the small build's
-configuration with the flow's memory limit raised to 16,384 bits on the
-command line (``SYNTH_MEMORY_MAX_BITS=16384``), which ``make synth`` does not
-do. Its queues alone hold 48,704 bits of flops. Its worst path runs from an
-input port to an output port, so ``router_port_ready`` depends in the same
-cycle on ``port_router_bank``.
+``ntw_bank_router`` first failed to synthesize in the large build, because
+each bank queue (``storage_q`` in ``ntw_bank_queue``, 8 x 761 bits) was
+inferred as a memory of more than 4,096 bits. The queue and ``ntw_fifo`` now
+keep one register per slot with its own write enable, so no memory is
+inferred. The router figure above predates that change and was run with
+``SYNTH_MEMORY_MAX_BITS=16384``.
 
 Layout
 ------
@@ -309,6 +301,6 @@ Not run
 ``make synth`` of the full-size design (``ntw_large``) has not been run to
 completion. It was started once and stopped during elaboration, so that the
 layout above could keep the machine. Every bank holds the full-width
-``ntw_combine`` (85,022 cells) and at least 406 macros (384 for the data array
+``ntw_combine`` (94,703 cells) and at least 406 macros (384 for the data array
 and 22 for the tags). ``make pnr`` of ``ntw_atomic_alu`` and the gate-level
 simulation of a routed netlist have not been run.
