@@ -223,9 +223,11 @@ module ntw_bank_data
 
   // s5 results: the line written at s6 and the data carried to the reply
   logic [7:0] word_be;
+  logic [WordsPerLine-1:0] partial_poison_s5;
 
   always_comb begin
     word_be = '0;
+    partial_poison_s5 = '0;
     write_s5 = '0;
     write_s5.set = late_s5_q.set;
     write_s5.way = late_s5_q.way;
@@ -243,8 +245,11 @@ module ntw_bank_data
     if (late_s5_q.write) begin
       for (int unsigned word = 0; word < WordsPerLine; word++) begin
         word_be = late_s5_q.be[word*8+:8];
+        // a poisoned word with only some bytes enabled keeps its data and poison
+        partial_poison_s5[word] = (word_be != '0) && (word_be != '1)
+            && (poison_s5[word] || ue_s5[word]);
         for (int unsigned byte_idx = 0; byte_idx < 8; byte_idx++) begin
-          if (word_be[byte_idx]) begin
+          if (word_be[byte_idx] && !partial_poison_s5[word]) begin
             write_s5.data[word*WordWidth+byte_idx*8+:8] =
                 late_s5_q.data[word*WordWidth+byte_idx*8+:8];
           end
@@ -270,6 +275,9 @@ module ntw_bank_data
     if (late_s5_q.reply && !late_s5_q.write && !late_s5_q.error) begin
       late_s5.data   = line_s5;
       late_s5.poison = ((poison_s5 | ue_s5) != '0);
+    end
+    if (late_s5_q.reply && late_s5_q.write) begin
+      late_s5.poison = (partial_poison_s5 != '0);
     end
     if (late_s5_q.evict || (late_s5_q.snoop && late_s5_q.read)) begin
       late_s5.data   = line_s5;
