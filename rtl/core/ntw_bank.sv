@@ -96,6 +96,7 @@ module ntw_bank
     logic from_mshr;
     logic kill;
     logic last_part;
+    logic later_part;
     logic [MshrIndexWidth-1:0] mshr;
     logic [Ports-1:0] ports;
     bank_entry_t entry;
@@ -121,6 +122,8 @@ module ntw_bank
     logic atomic;
     logic cas;
     logic fadd;
+    logic group_run;
+    logic later_part;
     logic [SetIdxWidth-1:0] set;
     logic [WayIdxWidth-1:0] way;
     logic [WordIdxWidth-1:0] word;
@@ -616,12 +619,12 @@ module ntw_bank
   logic [KeyWidth-1:0] alu_fadd_done_key;
   logic [WordWidth-1:0] alu_fadd_done_word;
   logic alu_fadd_done_poison;
+  logic alu_start_poison_s6;
   // the fp32 busy outputs are not needed because the cycles behind a sum stay empty, and the
   // reply ports come from the stage registers
   /* verilator lint_off UNUSEDSIGNAL */
   logic alu_valid_s6;
   logic [WordWidth-1:0] alu_start_s6;
-  logic alu_start_poison_s6;
   logic [Ports-1:0] alu_reply_valid_s7;
   logic [FaddLatency-1:0] alu_fadd_busy;
   logic [FaddLatency-1:0][KeyWidth-1:0] alu_fadd_busy_key;
@@ -664,6 +667,7 @@ module ntw_bank
       .alu_result_poison_s6(alu_result_poison_s6),
       .alu_write_s6(alu_write_s6),
       .alu_reply_s7(alu_reply_s7),
+      .alu_start_poison_s6(alu_start_poison_s6),
       .alu_poison_s7(alu_poison_s7),
       .alu_fadd_done_valid(alu_fadd_done_valid),
       .alu_fadd_done_key(alu_fadd_done_key),

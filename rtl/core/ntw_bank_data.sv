@@ -45,6 +45,7 @@ module ntw_bank_data
     input logic alu_result_poison_s6,
     input logic alu_write_s6,
     input logic [Ports-1:0][WordWidth-1:0] alu_reply_s7,
+    input logic alu_start_poison_s6,
     input logic alu_poison_s7,
     input logic alu_fadd_done_valid,
     input logic [KeyWidth-1:0] alu_fadd_done_key,
@@ -309,6 +310,27 @@ module ntw_bank_data
   assign evict_data_s6 = late_s6_q.data;
   assign evict_data_poison_s6 = late_s6_q.poison;
 
+  // a group issued as several runs answers POISON in every run once any run found poison
+  logic group_poison_q;
+  logic run_poison_s6;
+  logic run_poison_s7_q;
+
+  assign run_poison_s6 = alu_start_poison_s6 || (late_s6_q.later_part && group_poison_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_poison_q <= 1'b0;
+    end else if (late_s6_q.valid && late_s6_q.atomic && late_s6_q.group_run) begin
+      group_poison_q <= run_poison_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_s6_q.valid) begin
+      run_poison_s7_q <= run_poison_s6;
+    end
+  end
+
   // s7: responses
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
@@ -329,7 +351,7 @@ module ntw_bank_data
       end
       if (late_s7_q.error) begin
         reply_rsp_s7[port].status = ST_ERROR;
-      end else if (late_s7_q.atomic ? alu_poison_s7 : late_s7_q.poison) begin
+      end else if (late_s7_q.atomic ? (alu_poison_s7 || run_poison_s7_q) : late_s7_q.poison) begin
         reply_rsp_s7[port].status = ST_POISON;
       end else begin
         reply_rsp_s7[port].status = ST_OK;

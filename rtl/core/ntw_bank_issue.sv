@@ -249,6 +249,7 @@ module ntw_bank_issue
       op_s0.kind = OPK_REQ;
       op_s0.from_queue = 1'b1;
       op_s0.last_part = request_last;
+      op_s0.later_part = split_go;
       op_s0.entry = request_entry;
       op_s0.ports = request_ports;
     end

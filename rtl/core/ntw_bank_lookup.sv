@@ -365,6 +365,8 @@ module ntw_bank_lookup
       late_s2.atomic = atomic_s2 && !late_s2.error;
       late_s2.cas = !op_s2_q.entry.is_group && (op_code_s2 == OP_CAS);
       late_s2.fadd = fadd_s2;
+      late_s2.group_run = op_s2_q.from_queue;
+      late_s2.later_part = op_s2_q.later_part;
     end
     if (do_evict_alloc_s2) begin
       late_s2.valid = 1'b1;
