@@ -25,8 +25,9 @@ elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab ntw_$*: no latch, loop, undriven or multiply driven net"
 
+TEST_JOBS ?= 2
 test:
-	$(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS)
 
 # unit and top-level test builds add their rules here
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)

@@ -4,8 +4,15 @@
 A tests.list line is: <name> <timeout seconds> <shell command>. A test passes
 when its command exits 0 and its output holds a line 'TEST PASSED'. Names in
 dv/known_issues.txt may fail without failing the run; each is reported.
+
+Tests run in parallel. A command of the form 'BUILD && RUN' holds a lock on
+BUILD while it builds, so one build is made once; any other command holds the
+lock of its tests.list for its whole run, because those share build folders.
 """
 import argparse
+import concurrent.futures
+import os
+import threading
 import pathlib
 import subprocess
 import sys
@@ -27,8 +34,23 @@ def load_tests(pattern):
             name, timeout, command = fields
             if pattern and pattern not in name:
                 continue
-            tests.append((name, int(timeout), command))
+            tests.append((name, int(timeout), command, str(list_file)))
     return tests
+
+
+def interleave(tests):
+    """Round-robin over tests.list files, the top level first, so that one
+    area's serialized tests do not hold every worker."""
+    areas = {}
+    for test in tests:
+        areas.setdefault(test[3], []).append(test)
+    order = sorted(areas, key=lambda area: ("dv/top/" not in area, area))
+    result = []
+    while any(areas[area] for area in order):
+        for area in order:
+            if areas[area]:
+                result.append(areas[area].pop(0))
+    return result
 
 
 def load_known_issues():
@@ -46,43 +68,71 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default="")
     parser.add_argument("--log-dir", default=str(ROOT / "build" / "logs"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     log_dir = pathlib.Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
     tests = load_tests(args.filter)
     known = load_known_issues()
+    tests = interleave(tests)
     if not tests:
         print("no tests found")
         return 1
-    passed = failed = expected = 0
-    for name, timeout, command in tests:
+    locks = {}
+    locks_guard = threading.Lock()
+
+    def lock_for(key):
+        with locks_guard:
+            return locks.setdefault(key, threading.Lock())
+
+    def run_one(test):
+        name, timeout, command, area = test
         start = time.time()
-        log = log_dir / f"{name}.log"
+        output = ""
         try:
-            result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
-                                    text=True, timeout=timeout)
-            output = result.stdout + result.stderr
+            if "&&" in command:
+                build, run = (part.strip() for part in command.split("&&", 1))
+                with lock_for(build):
+                    result = subprocess.run(build, shell=True, cwd=ROOT, capture_output=True,
+                                            text=True, timeout=timeout)
+                output += result.stdout + result.stderr
+                if result.returncode == 0:
+                    result = subprocess.run(run, shell=True, cwd=ROOT, capture_output=True,
+                                            text=True, timeout=timeout)
+                    output += result.stdout + result.stderr
+            else:
+                with lock_for(area):
+                    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
+                                            text=True, timeout=timeout)
+                output += result.stdout + result.stderr
             ok = result.returncode == 0 and "TEST PASSED" in output.splitlines()
             why = "" if ok else f"exit {result.returncode}"
         except subprocess.TimeoutExpired as error:
-            output = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
+            partial = error.stdout or ""
+            output += partial.decode(errors="replace") if isinstance(partial, bytes) else partial
             ok = False
             why = f"timed out after {timeout} s"
-        log.write_text(output)
-        for line in output.splitlines():
-            if line.startswith("RESULT "):
-                print(f"  {name}: {line[7:]}")
-        seconds = time.time() - start
-        if ok:
-            passed += 1
-            print(f"PASS {name} ({seconds:.0f} s)")
-        elif name in known:
-            expected += 1
-            print(f"KNOWN {name} ({why}; known issue: {known[name]})")
-        else:
-            failed += 1
-            print(f"FAIL {name} ({why}; log {log.relative_to(ROOT)})")
-            print("\n".join(output.splitlines()[-15:]))
+        (log_dir / f"{name}.log").write_text(output)
+        return name, ok, why, output, time.time() - start
+
+    passed = failed = expected = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, ok, why, output, seconds in pool.map(run_one, tests):
+            log = log_dir / f"{name}.log"
+            for line in output.splitlines():
+                if line.startswith("RESULT "):
+                    print(f"  {name}: {line[7:]}")
+            if ok:
+                passed += 1
+                print(f"PASS {name} ({seconds:.0f} s)")
+            elif name in known:
+                expected += 1
+                print(f"KNOWN {name} ({why}; known issue: {known[name]})")
+            else:
+                failed += 1
+                print(f"FAIL {name} ({why}; log {log.relative_to(ROOT)})")
+                print("\n".join(output.splitlines()[-15:]))
+            sys.stdout.flush()
     print(f"{expected} listed known issues failed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
