@@ -49,7 +49,7 @@ def run_row(row):
     work = ROOT / "build" / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for item in ("rtl", "dv", "Makefile"):
+    for item in ("rtl", "dv", "syn", "Makefile"):
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, work / item)
