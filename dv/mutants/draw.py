@@ -103,7 +103,8 @@ def main():
     with TABLE.open("a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)
-        for offset, row in enumerate(rows, len(existing) + 1):
+        first = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
+        for offset, row in enumerate(rows, first):
             table.write(f"M{offset:02d}\t" + "\t".join(row) + "\n")
     print(f"{len(rows)} rows added to {TABLE.relative_to(ROOT)}")
 
