@@ -86,7 +86,7 @@ module ntw_bank
   localparam int unsigned MapBits = 2 * WordWidth + 6;
   localparam int unsigned SegmentWidth = (Ports > 1) ? $clog2(Ports) : 1;
   localparam int unsigned SegmentCountWidth = $clog2(Ports + 1);
-  localparam int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 2;
+  localparam int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 3;
 
   typedef struct packed {
     logic valid;
@@ -305,6 +305,7 @@ module ntw_bank
   logic [WordsPerLine-1:0][EccWidth-1:0] s4_rd_syndrome;
   logic [WordsPerLine-1:0] s4_rd_poison;
   line_write_t write_s6;
+  logic displaced_write_valid;
   logic evict_data_valid_s6;
   logic [EvictIdWidth-1:0] evict_data_entry_s6;
   logic [DataWidth-1:0] evict_data_s6;
@@ -326,6 +327,7 @@ module ntw_bank
       .rst_n(rst_n),
       .sweep_done(sweep_done),
       .wb_almost_full(wb_almost_full),
+      .displaced_write_valid(displaced_write_valid),
       .router_bank_valid(router_bank_valid),
       .router_bank_entry(router_bank_entry),
       .bank_router_pop(bank_router_pop),
@@ -351,6 +353,8 @@ module ntw_bank
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(mshr_issue_replay_ports),
       .mshr_issue_replay_fadd(mshr_issue_replay_fadd),
+      .replay_line_s1(replay_entry_s1.line_addr),
+      .replay_word_s1(replay_entry_s1.word_idx),
       .take_replay(take_replay),
       .walk_issue_valid(walk_issue_valid),
       .walk_issue_range(walk_issue_range),
@@ -620,8 +624,8 @@ module ntw_bank
   logic [WordWidth-1:0] alu_fadd_done_word;
   logic alu_fadd_done_poison;
   logic alu_start_poison_s6;
-  // the fp32 busy outputs are not needed because the cycles behind a sum stay empty, and the
-  // reply ports come from the stage registers
+  // the fp32 busy outputs are not needed because the issue stage tracks fp32 adds from s1, and
+  // the reply ports come from the stage registers
   /* verilator lint_off UNUSEDSIGNAL */
   logic alu_valid_s6;
   logic [WordWidth-1:0] alu_start_s6;
@@ -674,6 +678,7 @@ module ntw_bank
       .alu_fadd_done_word(alu_fadd_done_word),
       .alu_fadd_done_poison(alu_fadd_done_poison),
       .write_s6(write_s6),
+      .displaced_write_valid(displaced_write_valid),
       .evict_data_valid_s6(evict_data_valid_s6),
       .evict_data_entry_s6(evict_data_entry_s6),
       .evict_data_s6(evict_data_s6),

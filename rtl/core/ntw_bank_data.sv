@@ -6,7 +6,7 @@ module ntw_bank_data
     parameter int unsigned BankId = 0,
     parameter type late_t = logic,
     parameter int unsigned MapBits = 2 * WordWidth + 6,
-    parameter int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 2,
+    parameter int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 3,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned Ways = Cfg.num_ways
 ) (
@@ -54,6 +54,7 @@ module ntw_bank_data
 
     // array write at s6
     output line_write_t write_s6,
+    output logic displaced_write_valid,
 
     // victim data to the eviction buffer
     output logic evict_data_valid_s6,
@@ -130,10 +131,10 @@ module ntw_bank_data
   line_write_t write_s5;
   late_t late_s5;
 
-  // atomic alu. The key carries a two-bit cycle count, so it never matches the alu's own
-  // forwards from s6 and s7: those miss a plain write that sits between two atomics on a word,
-  // while the line forwarding below covers both stages and every kind of write.
-  logic [1:0] key_cycle_q;
+  // atomic alu. The key carries a three-bit cycle count, so it never matches the alu's own
+  // forwards, which are one to FaddLatency + 1 cycles old: those miss a plain write that sits
+  // between two operations on a word, while the line forwarding below covers every write.
+  logic [2:0] key_cycle_q;
   logic [WordIdxWidth-1:0] cas_compare_word_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,24 +168,38 @@ module ntw_bank_data
       : late_s5_q.data[late_s5_q.word*WordWidth+:WordWidth/2];
   assign alu_member_valid_s6 = (late_s6_q.valid && late_s6_q.atomic) ? late_s6_q.ports : '0;
 
-  // s6 line write with the alu word merged in, or an fp32 sum in its reserved slot
+  // s6 line write with the alu word merged in, or an fp32 sum in its reserved slot. A scrub in
+  // that slot waits in the displaced register for a free cycle and is forwarded until then.
   logic [SetIdxWidth-1:0] fadd_set;
   logic [WayIdxWidth-1:0] fadd_way;
   logic [WordIdxWidth-1:0] fadd_word;
   // the cycle count in the key only keeps the alu's forwards from matching
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] fadd_cycle;
+  logic [2:0] fadd_cycle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign {fadd_set, fadd_way, fadd_word, fadd_cycle} = alu_fadd_done_key;
 
+  line_write_t op_write_s6;
+  logic displaced_valid_q;
+  line_write_t displaced_q;
+  logic [WordsPerLine-1:0] displaced_mask_next;
+
   always_comb begin
-    write_s6 = write_s6_q;
+    op_write_s6 = write_s6_q;
     if (late_s6_q.valid && late_s6_q.atomic && alu_write_s6) begin
+      op_write_s6.valid = 1'b1;
+      op_write_s6.mask[late_s6_q.word] = 1'b1;
+      op_write_s6.data[late_s6_q.word*WordWidth+:WordWidth] = alu_result_s6;
+      op_write_s6.poison[late_s6_q.word] = alu_result_poison_s6;
+    end
+  end
+
+  always_comb begin
+    write_s6 = op_write_s6;
+    if (!op_write_s6.valid && displaced_valid_q) begin
+      write_s6 = displaced_q;
       write_s6.valid = 1'b1;
-      write_s6.mask[late_s6_q.word] = 1'b1;
-      write_s6.data[late_s6_q.word*WordWidth+:WordWidth] = alu_result_s6;
-      write_s6.poison[late_s6_q.word] = alu_result_poison_s6;
     end
     if (alu_fadd_done_valid) begin
       write_s6 = '0;
@@ -197,6 +212,33 @@ module ntw_bank_data
     end
   end
 
+  // newer writes to the displaced words replace them
+  assign displaced_mask_next = ((write_s6.set == displaced_q.set)
+      && (write_s6.way == displaced_q.way) && write_s6.valid)
+      ? (displaced_q.mask & ~write_s6.mask) : displaced_q.mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      displaced_valid_q <= 1'b0;
+    end else if (alu_fadd_done_valid && op_write_s6.valid) begin
+      displaced_valid_q <= 1'b1;
+    end else if (displaced_valid_q && !op_write_s6.valid && !alu_fadd_done_valid) begin
+      displaced_valid_q <= 1'b0;
+    end else if (displaced_valid_q) begin
+      displaced_valid_q <= (displaced_mask_next != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alu_fadd_done_valid && op_write_s6.valid) begin
+      displaced_q <= op_write_s6;
+    end else if (displaced_valid_q) begin
+      displaced_q.mask <= displaced_mask_next;
+    end
+  end
+
+  assign displaced_write_valid = displaced_valid_q;
+
   // s5: writes made after the array read are forwarded here, newest last
 
   always_comb begin
@@ -204,6 +246,12 @@ module ntw_bank_data
     poison_s5 = poison_s5_q;
     forwarded_s5 = '0;
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      if (displaced_valid_q && (displaced_q.set == late_s5_q.set)
+          && (displaced_q.way == late_s5_q.way) && displaced_q.mask[word]) begin
+        line_s5[word*WordWidth+:WordWidth] = displaced_q.data[word*WordWidth+:WordWidth];
+        poison_s5[word] = displaced_q.poison[word];
+        forwarded_s5[word] = 1'b1;
+      end
       if (write_s7_q.valid && (write_s7_q.set == late_s5_q.set)
           && (write_s7_q.way == late_s5_q.way) && write_s7_q.mask[word]) begin
         line_s5[word*WordWidth+:WordWidth] = write_s7_q.data[word*WordWidth+:WordWidth];

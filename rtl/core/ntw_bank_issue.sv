@@ -12,12 +12,14 @@ module ntw_bank_issue
     localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1),
     localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1),
     localparam int unsigned SnoopSlotWidth = $clog2(SnoopSlots + 1),
-    localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1)
+    localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1),
+    localparam int unsigned BankBits = $clog2(Cfg.num_banks)
 ) (
     input logic clk,
     input logic rst_n,
     input logic sweep_done,
     input logic wb_almost_full,
+    input logic displaced_write_valid,
 
     // input queue head
     input logic router_bank_valid,
@@ -49,6 +51,8 @@ module ntw_bank_issue
     input logic [MshrIndexWidth-1:0] mshr_issue_replay_index,
     input logic [Ports-1:0] mshr_issue_replay_ports,
     input logic mshr_issue_replay_fadd,
+    input logic [LineAddrWidth-1:0] replay_line_s1,
+    input logic [WordIdxWidth-1:0] replay_word_s1,
     output logic take_replay,
 
     // walkers
@@ -94,7 +98,6 @@ module ntw_bank_issue
   endfunction
 
   // s0 select: snoops, fills, replays, walkers, then queue entries
-  logic issue_enable;
   logic snoop_slot_available;
   logic take_snoop_host;
   logic take_snoop;
@@ -118,23 +121,122 @@ module ntw_bank_issue
   logic resources_free;
   op_t op_s0;
 
-  // an fp32 add writes its word FaddLatency cycles after s5, so the cycles behind it stay empty:
-  // the write takes the free s6 slot and the next operation on the word sees the sum
-  logic [$clog2(FaddLatency+1)-1:0] fadd_hold_q;
-  logic fadd_issue_s0;
+  // an fp32 add writes its word FaddLatency cycles after s5. Until its s5 is that close, later
+  // operations on the word, and misses to its set that could evict it, wait. The operation issued
+  // FaddLatency - 1 cycles after it would write the array in the same cycle as the sum, so only
+  // snoops, which write nothing but a rare scrub, issue in that slot.
+  localparam int unsigned FaddWindow = FaddLatency - 1;
+  localparam int unsigned ScrubGuardCycles = 7;
 
-  assign issue_enable = sweep_done && !wb_almost_full && (fadd_hold_q == '0);
+  typedef struct packed {
+    logic valid;
+    logic from_replay;
+    logic [MshrIndexWidth-1:0] mshr;
+    logic [LineAddrWidth-1:0] line_addr;
+    logic [WordIdxWidth-1:0] word;
+  } fadd_track_t;
+
+  logic issue_enable;
+  logic fadd_issue_s0;
+  logic fadd_s1_q;
+  fadd_track_t fadd_track[FaddWindow];
+  fadd_track_t fadd_older_q[FaddWindow-1];
+  logic fadd_slot_reserved;
+  logic request_atomic;
+  logic request_blocked;
+  logic replay_blocked;
+  logic fill_blocked;
+  logic walk_blocked;
+  logic snoop_blocked;
+  logic [LineAddrWidth-1:0] snoop_line_s0;
+  logic [SetIdxWidth-1:0] walk_set_s0;
+  logic [$clog2(ScrubGuardCycles+1)-1:0] scrub_guard_q;
+
+  assign issue_enable = sweep_done && !wb_almost_full && !displaced_write_valid;
   assign fadd_issue_s0 = (take_replay && mshr_issue_replay_fadd)
       || (take_request && !request_entry.is_group
           && (request_entry.member[request_entry.port].op == OP_FADD));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fadd_hold_q <= '0;
-    end else if (fadd_issue_s0) begin
-      fadd_hold_q <= ($clog2(FaddLatency + 1))'(FaddLatency);
-    end else if (fadd_hold_q != '0) begin
-      fadd_hold_q <= fadd_hold_q - 1'b1;
+      fadd_s1_q <= 1'b0;
+    end else begin
+      fadd_s1_q <= fadd_issue_s0;
+    end
+  end
+
+  // fp32 adds in s1 up to the reserved slot; a replay's address is known from s1
+  always_comb begin
+    fadd_track[0].valid = fadd_s1_q && op_s1_q.valid;
+    fadd_track[0].from_replay = op_s1_q.from_replay;
+    fadd_track[0].mshr = op_s1_q.mshr;
+    fadd_track[0].line_addr = op_s1_q.from_replay ? replay_line_s1 : op_s1_q.entry.line_addr;
+    fadd_track[0].word = op_s1_q.from_replay ? replay_word_s1 : op_s1_q.entry.word_idx;
+    for (int unsigned stage = 1; stage < FaddWindow; stage++) begin
+      fadd_track[stage] = fadd_older_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < FaddWindow - 1; stage++) begin
+        fadd_older_q[stage] <= '0;
+      end
+    end else begin
+      for (int unsigned stage = 0; stage < FaddWindow - 1; stage++) begin
+        fadd_older_q[stage] <= fadd_track[stage];
+      end
+    end
+  end
+
+  assign fadd_slot_reserved = fadd_track[FaddWindow-1].valid;
+  assign request_atomic = request_entry.is_group
+      || is_atomic(request_entry.member[request_entry.port].op);
+  assign snoop_line_s0 = defer_pop_valid ? defer_head.snoop.line_addr
+                       : (mshr_issue_snoop_valid ? mshr_issue_snoop.line_addr
+                                                 : host_bank_snp.line_addr);
+  assign walk_set_s0 = walk_issue_range ? walk_issue_set : set_of(walk_issue_line, BankBits);
+
+  // waits behind the fp32 adds in flight
+  always_comb begin
+    request_blocked = fadd_slot_reserved;
+    replay_blocked = fadd_slot_reserved;
+    fill_blocked = fadd_slot_reserved;
+    walk_blocked = fadd_slot_reserved;
+    snoop_blocked = fadd_slot_reserved && (scrub_guard_q != '0);
+    for (int unsigned stage = 0; stage < FaddWindow; stage++) begin
+      if (fadd_track[stage].valid) begin
+        if ((set_of(fadd_track[stage].line_addr, BankBits)
+             == set_of(request_entry.line_addr, BankBits))
+            && ((fadd_track[stage].line_addr != request_entry.line_addr) || !request_atomic
+                || (fadd_track[stage].word == request_entry.word_idx))) begin
+          request_blocked = 1'b1;
+        end
+        if (fadd_track[stage].from_replay && (fadd_track[stage].mshr == mshr_issue_replay_index))
+        begin
+          replay_blocked = 1'b1;
+        end
+        if (fadd_track[stage].line_addr == mshr_issue_fill_line) begin
+          fill_blocked = 1'b1;
+        end
+        if (set_of(fadd_track[stage].line_addr, BankBits) == walk_set_s0) begin
+          walk_blocked = 1'b1;
+        end
+        if (fadd_track[stage].line_addr == snoop_line_s0) begin
+          snoop_blocked = 1'b1;
+        end
+      end
+    end
+  end
+
+  // one scrub at most is displaced by a sum at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_guard_q <= '0;
+    end else if (take_snoop && fadd_slot_reserved) begin
+      scrub_guard_q <= ($clog2(ScrubGuardCycles + 1))'(ScrubGuardCycles);
+    end else if (scrub_guard_q != '0) begin
+      scrub_guard_q <= scrub_guard_q - 1'b1;
     end
   end
 
@@ -185,21 +287,24 @@ module ntw_bank_issue
 
   // the rest of a group goes first when it can, so nothing else comes between its runs; it
   // steps aside while it waits for resources, since fills and replays are what free them
-  assign split_go = issue_enable && split_active_q && resources_free;
-  assign take_snoop_defer = issue_enable && !split_go && defer_pop_valid && snoop_slot_available;
+  assign split_go = issue_enable && split_active_q && resources_free && !request_blocked;
+  assign take_snoop_defer = issue_enable && !split_go && defer_pop_valid && snoop_slot_available
+      && !snoop_blocked;
   assign take_snoop_mshr = issue_enable && !split_go && !defer_pop_valid && mshr_issue_snoop_valid
-      && snoop_slot_available;
+      && snoop_slot_available && !snoop_blocked;
   assign take_snoop_host = issue_enable && !split_go && !defer_pop_valid
       && !mshr_issue_snoop_valid && defer_empty && host_bank_snp_valid
-      && snoop_slot_available;
+      && snoop_slot_available && !snoop_blocked;
   assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
-  assign take_fill = issue_enable && !split_go && !take_snoop && mshr_issue_fill_valid;
+  assign take_fill = issue_enable && !split_go && !take_snoop && mshr_issue_fill_valid
+      && !fill_blocked;
   assign take_replay = issue_enable && !split_go && !take_snoop && !take_fill
-      && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0);
+      && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0)
+      && !replay_blocked;
   assign take_walk = issue_enable && !split_go && !take_snoop && !take_fill && !take_replay
-      && walk_issue_valid;
+      && walk_issue_valid && !walk_blocked;
   assign take_request = split_go || (issue_enable && !split_active_q && !take_snoop && !take_fill
-      && !take_replay && !take_walk && resources_free
+      && !take_replay && !take_walk && resources_free && !request_blocked
       && (window_reissue ? !window_hold_q
                          : (router_bank_valid && (32'(window_count_q) < WindowDepth))));
   assign from_router = take_request && !window_reissue;
