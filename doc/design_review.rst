@@ -32,8 +32,9 @@ or fail only in a narrower case.
      - The MSHR keeps its line until its replay list is empty. A replay that
        lacks state re-arms the same MSHR and keeps later replays parked, and
        the snoop waits for requests parked before it.
-     - Directed test of grant, snoop and a parked WRITE and READ from one
-       port (not yet landed)
+     - ``top_large_grant_snoop`` and ``top_small_grant_snoop`` (grant, snoop,
+       parked WRITE and READ from one port) pass. The pipeline model finds it
+       as counterexample P2 (``make model``).
    * - O2
      - A READ misses with RD_SHARED and an ADD joins. After GRANT_S the MSHR
        sends UPGRADE, then SNP_INV arrives. The snoop waits for the chain, the
@@ -41,8 +42,10 @@ or fail only in a narrower case.
      - High
      - A snoop never waits for a later UPGRADE's grant. Holding only S, the
        line is answered at once and the UPGRADE is granted with data.
-     - Directed test of a snoop during an UPGRADE, and the Rumur message
-       model (not yet landed)
+     - ``top_large_upgrade_snoop`` and ``top_small_upgrade_snoop`` fail: the
+       block sends RD_OWN where UPGRADE is specified (listed as a known issue).
+       The message model finds the deadlock as counterexample M3 (``make
+       model``).
    * - O3
      - ADD64 +1, SWAP32 on the low half and ADD64 +1 in one group leave the
        high half depending on the carry out of a constant, which no encoding
@@ -50,8 +53,10 @@ or fail only in a narrower case.
      - High
      - Segments and word chains are keyed on family and lane mode. A 32-bit
        STORE or SWAP joins only Boolean and 32-bit segments.
-     - Directed group and chain tests with mixed sizes, and the combining
-       proof (not yet landed)
+     - ``top_large_groups``, ``top_small_groups`` and the ``combine_unit``
+       tests pass, and so does the two-input combining proof (``make formal-
+       combine``). MSHR chains are not built yet, so the chain half has no
+       test.
    * - O4
      - Eight ports ADD to a cold word. After the fill has applied the chain, a
        group issued while replies drain joins the still-allocated MSHR and is
@@ -60,8 +65,11 @@ or fail only in a narrower case.
      - High
      - The fill pass closes the chain. Groups ahead of it hand their appends
        to it, and later atomics take the hit path.
-     - Directed hot word on a cold line with more than 32 requests, and a
-       group issued the cycle before the fill (not yet landed)
+     - MSHR chains are not built yet, so an atomic that meets a miss parks and
+       replays after the fill. ``top_large_hot_cold`` and
+       ``top_small_hot_cold`` (a hot word on a cold line, over 32 requests)
+       pass. The pipeline model finds it as counterexample P3 (``make model``).
+       A group issued one cycle before the fill has no directed test.
    * - O5
      - A miss at S2 picks dirty line V as victim while a READ of V is at S1.
        The READ misses, finds no eviction entry and reads stale device memory.
@@ -69,8 +77,9 @@ or fail only in a narrower case.
      - Medium
      - New MSHRs and victims enter their address matches at S2 with a bypass
        to S1.
-     - Directed back-to-back cases, and the Rumur pipeline model (not yet
-       landed)
+     - ``top_large_stage_behind``, ``top_small_stage_behind``, ``bank_misses``
+       and ``bank_one_set`` pass. The pipeline model finds it as counterexample
+       P1 (``make model``).
    * - L1
      - During a host-to-device flip a snoop takes line A in M. The flip
        completes without A, and a later device read takes stale device memory.
@@ -79,30 +88,34 @@ or fail only in a narrower case.
      - The flip's last step checks that all 64 lines are owned and acquires
        lost ones again. A snoop to a device-bias page starts a device-to-host
        flip.
-     - Directed snoop during and after a host-to-device flip, and the Rumur
-       message model with flips (not yet landed)
+     - ``top_large_flip_snoop`` and ``top_small_flip_snoop`` answer the snoop
+       later than the bound (listed as known issues). The message model finds
+       the stale read as counterexample M6 (``make model``).
    * - L2
      - As O1 with a parked CAS, which replays after the snoop invalidated X,
        cannot allocate a second MSHR and waits forever.
      - High
      - As O1
-     - Directed test of grant, snoop and a parked CAS (not yet landed)
+     - ``top_large_grant_snoop`` and ``top_small_grant_snoop`` include a parked
+       CAS and pass.
    * - L3
      - An ADD to a line of a page flipping to host bias allocates an MSHR whose
        bias lookup waits for the flip, while the flip waits for the MSHR.
      - High
      - An MSHR waiting on a bias lookup has sent nothing and holds no data, so
        the walker passes over it and it resolves after the flip.
-     - Directed miss in the first cycles of a flip, and a flip while a chain
-       is pending (not yet landed)
+     - ``top_large_flip_miss`` and ``top_small_flip_miss`` pass. The message
+       model finds the deadlock as counterexample M7 (``make model``).
    * - L4
      - Reset falls between an accepted AW and its W. After reset the old W
        pairs with a new AW, and old R or B responses match new IDs.
      - High
      - The block's reset also resets its AXI4 subordinates and the host
        link's device side.
-     - Reset under traffic with the models reset alongside, then traffic from
-       the first cycle (not yet landed)
+     - ``top_large_reset_traffic``, ``top_small_reset_traffic`` and the
+       ``first_cycle`` tests reset the models with the block. They fail because
+       ``port_req_ready`` is still high at the first edge after ``rst_n`` falls
+       (listed as known issues).
    * - L5
      - Same as O2, found independently
      - Medium
@@ -114,61 +127,69 @@ or fail only in a narrower case.
      - High
      - One copy of the bias cache per manager group, each answering its group
        every cycle. Fills and flips write every copy.
-     - Device memory streaming measurement with four streams (not yet landed)
+     - ``top_large_perf_devmem`` reaches 81.9% of the AXI4 ports against 90%
+       (listed as a known issue), and ``top_small_perf_devmem`` 100%.
+       ``mem_bias_tracker`` measures one lookup per cycle per copy on cached
+       words.
    * - B2
      - Bank queues of depth 4 give 74 to 96% on uniform random hits, and a
        5-cycle credit loop caps the hot word at 6.4 per cycle.
      - High
      - Queue depth 8 (large) and 16 (small), at least the credit loop plus
        two, with the loop stated in the specification.
-     - Uniform random hit measurement on both builds, and the hot-word
-       measurement (not yet landed)
+     - ``top_large_perf_hits`` measures 97.5% and ``top_small_perf_hits``
+       91.6%. The hot word reaches 2.67 completions per cycle against 7.5
+       (``top_large_hot_word``, listed as a known issue).
    * - B3
      - Four eviction entries, held 36 cycles for device writes or 170 for host
        writebacks, allow 44% and 48% of the read targets over dirty lines.
      - Medium
      - 12 entries per bank. Device-bias victims free their data at the W
        handshake.
-     - Streaming reads over a cache full of dirty lines, device and host (not
-       yet landed)
+     - ``top_large_perf_dirty_device`` measures 86.8% against 90% and
+       ``top_large_perf_dirty_host`` 62.9% against 85% (listed as known
+       issues). ``top_small_perf_dirty_device`` measures 100%.
    * - B4
      - 32 reads in flight per manager give 32 / (32 + 4) = 88.9% with a 4-cycle
        loop, below the 90% target.
      - Medium
      - 48 reads in flight per manager, with the loop stated in the
        specification.
-     - Device memory streaming measurement (not yet landed)
+     - ``mem_devmem_port`` measures 1.00 read beat per cycle at 32 cycles of
+       latency. The whole block falls short (see B1).
    * - C1
      - A READ miss gets GRANT_S and a snoop overtakes the fill, is answered from
        the line's old state, and the fill then installs a stale S copy.
      - High
      - After any grant, GRANT_S included, a snoop waits in the MSHR until that
        grant's fill has completed.
-     - Directed snoop between GRANT_S and its fill (not yet landed)
+     - ``top_large_snoop_after_grant_s`` and ``top_small_snoop_after_grant_s``
+       pass. The message model finds the stale copy as counterexample M1
+       (``make model``).
    * - C2
      - Two writebacks of one device memory line are outstanding at once and
        the subordinate completes them out of order, leaving the older data.
      - High
      - One write per line is outstanding at a time. A writeback waits for the
        B response of an earlier write to the same line.
-     - Directed evict, refill and evict of one line with a reordering
-       subordinate (not yet landed)
+     - ``top_large_two_writebacks``, ``top_small_two_writebacks`` and
+       ``mem_evict_wb`` pass.
    * - C3
      - A miss reaches S2 with every way of its set pending or no free
        eviction entry, and can neither allocate nor wait in place.
      - High
      - The miss is cancelled with the younger entries of its queue and
        reissued in order later, while fills and snoops go on.
-     - Directed set-conflict and dirty-stream tests that fill a set and the
-       eviction buffer (not yet landed)
+     - ``top_small_set_conflict`` (nine misses to one set),
+       ``top_large_set_conflict`` and ``bank_one_set`` pass.
    * - C4
      - A snoop to a device-bias page needs a flip, but the only walker is in a
        host-to-device flip waiting for host grants, which wait for the snoop.
      - High
      - A snoop-started flip runs in its own walker context. It never waits for
        host grants and suspends a host-to-device flip in progress.
-     - Directed snoop to a device-bias page during a host-to-device flip with
-       grants held back (not yet landed)
+     - ``top_large_flip_snoop`` and ``top_small_flip_snoop`` answer the snoop
+       later than the bound (listed as known issues).
    * - C5
      - A range flush writes back a host memory line in M and keeps it. The
        host takes the WRITEBACK as a release, and the device later writes the
@@ -176,12 +197,16 @@ or fail only in a narrower case.
      - High
      - WRITEBACK carries keep = 1 for a range flush of a host memory line. The
        host updates memory and keeps its record, and the line stays E.
-     - Directed range flush of host lines followed by writes and snoops (not
-       yet landed)
+     - ``top_large_range_flush`` and ``top_small_range_flush`` pass. The
+       message model finds the two writable copies as counterexample M2 (``make
+       model``).
    * - C6
      - A STORE combined with other atomics on a poisoned word is dropped,
        because the group leaves a poisoned word unchanged.
      - High
      - A segment whose composed map is constant over the word writes the
        constant and clears the poison. Every reply of the group is POISON.
-     - Directed group with a 64-bit STORE on a poisoned word (not yet landed)
+     - ``alu_unit`` checks the constant-over-poison rule in 364 cases.
+       ``top_large_poison`` and ``top_small_poison`` send a group of ADD64 and
+       STORE64 to a poisoned word and a partial WRITE to a poisoned word, and
+       expect POISON for every reply.

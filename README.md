@@ -2,11 +2,12 @@
 
 Nottoway-ACC is a coherent accelerator cache in SystemVerilog. It sits between
 the compute clusters, the card's HBM controller and a coherent host link, and
-it combines atomics to one word inside the cache: requests to a hot word are
-merged as a parallel prefix over map composition, so a word that every port
-hits sustains one combined group per bank cycle, and every requester still
-gets its own old value. The large build holds 4 MiB in 16 banks with eight
-512-bit ports, and the small build holds 512 KiB in 4 banks with four ports.
+it combines atomics to one word inside the cache: atomics that meet on a word
+in one cycle are merged by a segmented parallel prefix over map composition,
+and every requester still gets its own old value. The large build holds 4 MiB
+in 16 banks with eight 512-bit ports, and the small build holds 512 KiB in 4
+banks with four ports. Both come from one `ntw_top` with a configuration
+parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
 
 ```
           clusters: request and response ports
@@ -34,73 +35,102 @@ gets its own old value. The large build holds 4 MiB in 16 banks with eight
 
 ## Features
 
-* Request ports with valid/ready request and response channels, 512-bit data,
-  byte enables, line READ and WRITE, and 32- and 64-bit atomics (LOAD, STORE,
-  SWAP, ADD, AND, OR, XOR, SMIN, SMAX, UMIN, UMAX, CAS, FADD). Responses return
-  by tag.
-* Bank router with an XOR bank hash, credits and grouping of same-word atomics
-  that arrive in one cycle.
-* Tag pipeline with MESI states for host-memory lines and bias states for
-  device-memory lines, pseudo-LRU replacement and SECDED on tags.
-* Data array with SECDED per 64 bits, scrub on correctable errors and poison on
-  uncorrectable ones.
-* Combining unit (segmented Ladner-Fischer prefix, eight wide) for the add and
-  store, Boolean, signed and unsigned clamp and load families, and an atomic
-  ALU that also runs CAS and round-to-nearest-even FP32 add serially.
-* MSHR file with 24 MSHRs per bank, per-word composed maps and a 32-entry
-  combining buffer, so atomics keep combining while a miss is outstanding.
-* Host coherence agent (RD_SHARED, RD_OWN, UPGRADE, WRITEBACK) with snoops
-  answered within a stated bound.
-* Bias tracker caching the 4 KiB page bias table, with page flips in both
-  directions.
-* Device memory ports: four 512-bit AXI4 managers in the large build, one in
-  the small build.
-* Eviction and writeback buffer with 12 entries per bank.
-* APB4 control: range flush and invalidate, bias flip commands, an error log
-  and counters with histograms of combine depth. The register header is
+* Request ports (`ntw_req_port`) with valid/ready request and response
+  channels, 512-bit data, byte enables, line READ and WRITE, and 32- and 64-bit
+  atomics (LOAD, STORE, SWAP, ADD, AND, OR, XOR, SMIN, SMAX, UMIN, UMAX, CAS,
+  FADD). Misaligned atomics, 64-bit FADD and unknown opcodes are answered
+  ERROR at the port. Responses return by tag.
+* Bank router (`ntw_bank_router`, `ntw_bank_queue`) with an XOR bank hash,
+  credits, per-bank queues taking two entries per cycle, and grouping of
+  same-word atomics that arrive in one cycle.
+* Bank pipeline (`ntw_bank` with `ntw_bank_issue`, `ntw_bank_lookup`,
+  `ntw_bank_data`, `ntw_bank_reply`, `ntw_bank_walker`): eight stages,
+  issue-time reservations, cancel and in-order reissue when a set or the
+  eviction buffer is full, same-cycle bypass of new MSHRs and victims.
+* Tag pipeline (`ntw_tag_pipe`) with MESI states for host-memory lines and
+  bias states for device-memory lines, tree pseudo-LRU, SECDED on every way and
+  the invalidating sweep after reset.
+* Data array (`ntw_data_array`) of four single-port sub-arrays with SECDED per
+  64 bits, poison by a reserved check pattern and a write buffer with
+  forwarding.
+* Combining unit (`ntw_combine`, `ntw_map_*`): segmented Ladner-Fischer
+  prefix, eight wide, for the add and store, Boolean, signed and unsigned
+  clamp and load families, and atomic ALU (`ntw_atomic_alu`,
+  `ntw_fp32_add`) with forwarding on a hot word, CAS and round-to-nearest-even
+  FP32 add.
+* MSHR file (`ntw_mshr`, `ntw_mshr_replay`): 24 MSHRs per bank, merged misses
+  and a 32-entry replay buffer with in-order parking, replay at fill priority
+  and re-arm with UPGRADE or RD_OWN. The per-word chains of composed maps and
+  the combining buffer are not built yet: an atomic that meets a miss is
+  parked and replayed after the fill instead of combining in the MSHR.
+* Eviction and writeback buffer (`ntw_evict_wb`): 12 entries per bank, one
+  outstanding device write per line, snoops answered from the buffer.
+* Host coherence agent (`ntw_host_agent`): RD_SHARED, RD_OWN, UPGRADE and
+  WRITEBACK (with the keep flag of a range flush), snoop routing with a bias
+  check for device-memory lines.
+* Bias tracker (`ntw_bias_tracker`, `ntw_bias_walker`): one cache copy of the
+  page bias table per manager group, flips in both directions, and
+  snoop-started flips in their own walker.
+* Device memory ports (`ntw_devmem_port`): four 512-bit AXI4 managers in the
+  large build and one in the small build, 48 reads in flight each.
+* Control (`ntw_ctrl`, `ntw_ctrl_log`, `ntw_ctrl_counters`): APB4 registers for
+  range flush and invalidate, bias flips, an error log with interrupt, and
+  counters with histograms of combine depth. The register header is
   `sw/ntw_regs.h`.
 
-Units land in stages. `dv/known_issues.txt` lists every feature not yet built
-and every test that does not yet pass.
+`dv/known_issues.txt` lists every test that does not yet pass and every check
+that is not yet in place, each with its reason.
 
 ## Documents
 
 * `doc/interface.rst`: ports, operations, ordering, host link, AXI4, register
   map, errors and reset, written to verify from.
 * `doc/architecture.rst`: units, bank pipeline and builds.
-* `doc/design_review.rst`: faults found in the architecture and their fixes.
+* `doc/design_review.rst`: faults found in the architecture, their fixes and
+  the tests that cover them.
+* `doc/protocol_models.rst`: the Rumur models of the host protocol and of the
+  bank pipeline, and what they found.
+* `doc/formal.rst`: the SymbiYosys proofs.
+* `doc/implementation.rst`: the OpenROAD flow setup and unit timing.
 
 ## Building and testing
 
-The tools are Verilator, slang, Yosys with its slang front end, Python 3 and,
-for the protocol models, Rumur.
+The tools are Verilator, slang, Yosys with its slang front end, SymbiYosys,
+Python 3 and, for the protocol models, Rumur (Debian package `rumur`). The FP32
+test vectors were generated with the PyPI package `softfloatpy` and are
+committed with their generators.
 
 | Command | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
 | `make test` | Every unit and top-level test listed in `dv/**/tests.list` |
 | `make elab` | Yosys elaboration of both builds, checking for latches, loops and undriven or multiply driven nets |
-| `make model` | The Rumur models of the host protocol and the bank pipeline (outside CI) |
+| `make mutants` | The 30 drawn one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `make formal` | The SymbiYosys proofs (outside CI) |
+| `make model` | The Rumur models (outside CI) |
+| `make synth`, `make pnr` | The OpenROAD flow (outside CI); layout runs unit by unit, with `ntw_combine` at a reduced word width |
 
-CI runs `make lint test elab`.
+CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`.
 
 ## Measured results
 
-Targets are the requirements' figures. No result has been measured yet.
+Targets are the requirements' figures. Results are from `make test` on both
+builds unless another target is named.
 
-| Measurement | Target | Result | Make target |
+| Measurement | Target | Large | Small |
 |---|---|---|---|
-| Hot word, 8 ports, one device-bias 64-bit word, 10,000 cycles | at least 7.5 completions per cycle | not yet measured | `make test` |
-| Hot word, mixed-family streams | measured and printed | not yet measured | `make test` |
-| Returned old values and final value fit one serial order per word | every run | not yet measured | `make test` |
-| Uniform random hits | at least 90% of port bandwidth | not yet measured | `make test` |
-| Device memory reads at 100 ns | at least 90% of the AXI4 ports | not yet measured | `make test` |
-| Host reads at 500 ns, large build | at least 85% of 16 GB/s | not yet measured | `make test` |
-| Snoops with delayed grants and injected snoops | every snoop within 1,299 cycles | not yet measured | `make test` |
-| Flips, range flushes and reset under traffic, scrub, poison | complete and check | not yet measured | `make test` |
-| Line and branch coverage | at least 90% | not yet measured | `make coverage` |
-| Formal proofs at 2 ports, 1 bank, 4-bit words, 2 MSHRs | proved, depth stated | not yet measured | `make formal` |
-| Mutants | 30 drawn, at most 2 waived | not yet measured | `make mutants` |
-| Clock at the ASAP7 slow corner | 320 MHz | not yet measured | `make synth`, `make pnr` |
-| Layout | all nets routed, no DRC violation, no negative setup or hold slack | not yet measured | `make pnr` |
-| CI run of lint, test and elab | about ten minutes | not yet measured | `make lint test elab` |
+| Hot word, all ports ADD64 to one device-bias word | at least 7.5 completions per cycle | 2.67 (missed) | 1.33 (no target) |
+| Hot word, Boolean / clamp / mixed families | printed | 0.37 / 0.48 / 0.29 | 0.37 / 0.44 / 0.30 |
+| Old values and final value fit one serial order per word | every run | passes | passes |
+| Uniform random hits | at least 90% of port bandwidth | 97.5% | 91.6% |
+| Device memory reads at 100 ns, four streams | at least 90% of the AXI4 ports | 81.9% (missed) | 100% |
+| Host reads at 500 ns | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
+| Device reads over a dirty cache | at least 90% | 86.8% (missed) | 100% |
+| Host reads over a dirty cache | at least 85% of 16 GB/s | 62.9% (missed) | 35.1% (no target) |
+| Snoop bound with a host-to-device flip in progress | 1,299 cycles | 1,392 (missed) | 3,437 (missed) |
+| Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
+| Protocol models, `make model` | pass | both pass (342 k and 2.2 M states) | |
+| Clock, `make synth-<unit>` before placement | 320 MHz at the slow corner | every unit timed so far meets it (see `doc/implementation.rst`) | |
+
+Not yet measured: line and branch coverage (`make coverage` is not written),
+the whole block's synthesis and any finished layout (`make synth`, `make pnr`).
