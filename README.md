@@ -110,7 +110,7 @@ committed with their generators.
 | `make model` | The Rumur models (outside CI) |
 | `make synth`, `make pnr` | The OpenROAD flow (outside CI); layout runs unit by unit, with `ntw_combine` at a reduced word width |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`.
 
 ## Measured results
 
