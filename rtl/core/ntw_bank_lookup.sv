@@ -268,6 +268,12 @@ module ntw_bank_lookup
     end else if (req_s2) begin
       if (error_op_s2) begin
         do_hit_s2 = 1'b1;
+      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD})
+                   && !op_s2_q.later_part) begin
+        // the line is filled and its mshr only drains replays and replies. Parking here would
+        // keep a hot line behind its replays for good, so the entry waits for the mshr to free.
+        // a later run of a group follows its first run instead.
+        cancel_s2 = 1'b1;
       end else if (mshr_live_s2) begin
         do_park_s2 = 1'b1;
       end else if (state_ok_s2 && !evict_live_s2) begin
