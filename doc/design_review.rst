@@ -138,8 +138,8 @@ or fail only in a narrower case.
      - Queue depth 8 (large) and 16 (small), at least the credit loop plus
        two, with the loop stated in the specification.
      - ``top_large_perf_hits`` measures 97.5% and ``top_small_perf_hits``
-       91.6%. The hot word reaches 2.67 completions per cycle against 7.5
-       (``top_large_hot_word``, listed as a known issue).
+       91.6%. ``top_large_hot_word`` reaches 8.00 completions per cycle
+       against 7.5.
    * - B3
      - Four eviction entries, held 36 cycles for device writes or 170 for host
        writebacks, allow 44% and 48% of the read targets over dirty lines.

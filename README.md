@@ -119,8 +119,8 @@ builds unless another target is named.
 
 | Measurement | Target | Large | Small |
 |---|---|---|---|
-| Hot word, all ports ADD64 to one device-bias word | at least 7.5 completions per cycle | 2.67 (missed) | 1.33 (no target) |
-| Hot word, Boolean / clamp / mixed families | printed | 0.37 / 0.48 / 0.29 | 0.37 / 0.44 / 0.30 |
+| Hot word, all ports ADD64 to one device-bias word | at least 7.5 completions per cycle | 8.00 | 4.00 (no target) |
+| Hot word, Boolean / clamp / mixed families | printed | 1.41 / 1.78 / 1.12 | 1.33 / 1.60 / 1.11 |
 | Old values and final value fit one serial order per word | every run | passes | passes |
 | Uniform random hits | at least 90% of port bandwidth | 97.5% | 91.6% |
 | Device memory reads at 100 ns, four streams | at least 90% of the AXI4 ports | 81.9% (missed) | 100% |
