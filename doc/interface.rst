@@ -1409,9 +1409,10 @@ Flow control
 
 A request port accepts at most one request per cycle, and ``port_req_ready``
 comes from a per-bank credit count, so it is registered and never depends on
-the banks in the same cycle. A credit returns five cycles after it is used
-(port input register, grouping, crossbar and queue write, S0 issue, credit
-return). Each bank input queue holds 8 entries in the large build and 16 in
+the banks in the same cycle. A credit returns at most five cycles after it is
+used (port input register, grouping, crossbar and queue write, S0 issue, credit
+return), and four when the bank pops the entry in the first cycle it is at the
+queue head. Each bank input queue holds 8 entries in the large build and 16 in
 the small build, at least the credit loop plus two, so a port stalled by
 credits never leaves its bank idle. A bank issues one queue entry, group,
 fill, snoop or maintenance operation per cycle, and a hot word sustains one
