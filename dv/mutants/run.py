@@ -17,18 +17,14 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import load_known_issues, load_tests  # noqa: E402
 
-def test_command(name):
-    for list_file in ROOT.glob("dv/**/tests.list"):
-        for line in list_file.read_text().splitlines():
-            fields = line.split(None, 2)
-            if len(fields) == 3 and fields[0] == name:
-                return int(fields[1]), fields[2]
-    sys.exit(f"test {name} is not registered")
+COMMANDS = {name: (timeout, command) for name, timeout, command, _ in load_tests("")}
 
 
 def run_test(name, work):
-    timeout, command = test_command(name)
+    timeout, command = COMMANDS[name]
     try:
         result = subprocess.run(command, shell=True, cwd=work, capture_output=True, text=True,
                                 timeout=timeout)
@@ -88,10 +84,7 @@ def main():
             if row[1] not in units:
                 print(f"NOT RUN {row[0]} {row[1]}: its unit is not selected")
         rows = [row for row in rows if row[1] in units]
-    known = set()
-    known_file = ROOT / "dv" / "known_issues.txt"
-    if known_file.exists():
-        known = {line.split()[0] for line in known_file.read_text().splitlines() if line.strip()}
+    known = load_known_issues()
     counts = {}
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
