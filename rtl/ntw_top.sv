@@ -278,11 +278,11 @@ module ntw_top
   // banks
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     ntw_bank #(
-        .Cfg(Cfg),
-        .BankId(bank)
+        .Cfg(Cfg)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n_core),
+        .top_bank_id(BankIdWidth'(bank)),
         .bank_ctrl_sweep_done(bank_ctrl_sweep_done[bank]),
         .ctrl_bank_devmem_base(ctrl_devmem_base),
         .ctrl_bank_devmem_limit(ctrl_devmem_limit),

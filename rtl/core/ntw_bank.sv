@@ -2,11 +2,11 @@ module ntw_bank
   import ntw_pkg::*;
   import ntw_bank_pkg::*;
 #(
-    parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned BankId = 0
+    parameter cfg_t Cfg = CfgLarge
 ) (
     input  logic clk,
     input  logic rst_n,
+    input logic [BankIdWidth-1:0] top_bank_id,
     output logic bank_ctrl_sweep_done,
 
     // window registers
@@ -385,12 +385,12 @@ module ntw_bank
   // s1 and s2: address matches, tag result and the state decision
   ntw_bank_lookup #(
       .Cfg(Cfg),
-      .BankId(BankId),
       .op_t(op_t),
       .late_t(late_t)
   ) u_lookup (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id(top_bank_id),
       .ctrl_bank_devmem_base(ctrl_bank_devmem_base),
       .ctrl_bank_devmem_limit(ctrl_bank_devmem_limit),
       .op_s1_q(op_s1_q),
@@ -478,11 +478,11 @@ module ntw_bank
 
   // walker passes
   ntw_bank_walker #(
-      .Cfg(Cfg),
-      .BankId(BankId)
+      .Cfg(Cfg)
   ) u_walker (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id(top_bank_id),
       .ctrl_bank_devmem_base(ctrl_bank_devmem_base),
       .ctrl_bank_devmem_limit(ctrl_bank_devmem_limit),
       .bias_bank_op_valid(bias_bank_op_valid),
@@ -637,13 +637,13 @@ module ntw_bank
   // s3 to s7: data read, forwarding, alu, line write and responses
   ntw_bank_data #(
       .Cfg(Cfg),
-      .BankId(BankId),
       .late_t(late_t),
       .MapBits(MapBits),
       .KeyWidth(KeyWidth)
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id(top_bank_id),
       .late_s2(late_s2),
       .set_s2(set_s2_q),
       .way_ce_s2(way_ce_s2),
@@ -833,11 +833,11 @@ module ntw_bank
   assign host_to_mshr  = host_bank_rsp_valid && (host_bank_rsp.id.kind == HID_MSHR);
 
   ntw_mshr #(
-      .Cfg(Cfg),
-      .BankId(BankId)
+      .Cfg(Cfg)
   ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id(top_bank_id),
       .pipe_mshr_line_s1(line_s1),
       .pipe_mshr_set_s1(set_s1),
       .mshr_pipe_match_s1(mshr_match_s1),
@@ -920,11 +920,11 @@ module ntw_bank
   host_req_t evict_host_req;
 
   ntw_evict_wb #(
-      .Cfg(Cfg),
-      .BankId(BankId)
+      .Cfg(Cfg)
   ) u_evict (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id(top_bank_id),
       .bank_evict_alloc_valid_s2(do_evict_alloc_s2 || walk_evict_s2),
       .bank_evict_flush_valid_s2(walk_flush_s2),
       .bank_evict_line_s2((walk_evict_s2 || walk_flush_s2) ? walk_line_s2 : victim_line_s2),

@@ -3,7 +3,6 @@ module ntw_bank_data
   import ntw_bank_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned BankId = 0,
     parameter type late_t = logic,
     parameter int unsigned MapBits = 2 * WordWidth + 6,
     parameter int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 3,
@@ -12,6 +11,7 @@ module ntw_bank_data
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BankIdWidth-1:0] top_bank_id,
 
     // s2 work and tag errors
     input late_t late_s2,
@@ -433,7 +433,7 @@ module ntw_bank_data
     end
     data_err_rec_s5 = '0;
     data_err_rec_s5.kind = (ue_s5 != '0) ? ERR_DATA_UE : ERR_DATA_CE;
-    data_err_rec_s5.bank = BankIdWidth'(BankId);
+    data_err_rec_s5.bank = top_bank_id;
     data_err_rec_s5.set = late_s5_q.set;
     data_err_rec_s5.way = late_s5_q.way;
     data_err_rec_s5.word = err_word_s5;
@@ -451,7 +451,7 @@ module ntw_bank_data
   always_ff @(posedge clk) begin
     tag_err_rec_s3_q <= '0;
     tag_err_rec_s3_q.kind <= (way_ue_s2 != '0) ? ERR_TAG_UE : ERR_TAG_CE;
-    tag_err_rec_s3_q.bank <= BankIdWidth'(BankId);
+    tag_err_rec_s3_q.bank <= top_bank_id;
     tag_err_rec_s3_q.set <= set_s2;
   end
 

@@ -3,7 +3,6 @@ module ntw_bank_lookup
   import ntw_bank_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned BankId = 0,
     parameter type op_t = logic,
     parameter type late_t = logic,
     localparam int unsigned Ports = Cfg.num_ports,
@@ -14,6 +13,7 @@ module ntw_bank_lookup
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BankIdWidth-1:0] top_bank_id,
     input logic [LineAddrWidth-1:0] ctrl_bank_devmem_base,
     input logic [LineAddrWidth-1:0] ctrl_bank_devmem_limit,
 
@@ -234,7 +234,7 @@ module ntw_bank_lookup
       && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
   assign victim_dirty_s2 = victim_state_s2 inside {LS_M, LS_DD};
-  assign victim_line_s2 = line_of(BankIdWidth'(BankId), set_s2_q, victim_tag_s2, BankBits);
+  assign victim_line_s2 = line_of(top_bank_id, set_s2_q, victim_tag_s2, BankBits);
   assign victim_class_s2 = (victim_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
       victim_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   ) ? LC_HOST_BIAS : LC_HOST_MEM);

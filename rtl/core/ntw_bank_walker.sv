@@ -2,12 +2,12 @@ module ntw_bank_walker
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned BankId = 0,
     localparam int unsigned Ways = Cfg.num_ways,
     localparam int unsigned BankBits = $clog2(Cfg.num_banks)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BankIdWidth-1:0] top_bank_id,
     input logic [LineAddrWidth-1:0] ctrl_bank_devmem_base,
     input logic [LineAddrWidth-1:0] ctrl_bank_devmem_limit,
 
@@ -119,7 +119,7 @@ module ntw_bank_walker
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       logic [LineAddrWidth-1:0] way_line;
-      way_line = line_of(BankIdWidth'(BankId), set_s2, way_tag_s2[way], BankBits);
+      way_line = line_of(top_bank_id, set_s2, way_tag_s2[way], BankBits);
       range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
           && (way_line < range_q.end_line)
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
@@ -138,7 +138,7 @@ module ntw_bank_walker
 
   assign walk_tag_s2 = walk_range_s2 ? way_tag_s2[walk_way_s2] : tag_s2;
   assign walk_state_s2 = walk_range_s2 ? way_state_s2[walk_way_s2] : hit_state_s2;
-  assign walk_line_s2 = line_of(BankIdWidth'(BankId), set_s2, walk_tag_s2, BankBits);
+  assign walk_line_s2 = line_of(top_bank_id, set_s2, walk_tag_s2, BankBits);
   assign walk_class_s2 = (walk_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
       walk_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   ) ? LC_HOST_BIAS : LC_HOST_MEM);

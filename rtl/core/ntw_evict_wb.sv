@@ -2,11 +2,11 @@ module ntw_evict_wb
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned BankId = 0,
     localparam int unsigned CountWidth = $clog2(Cfg.evict_entries + 1)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BankIdWidth-1:0] top_bank_id,
 
     // victim allocation and range flush at S2, sharing the line fields
     input logic bank_evict_alloc_valid_s2,
@@ -280,7 +280,7 @@ module ntw_evict_wb
     evict_host_req_valid = wb_busy_q;
     evict_host_req.op = HREQ_WRITEBACK;
     evict_host_req.id.kind = HID_EVICT;
-    evict_host_req.id.bank = BankIdWidth'(BankId);
+    evict_host_req.id.bank = top_bank_id;
     evict_host_req.id.index = MshrIdWidth'(wb_entry_q);
     evict_host_req.line_addr = info_q[slot(wb_entry_q)].line_addr;
     evict_host_req.has_data = (info_q[slot(wb_entry_q)].line_class == LC_HOST_MEM);

@@ -2,7 +2,6 @@ module ntw_mshr
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned BankId = 0,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
     localparam int unsigned Ways = Cfg.num_ways,
     localparam int unsigned Ports = Cfg.num_ports,
@@ -13,6 +12,7 @@ module ntw_mshr
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BankIdWidth-1:0] top_bank_id,
 
     // s1 address match, with the s2 allocation bypassed in
     input logic [LineAddrWidth-1:0] pipe_mshr_line_s1,
@@ -351,7 +351,7 @@ module ntw_mshr
     mshr_host_req_valid = (host_ready != '0);
     mshr_host_req = '0;
     mshr_host_req.id.kind = HID_MSHR;
-    mshr_host_req.id.bank = BankIdWidth'(BankId);
+    mshr_host_req.id.bank = top_bank_id;
     mshr_host_req.id.index = MshrIdWidth'(host_index);
     mshr_host_req.line_addr = entry_q[host_index].line_addr;
     if (entry_q[host_index].upgrade) begin
@@ -442,7 +442,7 @@ module ntw_mshr
 
   assign bias_index = bias_locked_q ? bias_locked_index_q : index_of(bias_grant);
   assign bank_bias_req_valid = (bias_ready != '0);
-  assign bank_bias_req.bank = BankIdWidth'(BankId);
+  assign bank_bias_req.bank = top_bank_id;
   assign bank_bias_req.index = MshrIdWidth'(bias_index);
   assign bank_bias_req.page = entry_q[bias_index].line_addr[LineAddrWidth-1-:PageAddrWidth];
 

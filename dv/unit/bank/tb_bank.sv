@@ -81,11 +81,11 @@ module tb_bank;
   err_rec_t bank_ctrl_err;
 
   ntw_bank #(
-      .Cfg(Cfg),
-      .BankId(TestBank)
+      .Cfg(Cfg)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id(BankIdWidth'(TestBank)),
       .bank_ctrl_sweep_done(bank_ctrl_sweep_done),
       .ctrl_bank_devmem_base(ctrl_bank_devmem_base),
       .ctrl_bank_devmem_limit(ctrl_bank_devmem_limit),

@@ -45,11 +45,11 @@ module tb_evict_wb;
   logic [LineAddrWidth-1:0] evict_bank_release_line;
 
   ntw_evict_wb #(
-      .Cfg(Cfg),
-      .BankId(TestBank)
+      .Cfg(Cfg)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id(BankIdWidth'(TestBank)),
       .bank_evict_alloc_valid_s2(bank_evict_alloc_valid_s2),
       .bank_evict_flush_valid_s2(bank_evict_flush_valid_s2),
       .bank_evict_line_s2(bank_evict_line_s2),
