@@ -75,20 +75,32 @@ module ntw_top_checker
 
   assign apb_live = apb_age_q == 2'd3;
 
-  // outputs quiet in reset; the first edge is skipped because flops hold their random start value
-  always @(posedge clk) begin
-    if (!rst_n && ntw_tb_pkg::cycle >= 1) begin
-      assert (port_req_ready == '0 && port_rsp_valid == '0)
-      else ntw_tb_pkg::fail($sformatf("port valid or ready high in reset (req_ready %b, rsp_valid %b)",
-                                      port_req_ready, port_rsp_valid));
-      assert (!host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid)
-      else ntw_tb_pkg::fail($sformatf("host link valid or ready high in reset"));
-      assert (axi_aw_valid == '0 && axi_w_valid == '0 && axi_ar_valid == '0
-              && axi_b_ready == '0 && axi_r_ready == '0)
-      else ntw_tb_pkg::fail($sformatf("axi valid or ready high in reset"));
-      assert (!irq && !apb_pready) else ntw_tb_pkg::fail($sformatf("irq or pready high in reset"));
-    end
-  end
+  // every handshake output low at each edge where rst_n is sampled low; the edge at time zero is
+  // skipped because rst_n starts low there without falling and flops still hold their start value
+  logic handshake_quiet;
+  logic sweep_quiet;
+
+  assign handshake_quiet = (port_req_ready == '0) && (port_rsp_valid == '0) && !host_req_valid
+      && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid && (axi_aw_valid == '0)
+      && (axi_w_valid == '0) && (axi_ar_valid == '0) && (axi_b_ready == '0) && (axi_r_ready == '0)
+      && !apb_pready && !irq;
+
+  // outputs whose logic waits for the tag sweep
+  assign sweep_quiet = (port_req_ready == '0) && (port_rsp_valid == '0) && !host_req_valid
+      && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid;
+
+  assert property (@(posedge clk) !rst_n && ntw_tb_pkg::cycle >= 1 |-> handshake_quiet)
+  else ntw_tb_pkg::fail($sformatf({"valid or ready high in reset (req_ready %b, rsp_valid %b, host %b,",
+                                   " axi aw %b w %b ar %b b %b r %b, pready %b, irq %b)"},
+                                  $sampled(port_req_ready), $sampled(port_rsp_valid),
+                                  $sampled({host_req_valid, host_rsp_ready, host_snp_ready,
+                                            host_snp_rsp_valid}), $sampled(axi_aw_valid),
+                                  $sampled(axi_w_valid), $sampled(axi_ar_valid),
+                                  $sampled(axi_b_ready), $sampled(axi_r_ready),
+                                  $sampled(apb_pready), $sampled(irq)));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !ports_open_q |-> sweep_quiet || (&port_req_ready))
+  else ntw_tb_pkg::fail($sformatf("port or host handshake open before the sweep ended"));
 
   // sweep holds the ports and the host inputs closed
   assert property (@(posedge clk) disable iff (!rst_n)
