@@ -151,6 +151,10 @@ module ntw_top
   logic [PageAddrWidth-1:0] host_bias_flip_page;
   logic [LineAddrWidth-1:0] host_bias_flip_line;
   logic bias_host_flip_done;
+  logic [PageAddrWidth-1:0] bias_host_hold_page;
+  logic host_bias_page_busy;
+  logic host_bias_snoop_done_valid;
+  logic [LineAddrWidth-1:0] host_bias_snoop_done_line;
 
   // device memory
   logic [Banks-1:0] bank_mem_rd_valid;
@@ -457,6 +461,10 @@ module ntw_top
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
       .bias_host_flip_done(bias_host_flip_done),
+      .bias_host_hold_page(bias_host_hold_page),
+      .host_bias_page_busy(host_bias_page_busy),
+      .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
+      .host_bias_snoop_done_line(host_bias_snoop_done_line),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
@@ -490,6 +498,10 @@ module ntw_top
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
       .bias_host_flip_done(bias_host_flip_done),
+      .bias_host_hold_page(bias_host_hold_page),
+      .host_bias_page_busy(host_bias_page_busy),
+      .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
+      .host_bias_snoop_done_line(host_bias_snoop_done_line),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),

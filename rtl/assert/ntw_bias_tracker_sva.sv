@@ -29,8 +29,23 @@ module ntw_bias_tracker_sva
     input logic host_miss_push,
     input logic host_miss_valid_q,
     input logic command_flipping,
-    input logic snoop_flipping
+    input logic snoop_flipping,
+    input logic command_hold,
+    input logic command_updating,
+    input logic [PageAddrWidth-1:0] command_page,
+    input logic [PageAddrWidth-1:0] host_bias_req_page,
+    input logic bias_host_rsp_valid,
+    input logic bias_host_rsp_device
 );
+
+  // no snoop lookup of a page is taken while its completion step holds it, and one taken while
+  // its table word is written goes the device-bias way
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_host_req_ready |-> !(command_hold && (host_bias_req_page == command_page)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_host_req_ready && command_updating && (host_bias_req_page == command_page)
+      |=> bias_host_rsp_valid && bias_host_rsp_device);
 
   // handshakes hold until taken
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank

@@ -11,8 +11,24 @@ module ntw_bias_walker_sva
     input logic walker_command_flipping,
     input logic walker_snoop_flipping,
     input logic walker_table_command_req,
-    input logic walker_table_snoop_req
+    input logic walker_table_snoop_req,
+    input logic walker_command_hold,
+    input logic walker_command_updating,
+    input logic command_completing_q,
+    input logic host_walker_page_busy,
+    input logic [LinesPerPage-1:0] command_owned_next
 );
+
+  // the completion step starts only with every line owned and no snoop of the page open
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !command_completing_q ##1 command_completing_q
+      |-> $past(!host_walker_page_busy && (command_owned_next == '1)));
+
+  // snoop lookups stay held until every line is in a device state
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_completing_q |-> walker_command_hold);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_command_updating |-> !walker_command_hold);
 
   // every completion belongs to an operation in flight
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank

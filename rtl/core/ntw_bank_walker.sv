@@ -174,9 +174,11 @@ module ntw_bank_walker
       end
     end else if (walk_s2) begin
       // a miss still waiting for its bias has sent nothing and holds no data, so an invalidate
-      // passes over it
-      if ((mshr_live_s2 && !((walk_op_s2 == LOP_INVALIDATE)
-                              && mshr_bias_wait_s2)) || evict_live_s2) begin
+      // passes over it; the completion of a flip to device also passes over a victim of the line
+      // and reports the line lost, because waiting for its WB_ACK would hold snoops on the host
+      if ((mshr_live_s2 && !((walk_op_s2 inside {LOP_INVALIDATE, LOP_TO_DEVICE})
+                              && mshr_bias_wait_s2))
+          || (evict_live_s2 && !((walk_op_s2 == LOP_TO_DEVICE) && !hit_s2))) begin
         walk_retry_s2 = 1'b1;
       end else begin
         unique case (walk_op_s2)

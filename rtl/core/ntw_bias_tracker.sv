@@ -33,6 +33,10 @@ module ntw_bias_tracker
     input logic [PageAddrWidth-1:0] host_bias_flip_page,
     input logic [LineAddrWidth-1:0] host_bias_flip_line,
     output logic bias_host_flip_done,
+    output logic [PageAddrWidth-1:0] bias_host_hold_page,
+    input logic host_bias_page_busy,
+    input logic host_bias_snoop_done_valid,
+    input logic [LineAddrWidth-1:0] host_bias_snoop_done_line,
 
     // flip commands from control
     input logic ctrl_bias_cmd_valid,
@@ -106,10 +110,24 @@ module ntw_bias_tracker
   logic [PageAddrWidth-1:0] command_page;
   logic [PageAddrWidth-1:0] snoop_page;
   logic command_to_device;
+  logic command_hold;
+  logic command_updating;
   logic rst_n_active_q;
 
   function automatic logic page_flipping(input logic [PageAddrWidth-1:0] page);
     return (command_flipping && (page == command_page)) || (snoop_flipping && (page == snoop_page));
+  endfunction
+
+  // a page flipping to device bias stays host bias for snoops until its completion step
+  function automatic logic host_page_held(input logic [PageAddrWidth-1:0] page);
+    return (command_flipping && (page == command_page) && (!command_to_device || command_hold))
+        || (snoop_flipping && (page == snoop_page));
+  endfunction
+
+  // once every line of a page flipping to device bias is in a device state, a snoop is sent
+  // the device-bias way without waiting for the table write
+  function automatic logic host_page_forced(input logic [PageAddrWidth-1:0] page);
+    return command_updating && (page == command_page);
   endfunction
 
   // ----- table unit, declared ahead of the lookup pipeline -----
@@ -183,6 +201,7 @@ module ntw_bias_tracker
     lookup_t lookup_a;
     logic [EntryIdxWidth-1:0] entry_idx_a;
     logic valid_b_q;
+    logic forced_b_q;
     lookup_t lookup_b_q;
     logic entry_valid_b_q;
     bias_entry_t entry_b;
@@ -204,7 +223,7 @@ module ntw_bias_tracker
       candidate[HostRequester].index = '0;
       candidate[HostRequester].page = host_bias_req_page;
       request[HostRequester] = (copy == 0) && host_bias_req_valid &&
-          !page_flipping(host_bias_req_page);
+          !host_page_held(host_bias_req_page);
     end
 
     // hits go on under misses; a lookup enters while the miss queue has room for
@@ -258,11 +277,14 @@ module ntw_bias_tracker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         valid_b_q <= 1'b0;
+        forced_b_q <= 1'b0;
         entry_valid_b_q <= 1'b0;
       end else begin
         valid_b_q <= accept_a;
         if (accept_a) begin
           entry_valid_b_q <= entry_valid_q[entry_idx_a];
+          forced_b_q <= (winner == RequesterWidth'(HostRequester))
+              && host_page_forced(lookup_a.page);
         end
       end
     end
@@ -275,9 +297,9 @@ module ntw_bias_tracker
 
     // tag compare and answer
     assign tag_b = word_of(lookup_b_q.page) [TableWordWidth-1:EntryIdxWidth];
-    assign hit_b = valid_b_q && entry_valid_b_q && (entry_b.tag == tag_b);
+    assign hit_b = valid_b_q && (forced_b_q || (entry_valid_b_q && (entry_b.tag == tag_b)));
     assign miss_b = valid_b_q && !hit_b;
-    assign device_b = entry_b.word[bit_of(lookup_b_q.page)];
+    assign device_b = forced_b_q || entry_b.word[bit_of(lookup_b_q.page)];
 
     always_comb begin
       for (int unsigned member = 0; member < GroupBanks; member++) begin
@@ -371,7 +393,7 @@ module ntw_bias_tracker
     end
   end
 
-  assign host_fill_ready = host_miss_valid_q && !page_flipping(host_miss_q.page);
+  assign host_fill_ready = host_miss_valid_q && !host_page_held(host_miss_q.page);
   assign table_take_host = (table_state_q == TU_IDLE) && host_fill_ready;
   assign table_take_snoop = (table_state_q == TU_IDLE) && !host_fill_ready && snoop_table_req;
   assign table_take_command = (table_state_q == TU_IDLE) && !host_fill_ready && !snoop_table_req
@@ -381,7 +403,8 @@ module ntw_bias_tracker
 
   // a fetch that a flip of its page overtook is dropped and made again after
   // the flip, so a lookup passed over by the walker never gets the old bias
-  assign fill_answer = (table_state_q == TU_ANSWER) && !page_flipping(table_lookup_q.page);
+  assign fill_answer = (table_state_q == TU_ANSWER) && ((table_owner_q == TU_OWN_HOST) ?
+      !host_page_held(table_lookup_q.page) : !page_flipping(table_lookup_q.page));
 
   // host lookup slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -588,8 +611,15 @@ module ntw_bias_tracker
       .walker_table_snoop_req(snoop_table_req),
       .table_walker_command_done(table_done_command),
       .table_walker_snoop_done(table_done_snoop),
-      .table_walker_result_bit(table_result_bit)
+      .table_walker_result_bit(table_result_bit),
+      .walker_command_hold(command_hold),
+      .walker_command_updating(command_updating),
+      .host_walker_page_busy(host_bias_page_busy),
+      .host_walker_snoop_done_valid(host_bias_snoop_done_valid),
+      .host_walker_snoop_done_line(host_bias_snoop_done_line)
   );
+
+  assign bias_host_hold_page = command_page;
 
   assign bias_ctrl_event_flip = bias_ctrl_done || table_done_snoop;
 

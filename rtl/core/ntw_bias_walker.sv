@@ -39,7 +39,14 @@ module ntw_bias_walker
     output logic walker_table_snoop_req,
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
-    input logic table_walker_result_bit
+    input logic table_walker_result_bit,
+
+    // host-bias snoops of device memory, for the host-to-device completion
+    output logic walker_command_hold,
+    output logic walker_command_updating,
+    input logic host_walker_page_busy,
+    input logic host_walker_snoop_done_valid,
+    input logic [LineAddrWidth-1:0] host_walker_snoop_done_line
 );
 
   localparam int unsigned Banks = Cfg.num_banks;
@@ -75,6 +82,7 @@ module ntw_bias_walker
     CMD_TO_DEVICE,
     CMD_DRAIN,
     CMD_BACKOFF,
+    CMD_HOLD,
     CMD_UPDATE,
     CMD_DONE
   } command_state_e;
@@ -98,6 +106,8 @@ module ntw_bias_walker
   logic rst_n_active_q;
   line_op_e command_phase_done_q;
   logic [BackoffWidth-1:0] command_backoff_q;
+  logic command_completing_q;
+  logic command_hold;
 
   assign command_flipping = (command_state_q != CMD_IDLE);
   assign snoop_flipping   = (snoop_state_q != SNP_IDLE);
@@ -206,6 +216,8 @@ module ntw_bias_walker
   logic [LinesPerPage-1:0] command_owned_set;
   logic [LinesPerPage-1:0] command_owned_clear;
   logic snoop_notify_done;
+  logic [LinesPerPage-1:0] command_owned_q;
+  logic [LinesPerPage-1:0] command_owned_next;
 
   always_comb begin
     command_done_count = '0;
@@ -228,11 +240,17 @@ module ntw_bias_walker
         end
       end
     end
+
+    // a line answered to a host-bias snoop may have left the device
+    if (host_walker_snoop_done_valid
+        && (host_walker_snoop_done_line[LineAddrWidth-1:LineIdxWidth] == command_page_q)) begin
+      command_owned_clear[host_walker_snoop_done_line[LineIdxWidth-1:0]] = 1'b1;
+    end
+    command_owned_next = (command_owned_q | command_owned_set) & ~command_owned_clear;
   end
 
   // command context, one page at a time in either direction
   logic [LineIdxWidth:0] command_line_q;
-  logic [LinesPerPage-1:0] command_owned_q;
   logic [OutstandingWidth-1:0] command_outstanding_q;
   logic command_line_skip;
   logic command_walk_end;
@@ -253,8 +271,10 @@ module ntw_bias_walker
   assign command_walk_end = command_line_q[LineIdxWidth];
   assign command_issue = (command_state_q inside {CMD_INVALIDATE, CMD_ACQUIRE, CMD_TO_DEVICE})
       && !command_walk_end;
-  // a snoop-started flip suspends the command walk until it is done
-  assign command_op_want = command_issue && !command_line_skip && !snoop_flipping;
+  // a snoop-started flip suspends the command walk until it is done, except in the completion
+  // step, whose length the snoops held for it must wait out
+  assign command_op_want = command_issue && !command_line_skip
+      && (!snoop_flipping || command_completing_q);
   assign command_op.op = command_phase_op;
   assign command_op.line_addr = line_of_page(command_page_q, command_line_q[LineIdxWidth-1:0]);
   assign command_op_bank = bank_of(command_op.line_addr, BankBits);
@@ -275,10 +295,11 @@ module ntw_bias_walker
       command_line_q <= '0;
       command_owned_q <= '0;
       command_outstanding_q <= '0;
+      command_completing_q <= 1'b0;
     end else begin
       command_outstanding_q <= command_outstanding_q + OutstandingWidth'(command_op_taken)
           - command_done_count;
-      command_owned_q <= (command_owned_q | command_owned_set) & ~command_owned_clear;
+      command_owned_q <= command_owned_next;
 
       if (command_issue && (command_line_skip || command_op_taken)) begin
         command_line_q <= command_line_q + 1'b1;
@@ -314,12 +335,23 @@ module ntw_bias_walker
             if (!command_to_device_q) begin
               command_state_q <= CMD_UPDATE;
             end else if (command_phase_done_q == LOP_ACQUIRE) begin
-              command_state_q <= CMD_TO_DEVICE;
-            end else if (command_owned_q == '1) begin
+              command_state_q <= CMD_HOLD;
+            end else if (command_owned_next == '1) begin
               command_state_q <= CMD_UPDATE;
+              command_completing_q <= 1'b0;
             end else begin
               command_state_q <= CMD_BACKOFF;
             end
+          end
+        end
+        // snoop lookups of the page are held from here; the completion starts only if no line
+        // was lost and no snoop already past its lookup is still open on the page
+        CMD_HOLD: begin
+          if ((command_owned_next == '1) && !host_walker_page_busy) begin
+            command_state_q <= CMD_TO_DEVICE;
+            command_completing_q <= 1'b1;
+          end else begin
+            command_state_q <= CMD_BACKOFF;
           end
         end
         CMD_BACKOFF: begin
@@ -334,6 +366,7 @@ module ntw_bias_walker
         end
         default: begin
           command_state_q <= CMD_IDLE;
+          command_completing_q <= 1'b0;
         end
       endcase
     end
@@ -359,6 +392,9 @@ module ntw_bias_walker
       command_phase_done_q <= command_phase_op;
     end
   end
+
+  assign command_hold = command_to_device_q
+      && ((command_state_q == CMD_HOLD) || command_completing_q);
 
   assign bias_ctrl_cmd_ready = (command_state_q == CMD_IDLE) && rst_n_active_q;
   assign bias_ctrl_busy = command_flipping;
@@ -490,6 +526,8 @@ module ntw_bias_walker
   assign walker_table_command_req = command_table_req;
   assign walker_table_command_update = command_table_update;
   assign walker_table_snoop_req = snoop_table_req;
+  assign walker_command_hold = command_hold;
+  assign walker_command_updating = command_to_device_q && (command_state_q == CMD_UPDATE);
 
   // only the line within the page is taken from the snooped line
   logic unused_flip_line;

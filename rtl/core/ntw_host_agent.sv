@@ -47,6 +47,10 @@ module ntw_host_agent
     output logic [PageAddrWidth-1:0] host_bias_flip_page,
     output logic [LineAddrWidth-1:0] host_bias_flip_line,
     input logic bias_host_flip_done,
+    input logic [PageAddrWidth-1:0] bias_host_hold_page,
+    output logic host_bias_page_busy,
+    output logic host_bias_snoop_done_valid,
+    output logic [LineAddrWidth-1:0] host_bias_snoop_done_line,
 
     // errors and counters
     output logic host_ctrl_err_valid,
@@ -237,6 +241,7 @@ module ntw_host_agent
   logic bias_queue_room;
   logic snp_to_bank;
   logic [SnoopSlots-1:0] open_q;
+  logic [SnoopSlots-1:0] open_bias_q;
   logic [LineAddrWidth-1:0] open_line_q[SnoopSlots];
   logic open_close;
   logic [SnoopIdWidth-1:0] open_close_id;
@@ -327,6 +332,20 @@ module ntw_host_agent
     end
   end
 
+  // device memory snoops past their bias check, until their answer leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_bias_q <= '0;
+    end else begin
+      if (open_close) begin
+        open_bias_q[open_close_id] <= 1'b0;
+      end
+      if (snp_out_load_bias != '0) begin
+        open_bias_q[bias_snp_q.id] <= 1'b1;
+      end
+    end
+  end
+
   // device memory snoops wait in a queue for the bias check, one at a time, so
   // snoops to host memory lines are not held up behind them
   logic bias_queue_valid;
@@ -404,6 +423,21 @@ module ntw_host_agent
   assign host_bias_flip_valid = (bias_state_q == BIAS_FLIP);
   assign host_bias_flip_page  = bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits];
   assign host_bias_flip_line  = bias_snp_q.line_addr;
+
+  // snoops of the page that a host-to-device flip is about to complete
+  always_comb begin
+    host_bias_page_busy = !(bias_state_q inside {BIAS_IDLE, BIAS_LOOKUP})
+        && (bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits] == bias_host_hold_page);
+    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+      if (open_bias_q[slot]
+          && (open_line_q[slot][LineAddrWidth-1:PageLineBits] == bias_host_hold_page)) begin
+        host_bias_page_busy = 1'b1;
+      end
+    end
+  end
+
+  assign host_bias_snoop_done_valid = open_close && open_bias_q[open_close_id];
+  assign host_bias_snoop_done_line  = open_line_q[open_close_id];
 
   // per-bank snoop registers
   always_comb begin

@@ -33,6 +33,10 @@ module tb_bias_tracker;
   logic [PageAddrWidth-1:0] host_bias_flip_page;
   logic [LineAddrWidth-1:0] host_bias_flip_line;
   logic bias_host_flip_done;
+  // snoops answered during a flip are modelled as lost lines, reported by the flip's own checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PageAddrWidth-1:0] bias_host_hold_page;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ctrl_bias_cmd_valid;
   logic bias_ctrl_cmd_ready;
   logic [PageAddrWidth-1:0] ctrl_bias_cmd_page;
@@ -78,6 +82,10 @@ module tb_bias_tracker;
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
       .bias_host_flip_done(bias_host_flip_done),
+      .bias_host_hold_page(bias_host_hold_page),
+      .host_bias_page_busy(1'b0),
+      .host_bias_snoop_done_valid(1'b0),
+      .host_bias_snoop_done_line('0),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),
@@ -162,6 +170,7 @@ module tb_bias_tracker;
     bit [63:0] invalidated;
     bit [63:0] acquired;
     bit [63:0] checked_owned;
+    bit completing;
     int unsigned ops;
   } flip_t;
 
@@ -318,6 +327,9 @@ module tb_bias_tracker;
             line_device[op.line_addr] = 0;
           end
           LOP_ACQUIRE: begin
+            // a line already held is reported owned, as the bank does
+            bank_bias_op_done_owned[bank] = line_owned.exists(op.line_addr) &&
+                line_owned[op.line_addr];
             if (!(line_owned.exists(op.line_addr) && line_owned[op.line_addr])) begin
               grant_due[op.line_addr] = cycle_count + longint'($urandom_range(80, 10));
             end
@@ -348,6 +360,7 @@ module tb_bias_tracker;
             if (op.op == LOP_ACQUIRE) command_flip.acquired[line] = 1;
             if (op.op == LOP_TO_DEVICE) begin
               command_flip.checked_owned[line] = bank_bias_op_done_owned[bank];
+              command_flip.completing = 1;
             end
           end
         end
@@ -406,8 +419,11 @@ module tb_bias_tracker;
         logic [PageAddrWidth-1:0] page;
         page = presented[requester].page;
         check(presented[requester].presented, "lookup taken while none presented");
-        check(!(in_flip(command_flip, page) && command_flip.start < cycle_count) && !(in_flip(
-              snoop_flip, page) && snoop_flip.start < cycle_count), $sformatf(
+        // the host's lookups of a page flipping to device bias go on, except while the
+        // completion step moves its lines to device states
+        check(!(in_flip(command_flip, page) && command_flip.start < cycle_count
+                && !(requester == Banks && command_flip.to_device))
+              && !(in_flip(snoop_flip, page) && snoop_flip.start < cycle_count), $sformatf(
               "lookup of page %h taken while it flips", page));
         slots[requester][presented[requester].index] = '{
             busy: 1'b1,
@@ -440,8 +456,9 @@ module tb_bias_tracker;
           logic [PageAddrWidth-1:0] page;
           bit expected;
           page = slots[requester][slot].page;
-          check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1) && !(in_flip(
-                snoop_flip, page) && cycle_count > snoop_flip.start + 1), $sformatf(
+          check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1
+                  && !(requester == Banks && command_flip.to_device))
+                && !(in_flip(snoop_flip, page) && cycle_count > snoop_flip.start + 1), $sformatf(
                 "lookup of page %h answered while the page flips (taken %0d, flips from %0d and %0d, requester %0d)",
                 page,
                 slots[requester][slot].accepted,
@@ -450,8 +467,11 @@ module tb_bias_tracker;
                 requester
                 ));
           expected = bad_line.exists(table_line(page)) ? 1'b0 : ref_bias(page);
-          // a table write between acceptance and answer leaves either value
-          if (!(last_written_page == page && last_table_write >= slots[requester][slot].accepted)) begin
+          // a table write between acceptance and answer leaves either value, and a snoop lookup
+          // during the completion of a flip to device may already see device bias
+          if (!(last_written_page == page && last_table_write >= slots[requester][slot].accepted)
+              && !(requester == Banks && device && in_flip(command_flip, page)
+                   && command_flip.to_device && command_flip.completing)) begin
             check(device == expected, $sformatf(
                   "lookup of page %h answered %0b, table holds %0b", page, device, expected));
           end

@@ -46,6 +46,11 @@ module tb_host_agent;
   logic [PageAddrWidth-1:0] host_bias_flip_page;
   logic [LineAddrWidth-1:0] host_bias_flip_line;
   logic bias_host_flip_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic host_bias_page_busy;
+  logic host_bias_snoop_done_valid;
+  logic [LineAddrWidth-1:0] host_bias_snoop_done_line;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic host_ctrl_err_valid;
   err_rec_t host_ctrl_err;
   logic host_ctrl_event_message;
@@ -92,6 +97,10 @@ module tb_host_agent;
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
       .bias_host_flip_done(bias_host_flip_done),
+      .bias_host_hold_page('0),
+      .host_bias_page_busy(host_bias_page_busy),
+      .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
+      .host_bias_snoop_done_line(host_bias_snoop_done_line),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
