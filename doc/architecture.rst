@@ -157,6 +157,41 @@ is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
 issued again in order.
 
+Page flips
+==========
+
+The bias tracker runs two flip contexts in ``ntw_bias_walker``, one for APB
+commands and one for flips started by snoops to device-bias pages. Each sends
+one line operation at a time to a line's bank, and every bank answers its line
+operations in order.
+
+A host-to-device command flip acquires the page's lines, then completes in one
+step. The walker keeps a bitmap of owned lines, set by acquire operations that
+find a line in E or M and cleared by the host agent whenever it answers a
+host-bias snoop to a line of the page. The completion step starts only with
+the bitmap full and no snoop to the page between its bias check and its answer
+(the host agent reports both). From that cycle the tracker holds snoop bias
+checks of the page, the walker moves every line to DC or DD, and then writes
+the table word. Snoop bias checks of the page made during that write are
+answered device bias without a table read, so the snoop starts a
+device-to-host flip in the snoop context. Either order of the two table writes
+leaves the page consistent, because the snoop context has flushed and dropped
+every line first. The snoop context shares the banks with the completion step
+instead of suspending it, so the held snoops never wait for a page flush.
+
+Bank lookups of a flipping page wait for the end of the flip in both
+directions.
+
+Reset
+=====
+
+``rst_n`` enters ``ntw_rst_sync``, whose flops it clears asynchronously and
+which releases the internal reset two edges after ``rst_n`` rises. Every
+handshake output of the block is driven by a flop on that internal reset, so
+the assertion of ``rst_n`` clears it without a clock edge. The request ports,
+the host response and snoop inputs stay closed until every bank has swept its
+tag array.
+
 Builds
 ======
 

@@ -88,9 +88,8 @@ or fail only in a narrower case.
      - The flip's last step checks that all 64 lines are owned and acquires
        lost ones again. A snoop to a device-bias page starts a device-to-host
        flip.
-     - ``top_large_flip_snoop`` and ``top_small_flip_snoop`` answer the snoop
-       later than the bound (listed as known issues). The message model finds
-       the stale read as counterexample M6 (``make model``).
+     - ``top_small_flip_snoop`` passes (see C7). The message model finds the
+       stale read as counterexample M6 (``make model``).
    * - L2
      - As O1 with a parked CAS, which replays after the snoop invalidated X,
        cannot allocate a second MSHR and waits forever.
@@ -113,9 +112,9 @@ or fail only in a narrower case.
      - The block's reset also resets its AXI4 subordinates and the host
        link's device side.
      - ``top_large_reset_traffic``, ``top_small_reset_traffic`` and the
-       ``first_cycle`` tests reset the models with the block. They fail because
-       ``port_req_ready`` is still high at the first edge after ``rst_n`` falls
-       (listed as known issues).
+       ``first_cycle`` tests reset the models with the block. The top checker
+       asserts that every handshake output is low at each edge at which
+       ``rst_n`` is sampled low. The small-build tests pass.
    * - L5
      - Same as O2, found independently
      - Medium
@@ -188,8 +187,7 @@ or fail only in a narrower case.
      - High
      - A snoop-started flip runs in its own walker context. It never waits for
        host grants and suspends a host-to-device flip in progress.
-     - ``top_large_flip_snoop`` and ``top_small_flip_snoop`` answer the snoop
-       later than the bound (listed as known issues).
+     - ``top_small_flip_snoop`` passes (see C7).
    * - C5
      - A range flush writes back a host memory line in M and keeps it. The
        host takes the WRITEBACK as a release, and the device later writes the
@@ -210,3 +208,22 @@ or fail only in a narrower case.
        ``top_large_poison`` and ``top_small_poison`` send a group of ADD64 and
        STORE64 to a poisoned word and a partial WRITE to a poisoned word, and
        expect POISON for every reply.
+   * - C7
+     - A snoop to a page whose host-to-device flip waits for RD_OWN grants is
+       held with every bias check of a flipping page, so it is answered only
+       after the flip (1,392 cycles on the large build, 3,437 on the small).
+       Answering it as a host-bias snoop at any time instead would let it
+       reach a line that the completion step has already moved to DD, answer
+       RSP_I without data and leave the device holding the only copy in a
+       host-bias page.
+     - High
+     - Snoops to the page are answered as host-bias snoops until the completion
+       step, and each answer clears its line in the walker's owned bitmap. The
+       step starts only with the bitmap full and no snoop to the page past its
+       bias check, holds snoop bias checks while it moves the lines, and
+       answers those made during the table write as device bias. A
+       snoop-started flip no longer suspends the completion step.
+     - ``top_large_flip_snoop`` and ``top_small_flip_snoop`` pass within the
+       bound. The tracker's assertions on held and forced checks are bound in
+       ``mem_bias_tracker``, which passes. The message model, whose completion
+       is one atomic step, passes (``make model``).

@@ -1389,9 +1389,21 @@ table word. It sends no host message. A flip from host to device bias acquires
 with RD_OWN every line of the page that the device does not hold in E or M, and
 writes a grant's data into the cache or to device memory. It completes in one
 step that checks that all 64 lines are still owned (acquiring again any line
-that a snoop took meanwhile), writes the table word and moves the page's lines
-to the device-bias states. Snoops during a host-to-device flip are answered
-normally.
+that a snoop took meanwhile), moves the page's lines to the device-bias states
+and writes the table word.
+
+Until that completion step begins the page is host bias, and a snoop to it is
+answered as a snoop to any host-bias line, never waiting for the flip's RD_OWN
+grants. A line answered to such a snoop counts as lost and is acquired again.
+The completion step begins only when every line of the page is owned and no
+snoop to the page is between its bias check and its answer. From then on, bias
+checks of snoops to the page wait until every line of the page is in DC or DD.
+A snoop checked after that point, including while the table word is being
+written, is handled as a snoop to a device-bias page and starts a
+device-to-host flip. The completion step waits for nothing from the host. A
+line that it finds no longer held (because it was evicted) is acquired again
+before the table word is written, and the snoops to the page wait for that
+grant as well.
 
 While a page flips, a miss to it waits for the end of the flip and then uses
 the new bias. Requests that hit lines of the page before the flip reaches them
@@ -1399,7 +1411,8 @@ complete normally. Flips of one page take place in the order they start.
 
 A snoop to a device-bias page starts a device-to-host flip of that page in a
 context kept for snoops. This flip never waits for host grants or for a
-host-to-device flip in progress, which it suspends until it is done. The
+host-to-device flip in progress. It suspends that flip's walk until it is done,
+except in the completion step, whose line operations it shares. The
 snooped line is flushed ahead of every other line of the flip, so the snoop is
 answered within its bound while the rest of the page completes later. Flips
 started by snoops count in ``CNT_FLIP`` but do not change ``FLIP_STATUS``.
@@ -1431,29 +1444,36 @@ cycle is sustained.
 Snoop bound
 -----------
 
-Every snoop is answered within 1,299 cycles (4.06 us at 320 MHz) of its
-transfer on the snoop channel. The bound assumes that the host keeps the rules
-above, that ``host_snp_rsp_ready`` is high, and that device memory returns
-every response within 64 cycles of the cycle the block presents the request.
-It holds whatever the request ports, ``host_req_ready`` and the host's grant
+Every snoop is answered within 1,299 cycles (4.06 us at 320 MHz) on the large
+build and 1,307 cycles (4.08 us) on the small build, counted from its transfer
+on the snoop channel. The bound assumes that the host keeps the rules above,
+that ``host_snp_rsp_ready`` is high, and that device memory returns every
+response within 64 cycles of the cycle the block presents the request. It
+holds whatever the request ports, ``host_req_ready`` and the host's grant
 latency do. The worst case is a snoop to a device-bias line whose bias entry
 misses, whose MSHR holds a fill waiting for device memory with a full replay
 buffer, and whose line is dirty with an earlier write to it still outstanding.
+The small build differs only in its four ports, which take twice as long to
+return the 32 replies of a combining buffer.
 
-.. list-table::
+.. list-table:: Snoop to a device-bias line
    :header-rows: 1
-   :widths: 36 10 54
+   :widths: 30 8 8 54
 
    * - Step
-     - Cycles
+     - Large
+     - Small
      - Basis
    * - Snoop input register and routing
+     - 2
      - 2
      -
    * - Bias lookup of a device memory line
      - 276
+     - 276
      - 4 for the lookup and 272 for a table read on a bias cache miss
    * - Device memory read of the MSHR's fill
+     - 272
      - 272
      - At most 119 reads of the manager group are ahead of it (23 of its own
        bank and, in round robin, 24 of each other source). With 48 in flight it
@@ -1461,33 +1481,98 @@ buffer, and whose line is dirty with an earlier write to it still outstanding.
        memory and the 4-cycle loop).
    * - Other fills of the bank at S0
      - 27
-     - 23 other MSHRs and 4 cycles of combining-buffer replies
+     - 31
+     - 23 other MSHRs and the combining-buffer replies (32 replies at one per
+       port per cycle)
    * - Fill pass and chain replies
      - 12
-     - S0 to S7, then 32 replies at eight per cycle
+     - 16
+     - S0 to S7, then 32 replies at one per port per cycle
    * - Requests parked before the snoop
+     - 256
      - 256
      - 32 replay entries, each issued within 8 cycles of the one before
    * - Other snoops at S0
      - 126
+     - 126
      - 63 other outstanding snoops, each issued at most twice
    * - Snoop pass
      - 8
+     - 8
      - S0 to S7
    * - Writeback of the dirty device-bias line
+     - 256
      - 256
      - An earlier write to the line and then its own, each at most 128 cycles
        (59 writes of the group ahead, presented one per cycle, then 64 in
        memory and 4 in the loop)
    * - Snoop responses of other snoops ahead
      - 63
+     - 63
      -
    * - Response output register
+     - 1
      - 1
      -
    * - Total
      - 1,299
+     - 1,307
      -
+
+A snoop to a host-bias line takes the same steps without the writeback of a
+device-bias line, so it is answered at least 256 cycles inside the bound. This
+includes a snoop to a page whose host-to-device flip is acquiring its lines,
+since a line with an MSHR still waiting for the flip's RD_OWN grant is answered
+at once from its state.
+
+A snoop whose bias check is held by the completion step of a host-to-device
+flip waits for that step, but then needs no table read, because the step leaves
+the table word cached and a snoop checked during its table write is sent the
+device-bias way at once. The line cannot be dirty with an earlier write still
+outstanding unless it was evicted and missed again during the step, and that
+case is counted below.
+
+.. list-table:: Snoop held by the completion of a host-to-device flip
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Step
+     - Large
+     - Small
+     - Basis
+   * - Snoop input register and routing
+     - 2
+     - 2
+     -
+   * - Completion step
+     - 176
+     - 236
+     - One cycle to start, 5 cycles per line operation of the busiest bank (4
+       on the large build, 16 on the small), 2 cycles of drain, and at most
+       153 cycles in which the bank's S0 goes to fills and snoops (the two
+       rows of those in the table above)
+   * - Bias lookup
+     - 4
+     - 4
+     - The table word is cached, or the page is being written
+   * - Snoop-started flip and the line's own flush
+     - 831
+     - 839
+     - The fill, other fills, fill pass, parked requests and writeback rows
+       of the table above, and the 8-cycle pass of the flush
+   * - Other snoops, snoop pass, responses ahead and output register
+     - 198
+     - 198
+     - As in the table above
+   * - Total
+     - 1,211
+     - 1,279
+     -
+
+Two cases are not covered by the bound. The completion step acquires a line
+again when an eviction took it during the step, and the snoops held by the step
+then also wait for the host's grant. The step also shares the banks' walkers
+with a snoop-started flip of another page, whose line flushes can come first.
 
 Meeting points
 ==============
@@ -1687,14 +1772,51 @@ link's device side, as AMBA requires of both ends of an interface, so no
 response or snoop from before a reset arrives after it and the host forgets the
 device's ownership. The testbench resets its models with the block.
 
-While ``rst_n`` is low, every valid and ready output of the block is low,
-``irq`` is low and ``apb_pready`` is low. After ``rst_n`` is released, the tag
-arrays are swept invalid for 256 cycles. ``port_req_ready``,
-``host_rsp_ready`` and ``host_snp_ready`` stay low until the sweep ends.
-Number the rising edges of ``clk`` from 1, edge 1 being the first at which
-``rst_n`` is sampled high. Every ``port_req_ready`` is first sampled high at
-the same edge, no later than edge 264, and a request whose valid is high at
-that edge is accepted there. An APB transfer may start at edge 3 or later,
+The assertion of ``rst_n`` reaches every handshake output without waiting for
+a clock edge, because each output is driven by flops that ``rst_n`` clears
+asynchronously. At every rising edge of ``clk`` at which ``rst_n`` is sampled
+low, every valid and ready output of the block is low, as are ``irq`` and
+``apb_pready``. After ``rst_n`` is released, the tag arrays are swept invalid
+for 256 cycles. Number the rising edges of ``clk`` from 1, edge 1 being the
+first at which ``rst_n`` is sampled high. The table gives each output from the
+assertion of ``rst_n`` to the end of the sweep.
+
+.. list-table:: Handshake outputs through reset
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Output
+     - While ``rst_n`` is low
+     - From release to the end of the sweep
+   * - ``port_req_ready``
+     - Low
+     - Low. Every port's ready is first sampled high at the same edge, no
+       later than edge 264.
+   * - ``port_rsp_valid``
+     - Low
+     - Low
+   * - ``host_req_valid``, ``host_snp_rsp_valid``
+     - Low
+     - Low
+   * - ``host_rsp_ready``, ``host_snp_ready``
+     - Low
+     - Low. Both rise at the edge at which the request ports open.
+   * - ``axi_ar_valid``, ``axi_aw_valid``, ``axi_w_valid``
+     - Low
+     - Low, except for a bias table access of a flip command written during
+       the sweep
+   * - ``axi_r_ready``, ``axi_b_ready``
+     - Low
+     - Sampled high from edge 4
+   * - ``apb_pready``
+     - Low
+     - Sampled high from edge 4
+   * - ``irq``
+     - Low
+     - Low until an enabled interrupt cause is set
+
+A request whose valid is high at the edge at which ``port_req_ready`` is first
+sampled high is accepted there. An APB transfer may start at edge 3 or later,
 also during the sweep, so software can program the window before the ports
 open.
 

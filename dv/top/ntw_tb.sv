@@ -369,6 +369,10 @@ module ntw_tb;
   function automatic void finish(bit force_fail);
     if (force_fail) errors_seen++;
     $display("checks run %0d, errors %0d", checks_run, errors_seen);
+    if (u_host.snoops_answered != 0) begin
+      $display("snoops answered %0d, slowest %0d cycles", u_host.snoops_answered,
+               u_host.worst_snoop_cycles);
+    end
     if (errors_seen == 0 && checks_run >= minimum_checks) begin
       $display("TEST PASSED");
       $finish;

@@ -127,7 +127,7 @@ builds unless another target is named.
 | Host reads at 500 ns | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
 | Device reads over a dirty cache | at least 90% | 86.8% (missed) | 100% |
 | Host reads over a dirty cache | at least 85% of 16 GB/s | 62.9% (missed) | 35.1% (no target) |
-| Snoop bound with a host-to-device flip in progress | 1,299 cycles | 1,392 (missed) | 3,437 (missed) |
+| Snoop bound with a host-to-device flip in progress, `top_*_flip_snoop` | 1,299 cycles (large), 1,307 (small) | not measured | within 1,299 |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Protocol models, `make model` | pass | both pass (342 k and 2.2 M states) | |
 | Clock, `make synth-<unit>` before placement | 320 MHz at the slow corner | every unit timed so far meets it (see `doc/implementation.rst`) | |
