@@ -267,6 +267,9 @@ module tb_bias_tracker;
     return page_pool[$urandom_range(page_pool.size()-1)];
   endfunction
 
+  // the host's lookups all go to the page of a flip to device, to meet its completion step
+  bit host_on_flip_page;
+
   // one cycle: drive, settle, check, advance
   task automatic cycle();
     bit flip_done_seen;
@@ -294,7 +297,8 @@ module tb_bias_tracker;
           if (!presented[requester].presented && !slots[requester][slot].busy) begin
             presented[requester] = '{
                 presented: 1'b1,
-                page: random_page(),
+                page: (requester == Banks && host_on_flip_page && command_flip.active)
+                    ? command_flip.page : random_page(),
                 index: MshrIdWidth'(slot)
             };
           end
@@ -765,8 +769,10 @@ module tb_bias_tracker;
     flip_page = page_with_bias(1'b0, 7);
     page_pool.push_back(flip_page);
     max_lost = lost_lines + 6;
+    host_on_flip_page = 1;
     start_command(flip_page, 1'b1);
     wait_command(20000);
+    host_on_flip_page = 0;
     check(ref_bias(flip_page), "host to device flip left the table bit clear");
     check(lost_lines > 0, "no line was lost during the flip to device");
     max_lost = lost_lines;
