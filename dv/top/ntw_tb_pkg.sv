@@ -476,4 +476,154 @@ package ntw_tb_pkg;
     endfunction
   endclass
 
+  // counters as the register map defines them, from the requests the ports accepted
+  class counter_model;
+    longint unsigned reads;
+    longint unsigned writes;
+    longint unsigned atomics;
+    longint unsigned entries;
+    longint unsigned group[MaxPorts+1];
+    longint unsigned ecc_ce;
+    longint unsigned ecc_ue;
+    longint unsigned flips;
+    longint unsigned open_cycle;
+    int unsigned open_words[logic [AddrWidth-1:0]];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      reads = 0;
+      writes = 0;
+      atomics = 0;
+      entries = 0;
+      foreach (group[n]) group[n] = 0;
+      ecc_ce = 0;
+      ecc_ue = 0;
+      flips = 0;
+      open_cycle = '1;
+      open_words.delete();
+    endfunction
+
+    // same-word combinable atomics accepted in one cycle form one bank queue entry
+    function void close_cycle();
+      foreach (open_words[word]) begin
+        int unsigned size;
+        size = open_words[word];
+        if (size > MaxPorts) size = MaxPorts;
+        group[size]++;
+        entries++;
+      end
+      open_words.delete();
+    endfunction
+
+    function void note_request(req_t request, longint unsigned when);
+      if (when != open_cycle) close_cycle();
+      open_cycle = when;
+      if (request_is_error(request)) return;
+      if (request.op == OP_READ) begin
+        reads++;
+        entries++;
+      end else if (request.op == OP_WRITE) begin
+        writes++;
+        entries++;
+      end else begin
+        atomics++;
+        if (is_combinable_op(request.op)) begin
+          logic [AddrWidth-1:0] word;
+          word = {request.addr[AddrWidth-1:3], 3'b0};
+          if (open_words.exists(word)) open_words[word]++;
+          else open_words[word] = 1;
+        end else begin
+          entries++;
+        end
+      end
+    endfunction
+
+    function longint unsigned combinable();
+      longint unsigned total;
+      total = 0;
+      for (int n = 1; n <= MaxPorts; n++) total += 64'(n) * group[n];
+      return total;
+    endfunction
+  endclass
+
+  // chain histogram bucket of a fill with the given number of chained atomics
+  function automatic int chain_bucket(input int unsigned length);
+    /*verilator no_inline_task*/
+    if (length == 0) return -1;
+    if (length == 1) return 0;
+    if (length < 4) return 1;
+    if (length < 8) return 2;
+    if (length < 16) return 3;
+    return 4;
+  endfunction
+
+  // one expected error record; a field with its known bit clear is not compared
+  typedef struct {
+    err_type_e kind;
+    int unsigned bank;
+    int unsigned set;
+    int unsigned way;
+    int unsigned word;
+    int unsigned syndrome;
+    bit bank_known;
+    bit set_known;
+    bit way_known;
+    bit word_known;
+    bit syndrome_known;
+  } err_expect_t;
+
+  // the error log: a FIFO of 16 records that drops on full and sets the overflow flag
+  class err_log_model;
+    localparam int unsigned Depth = 16;
+    err_expect_t records[$];
+    bit overflow;
+
+    function void clear();
+      records.delete();
+      overflow = 1'b0;
+    endfunction
+
+    function void push(err_expect_t record);
+      if (records.size() >= Depth) overflow = 1'b1;
+      else records.push_back(record);
+    endfunction
+
+    // compares one read record, returns the reasons it differs
+    function string compare(logic [31:0] record0, logic [31:0] record1);
+      err_expect_t head;
+      string why;
+      why = "";
+      if (records.size() == 0) begin
+        if (record0 != 0 || record1 != 0) why = $sformatf("log should be empty, reads %h %h", record0, record1);
+        return why;
+      end
+      head = records[0];
+      if (!record0[31]) why = {why, " VALID clear"};
+      if (record0[2:0] != head.kind) why = {why, $sformatf(" TYPE %0d, expected %0d", record0[2:0], head.kind)};
+      if (head.bank_known && record0[7:4] != 4'(head.bank)) begin
+        why = {why, $sformatf(" BANK %0d, expected %0d", record0[7:4], head.bank)};
+      end
+      if (head.way_known && record0[11:8] != 4'(head.way)) begin
+        why = {why, $sformatf(" WAY %0d, expected %0d", record0[11:8], head.way)};
+      end
+      if (head.word_known && record0[14:12] != 3'(head.word)) begin
+        why = {why, $sformatf(" WORD %0d, expected %0d", record0[14:12], head.word)};
+      end
+      if (head.set_known && record0[23:16] != 8'(head.set)) begin
+        why = {why, $sformatf(" SET %0d, expected %0d", record0[23:16], head.set)};
+      end
+      if (head.syndrome_known && record1[7:0] != 8'(head.syndrome)) begin
+        why = {why, $sformatf(" SYNDROME %h, expected %h", record1[7:0], head.syndrome)};
+      end
+      return why;
+    endfunction
+
+    function void pop();
+      if (records.size() != 0) void'(records.pop_front());
+    endfunction
+  endclass
+
 endpackage
