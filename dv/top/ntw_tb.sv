@@ -345,6 +345,8 @@ module ntw_tb;
 
   // cluster models, one per port
   ref_model model;
+  counter_model counts;
+  err_log_model error_log;
   order_checker checkers[int];
   item_t port_queue[Ports][$];
   flight_t in_flight[Ports][logic [ReqTagWidth-1:0]];
@@ -391,6 +393,7 @@ module ntw_tb;
     entry.expected.data = '0;
     entry.expected.known = 1'b1;
     if (presented[p].mode == MODE_PREDICT) entry.expected = model.apply(presented[p].request);
+    counts.note_request(presented[p].request, cycle);
     in_flight[p][presented[p].request.tag] = entry;
     accept_cycle[p] = cycle;
     accepted_total++;
@@ -588,6 +591,8 @@ module ntw_tb;
     rst_n = 1'b0;
     hold_issue = 1'b0;
     model.forget_cache();
+    counts.clear();
+    error_log.clear();
     foreach (checkers[slot]) checkers[slot].clear();
     repeat (cycles_low) @(posedge clk);
     rst_n <= 1'b1;
@@ -814,6 +819,7 @@ module ntw_tb;
   int unsigned seed;
 
   `include "ntw_tb_tests.svh"
+  `include "ntw_tb_tests_maint.svh"
 
   // test selection
 
@@ -838,6 +844,8 @@ module ntw_tb;
     device_store = new(1'b0);
     host_store = new(1'b1);
     model = new;
+    counts = new;
+    error_log = new;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) begin
