@@ -244,6 +244,7 @@
     drive_host_req_valid <= 1'b0;
     wait_cycles(2);
     expect_errors_end("writeback of a line held only shared");
+    selftest_maint_models();
     minimum_checks = 20;
   endtask
 
@@ -873,11 +874,13 @@
   // reset under traffic with the models reset alongside, then traffic from the first cycle
   task automatic test_reset_traffic();
     start_test(90, 80);
+    sweep_check = 1'b1;
     u_host.random_snoop_pct = 1;
     random_traffic(2000, 1'b0);
     wait_cycles(1500 + $urandom % 500);
     check(flight_total != 0, "no traffic in flight at the reset");
     do_reset(3);
+    for (int p = 0; p < Ports; p++) accept_cycle[p] = 0;
     configure();
     for (int p = 0; p < Ports; p++) begin
       send(p, make_write(class_addr(class_e'(p % 3), 1000 + 64 * p), random_line(), '1));
@@ -886,7 +889,8 @@
     wait_open();
     drain();
     for (int p = 0; p < Ports; p++) begin
-      check(accept_cycle[p] > 0, "no request accepted after the reset");
+      check(accept_cycle[p] == open_at, $sformatf("port %0d took its first request after the reset in cycle %0d, opened in %0d",
+                                                  p, accept_cycle[p], open_at));
     end
     random_traffic(300, 1'b0);
     drain();
@@ -904,6 +908,7 @@
 
   task automatic test_first_cycle();
     start_test();
+    sweep_check = 1'b1;
     for (int round = 0; round < 2; round++) begin
       do_reset(5);
       configure();
