@@ -880,7 +880,10 @@
     wait_cycles(1500 + $urandom % 500);
     check(flight_total != 0, "no traffic in flight at the reset");
     do_reset(3);
-    for (int p = 0; p < Ports; p++) accept_cycle[p] = 0;
+    for (int p = 0; p < Ports; p++) begin
+      accept_cycle[p] = 0;
+      issue_pct[p] = 100;
+    end
     configure();
     for (int p = 0; p < Ports; p++) begin
       send(p, make_write(class_addr(class_e'(p % 3), 1000 + 64 * p), random_line(), '1));
@@ -891,6 +894,7 @@
     for (int p = 0; p < Ports; p++) begin
       check(accept_cycle[p] == open_at, $sformatf("port %0d took its first request after the reset in cycle %0d, opened in %0d",
                                                   p, accept_cycle[p], open_at));
+      issue_pct[p] = 90;
     end
     random_traffic(300, 1'b0);
     drain();

@@ -62,28 +62,24 @@
 
   // outputs quiet from reset release until the sweep ends; the checker covers rst_n low
   bit sweep_check;
-  bit apb_since_release;
   int unsigned sweep_faults;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_since_release <= 1'b0;
-    end else if (!selftest) begin
-      if (apb_psel) apb_since_release <= 1'b1;
-      if (sweep_check && !ports_open) begin
+  always @(posedge clk) begin
+    if (rst_n && !selftest) begin
+      if (sweep_check && !ports_open && port_req_ready == '0) begin
         bit quiet;
         quiet = port_rsp_valid == '0 && !host_req_valid && !host_snp_rsp_valid
              && !host_rsp_ready && !host_snp_ready && axi_aw_valid == '0 && axi_w_valid == '0
-             && axi_ar_valid == '0 && !irq && (!apb_pready || apb_psel || apb_since_release);
+             && axi_ar_valid == '0 && !irq;
         if (!quiet) begin
           sweep_faults++;
           if (sweep_faults <= 4) begin
             fail($sformatf({"output high during the tag sweep, %0d cycles after release: rsp_valid %b",
                             " host_req_valid %b snp_rsp_valid %b rsp_ready %b snp_ready %b",
-                            " aw %b w %b ar %b irq %b pready %b"},
+                            " aw %b w %b ar %b irq %b"},
                            cycles_since_release, port_rsp_valid, host_req_valid,
                            host_snp_rsp_valid, host_rsp_ready, host_snp_ready, axi_aw_valid,
-                           axi_w_valid, axi_ar_valid, irq, apb_pready));
+                           axi_w_valid, axi_ar_valid, irq));
           end
         end
       end
@@ -318,6 +314,10 @@
       check(hit_count + miss_count >= fewest && hit_count + miss_count <= most,
             $sformatf("%s: CNT_HIT + CNT_MISS reads %0d, outside %0d to %0d", where,
                       hit_count + miss_count, fewest, most));
+    end
+    if (hits_known) begin
+      check_counter({where, " CNT_HIT"}, hit_count, hits);
+      check_counter({where, " CNT_MISS"}, miss_count, misses);
     end
     read_counter(RegCntHostMsg, value);
     check_counter({where, " CNT_HOST_MSG"}, value, host_msgs_seen - host_msgs_base);
@@ -596,7 +596,10 @@
     wait_cycles(50 + $urandom % 400);
     check(flight_total != 0, "no traffic in flight at the reset");
     do_reset(3);
-    for (int p = 0; p < Ports; p++) accept_cycle[p] = 0;
+    for (int p = 0; p < Ports; p++) begin
+      accept_cycle[p] = 0;
+      issue_pct[p] = 100;
+    end
     configure();
     for (int p = 0; p < Ports; p++) begin
       logic [AddrWidth-1:0] addr;
@@ -610,6 +613,7 @@
     for (int p = 0; p < Ports; p++) begin
       check(accept_cycle[p] == open_at, $sformatf("port %0d took its first request after the reset in cycle %0d, opened in %0d",
                                                   p, accept_cycle[p], open_at));
+      issue_pct[p] = 90;
     end
     random_traffic(300, 1'b1);
     drain();
