@@ -862,7 +862,6 @@ module ntw_bank
       .decide_mshr_park_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
       .decide_mshr_park_entry_s2(op_s2_q.entry),
       .decide_mshr_park_ports_s2(op_s2_q.ports),
-      .decide_mshr_park_own_s2(own_s2),
       .decide_mshr_park_fadd_s2(fadd_s2),
       .replay_free_count(replay_free_count),
       .decide_mshr_replay_done_s2(do_replay_done_s2),

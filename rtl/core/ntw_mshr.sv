@@ -43,7 +43,6 @@ module ntw_mshr
     input logic [IndexWidth-1:0] decide_mshr_park_index_s2,
     input bank_entry_t decide_mshr_park_entry_s2,
     input logic [Ports-1:0] decide_mshr_park_ports_s2,
-    input logic decide_mshr_park_own_s2,
     input logic decide_mshr_park_fadd_s2,
     output logic [ReplayCountWidth-1:0] replay_free_count,
     input logic decide_mshr_replay_done_s2,
@@ -543,11 +542,6 @@ module ntw_mshr
             entry.state = MS_HOST_REQ;
             entry.line_class = decide_mshr_alloc_devmem_s2 ? LC_HOST_BIAS : LC_HOST_MEM;
           end
-        end
-
-        // ownership asked for before the request is presented; once presented it stays as is
-        if (park_here && decide_mshr_park_own_s2 && (entry_q[slot].state != MS_HOST_REQ)) begin
-          entry.own = 1'b1;
         end
 
         // read-after-evict wait ends with the release of the entry
