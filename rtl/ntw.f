@@ -18,6 +18,7 @@ rtl/core/ntw_atomic_alu.sv
 rtl/core/ntw_tag_pipe.sv
 rtl/core/ntw_data_array.sv
 rtl/core/ntw_mshr_replay.sv
+rtl/core/ntw_mshr_chain.sv
 rtl/core/ntw_mshr.sv
 rtl/core/ntw_evict_wb.sv
 rtl/core/ntw_bank_reply.sv

@@ -13,6 +13,7 @@ module ntw_bank_sva
     input logic from_replay_s2,
     input logic do_hit_s2,
     input logic do_park_s2,
+    input logic do_chain_s2,
     input logic do_alloc_s2,
     input logic do_rearm_s2,
     input logic cancel_s2,
@@ -36,9 +37,9 @@ module ntw_bank_sva
   // the queue head is popped only when presented
   assert property (@(posedge clk) disable iff (!rst_n) bank_router_pop |-> router_bank_valid);
 
-  // every request at s2 ends in exactly one way: done, parked, re-armed or sent again
+  // every request at s2 ends in exactly one way: done, parked, chained, re-armed or sent again
   assert property (@(posedge clk) disable iff (!rst_n) req_s2 && !from_replay_s2 |-> $onehot(
-      {do_hit_s2, do_park_s2, cancel_s2}
+      {do_hit_s2, do_park_s2, do_chain_s2, cancel_s2}
   ));
   assert property (@(posedge clk) disable iff (!rst_n) req_s2 && from_replay_s2 |-> $onehot(
       {do_hit_s2, do_rearm_s2}
@@ -87,6 +88,7 @@ bind ntw_bank ntw_bank_sva #(
     .from_replay_s2(op_s2_q.from_replay),
     .do_hit_s2(do_hit_s2),
     .do_park_s2(do_park_s2),
+    .do_chain_s2(do_chain_s2),
     .do_alloc_s2(do_alloc_s2),
     .do_rearm_s2(do_rearm_s2),
     .cancel_s2(cancel_s2),

@@ -21,6 +21,7 @@ module ntw_mshr_sva
     input logic decide_mshr_replay_rearm_s2,
     input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
     input logic [Mshrs-1:0] list_nonempty,
+    input logic [Mshrs-1:0] chain_mshr_busy,
     input logic mshr_host_req_valid,
     input logic host_mshr_req_ready,
     input host_req_t mshr_host_req,
@@ -58,6 +59,11 @@ module ntw_mshr_sva
         |-> valid[decide_mshr_replay_index_s2]);
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decide_mshr_park_s2 && decide_mshr_replay_done_s2));
+
+  // chain replies belong to a live mshr, which never frees before they are sent
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_chain
+    assert property (@(posedge clk) disable iff (!rst_n) chain_mshr_busy[slot] |-> valid[slot]);
+  end
 
   // requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,6 +104,7 @@ bind ntw_mshr ntw_mshr_sva #(
     .decide_mshr_replay_rearm_s2(decide_mshr_replay_rearm_s2),
     .decide_mshr_replay_index_s2(decide_mshr_replay_index_s2),
     .list_nonempty(list_nonempty),
+    .chain_mshr_busy(chain_mshr_busy),
     .mshr_host_req_valid(mshr_host_req_valid),
     .host_mshr_req_ready(host_mshr_req_ready),
     .mshr_host_req(mshr_host_req),

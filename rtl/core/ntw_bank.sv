@@ -185,6 +185,30 @@ module ntw_bank
   logic mshr_match_s1;
   logic [MshrIndexWidth-1:0] mshr_match_index_s1;
   logic [Ways-1:0] pending_ways_s1;
+  logic [Mshrs-1:0] mshr_chain_open;
+
+  // mshr chains
+  logic chain_candidate_s1;
+  logic chain_join_ok_s2;
+  logic chain_fresh_ok_s2;
+  logic [MapBits-1:0] chain_carry_s4;
+  logic [Mshrs-1:0] chain_mshr_busy;
+  logic [Mshrs-1:0] chain_mshr_mapped;
+  logic [DataWidth-1:0] chain_base_s5;
+  logic [WordsPerLine-1:0] chain_base_poison_s5;
+  logic [WordsPerLine-1:0] chain_write_mask_s5;
+  logic [DataWidth-1:0] chain_write_s5;
+  logic [WordsPerLine-1:0] chain_write_poison_s5;
+  logic chain_events_valid_s5;
+  logic [5:0] chain_events_length_s5;
+  logic [Ports-1:0] chain_reply_valid;
+  logic [Ports-1:0] chain_reply_ready;
+  lane_rsp_t [Ports-1:0] chain_reply_rsp;
+  // the free counts are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_free_count;
+  logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_pool_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // eviction buffer
   logic evict_match_s1;
@@ -279,6 +303,7 @@ module ntw_bank
   logic cancel_s2;
   logic do_hit_s2;
   logic do_park_s2;
+  logic do_chain_s2;
   logic do_alloc_s2;
   logic do_upgrade_s2;
   logic do_evict_wait_s2;
@@ -406,6 +431,11 @@ module ntw_bank
       .combine_size64_s1(combine_size64_s1),
       .combine_half_s1(combine_half_s1),
       .combine_operand_s1(combine_operand_s1),
+      .pipe_chain_candidate_s1(chain_candidate_s1),
+      .chain_decide_join_ok_s2(chain_join_ok_s2),
+      .chain_decide_fresh_ok_s2(chain_fresh_ok_s2),
+      .mshr_chain_open(mshr_chain_open),
+      .chain_mshr_mapped(chain_mshr_mapped),
       .mshr_match_s1(mshr_match_s1),
       .mshr_match_index_s1(mshr_match_index_s1),
       .pending_ways_s1(pending_ways_s1),
@@ -456,6 +486,7 @@ module ntw_bank
       .cancel_s2(cancel_s2),
       .do_hit_s2(do_hit_s2),
       .do_park_s2(do_park_s2),
+      .do_chain_s2(do_chain_s2),
       .do_alloc_s2(do_alloc_s2),
       .do_upgrade_s2(do_upgrade_s2),
       .do_evict_wait_s2(do_evict_wait_s2),
@@ -570,7 +601,51 @@ module ntw_bank
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Ports-1:0][MapBits-1:0] combine_prefix_map_s5;
 
-  // combining unit; no chain is composed in front, so the carry-in is the identity
+  // mshr chains: word maps, combining buffer and chain replies
+  ntw_mshr_chain #(
+      .Cfg(Cfg),
+      .MapBits(MapBits)
+  ) u_chain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_chain_candidate_s1(chain_candidate_s1),
+      .pipe_chain_ports_s1(op_s1_q.ports),
+      .pipe_chain_word_s1(op_s1_q.entry.word_idx),
+      .mshr_chain_match_index_s1(mshr_match_index_s1),
+      .combine_chain_segment_count_s1(combine_segment_count_s1),
+      .combine_chain_lead_family_s1(combine_lead_family_s1),
+      .combine_chain_lead_two_lane_s1(combine_lead_two_lane_s1),
+      .combine_chain_lead_flexible_s1(combine_lead_flexible_s1),
+      .combine_chain_lead_narrow_s1(combine_lead_narrow_s1),
+      .chain_decide_join_ok_s2(chain_join_ok_s2),
+      .chain_decide_fresh_ok_s2(chain_fresh_ok_s2),
+      .decide_chain_s2(do_chain_s2),
+      .decide_chain_mshr_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
+      .decide_chain_members_s2(op_s2_q.entry.member[Ports-1:0]),
+      .decide_chain_alloc_s2(do_alloc_s2),
+      .decide_chain_alloc_index_s2(mshr_alloc_index_s2),
+      .decide_chain_fill_s2(do_fill_s2),
+      .decide_chain_fill_index_s2(op_s2_q.mshr),
+      .chain_combine_carry_s4(chain_carry_s4),
+      .combine_chain_prefix_map_s5(combine_prefix_map_s5),
+      .combine_chain_segment_map_s5(combine_segment_map_s5[0]),
+      .data_chain_base_s5(chain_base_s5),
+      .data_chain_base_poison_s5(chain_base_poison_s5),
+      .chain_data_write_mask_s5(chain_write_mask_s5),
+      .chain_data_write_s5(chain_write_s5),
+      .chain_data_write_poison_s5(chain_write_poison_s5),
+      .chain_ctrl_valid_s5(chain_events_valid_s5),
+      .chain_ctrl_length_s5(chain_events_length_s5),
+      .chain_reply_valid(chain_reply_valid),
+      .reply_chain_ready(chain_reply_ready),
+      .chain_reply_rsp(chain_reply_rsp),
+      .chain_mshr_busy(chain_mshr_busy),
+      .chain_mshr_mapped(chain_mshr_mapped),
+      .chain_free_count(chain_free_count),
+      .chain_pool_free_count(chain_pool_free_count)
+  );
+
+  // combining unit; the carry-in is the word map of a chained miss, else the identity
   ntw_combine #(
       .Width (WordWidth),
       .Inputs(Ports)
@@ -588,7 +663,7 @@ module ntw_bank
       .s1_lead_two_lane(combine_lead_two_lane_s1),
       .s1_lead_flexible(combine_lead_flexible_s1),
       .s1_lead_narrow(combine_lead_narrow_s1),
-      .s4_carry_in_map('0),
+      .s4_carry_in_map(chain_carry_s4),
       .s5_valid(combine_valid_s5),
       .s5_member_valid(combine_member_valid_s5),
       .s5_prefix_map(combine_prefix_map_s5),
@@ -677,6 +752,11 @@ module ntw_bank
       .alu_fadd_done_key(alu_fadd_done_key),
       .alu_fadd_done_word(alu_fadd_done_word),
       .alu_fadd_done_poison(alu_fadd_done_poison),
+      .data_chain_base_s5(chain_base_s5),
+      .data_chain_base_poison_s5(chain_base_poison_s5),
+      .chain_data_write_mask_s5(chain_write_mask_s5),
+      .chain_data_write_s5(chain_write_s5),
+      .chain_data_write_poison_s5(chain_write_poison_s5),
       .write_s6(write_s6),
       .displaced_write_valid(displaced_write_valid),
       .evict_data_valid_s6(evict_data_valid_s6),
@@ -742,6 +822,9 @@ module ntw_bank
       .reply_issue_available(reply_issue_available),
       .pipe_reply_valid_s7(reply_valid_s7),
       .pipe_reply_rsp_s7(reply_rsp_s7),
+      .chain_reply_valid(chain_reply_valid),
+      .reply_chain_ready(chain_reply_ready),
+      .chain_reply_rsp(chain_reply_rsp),
       .bank_port_rsp_valid(bank_port_rsp_valid),
       .port_bank_rsp_ready(port_bank_rsp_ready),
       .bank_port_rsp(bank_port_rsp)
@@ -845,6 +928,8 @@ module ntw_bank
       .mshr_pipe_pending_ways_s1(pending_ways_s1),
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
+      .mshr_chain_open(mshr_chain_open),
+      .chain_mshr_busy(chain_mshr_busy),
       .decide_mshr_alloc_s2(do_alloc_s2),
       .decide_mshr_alloc_line_s2(op_s2_q.entry.line_addr),
       .decide_mshr_alloc_set_s2(set_s2_q),
@@ -988,10 +1073,12 @@ module ntw_bank
     bank_ctrl_events.write = queue_done_s2 && !atomic_s2 && own_s2;
     bank_ctrl_events.atomic = queue_done_s2 && atomic_s2;
     bank_ctrl_events.hit = queue_done_s2 && do_hit_s2;
-    bank_ctrl_events.miss = queue_done_s2 && do_alloc_s2;
+    bank_ctrl_events.miss = queue_done_s2 && (do_alloc_s2 || do_chain_s2);
     bank_ctrl_events.snoop = bank_host_snp_ready;
     bank_ctrl_events.ecc_ce = ecc_ce_s5;
     bank_ctrl_events.ecc_ue = ecc_ue_s5;
+    bank_ctrl_events.chain_valid = chain_events_valid_s5;
+    bank_ctrl_events.chain_length = chain_events_length_s5;
   end
 
 endmodule

@@ -52,6 +52,13 @@ module ntw_bank_data
     input logic [WordWidth-1:0] alu_fadd_done_word,
     input logic alu_fadd_done_poison,
 
+    // fill pass line before and after its chain
+    output logic [DataWidth-1:0] data_chain_base_s5,
+    output logic [WordsPerLine-1:0] data_chain_base_poison_s5,
+    input logic [WordsPerLine-1:0] chain_data_write_mask_s5,
+    input logic [DataWidth-1:0] chain_data_write_s5,
+    input logic [WordsPerLine-1:0] chain_data_write_poison_s5,
+
     // array write at s6
     output line_write_t write_s6,
     output logic displaced_write_valid,
@@ -267,6 +274,11 @@ module ntw_bank_data
     end
   end
 
+  // a fill without data keeps the copy in the array, and its chain starts from that
+  assign data_chain_base_s5 = late_s5_q.fill ? late_s5_q.data : line_s5;
+  assign data_chain_base_poison_s5 = late_s5_q.fill ? {WordsPerLine{late_s5_q.poison}}
+                                                    : (poison_s5 | ue_s5);
+
   assign ce_s5 = (late_s5_q.valid && late_s5_q.read) ? (ce_s5_q & ~forwarded_s5) : '0;
   assign ue_s5 = (late_s5_q.valid && late_s5_q.read) ? (ue_s5_q & ~forwarded_s5) : '0;
 
@@ -316,6 +328,14 @@ module ntw_bank_data
       write_s5.mask   = '1;
       write_s5.data   = late_s5_q.data;
       write_s5.poison = {WordsPerLine{late_s5_q.poison}};
+    end
+
+    for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      if (chain_data_write_mask_s5[word]) begin
+        write_s5.mask[word] = 1'b1;
+        write_s5.data[word*WordWidth+:WordWidth] = chain_data_write_s5[word*WordWidth+:WordWidth];
+        write_s5.poison[word] = chain_data_write_poison_s5[word];
+      end
     end
 
     write_s5.valid = late_s5_q.valid && (write_s5.mask != '0);

@@ -34,6 +34,13 @@ module ntw_bank_lookup
     output logic [Ports-1:0] combine_half_s1,
     output logic [Ports-1:0][WordWidth-1:0] combine_operand_s1,
 
+    // mshr chains: the s1 candidate and what the chain state allows at s2
+    output logic pipe_chain_candidate_s1,
+    input logic chain_decide_join_ok_s2,
+    input logic chain_decide_fresh_ok_s2,
+    input logic [Mshrs-1:0] mshr_chain_open,
+    input logic [Mshrs-1:0] chain_mshr_mapped,
+
     // s1 address matches
     input logic mshr_match_s1,
     input logic [MshrIndexWidth-1:0] mshr_match_index_s1,
@@ -95,6 +102,7 @@ module ntw_bank_lookup
     output logic cancel_s2,
     output logic do_hit_s2,
     output logic do_park_s2,
+    output logic do_chain_s2,
     output logic do_alloc_s2,
     output logic do_upgrade_s2,
     output logic do_evict_wait_s2,
@@ -178,6 +186,10 @@ module ntw_bank_lookup
     end
   end
 
+  // an entry whose members are all combinable may join a chain at s2
+  assign pipe_chain_candidate_s1 = combine_valid_s1 && op_s1.from_queue && !op_s1.kill
+      && (op_s1.ports != '0) && (combine_member_s1 == op_s1.ports);
+
   // s1 to s2
   logic mshr_match_s2_q;
   logic evict_match_s2_q;
@@ -243,6 +255,7 @@ module ntw_bank_lookup
   always_comb begin
     do_hit_s2 = 1'b0;
     do_park_s2 = 1'b0;
+    do_chain_s2 = 1'b0;
     do_alloc_s2 = 1'b0;
     do_upgrade_s2 = 1'b0;
     do_evict_wait_s2 = 1'b0;
@@ -268,6 +281,9 @@ module ntw_bank_lookup
     end else if (req_s2) begin
       if (error_op_s2) begin
         do_hit_s2 = 1'b1;
+      end else if (mshr_live_s2 && mshr_chain_open[mshr_match_index_s2_q]
+                   && chain_decide_join_ok_s2) begin
+        do_chain_s2 = 1'b1;
       end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD})
                    && !op_s2_q.later_part) begin
         // the line is filled and its mshr only drains replays and replies. Parking here would
@@ -281,12 +297,14 @@ module ntw_bank_lookup
       end else if (hit_s2 && own_s2 && (hit_state_s2 == LS_S)) begin
         do_alloc_s2 = 1'b1;
         do_upgrade_s2 = 1'b1;
-        do_park_s2 = 1'b1;
+        do_chain_s2 = chain_decide_fresh_ok_s2;
+        do_park_s2 = !chain_decide_fresh_ok_s2;
       end else if (!victim_valid_s2 || (victim_dirty_s2 && (evict_free_count == '0))) begin
         cancel_s2 = 1'b1;
       end else begin
         do_alloc_s2 = 1'b1;
-        do_park_s2 = 1'b1;
+        do_chain_s2 = chain_decide_fresh_ok_s2;
+        do_park_s2 = !chain_decide_fresh_ok_s2;
         do_evict_wait_s2 = evict_live_s2;
         do_evict_alloc_s2 = victim_dirty_s2;
       end
@@ -335,7 +353,8 @@ module ntw_bank_lookup
     if (do_fill_s2) begin
       tag_wr_valid_s2 = 1'b1;
       tag_wr_way_s2   = op_s2_q.fill_way;
-      tag_wr_state_s2 = op_s2_q.fill_state;
+      tag_wr_state_s2 = chain_mshr_mapped[op_s2_q.mshr] ? written_state(op_s2_q.fill_state)
+                                                        : op_s2_q.fill_state;
     end
     if (do_snoop_answer_s2 && hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M})) begin
       tag_wr_valid_s2 = 1'b1;
@@ -385,6 +404,11 @@ module ntw_bank_lookup
       late_s2.read  = 1'b1;
       late_s2.evict = 1'b1;
       late_s2.way   = walk_way_s2;
+    end
+    if (do_fill_s2 && !op_s2_q.fill_has_data && chain_mshr_mapped[op_s2_q.mshr]) begin
+      late_s2.valid = 1'b1;
+      late_s2.read = 1'b1;
+      late_s2.way = op_s2_q.fill_way;
     end
     if (do_fill_s2 && op_s2_q.fill_has_data) begin
       late_s2.valid = 1'b1;

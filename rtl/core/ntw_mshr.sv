@@ -22,6 +22,8 @@ module ntw_mshr
     output logic [Ways-1:0] mshr_pipe_pending_ways_s1,
     output logic [Mshrs-1:0] mshr_valid,
     output logic [Mshrs-1:0] mshr_granted,
+    output logic [Mshrs-1:0] mshr_chain_open,
+    input logic [Mshrs-1:0] chain_mshr_busy,
 
     // allocation at s2
     input logic decide_mshr_alloc_s2,
@@ -239,6 +241,14 @@ module ntw_mshr
       .replay_list_head_fadd(list_head_fadd),
       .replay_list_count(list_count)
   );
+
+  // a chain is open to atomics until the fill pass issues, and closes early once anything parks
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_chain_open
+    assign mshr_chain_open[slot] = valid[slot] && entry_q[slot].own
+        && !entry_q[slot].fill_issued && !entry_q[slot].fill_done
+        && (entry_q[slot].state != MS_ACTIVE) && !entry_q[slot].snoop_valid
+        && !list_nonempty[slot];
+  end
 
   // s0 candidates
   logic [Mshrs-1:0] snoop_ready;
@@ -646,10 +656,10 @@ module ntw_mshr
           entry.copy = 1'b0;
         end
 
-        // free once the fill has passed and nothing waits on the line
+        // free once the fill has passed, its chain has answered and nothing waits on the line
         if ((entry_q[slot].state == MS_ACTIVE) && entry_q[slot].fill_done
             && !entry_q[slot].replay_busy && !list_nonempty[slot] && !entry_q[slot].snoop_valid
-            && !park_here && !snoop_park_here) begin
+            && !chain_mshr_busy[slot] && !park_here && !snoop_park_here) begin
           entry.state = MS_IDLE;
         end
 
