@@ -4,13 +4,14 @@ BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/common/ntw_ram_1r1w.sv rtl/core/ntw_tag_pipe.sv rtl/core/ntw_data_array.sv \
   rtl/core/ntw_map_from_op.sv rtl/core/ntw_map_compose.sv rtl/core/ntw_map_apply.sv \
   rtl/core/ntw_combine.sv rtl/core/ntw_fp32_add.sv rtl/core/ntw_atomic_alu.sv \
-  rtl/core/ntw_evict_wb.sv rtl/core/ntw_mshr_replay.sv rtl/core/ntw_mshr.sv \
+  rtl/core/ntw_evict_wb.sv rtl/core/ntw_mshr_replay.sv rtl/core/ntw_mshr_chain.sv \
+  rtl/core/ntw_mshr.sv \
   rtl/core/ntw_bank_reply.sv rtl/core/ntw_bank_walker.sv rtl/core/ntw_bank_pkg.sv \
   rtl/core/ntw_bank_issue.sv rtl/core/ntw_bank_lookup.sv rtl/core/ntw_bank_data.sv \
   rtl/core/ntw_bank.sv
 BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
-  rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_bank_sva.sv \
-  rtl/assert/ntw_bank_reply_sva.sv
+  rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_mshr_chain_sva.sv \
+  rtl/assert/ntw_bank_sva.sv rtl/assert/ntw_bank_reply_sva.sv
 BANK_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   -j 2 rtl/lint.vlt dv/unit/bank/bank.vlt
 BANK_SEED ?= 11
@@ -57,3 +58,21 @@ BANK_ARGS_maintenance_snoops := +requests=2000 +sets=1 +tags=10 +atomic_percent=
 BANK_ARGS_fadd := +requests=2000 +sets=2 +tags=4 +atomic_percent=40 +fadd_percent=50
 BANK_ARGS_fadd_snoops := +requests=2000 +sets=1 +tags=6 +atomic_percent=40 +fadd_percent=50 \
   +snoop_permille=60 +burst_percent=60 +write_percent=30 +device_percent=0
+BANK_ARGS_chain_pending := +requests=300 +sets=2 +tags=8 +atomic_percent=30 +group_percent=20 \
+  +chain_case=pending +max_delay=120 +require0=chain_fresh +require1=chain_join
+BANK_ARGS_chain_over_buffer := +requests=0 +chain_case=over_buffer +max_delay=200 \
+  +require0=chain_full +require1=chain_drain_several
+BANK_ARGS_chain_fill_race := +requests=0 +chain_case=fill_race +max_delay=30 \
+  +require0=chain_ahead_of_fill +require1=chain_join
+BANK_ARGS_chain_cas_park := +requests=0 +chain_case=cas_park +max_delay=120 \
+  +require0=chain_park
+BANK_ARGS_chain_read_write := +requests=0 +chain_case=read_write +max_delay=120 \
+  +require0=chain_park +require1=chain_fresh
+BANK_ARGS_chain_poison := +requests=0 +chain_case=poison +max_delay=120 \
+  +require0=chain_poison_fill
+BANK_ARGS_chain_poison_constant := +requests=0 +chain_case=poison_constant +max_delay=120 \
+  +require0=chain_poison_fill
+BANK_ARGS_chain_snoop := +requests=0 +chain_case=snoop +max_delay=120 \
+  +require0=chain_snoop_wait +require1=chain_join
+BANK_ARGS_chain_upgrade := +requests=0 +chain_case=upgrade +max_delay=60 \
+  +require0=chain_upgrade +require1=chain_join

@@ -207,6 +207,10 @@ module tb_bank;
   // request's reply is known when it is queued
   data_t current[line_t];
 
+  // lines whose device reads return poison, and the words the model holds poisoned
+  bit poison_fill[line_t];
+  logic [WordsPerLine-1:0] poison_words[line_t];
+
   function automatic data_t line_value(input line_t line);
     if (!current.exists(line)) begin
       current[line] = initial_data(line);
@@ -406,7 +410,12 @@ module tb_bank;
     status = ST_OK;
     expected = '0;
     case (op)
-      OP_READ: expected = value;
+      OP_READ: begin
+        expected = value;
+        if (poison_words.exists(line) && (poison_words[line] != '0)) begin
+          status = ST_POISON;
+        end
+      end
       OP_WRITE: begin
         entry.be = random_enables();
         for (int unsigned byte_idx = 0; byte_idx < ByteEnWidth; byte_idx++) begin
@@ -555,7 +564,7 @@ module tb_bank;
            rsp.status,
            entry.status
            ));
-    end else if (rsp.data != entry.expected) begin
+    end else if ((entry.status != ST_POISON) && (rsp.data != entry.expected)) begin
       fail($sformatf(
            "port %0d tag %0d line %h: reply data differs from the model", port, tag, entry.line));
       for (int unsigned word = 0; word < WordsPerLine; word++) begin
@@ -608,7 +617,7 @@ module tb_bank;
         mem_bank_rd <= '{
             index: mem_reads[job].index,
             data: load_backing(mem_reads[job].line),
-            poison: 1'b0,
+            poison: poison_fill.exists(mem_reads[job].line),
             error: 1'b0
         };
         mem_reads.delete(job);
@@ -1199,6 +1208,257 @@ module tb_bank;
     drain("final readback");
   endtask
 
+  // mshr chains: directed cases on cold lines outside the random pool
+  string chain_case;
+  int unsigned chain_line_count;
+
+  typedef enum {
+    CHAIN_HOST,
+    CHAIN_DEVICE,
+    CHAIN_HOST_BIAS
+  } chain_class_e;
+
+  function automatic line_t chain_line(input chain_class_e line_class);
+    line_t line;
+    int unsigned tag;
+    bit device;
+    device = (line_class != CHAIN_HOST);
+    tag = device ? DevTagBase + 'h100 : HostTagBase + 'h200;
+    tag += chain_line_count * 2;
+    forever begin
+      line = make_line(100 + (chain_line_count % 8), tag);
+      if ((is_devmem(line) == device) && (!device || (page_device_bias(
+              line[LineAddrWidth-1-:PageAddrWidth]
+          ) == (line_class == CHAIN_DEVICE))) && !current.exists(line)) begin
+        break;
+      end
+      tag++;
+    end
+    chain_line_count++;
+    return line;
+  endfunction
+
+  // a group of every port to one word, one opcode, applied in port order
+  task automatic chain_group(input line_t line, input int unsigned word, input opcode_e op,
+                             input logic size64);
+    bank_entry_t entry;
+    data_t value;
+    status_e status;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      while (!tag_free(port)) @(negedge clk);
+    end
+    value = line_value(line);
+    status = (poison_words.exists(line) && poison_words[line][word]) ? ST_POISON : ST_OK;
+    entry = '0;
+    entry.is_group = 1'b1;
+    entry.line_addr = line;
+    entry.word_idx = WordIdxWidth'(word);
+    entry.port = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      logic [63:0] operand;
+      logic [63:0] old;
+      logic half;
+      half = !size64 && (port % 2 == 1);
+      operand = {$urandom, $urandom};
+      if (op inside {OP_SMIN, OP_SMAX, OP_UMIN, OP_UMAX, OP_ADD}) begin
+        operand = {$urandom_range(0, 255), $urandom_range(0, 255)};
+      end
+      old = value[word*64+:64];
+      value[word*64+:64] = apply_atomic(op, size64, half, old, operand, '0);
+      entry.member[port].valid = 1'b1;
+      entry.member[port].op = op;
+      entry.member[port].size64 = size64;
+      entry.member[port].half = half;
+      entry.member[port].tag =
+          ReqTagWidth'(take_tag(port, line, atomic_reply(size64, half, word, old), status));
+      entry.data[port*64+:64] = operand;
+      issued++;
+    end
+    current[line] = value;
+    groups_sent++;
+    request_queue.push_back(entry);
+  endtask
+
+  // a line that keeps poison from its first device read
+  function automatic void chain_poison(input line_t line);
+    poison_fill[line] = 1;
+    poison_words[line] = '1;
+  endfunction
+
+  task automatic wait_granted(input line_t line);
+    bit granted;
+    granted = 0;
+    while (!granted) begin
+      @(negedge clk);
+      for (int unsigned slot = 0; slot < Cfg.num_mshrs; slot++) begin
+        if (dut.u_mshr.valid[slot] && (dut.u_mshr.entry_q[slot].line_addr == line)
+            && dut.u_mshr.entry_q[slot].granted) begin
+          granted = 1;
+        end
+      end
+    end
+  endtask
+
+  task automatic inject_snoop(input line_t line, input snoop_op_e op);
+    host_snp_t snoop;
+    int id;
+    id = -1;
+    while (id < 0) begin
+      for (int candidate = 0; candidate < 64; candidate++) begin
+        if (!snoop_id_busy[candidate]) begin
+          id = candidate;
+          break;
+        end
+      end
+      if (id < 0) @(negedge clk);
+    end
+    snoop.op = op;
+    snoop.id = SnoopIdWidth'(id);
+    snoop.line_addr = line;
+    snoop_busy[line] = 1;
+    snoop_id_busy[id] = 1;
+    snoop_line[id] = line;
+    snoop_pending.push_back(snoop);
+  endtask
+
+  task automatic chain_cases(input string name);
+    line_t line;
+    case (name)
+      // groups and single atomics meeting a pending fill, two words with their own keys
+      "pending": begin
+        for (int unsigned round = 0; round < 8; round++) begin
+          line = chain_line(CHAIN_DEVICE);
+          chain_group(line, 3, OP_ADD, 1'b1);
+          chain_group(line, 3, OP_ADD, 1'b1);
+          chain_group(line, 5, OP_OR, 1'b0);
+          void'(make_request(round % Ports, line, OP_LOAD, 1));
+          chain_group(line, 3, OP_ADD, 1'b1);
+          chain_group(line, 5, OP_XOR, 1'b1);
+          chain_group(line, 6, OP_UMAX, 1'b0);
+          drain("chain pending");
+        end
+      end
+      // more requests to one cold word than the combining buffer holds
+      "over_buffer": begin
+        for (int unsigned round = 0; round < 4; round++) begin
+          line = chain_line(CHAIN_DEVICE);
+          for (int unsigned group = 0; group < 48 / Ports; group++) begin
+            chain_group(line, 0, OP_ADD, 1'b1);
+          end
+          drain("chain over buffer");
+        end
+      end
+      // a steady stream of groups to cold lines, so groups meet the fill pass at every offset
+      "fill_race": begin
+        for (int unsigned round = 0; round < 80; round++) begin
+          line = chain_line(CHAIN_DEVICE);
+          for (int unsigned group = 0; group < 6; group++) begin
+            chain_group(line, group % 2, (group % 2 == 0) ? OP_ADD : OP_AND, 1'b1);
+            repeat ($urandom_range(1, 6)) @(negedge clk);
+          end
+          if (round % 4 == 3) begin
+            drain("chain fill race");
+          end
+        end
+      end
+      // cas and fp32 add in the middle of a chain park, with everything after them
+      "cas_park": begin
+        for (int unsigned round = 0; round < 8; round++) begin
+          line = chain_line(CHAIN_DEVICE);
+          chain_group(line, 2, OP_SMAX, 1'b1);
+          void'(make_request(0, line, OP_CAS, 1));
+          chain_group(line, 2, OP_SMIN, 1'b1);
+          void'(make_request(1 % Ports, line, OP_FADD, 1));
+          chain_group(line, 2, OP_SMIN, 1'b1);
+          drain("chain cas park");
+        end
+      end
+      // reads and writes behind a chained atomic park in order
+      "read_write": begin
+        for (int unsigned round = 0; round < 8; round++) begin
+          line = chain_line(chain_class_e'(round % 3));
+          chain_group(line, 1, OP_ADD, 1'b0);
+          void'(make_request(0, line, OP_READ, 1));
+          void'(make_request(1 % Ports, line, OP_WRITE, 1));
+          chain_group(line, 1, OP_ADD, 1'b0);
+          void'(make_request(2 % Ports, line, OP_READ, 1));
+          drain("chain read write");
+        end
+      end
+      // a poisoned fill answers every chained reply POISON and leaves the word poisoned
+      "poison": begin
+        for (int unsigned round = 0; round < 4; round++) begin
+          line = chain_line(CHAIN_DEVICE);
+          chain_poison(line);
+          chain_group(line, 4, OP_ADD, 1'b1);
+          chain_group(line, 4, OP_ADD, 1'b1);
+          drain("chain poison");
+          chain_group(line, 4, OP_ADD, 1'b1);
+          drain("chain poison after");
+        end
+      end
+      // a chain whose map is constant over the word writes the constant and clears the poison
+      "poison_constant": begin
+        for (int unsigned round = 0; round < 4; round++) begin
+          line = chain_line(CHAIN_DEVICE);
+          chain_poison(line);
+          chain_group(line, 7, OP_STORE, 1'b1);
+          chain_group(line, 7, OP_ADD, 1'b1);
+          drain("chain poison constant");
+          poison_words[line][7] = 1'b0;
+          chain_group(line, 7, OP_ADD, 1'b1);
+          drain("chain poison constant after");
+        end
+      end
+      // a snoop after the grant waits for the chain and returns its result
+      "snoop": begin
+        for (int unsigned round = 0; round < 8; round++) begin
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          for (int unsigned group = 0; group < 4; group++) begin
+            chain_group(line, 2, OP_ADD, 1'b1);
+          end
+          wait_granted(line);
+          inject_snoop(line, (round % 2 == 0) ? SNP_INV : SNP_SHARED);
+          chain_group(line, 2, OP_ADD, 1'b1);
+          drain("chain snoop");
+        end
+      end
+      // atomics to a line held in S send UPGRADE and chain behind it
+      "upgrade": begin
+        for (int unsigned round = 0; round < 16; round++) begin
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          void'(make_request(0, line, OP_READ, 1));
+          drain("chain upgrade read");
+          chain_group(line, 0, OP_ADD, 1'b1);
+          chain_group(line, 0, OP_ADD, 1'b1);
+          drain("chain upgrade");
+        end
+      end
+      default: fail($sformatf("unknown chain case %s", name));
+    endcase
+  endtask
+
+  // chain cases reached
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_event("chain_fresh", dut.do_chain_s2 && dut.do_alloc_s2);
+      count_event("chain_join", dut.do_chain_s2 && !dut.do_alloc_s2);
+      count_event("chain_upgrade", dut.do_chain_s2 && dut.do_upgrade_s2);
+      count_event("chain_full", dut.do_park_s2 && dut.mshr_live_s2
+                  && dut.mshr_chain_open[dut.mshr_match_index_s2_q]
+                  && (32'(dut.chain_free_count) < Ports));
+      count_event("chain_park", dut.do_park_s2 && dut.mshr_live_s2
+                  && dut.chain_mshr_mapped[dut.mshr_match_index_s2_q]);
+      count_event("chain_ahead_of_fill", dut.do_chain_s2 && dut.take_fill && !dut.do_alloc_s2
+                  && (dut.mshr_issue_fill_index == dut.mshr_match_index_s2_q));
+      count_event("chain_snoop_wait", dut.do_snoop_park_s2
+                  && dut.chain_mshr_mapped[dut.mshr_match_index_s2_q]);
+      count_event("chain_drain_several", $countones(dut.chain_reply_valid & dut.chain_reply_ready)
+                  > 1);
+      count_event("chain_poison_fill", dut.chain_events_valid_s5 && dut.u_data.late_s5_q.poison);
+    end
+  end
+
   initial begin
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = 3000;
     if (!$value$plusargs("sets=%d", num_sets)) num_sets = 2;
@@ -1260,6 +1520,10 @@ module tb_bank;
       void'(make_request(0, pool[0], OP_READ, 1));
       drain("warm up");
       hot_word(hot_groups);
+    end
+    if ($value$plusargs("chain_case=%s", chain_case)) begin
+      chain_line_count = 0;
+      chain_cases(chain_case);
     end
     random_traffic(num_requests);
     drain("traffic");
