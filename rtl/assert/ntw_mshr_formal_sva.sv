@@ -11,6 +11,7 @@ module ntw_mshr_formal_sva
     input logic [Mshrs-1:0] valid,
     input logic [Mshrs-1:0][LineAddrWidth-1:0] entry_line,
     input logic [Mshrs-1:0][ReplayCountWidth-1:0] list_count,
+    input logic [Mshrs-1:0] chain_mshr_busy,
     input logic issue_mshr_fill_take_s0,
     input logic [IndexWidth-1:0] mshr_issue_fill_index,
     input logic decide_mshr_fill_done_s2,
@@ -60,8 +61,8 @@ module ntw_mshr_formal_sva
       end
     end
     for (int unsigned slot = 0; slot < Mshrs; slot++) begin
-      held_ok[slot] = valid[slot] ||
-          ((list_count[slot] == '0) && !fill_flight_q[slot] && !replay_flight_q[slot]);
+      held_ok[slot] = valid[slot] || ((list_count[slot] == '0) && !fill_flight_q[slot]
+          && !replay_flight_q[slot] && !chain_mshr_busy[slot]);
     end
   end
 
@@ -81,7 +82,8 @@ module ntw_mshr_formal_sva
   assert_one_per_line :
   assert property (one_per_line);
 
-  // no mshr is free while requests are parked on it or a pass for it is in flight
+  // no mshr is free while requests are parked on it, a pass for it is in flight or a reply
+  // of its chain is buffered
   assert_free_when_idle :
   assert property (&held_ok);
 `endif
@@ -97,6 +99,7 @@ bind ntw_mshr ntw_mshr_formal_sva #(
     .valid(valid),
     .entry_line(entry_line),
     .list_count(list_count),
+    .chain_mshr_busy(chain_mshr_busy),
     .issue_mshr_fill_take_s0(issue_mshr_fill_take_s0),
     .mshr_issue_fill_index(mshr_issue_fill_index),
     .decide_mshr_fill_done_s2(decide_mshr_fill_done_s2),

@@ -9,7 +9,8 @@ module ntw_mshr_formal
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
     localparam int unsigned CountWidth = $clog2(Mshrs + 1),
-    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
+    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1),
+    localparam int unsigned MapBits = 2 * WordWidth + 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,6 +32,16 @@ module ntw_mshr_formal
     input logic park_fadd,
     input logic rearm_upgrade,
     input logic rearm_own,
+
+    // chains: whether a request is a combinable single segment, its members and key
+    input logic chain_pick_s1,
+    input logic [Ports-1:0] chain_ports_s1,
+    input logic [WordIdxWidth-1:0] chain_word_s1,
+    input family_e chain_family_s1,
+    input logic chain_two_lane_s1,
+    input logic chain_flexible_s1,
+    input logic chain_narrow_s1,
+    input logic [Ports-1:0] chain_reply_ready,
 
     // responders
     input logic host_mshr_req_ready,
@@ -81,6 +92,10 @@ module ntw_mshr_formal
   logic mshr_pipe_fill_poison_s1;
   logic mshr_host_req_valid;
   host_req_t mshr_host_req;
+  logic [Mshrs-1:0] mshr_chain_open;
+  logic [Mshrs-1:0] chain_mshr_busy;
+  logic chain_join_ok_s2;
+  logic chain_fresh_ok_s2;
   logic bank_mem_rd_valid;
   mem_rd_req_t bank_mem_rd;
   logic bank_bias_req_valid;
@@ -146,9 +161,13 @@ module ntw_mshr_formal
 
   assign request_s2 = (kind_s2_q == KindRequest);
   assign live_s2 = match_s2_q && mshr_valid[index_s2_q];
+  logic decide_chain_s2;
+
   assign decide_alloc_s2 = request_s2 && !live_s2 && request_alloc_pick &&
       (mshr_free_count != '0) && (replay_free_count != '0);
-  assign decide_park_s2 = request_s2 && (replay_free_count != '0) &&
+  assign decide_chain_s2 = request_s2 && (live_s2
+      ? (mshr_chain_open[index_s2_q] && chain_join_ok_s2) : (decide_alloc_s2 && chain_fresh_ok_s2));
+  assign decide_park_s2 = request_s2 && (replay_free_count != '0) && !decide_chain_s2 &&
       (live_s2 ? request_park_pick : decide_alloc_s2);
   assign decide_park_index_s2 = live_s2 ? index_s2_q : mshr_alloc_index;
 
@@ -187,6 +206,8 @@ module ntw_mshr_formal
       .mshr_pipe_pending_ways_s1(mshr_pipe_pending_ways_s1),
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
+      .mshr_chain_open(mshr_chain_open),
+      .chain_mshr_busy(chain_mshr_busy),
       .decide_mshr_alloc_s2(decide_alloc_s2),
       .decide_mshr_alloc_line_s2(line_s2_q),
       .decide_mshr_alloc_set_s2(set_of(line_s2_q, 0)),
@@ -255,6 +276,73 @@ module ntw_mshr_formal
       .evict_mshr_release_entry(EvictIdWidth'(evict_mshr_release_entry))
   );
 
+  // the chain state behind the same decisions; maps, data and replies are free
+  member_t [Ports-1:0] chain_members_s2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MapBits-1:0] chain_carry_s4;
+  logic [WordsPerLine-1:0] chain_write_mask_s5;
+  logic [DataWidth-1:0] chain_write_s5;
+  logic [WordsPerLine-1:0] chain_write_poison_s5;
+  logic chain_events_valid_s5;
+  logic [5:0] chain_events_length_s5;
+  logic [Ports-1:0] chain_reply_valid;
+  lane_rsp_t [Ports-1:0] chain_reply_rsp;
+  logic [Mshrs-1:0] chain_mshr_mapped;
+  logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_free_count;
+  logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_pool_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    chain_members_s2 = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      chain_members_s2[port].valid = 1'b1;
+      chain_members_s2[port].size64 = 1'b1;
+    end
+  end
+
+  ntw_mshr_chain #(
+      .Cfg(Cfg)
+  ) u_chain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_chain_candidate_s1((kind_s1_q == KindRequest) && chain_pick_s1
+                               && (chain_ports_s1 != '0)),
+      .pipe_chain_ports_s1(chain_ports_s1),
+      .pipe_chain_word_s1(chain_word_s1),
+      .mshr_chain_match_index_s1(mshr_pipe_match_index_s1),
+      .combine_chain_segment_count_s1(2'(1)),
+      .combine_chain_lead_family_s1(chain_family_s1),
+      .combine_chain_lead_two_lane_s1(chain_two_lane_s1),
+      .combine_chain_lead_flexible_s1(chain_flexible_s1),
+      .combine_chain_lead_narrow_s1(chain_narrow_s1),
+      .chain_decide_join_ok_s2(chain_join_ok_s2),
+      .chain_decide_fresh_ok_s2(chain_fresh_ok_s2),
+      .decide_chain_s2(decide_chain_s2),
+      .decide_chain_mshr_s2(decide_park_index_s2),
+      .decide_chain_members_s2(chain_members_s2),
+      .decide_chain_alloc_s2(decide_alloc_s2),
+      .decide_chain_alloc_index_s2(mshr_alloc_index),
+      .decide_chain_fill_s2(kind_s2_q == KindFill),
+      .decide_chain_fill_index_s2(index_s2_q),
+      .chain_combine_carry_s4(chain_carry_s4),
+      .combine_chain_prefix_map_s5('0),
+      .combine_chain_segment_map_s5('0),
+      .data_chain_base_s5('0),
+      .data_chain_base_poison_s5('0),
+      .chain_data_write_mask_s5(chain_write_mask_s5),
+      .chain_data_write_s5(chain_write_s5),
+      .chain_data_write_poison_s5(chain_write_poison_s5),
+      .chain_ctrl_valid_s5(chain_events_valid_s5),
+      .chain_ctrl_length_s5(chain_events_length_s5),
+      .chain_reply_valid(chain_reply_valid),
+      .reply_chain_ready(chain_reply_ready),
+      .chain_reply_rsp(chain_reply_rsp),
+      .chain_mshr_busy(chain_mshr_busy),
+      .chain_mshr_mapped(chain_mshr_mapped),
+      .chain_free_count(chain_free_count),
+      .chain_pool_free_count(chain_pool_free_count)
+  );
+
   // reachability of the cases the proof is about
   logic [Mshrs-1:0] valid_prev_q;
 
@@ -270,6 +358,9 @@ module ntw_mshr_formal
       cover (decide_park_s2 && live_s2);
       cover ((valid_prev_q & ~mshr_valid) != '0);
       cover (decide_alloc_s2 && (mshr_pipe_match_s1 == 1'b0) && match_s2_q);
+      cover (decide_chain_s2 && live_s2);
+      cover (chain_events_valid_s5);
+      cover ((chain_reply_valid & chain_reply_ready) != '0);
     end
   end
 
@@ -281,6 +372,7 @@ module ntw_mshr_formal
       .valid(u_dut.valid),
       .entry_line(u_dut.entry_line),
       .list_count(u_dut.list_count),
+      .chain_mshr_busy(chain_mshr_busy),
       .issue_mshr_fill_take_s0(issue_fill_s0),
       .mshr_issue_fill_index(mshr_issue_fill_index),
       .decide_mshr_fill_done_s2(kind_s2_q == KindFill),
