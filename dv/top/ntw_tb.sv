@@ -449,7 +449,8 @@ module ntw_tb;
         check((message.data & ~lane) == 0,
               $sformatf("port %0d %s %h: reply bits outside the lane", p, request.op.name(),
                         request.addr));
-        checkers[entry.item.slot].record(p, request, message.status, message.data);
+        checkers[entry.item.slot].record(p, request, message.status, message.data,
+                                         entry.accepted);
       end
       default: begin
         capture_data[entry.item.slot] = message.data;

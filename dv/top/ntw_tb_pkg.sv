@@ -299,6 +299,7 @@ package ntw_tb_pkg;
     word_t compare;
     word_t observed;
     status_e status;
+    longint unsigned accepted;
   } observed_op_t;
 
   // finds one serial order per word that explains every returned old value and the final value
@@ -317,8 +318,11 @@ package ntw_tb_pkg;
       for (int p = 0; p < MaxPorts; p++) ops[p].delete();
     endfunction
 
-    function void record(int unsigned port, req_t request, status_e status, line_t data);
+    // replies are kept in the port's issue order, since a port's responses return in any order
+    function void record(int unsigned port, req_t request, status_e status, line_t data,
+                         longint unsigned accepted);
       observed_op_t entry;
+      int unsigned position;
       entry.op = request.op;
       entry.size64 = request.size64;
       entry.offset = request.addr[2:0];
@@ -327,7 +331,10 @@ package ntw_tb_pkg;
       entry.observed = request.size64 ? data[8*request.addr[5:0]+:64]
                                       : 64'(data[8*request.addr[5:0]+:32]);
       entry.status = status;
-      ops[port].push_back(entry);
+      entry.accepted = accepted;
+      position = ops[port].size();
+      while (position > 0 && ops[port][position-1].accepted > accepted) position--;
+      ops[port].insert(position, entry);
     endfunction
 
     function int unsigned total();

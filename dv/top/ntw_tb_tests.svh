@@ -127,7 +127,7 @@
                           '0, next, old_value));
         reply = '0;
         reply[63:0] = old_value;
-        word_check.record(p, ops[p][positions[p]], ST_OK, reply);
+        word_check.record(p, ops[p][positions[p]], ST_OK, reply, longint'(step));
         positions[p]++;
         value = next;
       end
@@ -154,7 +154,7 @@
         void'(atomic_word(op, 1'b1, 0, value, operand_of(request), '0, next, old_value));
         reply = '0;
         reply[63:0] = old_value;
-        word_check.record($urandom % 8, request, ST_OK, reply);
+        word_check.record($urandom % 8, request, ST_OK, reply, longint'(step));
         value = next;
       end
       check(word_check.search(64'h1234, value, why), {"self-test: mixed stream not ordered ", why});
