@@ -87,7 +87,7 @@ Units
      - Applies one segment's map per cycle with forwarding, CAS in the same
        loop and FP32 add in a separate pipeline
    * - MSHR file and replay buffer
-     - ``ntw_mshr_replay``
+     - ``ntw_mshr_replay``, ``ntw_mshr_chain``
      - 24 MSHRs, 32 word maps and a 32-entry combining buffer per bank, and a
        32-entry replay buffer that parks requests in arrival order
    * - Response lanes
@@ -120,9 +120,10 @@ Bank pipeline
 
 A bank issues one queue entry, fill, snoop or maintenance operation per cycle
 at S0, and nothing after S0 stalls. A queue entry issues only once the bank
-has reserved what its worst case needs (an MSHR, combining-buffer or replay
-entries, and a response slot in every port it answers). Unused reservations
-are returned at S2.
+has reserved what its worst case needs (an MSHR, a replay entry, and a
+response slot in every port it answers). Unused reservations are returned at
+S2. Combining-buffer entries and word maps are not reserved at S0, because an
+atomic that finds none free at S1 parks in its reserved replay entry.
 
 .. list-table::
    :header-rows: 1
@@ -156,6 +157,66 @@ same pass that allocates over it, so an update still in the ALU for that line
 is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
 issued again in order.
+
+MSHR file and chains
+====================
+
+A miss allocates one of 24 MSHRs at S2, and a later request to the same line
+never allocates a second one. A combinable atomic that misses, or that meets an
+MSHR which asked for ownership (RD_OWN, UPGRADE, or a device-bias read after
+its bias lookup), joins the line's chain instead of parking. Each chained word
+has a composed map in a pool of 32 word maps per bank, keyed on family and lane
+mode as a combining segment is. Each chained request takes one entry of the
+32-entry combining buffer, which holds its exclusive prefix within the chain,
+its port, tag, size and lane.
+
+.. list-table:: Chain append
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S1
+     - Looks up the word map of the matched MSHR, checks the key, and assigns
+       buffer entries and a pool slot out of those free and not assigned to
+       the operation in S2
+   * - S2
+     - Joins when the chain is open, the entry is a single segment whose key
+       fits the word map, and its entries and slot were found. The entries
+       and the word's table entry are taken here
+   * - S4
+     - The word map is the carry-in of the combining unit, with the map
+       written at S5 by the operation ahead bypassed in
+   * - S5
+     - The prefixes are written into the buffer entries, and the composed
+       segment map becomes the new word map
+
+A chain is open while the MSHR has not issued its fill pass, holds no parked
+request and holds no waiting snoop. Anything that cannot join (CAS, FADD,
+READ, WRITE, a group of several segments or with another key, or a full
+buffer or pool) parks in the replay buffer, and from then on every request to
+the line parks, which keeps per-port and per-line order.
+
+The fill pass closes the chain. An operation that joins at S2 in the cycle the
+fill pass issues at S0 appends three cycles ahead of the fill pass, so the
+fill pass reads every word map at S5 after the last append. It applies each
+word map to the filled word (or to the S copy in the array when an UPGRADE
+grant carries no data), writes the line, frees the pool slots and records the
+filled word in every buffer entry of the MSHR. A word that arrived poisoned
+stays poisoned unless its composed map is constant, and every chained reply on
+it is POISON.
+
+Buffer entries drain into the response lanes, one entry per port per cycle,
+through a reply register per port that applies the prefix to the filled word.
+A chain reply enters a lane only in a cycle without an S7 reply to that port
+and while the lane has two free slots, so a reservation made at S0 in the same
+cycle still fits. The MSHR is freed only when its buffer entries and reply
+registers are empty and its replay list is done.
+
+Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
+an UPGRADE is outstanding, a snoop is answered at once from the line state.
+After a grant it waits in the MSHR until the fill pass, and with it the chain,
+has been applied, and its data then holds the chain's result.
 
 Builds
 ======

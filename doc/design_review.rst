@@ -42,10 +42,10 @@ or fail only in a narrower case.
      - High
      - A snoop never waits for a later UPGRADE's grant. Holding only S, the
        line is answered at once and the UPGRADE is granted with data.
-     - ``top_large_upgrade_snoop`` and ``top_small_upgrade_snoop`` fail: the
-       block sends RD_OWN where UPGRADE is specified (listed as a known issue).
-       The message model finds the deadlock as counterexample M3 (``make
-       model``).
+     - ``top_small_upgrade_snoop`` and ``bank_chain_upgrade`` pass.
+       ``top_large_upgrade_snoop`` has not been run on the current RTL and
+       stays listed as a known issue. The message model finds the deadlock as
+       counterexample M3 (``make model``).
    * - O3
      - ADD64 +1, SWAP32 on the low half and ADD64 +1 in one group leave the
        high half depending on the carry out of a constant, which no encoding
@@ -55,8 +55,9 @@ or fail only in a narrower case.
        STORE or SWAP joins only Boolean and 32-bit segments.
      - ``top_large_groups``, ``top_small_groups`` and the ``combine_unit``
        tests pass, and so does the two-input combining proof (``make formal-
-       combine``). MSHR chains are not built yet, so the chain half has no
-       test.
+       combine``). For chains, ``bank_chain_pending`` keys two words of one
+       line differently, and ``bank_chain_poison_constant`` gives a chain of
+       64-bit stores the key of the ADD group that follows.
    * - O4
      - Eight ports ADD to a cold word. After the fill has applied the chain, a
        group issued while replies drain joins the still-allocated MSHR and is
@@ -65,11 +66,10 @@ or fail only in a narrower case.
      - High
      - The fill pass closes the chain. Groups ahead of it hand their appends
        to it, and later atomics take the hit path.
-     - MSHR chains are not built yet, so an atomic that meets a miss parks and
-       replays after the fill. ``top_large_hot_cold`` and
-       ``top_small_hot_cold`` (a hot word on a cold line, over 32 requests)
-       pass. The pipeline model finds it as counterexample P3 (``make model``).
-       A group issued one cycle before the fill has no directed test.
+     - ``bank_chain_over_buffer`` (48 requests to one cold word) passes.
+       ``bank_chain_fill_race`` streams groups at cold lines to reach a group
+       at S2 in the cycle the fill pass issues. The pipeline model finds the
+       case as counterexample P3 (``make model``).
    * - O5
      - A miss at S2 picks dirty line V as victim while a READ of V is at S1.
        The READ misses, finds no eviction entry and reads stale device memory.

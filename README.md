@@ -58,11 +58,11 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   clamp and load families, and atomic ALU (`ntw_atomic_alu`,
   `ntw_fp32_add`) with forwarding on a hot word, CAS and round-to-nearest-even
   FP32 add.
-* MSHR file (`ntw_mshr`, `ntw_mshr_replay`): 24 MSHRs per bank, merged misses
-  and a 32-entry replay buffer with in-order parking, replay at fill priority
-  and re-arm with UPGRADE or RD_OWN. The per-word chains of composed maps and
-  the combining buffer are not built yet: an atomic that meets a miss is
-  parked and replayed after the fill instead of combining in the MSHR.
+* MSHR file (`ntw_mshr`, `ntw_mshr_replay`, `ntw_mshr_chain`): 24 MSHRs per
+  bank, merged misses, per-word chains of composed maps in a pool of 32 word
+  maps, a 32-entry combining buffer applied by the fill pass, and a 32-entry
+  replay buffer with in-order parking, replay at fill priority and re-arm
+  with UPGRADE or RD_OWN.
 * Eviction and writeback buffer (`ntw_evict_wb`): 12 entries per bank, one
   outstanding device write per line, snoops answered from the buffer.
 * Host coherence agent (`ntw_host_agent`): RD_SHARED, RD_OWN, UPGRADE and
