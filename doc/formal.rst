@@ -90,11 +90,19 @@ re-arms its MSHR. Host grants, device memory reads, bias answers and eviction
 releases arrive freely for any MSHR index. Snoops are not driven, so the proof
 covers no snoop held in an MSHR.
 
+The wrapper also instantiates ``ntw_mshr_chain``. A request may be marked as a
+single combinable segment with a free member set, word and key, and at S2 it
+joins the chain of its MSHR when the MSHR's chain is open and the chain unit
+finds room and a fitting key, or of the MSHR it allocates. Maps, fill data and
+the response lanes' readiness are free.
+
 The checker proves that no two valid MSHRs hold one line, and that an MSHR is
-never free while requests are parked on it or while a fill or replay pass for it
-is between S0 and S2. A cover task shows that both MSHRs are allocated, that
-requests park on a live MSHR, that replays complete and re-arm, and that an
-MSHR is freed, within its depth.
+never free while requests are parked on it, while a fill or replay pass for it
+is between S0 and S2, or while a reply of its chain is still in the combining
+buffer or a reply register. A cover task shows that both MSHRs are allocated,
+that requests park on a live MSHR or join its chain, that replays complete and
+re-arm, that a fill pass applies a chain, that a chain reply leaves, and that
+an MSHR is freed, within its depth.
 
 Results
 =======
@@ -135,25 +143,25 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
      - Pass, 118 s
      - ``formal-replay``
    * - ``ntw_mshr``
-     - 2 MSHRs, 4 replay entries
+     - 2 MSHRs, 4 replay entries, 4 combining-buffer entries
      - reachability of the cases below
      - smtbmc yices (cover)
      - 24
-     - Pass, 6 s
+     - Pass, 75 s
      - ``formal-mshr``
    * - ``ntw_mshr``
-     - 2 MSHRs, 4 replay entries
-     - one MSHR per line, no MSHR freed with work pending
+     - 2 MSHRs, 4 replay entries, 4 combining-buffer entries
+     - one MSHR per line, no MSHR freed with work or a chain reply pending
      - smtbmc yices
      - 20
-     - Pass, 3 s
+     - Pass, 71 s
      - ``formal-mshr``
    * - ``ntw_mshr``
-     - 2 MSHRs, 4 replay entries
-     - one MSHR per line, no MSHR freed with work pending
+     - 2 MSHRs, 4 replay entries, 4 combining-buffer entries
+     - one MSHR per line, no MSHR freed with work or a chain reply pending
      - abc pdr
      - unbounded
-     - Pass, 4 s
+     - Pass, 53 s
      - ``formal-mshr``
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
@@ -210,6 +218,9 @@ outside the repository:
      - 5
    * - No MSHR freed with work pending
      - MSHR freed with a nonempty replay list
+     - 10
+   * - No MSHR freed with a chain reply pending
+     - MSHR free condition without the chain's busy flag (bmc)
      - 10
 
 For the two faults that other properties catch first, the other assertions
