@@ -62,7 +62,7 @@ BANK_ARGS_chain_pending := +requests=300 +sets=2 +tags=8 +atomic_percent=30 +gro
   +chain_case=pending +max_delay=120 +require0=chain_fresh +require1=chain_join
 BANK_ARGS_chain_over_buffer := +requests=0 +chain_case=over_buffer +max_delay=200 \
   +require0=chain_full +require1=chain_drain_several
-BANK_ARGS_chain_fill_race := +requests=0 +chain_case=fill_race +max_delay=30 \
+BANK_ARGS_chain_fill_race := +requests=0 +chain_case=fill_race +max_delay=12 \
   +require0=chain_ahead_of_fill +require1=chain_join
 BANK_ARGS_chain_cas_park := +requests=0 +chain_case=cas_park +max_delay=120 \
   +require0=chain_park

@@ -1352,9 +1352,9 @@ module tb_bank;
       "fill_race": begin
         for (int unsigned round = 0; round < 80; round++) begin
           line = chain_line(CHAIN_DEVICE);
-          for (int unsigned group = 0; group < 6; group++) begin
+          for (int unsigned group = 0; group < 10; group++) begin
             chain_group(line, group % 2, (group % 2 == 0) ? OP_ADD : OP_AND, 1'b1);
-            repeat ($urandom_range(1, 6)) @(negedge clk);
+            repeat ($urandom_range(1, 3)) @(negedge clk);
           end
           if (round % 4 == 3) begin
             drain("chain fill race");
