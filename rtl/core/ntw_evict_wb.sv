@@ -183,6 +183,13 @@ module ntw_evict_wb
 
   assign taken_mask = bank_evict_snoop_taken_valid ? mask_of(bank_evict_snoop_taken_entry) : '0;
 
+  // victim data arriving this cycle may start its write or writeback at once
+  entry_mask_t data_mask;
+  entry_mask_t data_ready;
+
+  assign data_mask  = bank_evict_data_valid_s6 ? mask_of(bank_evict_data_entry_s6) : '0;
+  assign data_ready = has_data_q | data_mask;
+
   // device memory write issue
   logic write_busy_q;
   logic [EvictIdWidth-1:0] write_entry_q;
@@ -192,7 +199,7 @@ module ntw_evict_wb
   entry_mask_t write_grant;
 
   assign write_fire = write_busy_q && mem_evict_wr_ready;
-  assign write_candidate = valid_q & write_todo_q & has_data_q & order_clear & ~taken_mask
+  assign write_candidate = valid_q & write_todo_q & data_ready & order_clear & ~taken_mask
       & ~(write_busy_q ? mask_of(
       write_entry_q
   ) : '0);
@@ -241,7 +248,7 @@ module ntw_evict_wb
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      wb_data_ready[entry] = has_data_q[entry] || (info_q[entry].line_class != LC_HOST_MEM);
+      wb_data_ready[entry] = data_ready[entry] || (info_q[entry].line_class != LC_HOST_MEM);
     end
   end
 
@@ -289,12 +296,19 @@ module ntw_evict_wb
     evict_host_req.data = data_q[slot(wb_entry_q)];
   end
 
-  // release, one entry per cycle
+  // release, one entry per cycle, in the cycle its last response arrives
+  entry_mask_t write_done_mask;
+  entry_mask_t wb_done_mask;
   entry_mask_t finished;
   entry_mask_t release_grant;
   logic [EvictIdWidth-1:0] release_entry;
 
-  assign finished = valid_q & ~write_todo_q & ~write_wait_q & ~wb_todo_q & ~wb_wait_q & order_clear;
+  assign write_done_mask = mem_evict_wr_rsp_valid ? mask_of(
+      EvictIdWidth'(mem_evict_wr_rsp.index)
+  ) : '0;
+  assign wb_done_mask = host_evict_ack_valid ? mask_of(host_evict_ack_entry) : '0;
+  assign finished = valid_q & ~write_todo_q & (~write_wait_q | write_done_mask) & ~wb_todo_q
+      & (~wb_wait_q | wb_done_mask) & order_clear;
 
   ntw_rr_arb #(
       .Width(Entries)
@@ -312,21 +326,13 @@ module ntw_evict_wb
   assign evict_bank_release_line = info_q[slot(release_entry)].line_addr;
 
   // events into the entries
-  entry_mask_t data_mask;
   entry_mask_t write_sent_mask;
-  entry_mask_t write_done_mask;
   entry_mask_t wb_sent_mask;
-  entry_mask_t wb_done_mask;
   entry_mask_t write_held_mask;
   entry_mask_t wb_held_mask;
 
-  assign data_mask = bank_evict_data_valid_s6 ? mask_of(bank_evict_data_entry_s6) : '0;
   assign write_sent_mask = write_fire ? mask_of(write_entry_q) : '0;
-  assign write_done_mask = mem_evict_wr_rsp_valid ? mask_of(
-      EvictIdWidth'(mem_evict_wr_rsp.index)
-  ) : '0;
   assign wb_sent_mask = wb_fire ? mask_of(wb_entry_q) : '0;
-  assign wb_done_mask = host_evict_ack_valid ? mask_of(host_evict_ack_entry) : '0;
 
   // a request already presented is not withdrawn when a snoop takes the line
   assign write_held_mask = write_busy_q ? mask_of(write_entry_q) : '0;

@@ -382,6 +382,14 @@ module tb_evict_wb;
                           due: cycle_count + longint'($urandom_range(rsp_delay_max, 4))});
     end
 
+    // responses delivered this cycle
+    if (rsp_entry >= 0) begin
+      model[rsp_entry].write_acked = 1'b1;
+    end
+    if (ack_entry >= 0) begin
+      model[ack_entry].wb_acked = 1'b1;
+    end
+
     // release
     if (evict_bank_release_valid) begin
       int unsigned entry;
@@ -408,13 +416,7 @@ module tb_evict_wb;
       model[entry].valid = 1'b0;
     end
 
-    // responses and data delivered this cycle
-    if (rsp_entry >= 0) begin
-      model[rsp_entry].write_acked = 1'b1;
-    end
-    if (ack_entry >= 0) begin
-      model[ack_entry].wb_acked = 1'b1;
-    end
+    // data delivered this cycle
     if (data_entry >= 0) begin
       model[data_entry].data_sent = 1'b1;
       model[data_entry].data_present = 1'b1;
