@@ -310,6 +310,18 @@ module ntw_tb;
     return total;
   endfunction
 
+  function automatic longint unsigned manager_beats(int unsigned manager, bit write);
+    unique case (manager)
+      0: return write ? g_mem[0].u_mem.write_beats : g_mem[0].u_mem.read_beats;
+`ifndef NTW_SMALL
+      1: return write ? g_mem[1].u_mem.write_beats : g_mem[1].u_mem.read_beats;
+      2: return write ? g_mem[2].u_mem.write_beats : g_mem[2].u_mem.read_beats;
+      3: return write ? g_mem[3].u_mem.write_beats : g_mem[3].u_mem.read_beats;
+`endif
+      default: return 0;
+    endcase
+  endfunction
+
   function automatic longint unsigned axi_write_beats();
     longint unsigned total;
     total = g_mem[0].u_mem.write_beats;

@@ -1228,25 +1228,51 @@
     minimum_checks = 1000;
   endtask
 
+  // streams sit 1 MiB apart, which differs in the bank bits that choose the manager, so at
+  // every step the four streams use four different managers (or banks in the small build)
+  localparam int unsigned StreamSpacing = 16384;
+
   task automatic stream_reads(class_e line_class, int unsigned first_line, int unsigned count);
     int unsigned streams;
     streams = Managers < 4 ? 4 : Managers;
+    check(first_line % StreamSpacing + count / streams < StreamSpacing,
+          $sformatf("%0d streamed lines overlap the next stream", count));
     for (int i = 0; i < count; i++) begin
       int unsigned stream;
       stream = i % streams;
-      send(i % Ports, make_read(class_addr(line_class, first_line + stream * 65536 + i / streams)));
+      send(i % Ports, make_read(class_addr(line_class, first_line + stream * StreamSpacing
+                                           + i / streams)));
     end
   endtask
 
+  // read and write beats of each manager over a window, to show where a stream is held
+  task automatic devmem_window(int unsigned cycles, output real rate);
+    longint unsigned reads[4];
+    longint unsigned writes[4];
+    string line;
+    for (int m = 0; m < 4; m++) begin
+      reads[m]  = manager_beats(m, 1'b0);
+      writes[m] = manager_beats(m, 1'b1);
+    end
+    wait_cycles(cycles);
+    line = "";
+    for (int m = 0; m < Managers; m++) begin
+      line = {line, $sformatf(" manager %0d reads %0.3f writes %0.3f", m,
+                              real'(manager_beats(m, 1'b0) - reads[m]) / real'(cycles),
+                              real'(manager_beats(m, 1'b1) - writes[m]) / real'(cycles))};
+    end
+    $display("beats per cycle:%s", line);
+    rate = 0.0;
+    for (int m = 0; m < Managers; m++) rate += real'(manager_beats(m, 1'b0) - reads[m]);
+    rate = rate / real'(cycles * Managers);
+  endtask
+
   task automatic test_perf_devmem();
-    longint unsigned start_beats;
     real rate;
     start_test();
     stream_reads(CLASS_DEV_BIAS, 4096, 5600 * Managers + 2000);
     wait_cycles(1500);
-    start_beats = axi_read_beats();
-    wait_cycles(4000);
-    rate = real'(axi_read_beats() - start_beats) / real'(4000 * Managers);
+    devmem_window(4000, rate);
     drain();
     result($sformatf("device memory reads at 100 ns, fraction of AXI4 port beats, %s build",
                      BuildName), rate, "at least 0.90");
@@ -1289,15 +1315,12 @@
   endtask
 
   task automatic test_perf_dirty_device();
-    longint unsigned start_beats;
     real rate;
     start_test();
     fill_dirty(CLASS_DEV_BIAS);
     stream_reads(CLASS_DEV_BIAS, 4096, 5600 * Managers + 2000);
     wait_cycles(1500);
-    start_beats = axi_read_beats();
-    wait_cycles(4000);
-    rate = real'(axi_read_beats() - start_beats) / real'(4000 * Managers);
+    devmem_window(4000, rate);
     drain();
     result($sformatf("device memory reads over dirty lines, fraction of AXI4 read beats, %s build",
                      BuildName), rate, "at least 0.90");
