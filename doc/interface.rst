@@ -1428,6 +1428,27 @@ arbitration, output register, R routing, ID release). Its 48 reads in flight
 cover 32 cycles of memory latency (100 ns) plus that loop, so one read beat per
 cycle is sustained.
 
+Each bank has 12 eviction entries. A dirty device-bias victim holds its entry
+from the cycle it is chosen at S2 until its B response has been taken, which is
+eight cycles plus the time from its W transfer to its B transfer when the
+manager's write channel is free (41 cycles with a 33-cycle write response).
+Its write is presented to the manager in the cycle after its data is read at
+S6, and the entry takes a new victim two cycles after the B transfer. A stream of
+misses over dirty device-bias lines at one read beat per manager per cycle
+evicts 0.25 lines per cycle in each bank, which keeps about 10 of the 12
+entries busy. A miss that finds no free entry is cancelled and reissued as
+described above. A dirty host memory victim holds its entry until WB_ACK.
+
+The host link's request channel carries one message per transfer, and read
+requests (RD_SHARED, RD_OWN, UPGRADE) share it with WRITEBACK and its data.
+The response channel likewise carries one grant or WB_ACK per transfer. A miss
+on a clean host memory line costs one transfer on each channel. A miss that
+evicts a dirty host memory line costs two on each (the read request and the
+WRITEBACK, then the grant and the WB_ACK), so a stream of such misses is
+limited to one line every two cycles (10.24 GB/s at 320 MHz). Each bank
+offers the agent one request at a time, a WRITEBACK ahead of its MSHR
+requests, and the agent takes one per cycle from the banks in rotation.
+
 Snoop bound
 -----------
 
