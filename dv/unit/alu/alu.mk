@@ -15,6 +15,6 @@ alu-test: $(BUILD)/alu/Vtb_alu
 	  +vectors=dv/tests/cases/fp32_add_vectors.txt
 
 alu-fp32-vectors:
-	$(PYTHON) dv/tests/gen_fp32_vectors.py
+	$(PYTHON) dv/tests/cases/gen_fp32_add_vectors.py
 
 .PHONY: alu-test alu-fp32-vectors
