@@ -12,6 +12,7 @@ rtl/core/ntw_bank_router.sv
 rtl/core/ntw_map_from_op.sv
 rtl/core/ntw_map_compose.sv
 rtl/core/ntw_map_apply.sv
+rtl/core/ntw_map_segments.sv
 rtl/core/ntw_combine.sv
 rtl/core/ntw_fp32_add.sv
 rtl/core/ntw_atomic_alu.sv

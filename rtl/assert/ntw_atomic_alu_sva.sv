@@ -8,6 +8,7 @@ module ntw_atomic_alu_sva
     input logic clk,
     input logic rst_n,
     input logic s5_valid,
+    input logic s5_continue,
     input alu_kind_e s5_kind,
     input logic [KeyWidth-1:0] s5_word_key,
     input logic s6_valid,
@@ -50,6 +51,13 @@ module ntw_atomic_alu_sva
 
   assign unused_done_key = ^fadd_busy_key[FaddLatency-1];
 
+  // a later segment follows its group's previous segment in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s5_continue |-> s5_valid && (s5_kind == ALU_MAP));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s5_continue |-> $past(s5_valid && (s5_kind == ALU_MAP)));
+  cover property (@(posedge clk) disable iff (!rst_n) s5_continue);
+
   // operation kinds
   assert property (@(posedge clk) disable iff (!rst_n)
     s5_valid |-> (s5_kind inside {ALU_MAP, ALU_CAS, ALU_FADD}));
@@ -64,6 +72,7 @@ bind ntw_atomic_alu ntw_atomic_alu_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .s5_valid(s5_valid),
+    .s5_continue(s5_continue),
     .s5_kind(s5_kind),
     .s5_word_key(s5_word_key),
     .s6_valid(s6_valid),

@@ -3,7 +3,8 @@ module ntw_bank_sva
 #(
     parameter cfg_t Cfg = CfgLarge,
     parameter int unsigned WindowDepth = 4,
-    localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1)
+    localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1),
+    localparam int unsigned SegmentCountWidth = $clog2(Cfg.num_ports + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,6 +26,10 @@ module ntw_bank_sva
     input logic snoop_rsp_push_ready,
     input logic [WindowCountWidth-1:0] window_count_q,
     input logic [WindowCountWidth-1:0] window_issued_q,
+    input logic combine_valid_s1,
+    input logic queue_op_s1,
+    input logic [SegmentCountWidth-1:0] combine_segment_count_s1,
+    input logic [SegmentCountWidth-1:0] follow_slots_q,
     input logic bank_host_req_valid,
     input logic host_bank_req_ready,
     input host_req_t bank_host_req,
@@ -56,6 +61,19 @@ module ntw_bank_sva
   // issue window bounds
   assert property (@(posedge clk) disable iff (!rst_n)
     (window_count_q <= WindowCountWidth'(WindowDepth)) && (window_issued_q <= window_count_q));
+
+  // the alu cycles reserved at issue cover every segment the combining unit finds, and a
+  // queue entry reserves exactly those
+  assert property (@(posedge clk) disable iff (!rst_n)
+    combine_valid_s1 && (combine_segment_count_s1 > 1)
+        |-> (32'(follow_slots_q) + 1 >= 32'(combine_segment_count_s1)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    combine_valid_s1 && queue_op_s1 && (combine_segment_count_s1 > 1)
+        |-> (32'(follow_slots_q) + 1 == 32'(combine_segment_count_s1)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    combine_valid_s1 && queue_op_s1 && (combine_segment_count_s1 <= 1) |-> (follow_slots_q == '0));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    combine_valid_s1 && (combine_segment_count_s1 == SegmentCountWidth'(Cfg.num_ports)));
 
   // outputs hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,6 +117,10 @@ bind ntw_bank ntw_bank_sva #(
     .snoop_rsp_push_ready(snoop_rsp_push_ready),
     .window_count_q(window_count_q),
     .window_issued_q(window_issued_q),
+    .combine_valid_s1(combine_valid_s1),
+    .queue_op_s1(op_s1_q.from_queue),
+    .combine_segment_count_s1(combine_segment_count_s1),
+    .follow_slots_q(follow_slots_q),
     .bank_host_req_valid(bank_host_req_valid),
     .host_bank_req_ready(host_bank_req_ready),
     .bank_host_req(bank_host_req),

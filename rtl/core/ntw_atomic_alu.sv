@@ -11,6 +11,8 @@ module ntw_atomic_alu
 
     // s5 apply
     input logic s5_valid,
+    // a later segment of the group that the alu applied in the previous cycle
+    input logic s5_continue,
     input alu_kind_e s5_kind,
     input logic [KeyWidth-1:0] s5_word_key,
     input logic [Width-1:0] s5_word,
@@ -64,6 +66,8 @@ module ntw_atomic_alu
   forward_t s7_forward_q;
   forward_t fadd_forward;
   forward_t fadd_forward_q;
+  logic [Width-1:0] s6_result_q;
+  logic s6_result_poison_q;
 
   // s5 start value, newest source first
   logic [Width-1:0] s5_start;
@@ -72,7 +76,10 @@ module ntw_atomic_alu
   always_comb begin
     s5_start = s5_word;
     s5_start_poison = s5_poison;
-    if (s6_forward_valid && (s6_forward.key == s5_word_key)) begin
+    if (s5_continue) begin
+      s5_start = s6_result_q;
+      s5_start_poison = s6_result_poison_q;
+    end else if (s6_forward_valid && (s6_forward.key == s5_word_key)) begin
       s5_start = s6_forward.value;
       s5_start_poison = s6_forward.poison;
     end else if (fadd_forward_valid && (fadd_forward.key == s5_word_key)) begin
@@ -159,9 +166,7 @@ module ntw_atomic_alu
   logic s6_valid_q;
   logic [KeyWidth-1:0] s6_key_q;
   logic [Width-1:0] s6_start_q;
-  logic [Width-1:0] s6_result_q;
   logic s6_start_poison_q;
-  logic s6_result_poison_q;
   logic s6_fadd_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -95,8 +95,6 @@ module ntw_bank
     logic from_replay;
     logic from_mshr;
     logic kill;
-    logic last_part;
-    logic later_part;
     logic [MshrIndexWidth-1:0] mshr;
     logic [Ports-1:0] ports;
     bank_entry_t entry;
@@ -122,8 +120,7 @@ module ntw_bank
     logic atomic;
     logic cas;
     logic fadd;
-    logic group_run;
-    logic later_part;
+    logic [SegmentWidth-1:0] segment;
     logic [SetIdxWidth-1:0] set;
     logic [WayIdxWidth-1:0] way;
     logic [WordIdxWidth-1:0] word;
@@ -153,7 +150,8 @@ module ntw_bank
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WindowCountWidth-1:0] window_count_q;
   logic [WindowCountWidth-1:0] window_issued_q;
-  logic split_go;
+  logic segment_hold;
+  logic [SegmentCountWidth-1:0] follow_slots_q;
   logic window_hold_q;
   logic req_s2;
   logic do_snoop_answer_s2;
@@ -378,7 +376,8 @@ module ntw_bank
       .window_count_q(window_count_q),
       .window_issued_q(window_issued_q),
       .window_hold_q(window_hold_q),
-      .split_go(split_go),
+      .segment_hold(segment_hold),
+      .follow_slots_q(follow_slots_q),
       .op_s1_q(op_s1_q)
   );
 
@@ -550,19 +549,20 @@ module ntw_bank
       .count(defer_count)
   );
 
-  // every run issued is one segment, so only the first segment map is applied; the other
-  // outputs are read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  // the segment count goes on to s2 to start a group's later segments; the lead and segment
+  // summaries are for the chain path and the bound checker
   logic [SegmentCountWidth-1:0] combine_segment_count_s1;
+  logic [SegmentCountWidth-1:0] combine_segment_count_s2_q;
+  logic [Ports-1:0][SegmentWidth-1:0] combine_member_segment_s5;
+  logic [Ports-1:0][MapBits-1:0] combine_segment_map_s5;
+  /* verilator lint_off UNUSEDSIGNAL */
   family_e combine_lead_family_s1;
   logic combine_lead_two_lane_s1;
   logic combine_lead_flexible_s1;
   logic combine_lead_narrow_s1;
   logic combine_valid_s5;
   logic [Ports-1:0] combine_member_valid_s5;
-  logic [Ports-1:0][SegmentWidth-1:0] combine_member_segment_s5;
   logic [Ports-1:0] combine_segment_valid_s5;
-  logic [Ports-1:0][MapBits-1:0] combine_segment_map_s5;
   family_e [Ports-1:0] combine_segment_family_s5;
   logic [Ports-1:0] combine_segment_two_lane_s5;
   logic [Ports-1:0] combine_segment_flexible_s5;
@@ -601,8 +601,16 @@ module ntw_bank
       .s5_segment_count(combine_segment_count_s5)
   );
 
+  always_ff @(posedge clk) begin
+    if (combine_valid_s1) begin
+      combine_segment_count_s2_q <= combine_segment_count_s1;
+    end
+  end
+
   // atomic alu hookup
   logic alu_valid_s5;
+  logic alu_continue_s5;
+  logic [MapBits-1:0] alu_map_s5;
   alu_kind_e alu_kind_s5;
   logic [KeyWidth-1:0] alu_word_key_s5;
   logic [WordWidth-1:0] alu_word_s5;
@@ -645,6 +653,7 @@ module ntw_bank
       .rst_n(rst_n),
       .top_bank_id(top_bank_id),
       .late_s2(late_s2),
+      .segment_count_s2(combine_segment_count_s2_q),
       .set_s2(set_s2_q),
       .way_ce_s2(way_ce_s2),
       .way_ue_s2(way_ue_s2),
@@ -655,7 +664,11 @@ module ntw_bank
       .s4_rd_syndrome(s4_rd_syndrome),
       .s4_rd_poison(s4_rd_poison),
       .combine_prefix_map_s5(combine_prefix_map_s5),
+      .combine_member_segment_s5(combine_member_segment_s5),
+      .combine_segment_map_s5(combine_segment_map_s5),
       .alu_valid_s5(alu_valid_s5),
+      .alu_continue_s5(alu_continue_s5),
+      .alu_map_s5(alu_map_s5),
       .alu_kind_s5(alu_kind_s5),
       .alu_word_key_s5(alu_word_key_s5),
       .alu_word_s5(alu_word_s5),
@@ -702,11 +715,12 @@ module ntw_bank
       .clk(clk),
       .rst_n(rst_n),
       .s5_valid(alu_valid_s5),
+      .s5_continue(alu_continue_s5),
       .s5_kind(alu_kind_s5),
       .s5_word_key(alu_word_key_s5),
       .s5_word(alu_word_s5),
       .s5_poison(alu_poison_s5),
-      .s5_map(combine_segment_map_s5[0]),
+      .s5_map(alu_map_s5),
       .s5_cas_compare(alu_cas_compare_s5),
       .s5_cas_swap(alu_cas_swap_s5),
       .s5_size64(alu_size64_s5),

@@ -7,6 +7,8 @@ module ntw_bank_data
     parameter int unsigned MapBits = 2 * WordWidth + 6,
     parameter int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 3,
     localparam int unsigned Ports = Cfg.num_ports,
+    localparam int unsigned SegmentWidth = (Ports > 1) ? $clog2(Ports) : 1,
+    localparam int unsigned SegmentCountWidth = $clog2(Ports + 1),
     localparam int unsigned Ways = Cfg.num_ways
 ) (
     input logic clk,
@@ -15,6 +17,7 @@ module ntw_bank_data
 
     // s2 work and tag errors
     input late_t late_s2,
+    input logic [SegmentCountWidth-1:0] segment_count_s2,
     input logic [SetIdxWidth-1:0] set_s2,
     input logic [Ways-1:0] way_ce_s2,
     input logic [Ways-1:0] way_ue_s2,
@@ -29,7 +32,11 @@ module ntw_bank_data
 
     // atomic alu
     input logic [Ports-1:0][MapBits-1:0] combine_prefix_map_s5,
+    input logic [Ports-1:0][SegmentWidth-1:0] combine_member_segment_s5,
+    input logic [Ports-1:0][MapBits-1:0] combine_segment_map_s5,
     output logic alu_valid_s5,
+    output logic alu_continue_s5,
+    output logic [MapBits-1:0] alu_map_s5,
     output alu_kind_e alu_kind_s5,
     output logic [KeyWidth-1:0] alu_word_key_s5,
     output logic [WordWidth-1:0] alu_word_s5,
@@ -86,13 +93,53 @@ module ntw_bank_data
   line_write_t write_s6_q;
   line_write_t write_s7_q;
 
+  // later segments of a group
+  //
+  // The issue stage leaves empty slots behind a group of several segments. Each later segment
+  // takes one of them from s3 on, with the group's word and no array access, so the alu applies
+  // one segment per cycle in port order.
+  logic [SegmentCountWidth-1:0] follow_left_q;
+  late_t follow_q;
+  late_t late_s3;
+  logic follow_start_s2;
+
+  assign follow_start_s2 = late_s2.valid && late_s2.atomic && !late_s2.cas && !late_s2.fadd
+      && (segment_count_s2 > 1);
+
+  always_comb begin
+    late_s3 = late_s2;
+    if (follow_left_q != '0) begin
+      late_s3 = follow_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_left_q <= '0;
+    end else if (follow_start_s2) begin
+      follow_left_q <= segment_count_s2 - 1'b1;
+    end else if (follow_left_q != '0) begin
+      follow_left_q <= follow_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (follow_start_s2) begin
+      follow_q <= late_s2;
+      follow_q.read <= 1'b0;
+      follow_q.segment <= SegmentWidth'(1);
+    end else if (follow_left_q != '0) begin
+      follow_q.segment <= follow_q.segment + 1'b1;
+    end
+  end
+
   // s2 to s3
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_s3_q <= '0;
       late_s4_q <= '0;
     end else begin
-      late_s3_q <= late_s2;
+      late_s3_q <= late_s3;
       late_s4_q <= late_s3_q;
     end
   end
@@ -155,6 +202,8 @@ module ntw_bank_data
   end
 
   assign alu_valid_s5 = late_s5_q.valid && late_s5_q.atomic;
+  assign alu_continue_s5 = alu_valid_s5 && (late_s5_q.segment != '0);
+  assign alu_map_s5 = combine_segment_map_s5[late_s5_q.segment];
   assign alu_kind_s5 = late_s5_q.fadd ? ALU_FADD : (late_s5_q.cas ? ALU_CAS : ALU_MAP);
   assign alu_word_key_s5 = {late_s5_q.set, late_s5_q.way, late_s5_q.word, key_cycle_q};
   assign alu_word_s5 = line_s5[late_s5_q.word*WordWidth+:WordWidth];
@@ -285,6 +334,15 @@ module ntw_bank_data
     late_s5.data = '0;
     late_s5.poison = 1'b0;
 
+    // each segment answers its own members
+    if (late_s5_q.atomic && !late_s5_q.cas && !late_s5_q.fadd) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (combine_member_segment_s5[port] != late_s5_q.segment) begin
+          late_s5.ports[port] = 1'b0;
+        end
+      end
+    end
+
     // scrub corrected words and mark uncorrectable ones poisoned
     if (late_s5_q.read) begin
       write_s5.mask   = ce_s5 | ue_s5;
@@ -358,26 +416,20 @@ module ntw_bank_data
   assign evict_data_s6 = late_s6_q.data;
   assign evict_data_poison_s6 = late_s6_q.poison;
 
-  // a group issued as several runs answers POISON in every run once any run found poison
+  // every reply of a group that started on a poisoned word is POISON, even after a constant
+  // segment has cleared the poison, so the poison seen by the first segment is kept
   logic group_poison_q;
-  logic run_poison_s6;
-  logic run_poison_s7_q;
-
-  assign run_poison_s6 = alu_start_poison_s6 || (late_s6_q.later_part && group_poison_q);
+  logic reply_poison_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_poison_q <= 1'b0;
-    end else if (late_s6_q.valid && late_s6_q.atomic && late_s6_q.group_run) begin
-      group_poison_q <= run_poison_s6;
+    end else if (late_s6_q.valid && late_s6_q.atomic && (late_s6_q.segment == '0)) begin
+      group_poison_q <= alu_start_poison_s6;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (late_s6_q.valid) begin
-      run_poison_s7_q <= run_poison_s6;
-    end
-  end
+  assign reply_poison_s7 = (late_s7_q.segment == '0) ? alu_poison_s7 : group_poison_q;
 
   // s7: responses
   always_comb begin
@@ -399,7 +451,7 @@ module ntw_bank_data
       end
       if (late_s7_q.error) begin
         reply_rsp_s7[port].status = ST_ERROR;
-      end else if (late_s7_q.atomic ? (alu_poison_s7 || run_poison_s7_q) : late_s7_q.poison) begin
+      end else if (late_s7_q.atomic ? reply_poison_s7 : late_s7_q.poison) begin
         reply_rsp_s7[port].status = ST_POISON;
       end else begin
         reply_rsp_s7[port].status = ST_OK;

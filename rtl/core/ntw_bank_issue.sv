@@ -13,6 +13,7 @@ module ntw_bank_issue
     localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1),
     localparam int unsigned SnoopSlotWidth = $clog2(SnoopSlots + 1),
     localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1),
+    localparam int unsigned SegmentCountWidth = $clog2(Ports + 1),
     localparam int unsigned BankBits = $clog2(Cfg.num_banks)
 ) (
     input logic clk,
@@ -82,7 +83,8 @@ module ntw_bank_issue
     output logic [WindowCountWidth-1:0] window_count_q,
     output logic [WindowCountWidth-1:0] window_issued_q,
     output logic window_hold_q,
-    output logic split_go,
+    output logic segment_hold,
+    output logic [SegmentCountWidth-1:0] follow_slots_q,
 
     output op_t op_s1_q
 );
@@ -113,10 +115,6 @@ module ntw_bank_issue
 
   bank_entry_t request_entry;
   logic [Ports-1:0] request_ports;
-  logic split_active_q;
-  logic [Ports-1:0] split_remaining_q;
-  logic [Ports-1:0] entry_members;
-  logic request_last;
   logic [1:0] reserve_in_flight;
   logic resources_free;
   op_t op_s0;
@@ -244,40 +242,53 @@ module ntw_bank_issue
   assign window_issue_slot = window_head_q + WindowPtrWidth'(window_issued_q);
   assign window_tail_slot = window_head_q + WindowPtrWidth'(window_count_q);
   assign request_entry = window_reissue ? window_q[window_issue_slot] : router_bank_entry;
-  assign entry_members = entry_ports(
-      request_entry.member
-  ) & (split_active_q ? split_remaining_q : '1);
+  assign request_ports = entry_ports(request_entry.member);
 
-  // a group goes out as runs of one opcode and size in port order, one run per cycle, so every
-  // run is a single combining segment
+  // segments of a group, counted here so its alu cycles can be reserved at issue
+  logic [Ports-1:0] segment_member_s0;
+  opcode_e [Ports-1:0] segment_op_s0;
+  logic [Ports-1:0] segment_size64_s0;
+  // the boundaries are the combining unit's business; only the count is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Ports-1:0] segment_boundary_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SegmentCountWidth-1:0] segment_count_s0;
+  logic [SegmentCountWidth-1:0] replay_members_s0;
+
   always_comb begin
-    logic run_started;
-    logic run_open;
-    opcode_e lead_op;
-    logic lead_size64;
-    request_ports = '0;
-    run_started = 1'b0;
-    run_open = 1'b1;
-    lead_op = OP_READ;
-    lead_size64 = 1'b0;
     for (int unsigned port = 0; port < Ports; port++) begin
-      if (entry_members[port]) begin
-        if (!run_started) begin
-          run_started = 1'b1;
-          lead_op = request_entry.member[port].op;
-          lead_size64 = request_entry.member[port].size64;
-          request_ports[port] = 1'b1;
-        end else if (run_open && (request_entry.member[port].op == lead_op)
-                     && (request_entry.member[port].size64 == lead_size64)) begin
-          request_ports[port] = 1'b1;
-        end else begin
-          run_open = 1'b0;
-        end
-      end
+      segment_member_s0[port] = request_ports[port] && is_combinable(request_entry.member[port].op);
+      segment_op_s0[port] = request_entry.member[port].op;
+      segment_size64_s0[port] = request_entry.member[port].size64;
     end
   end
 
-  assign request_last = ((entry_members & ~request_ports) == '0);
+  ntw_map_segments #(
+      .Inputs(Ports)
+  ) u_segments (
+      .member_valid(segment_member_s0),
+      .member_op(segment_op_s0),
+      .member_size64(segment_size64_s0),
+      .member_boundary(segment_boundary_s0),
+      .segment_count(segment_count_s0)
+  );
+
+  // A replay's body is read only at s1, so a replayed group reserves one alu cycle per member,
+  // which covers any number of segments it can have.
+  assign replay_members_s0 = SegmentCountWidth'($countones(mshr_issue_replay_ports));
+  assign segment_hold = (follow_slots_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_slots_q <= '0;
+    end else if (take_replay && (replay_members_s0 > 1)) begin
+      follow_slots_q <= replay_members_s0 - 1'b1;
+    end else if (take_request && request_entry.is_group && (segment_count_s0 > 1)) begin
+      follow_slots_q <= segment_count_s0 - 1'b1;
+    end else if (segment_hold) begin
+      follow_slots_q <= follow_slots_q - 1'b1;
+    end
+  end
 
   // each queue entry in s1 or s2 may still need one mshr and one replay entry
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
@@ -285,28 +296,26 @@ module ntw_bank_issue
       && (32'(replay_free_count) > 32'(reserve_in_flight))
       && ((request_ports & ~reply_issue_available) == '0);
 
-  // the rest of a group goes first when it can, so nothing else comes between its runs; it
-  // steps aside while it waits for resources, since fills and replays are what free them
-  assign split_go = issue_enable && split_active_q && resources_free && !request_blocked;
-  assign take_snoop_defer = issue_enable && !split_go && defer_pop_valid && snoop_slot_available
-      && !snoop_blocked;
-  assign take_snoop_mshr = issue_enable && !split_go && !defer_pop_valid && mshr_issue_snoop_valid
+  // the cycles after a group of several segments belong to its later segments in the alu
+  assign take_snoop_defer = issue_enable && !segment_hold && defer_pop_valid
       && snoop_slot_available && !snoop_blocked;
-  assign take_snoop_host = issue_enable && !split_go && !defer_pop_valid
+  assign take_snoop_mshr = issue_enable && !segment_hold && !defer_pop_valid
+      && mshr_issue_snoop_valid && snoop_slot_available && !snoop_blocked;
+  assign take_snoop_host = issue_enable && !segment_hold && !defer_pop_valid
       && !mshr_issue_snoop_valid && defer_empty && host_bank_snp_valid
       && snoop_slot_available && !snoop_blocked;
   assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
-  assign take_fill = issue_enable && !split_go && !take_snoop && mshr_issue_fill_valid
+  assign take_fill = issue_enable && !segment_hold && !take_snoop && mshr_issue_fill_valid
       && !fill_blocked;
-  assign take_replay = issue_enable && !split_go && !take_snoop && !take_fill
+  assign take_replay = issue_enable && !segment_hold && !take_snoop && !take_fill
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0)
       && !replay_blocked;
-  assign take_walk = issue_enable && !split_go && !take_snoop && !take_fill && !take_replay
+  assign take_walk = issue_enable && !segment_hold && !take_snoop && !take_fill && !take_replay
       && walk_issue_valid && !walk_blocked;
-  assign take_request = split_go || (issue_enable && !split_active_q && !take_snoop && !take_fill
+  assign take_request = issue_enable && !segment_hold && !take_snoop && !take_fill
       && !take_replay && !take_walk && resources_free && !request_blocked
       && (window_reissue ? !window_hold_q
-                         : (router_bank_valid && (32'(window_count_q) < WindowDepth))));
+                         : (router_bank_valid && (32'(window_count_q) < WindowDepth)));
   assign from_router = take_request && !window_reissue;
 
   assign bank_router_pop = from_router;
@@ -347,14 +356,11 @@ module ntw_bank_issue
     end else if (take_replay) begin
       op_s0.kind = OPK_REQ;
       op_s0.from_replay = 1'b1;
-      op_s0.last_part = 1'b1;
       op_s0.mshr = mshr_issue_replay_index;
       op_s0.ports = mshr_issue_replay_ports;
     end else begin
       op_s0.kind = OPK_REQ;
       op_s0.from_queue = 1'b1;
-      op_s0.last_part = request_last;
-      op_s0.later_part = split_go;
       op_s0.entry = request_entry;
       op_s0.ports = request_ports;
     end
@@ -371,22 +377,14 @@ module ntw_bank_issue
       window_issued_q <= '0;
       window_hold_q <= 1'b0;
       mshr_valid_prev_q <= '0;
-      split_active_q <= 1'b0;
-      split_remaining_q <= '0;
     end else begin
-      if (cancel_s2) begin
-        split_active_q <= 1'b0;
-      end else if (take_request) begin
-        split_active_q <= !request_last;
-        split_remaining_q <= entry_members & ~request_ports;
-      end
       window_head_q <= window_head_q + WindowPtrWidth'(queue_done_s2);
       window_count_q <= window_count_q + WindowCountWidth'(from_router)
           - WindowCountWidth'(queue_done_s2);
       if (cancel_s2) begin
         window_issued_q <= '0;
       end else begin
-        window_issued_q <= window_issued_q + WindowCountWidth'(take_request && request_last)
+        window_issued_q <= window_issued_q + WindowCountWidth'(take_request)
             - WindowCountWidth'(queue_done_s2);
       end
       if (cancel_s2) begin

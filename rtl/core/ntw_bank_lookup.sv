@@ -238,7 +238,7 @@ module ntw_bank_lookup
   assign victim_class_s2 = (victim_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
       victim_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   ) ? LC_HOST_BIAS : LC_HOST_MEM);
-  assign queue_done_s2 = req_s2 && op_s2_q.from_queue && !cancel_s2 && op_s2_q.last_part;
+  assign queue_done_s2 = req_s2 && op_s2_q.from_queue && !cancel_s2;
 
   always_comb begin
     do_hit_s2 = 1'b0;
@@ -268,11 +268,9 @@ module ntw_bank_lookup
     end else if (req_s2) begin
       if (error_op_s2) begin
         do_hit_s2 = 1'b1;
-      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD})
-                   && !op_s2_q.later_part) begin
+      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD})) begin
         // the line is filled and its mshr only drains replays and replies. Parking here would
         // keep a hot line behind its replays for good, so the entry waits for the mshr to free.
-        // a later run of a group follows its first run instead.
         cancel_s2 = 1'b1;
       end else if (mshr_live_s2) begin
         do_park_s2 = 1'b1;
@@ -371,8 +369,6 @@ module ntw_bank_lookup
       late_s2.atomic = atomic_s2 && !late_s2.error;
       late_s2.cas = !op_s2_q.entry.is_group && (op_code_s2 == OP_CAS);
       late_s2.fadd = fadd_s2;
-      late_s2.group_run = op_s2_q.from_queue;
-      late_s2.later_part = op_s2_q.later_part;
     end
     if (do_evict_alloc_s2) begin
       late_s2.valid = 1'b1;

@@ -1,0 +1,35 @@
+module ntw_bank_data_sva #(
+    parameter int unsigned SegmentCountWidth = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic late_s2_valid,
+    input logic follow_start_s2,
+    input logic [SegmentCountWidth-1:0] follow_left_q,
+    input logic alu_valid_s5,
+    input logic alu_continue_s5
+);
+
+  // a later segment takes a slot that the issue stage left empty
+  assert property (@(posedge clk) disable iff (!rst_n) (follow_left_q != '0) |-> !late_s2_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) follow_start_s2 |-> (follow_left_q == '0));
+
+  // the slots after a later segment start carry the group to the alu
+  assert property (@(posedge clk) disable iff (!rst_n)
+    follow_start_s2 |-> ##3 alu_valid_s5 && !alu_continue_s5 ##1 alu_continue_s5);
+
+  cover property (@(posedge clk) disable iff (!rst_n) follow_start_s2);
+
+endmodule
+
+bind ntw_bank_data ntw_bank_data_sva #(
+    .SegmentCountWidth(SegmentCountWidth)
+) u_bank_data_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .late_s2_valid(late_s2.valid),
+    .follow_start_s2(follow_start_s2),
+    .follow_left_q(follow_left_q),
+    .alu_valid_s5(alu_valid_s5),
+    .alu_continue_s5(alu_continue_s5)
+);
