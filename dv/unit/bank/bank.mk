@@ -3,6 +3,7 @@ BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/common/ntw_secded_enc.sv rtl/common/ntw_secded_dec.sv rtl/common/ntw_ram_1p.sv \
   rtl/common/ntw_ram_1r1w.sv rtl/core/ntw_tag_pipe.sv rtl/core/ntw_data_array.sv \
   rtl/core/ntw_map_from_op.sv rtl/core/ntw_map_compose.sv rtl/core/ntw_map_apply.sv \
+  rtl/core/ntw_map_segments.sv \
   rtl/core/ntw_combine.sv rtl/core/ntw_fp32_add.sv rtl/core/ntw_atomic_alu.sv \
   rtl/core/ntw_evict_wb.sv rtl/core/ntw_mshr_replay.sv rtl/core/ntw_mshr.sv \
   rtl/core/ntw_bank_reply.sv rtl/core/ntw_bank_walker.sv rtl/core/ntw_bank_pkg.sv \
@@ -10,7 +11,8 @@ BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/core/ntw_bank.sv
 BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
   rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_bank_sva.sv \
-  rtl/assert/ntw_bank_reply_sva.sv
+  rtl/assert/ntw_bank_reply_sva.sv rtl/assert/ntw_bank_data_sva.sv \
+  rtl/assert/ntw_atomic_alu_sva.sv
 BANK_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   -j 2 rtl/lint.vlt dv/unit/bank/bank.vlt
 BANK_SEED ?= 11
@@ -25,6 +27,18 @@ $(BANK_BUILD)/Vtb_bank: $(BANK_RTL) $(BANK_SVA) dv/unit/bank/tb_bank.sv dv/unit/
 	  || { cat $(BANK_BUILD)/build.log; exit 1; }
 
 bank-build: $(BANK_BUILD)/Vtb_bank
+
+# the same testbench at eight ports, for groups of up to eight segments
+BANK_LARGE_BUILD := $(BUILD)/bank_large
+
+$(BANK_LARGE_BUILD)/Vtb_bank: $(BANK_RTL) $(BANK_SVA) dv/unit/bank/tb_bank.sv dv/unit/bank/bank.vlt
+	mkdir -p $(BANK_LARGE_BUILD)
+	$(VERILATOR) $(BANK_VFLAGS) -DTB_BANK_LARGE --Mdir $(BANK_LARGE_BUILD) --top-module tb_bank \
+	  $(BANK_RTL) $(BANK_SVA) dv/unit/bank/tb_bank.sv >$(BANK_LARGE_BUILD)/build.log 2>&1 \
+	  || { cat $(BANK_LARGE_BUILD)/build.log; exit 1; }
+
+bank_large-%: $(BANK_LARGE_BUILD)/Vtb_bank
+	$< $(BANK_RUN) $(BANK_ARGS_$*) || { echo "TEST FAILED"; exit 1; }
 
 # one rule per test; the knobs are plusargs of the same testbench
 bank-%: $(BANK_BUILD)/Vtb_bank
@@ -45,7 +59,9 @@ BANK_ARGS_slow := +requests=1500 +sets=2 +tags=12 +max_delay=300 +ready_percent=
 BANK_ARGS_atomics := +requests=3000 +sets=4 +tags=4 +atomic_percent=30 +group_percent=20
 BANK_ARGS_atomics_misses := +requests=3000 +sets=2 +tags=12 +atomic_percent=25 +group_percent=20
 BANK_ARGS_atomics_snoops := +requests=3000 +sets=1 +tags=10 +atomic_percent=25 +group_percent=20 \
-  +snoop_permille=60 +burst_percent=60 +require0=group_split +require1=snoop_park
+  +snoop_permille=60 +burst_percent=60 +require0=segment_hold +require1=snoop_park
+BANK_ARGS_groups := +group_cases +requests=1500 +sets=2 +tags=4 +atomic_percent=20 \
+  +group_percent=40 +require0=segment_hold
 BANK_ARGS_hot_line := +requests=4000 +sets=1 +tags=2 +atomic_percent=40 +write_percent=40 \
   +burst_percent=90 +group_percent=10
 BANK_ARGS_hot_word := +hot_groups=2000 +requests=200 +sets=1 +tags=2 +device_percent=100 \

@@ -1,7 +1,11 @@
 module tb_bank;
   import ntw_pkg::*;
 
+`ifdef TB_BANK_LARGE
+  localparam cfg_t Cfg = CfgLarge;
+`else
   localparam cfg_t Cfg = CfgSmall;
+`endif
   localparam int unsigned Ports = Cfg.num_ports;
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
   localparam int unsigned TestBank = 1;
@@ -181,6 +185,8 @@ module tb_bank;
   // backing stores
   data_t host_memory  [line_t];
   data_t device_memory[line_t];
+  // lines whose fills arrive poisoned
+  bit poison_fill[line_t];
 
   function automatic data_t load_backing(input line_t line);
     if (is_devmem(line)) begin
@@ -555,7 +561,7 @@ module tb_bank;
            rsp.status,
            entry.status
            ));
-    end else if (rsp.data != entry.expected) begin
+    end else if ((entry.status != ST_POISON) && (rsp.data != entry.expected)) begin
       fail($sformatf(
            "port %0d tag %0d line %h: reply data differs from the model", port, tag, entry.line));
       for (int unsigned word = 0; word < WordsPerLine; word++) begin
@@ -608,7 +614,7 @@ module tb_bank;
         mem_bank_rd <= '{
             index: mem_reads[job].index,
             data: load_backing(mem_reads[job].line),
-            poison: 1'b0,
+            poison: poison_fill.exists(mem_reads[job].line),
             error: 1'b0
         };
         mem_reads.delete(job);
@@ -722,6 +728,7 @@ module tb_bank;
             rsp.has_data = 1'b1;
           end
           rsp.data = load_backing(line);
+          rsp.poison = poison_fill.exists(line);
           host_view[line] = (rsp.op == HRSP_GRANT_S) ? HV_S : HV_E;
         end
         host_bank_rsp_valid <= 1'b1;
@@ -920,8 +927,21 @@ module tb_bank;
     end
   endtask
 
-  // hot word: full groups of one opcode to one word, measured from the first issue to the last
-  // response
+  // hot word: full groups to one word, measured from the first issue to the last response. The
+  // family knob picks the opcodes: 0 ADD, 1 AND, OR and XOR, 2 SMIN and SMAX, 3 UMIN and UMAX,
+  // 4 any combinable opcode.
+  int unsigned hot_family;
+
+  function automatic opcode_e hot_op();
+    case (hot_family)
+      1: return opcode_e'(int'(OP_AND) + $urandom_range(0, 2));
+      2: return $urandom_range(0, 1) ? OP_SMIN : OP_SMAX;
+      3: return $urandom_range(0, 1) ? OP_UMIN : OP_UMAX;
+      4: return opcode_e'($urandom_range(int'(OP_LOAD), int'(OP_UMAX)));
+      default: return OP_ADD;
+    endcase
+  endfunction
+
   task automatic hot_word(input int unsigned count);
     line_t line;
     int unsigned made;
@@ -944,16 +964,18 @@ module tb_bank;
         entry.word_idx = '0;
         for (int unsigned port = 0; port < Ports; port++) begin
           logic [63:0] operand;
+          opcode_e op;
           while (!tag_free(
               port
           )) begin
             @(negedge clk);
           end
-          operand = 64'(port + 1);
+          op = hot_op();
+          operand = (hot_family == 0) ? 64'(port + 1) : {$urandom, $urandom};
           old = value[63:0];
-          value[63:0] = apply_atomic(OP_ADD, 1'b1, 1'b0, old, operand, '0);
+          value[63:0] = apply_atomic(op, 1'b1, 1'b0, old, operand, '0);
           entry.member[port].valid = 1'b1;
-          entry.member[port].op = OP_ADD;
+          entry.member[port].op = op;
           entry.member[port].size64 = 1'b1;
           entry.member[port].tag =
               ReqTagWidth'(take_tag(port, line, atomic_reply(1'b1, 1'b0, 0, old), ST_OK));
@@ -967,9 +989,258 @@ module tb_bank;
       end
     end
     drain("hot word");
-    $display("RESULT hot word, %0d ports: %0d completions in %0d cycles, %0.2f per cycle", Ports,
-             completed - start_completed, cycle - start_cycle,
+    $display("RESULT hot word, family %0d, %0d ports: %0d completions in %0d cycles, %0.2f per cycle",
+             hot_family, Ports, completed - start_completed, cycle - start_cycle,
              real'(completed - start_completed) / real'(cycle - start_cycle));
+  endtask
+
+  // directed groups: every member spelled out, the model segments the group by the
+  // specification's keys and applies it one member at a time
+  typedef struct {
+    opcode_e op;
+    logic size64;
+    logic half;
+    logic [63:0] operand;
+  } member_spec_t;
+
+  typedef enum {
+    KEY_NONE,
+    KEY_ADD,
+    KEY_BOOL,
+    KEY_SCLAMP,
+    KEY_UCLAMP
+  } key_family_e;
+
+  int unsigned group_cases_sent;
+
+  function automatic member_spec_t spec(input opcode_e op, input logic size64, input logic half,
+                                        input logic [63:0] operand);
+    return '{op: op, size64: size64, half: half, operand: operand};
+  endfunction
+
+  function automatic key_family_e key_of(input member_spec_t member);
+    case (member.op)
+      OP_ADD: return KEY_ADD;
+      OP_AND, OP_OR, OP_XOR: return KEY_BOOL;
+      OP_SMIN, OP_SMAX: return KEY_SCLAMP;
+      OP_UMIN, OP_UMAX: return KEY_UCLAMP;
+      default: return KEY_NONE;
+    endcase
+  endfunction
+
+  // segment number of every member, in port order
+  function automatic void segment_members(input member_spec_t members[$], output int segment[$]);
+    key_family_e seg_family;
+    logic seg_size64;
+    bit seg_narrow;
+    int current_segment;
+    segment = {};
+    current_segment = 0;
+    seg_family = KEY_NONE;
+    seg_size64 = 1'b0;
+    seg_narrow = 0;
+    foreach (members[index]) begin
+      key_family_e family;
+      bit narrow;
+      bit fits;
+      family = key_of(members[index]);
+      narrow = (members[index].op inside {OP_STORE, OP_SWAP}) && !members[index].size64;
+      if (family != KEY_NONE) begin
+        if (seg_family == KEY_NONE) begin
+          fits = !(seg_narrow && (family != KEY_BOOL) && members[index].size64);
+        end else begin
+          fits = (family == seg_family)
+              && ((family == KEY_BOOL) || (members[index].size64 == seg_size64));
+        end
+      end else if (narrow) begin
+        fits = (seg_family == KEY_NONE) || (seg_family == KEY_BOOL) || !seg_size64;
+      end else begin
+        fits = 1;
+      end
+      if ((index != 0) && !fits) begin
+        current_segment++;
+        seg_family = KEY_NONE;
+        seg_size64 = 1'b0;
+        seg_narrow = 0;
+      end
+      if ((family != KEY_NONE) && (seg_family == KEY_NONE)) begin
+        seg_family = family;
+        seg_size64 = members[index].size64;
+      end
+      seg_narrow = seg_narrow || narrow;
+      segment.push_back(current_segment);
+    end
+  endfunction
+
+  // a segment is constant when the extremes of every lane order give one result
+  function automatic bit segment_constant(input member_spec_t members[$], input int segment[$],
+                                          input int which);
+    logic [63:0] probes[6];
+    logic [63:0] results[6];
+    probes = '{64'h0, '1, 64'h8000_0000_0000_0000, 64'h7fff_ffff_ffff_ffff,
+               64'h8000_0000_8000_0000, 64'h7fff_ffff_7fff_ffff};
+    foreach (probes[probe]) begin
+      results[probe] = probes[probe];
+      foreach (members[index]) begin
+        if (segment[index] == which) begin
+          results[probe] = apply_atomic(members[index].op, members[index].size64,
+                                        members[index].half, results[probe],
+                                        members[index].operand, '0);
+        end
+      end
+    end
+    foreach (results[probe]) begin
+      if (results[probe] != results[0]) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // one group on an idle bank; members are given ports 0, 1, ... in order
+  task automatic send_group(input line_t line, input int unsigned word,
+                            input member_spec_t members[$], inout logic [63:0] value,
+                            inout bit poisoned);
+    bank_entry_t entry;
+    int segment[$];
+    logic [63:0] old;
+    bit start_poisoned;
+    if (members.size() > Ports) begin
+      fail($sformatf("directed group of %0d members on %0d ports", members.size(), Ports));
+      return;
+    end
+    segment_members(members, segment);
+    start_poisoned = poisoned;
+    entry = '0;
+    entry.is_group = 1'b1;
+    entry.line_addr = line;
+    entry.word_idx = WordIdxWidth'(word);
+    entry.port = '0;
+    foreach (members[port]) begin
+      old = value;
+      if (!poisoned) begin
+        value = apply_atomic(members[port].op, members[port].size64, members[port].half, value,
+                             members[port].operand, '0);
+      end
+      entry.member[port].valid = 1'b1;
+      entry.member[port].op = members[port].op;
+      entry.member[port].size64 = members[port].size64;
+      entry.member[port].half = members[port].half;
+      entry.member[port].tag = ReqTagWidth'(take_tag(
+          port,
+          line,
+          atomic_reply(members[port].size64, members[port].half, word, old),
+          start_poisoned ? ST_POISON : ST_OK
+      ));
+      entry.data[port*64+:64] = members[port].operand;
+      issued++;
+    end
+
+    // a poisoned word changes from the last constant segment on
+    if (start_poisoned) begin
+      for (int which = 0; which <= segment[segment.size()-1]; which++) begin
+        if (poisoned && segment_constant(members, segment, which)) begin
+          poisoned = 0;
+        end
+        if (!poisoned) begin
+          foreach (members[port]) begin
+            if (segment[port] == which) begin
+              value = apply_atomic(members[port].op, members[port].size64, members[port].half,
+                                   value, members[port].operand, '0);
+            end
+          end
+        end
+      end
+    end
+
+    groups_sent++;
+    group_cases_sent++;
+    request_queue.push_back(entry);
+    drain("directed group");
+  endtask
+
+  task automatic group_on_line(input line_t line, input member_spec_t members[$]);
+    data_t line_data;
+    logic [63:0] value;
+    bit poisoned;
+    line_data = line_value(line);
+    value = line_data[64+:64];
+    poisoned = 0;
+    send_group(line, 1, members, value, poisoned);
+    line_data[64+:64] = value;
+    current[line] = line_data;
+  endtask
+
+  task automatic group_cases();
+    line_t line;
+    line_t poison_line;
+    data_t poison_data;
+    member_spec_t members[$];
+    logic [63:0] value;
+    bit poisoned;
+    opcode_e families[4];
+    line = pool[0];
+    void'(make_request(0, line, OP_READ, 1));
+    drain("group warm up");
+
+    // two and three segments
+    group_on_line(line, '{spec(OP_ADD, 1, 0, 64'h1), spec(OP_AND, 1, 0, 64'hff00_ff00_ff00_ff0f)});
+    group_on_line(line, '{spec(OP_ADD, 1, 0, 64'hffff_ffff_ffff_fff0),
+                          spec(OP_SMAX, 1, 0, 64'h5), spec(OP_XOR, 0, 1, 64'h1234_5678_0000_0000)});
+
+    // a segment per member, as many as there are ports
+    families = '{OP_ADD, OP_OR, OP_SMIN, OP_UMAX};
+    members = {};
+    for (int unsigned port = 0; port < Ports; port++) begin
+      members.push_back(spec(families[port%4], (port / 4) % 2 == 0, 0,
+                             {$urandom, $urandom}));
+    end
+    group_on_line(line, members);
+
+    // every boundary position in a full group
+    for (int unsigned boundary = 1; boundary < Ports; boundary++) begin
+      members = {};
+      for (int unsigned port = 0; port < Ports; port++) begin
+        members.push_back(port < boundary ? spec(OP_ADD, 1, 0, 64'(port + 1))
+                                          : spec(OP_XOR, 1, 0, {$urandom, $urandom}));
+      end
+      group_on_line(line, members);
+    end
+
+    // a 32-bit swap between 64-bit adds splits them, beside 32-bit adds it does not
+    group_on_line(line, '{spec(OP_ADD, 1, 0, 64'h1), spec(OP_SWAP, 0, 0, 64'hffff_ffff),
+                          spec(OP_ADD, 1, 0, 64'h1)});
+    group_on_line(line, '{spec(OP_SWAP, 0, 1, 64'h5555_5555_0000_0000),
+                          spec(OP_ADD, 1, 0, 64'h8000_0000)});
+    group_on_line(line, '{spec(OP_ADD, 0, 0, 64'h7), spec(OP_SWAP, 0, 0, 64'hffff_fff0),
+                          spec(OP_ADD, 0, 0, 64'h20)});
+
+    // crossed clamp bounds make a constant that clears poison; the replies stay POISON
+    poison_line = make_line(9, DevTagBase + 'h101);
+    poison_fill[poison_line] = 1;
+    poison_data = initial_data(poison_line);
+    value = poison_data[64+:64];
+    poisoned = 1;
+    send_group(poison_line, 1, '{spec(OP_ADD, 1, 0, 64'h3), spec(OP_SMAX, 1, 0, 64'h5),
+                                 spec(OP_SMIN, 1, 0, 64'h3)}, value, poisoned);
+    if (poisoned) begin
+      fail("the model keeps the word poisoned after a constant clamp");
+    end
+    send_group(poison_line, 1, '{spec(OP_LOAD, 1, 0, 64'h0), spec(OP_ADD, 1, 0, 64'h10)}, value,
+               poisoned);
+    value = poison_data[128+:64];
+    poisoned = 1;
+    send_group(poison_line, 2, '{spec(OP_SMAX, 1, 0, 64'h9), spec(OP_SMIN, 1, 0, 64'h9)}, value,
+               poisoned);
+    send_group(poison_line, 2, '{spec(OP_LOAD, 1, 0, 64'h0)}, value, poisoned);
+
+    // without a constant the word stays poisoned
+    value = poison_data[192+:64];
+    poisoned = 1;
+    send_group(poison_line, 3, '{spec(OP_ADD, 1, 0, 64'h1), spec(OP_AND, 1, 0, 64'hff),
+                                 spec(OP_UMIN, 1, 0, 64'h1000)}, value, poisoned);
+    send_group(poison_line, 3, '{spec(OP_LOAD, 1, 0, 64'h0), spec(OP_OR, 0, 1, '1)}, value,
+               poisoned);
   endtask
 
   // corner cases reached, read from the design's decision signals; a test that names a case
@@ -1001,7 +1272,7 @@ module tb_bank;
       count_event("snoop_evict", dut.do_snoop_from_evict_s2);
       count_event("snoop_park", dut.do_snoop_park_s2);
       count_event("snoop_defer", dut.do_snoop_defer_s2);
-      count_event("group_split", dut.split_go);
+      count_event("segment_hold", dut.segment_hold);
       count_event("acquire_fetch", dut.walk_alloc_s2);
       count_event("walk_writeback", dut.walk_evict_s2 || dut.walk_flush_s2);
     end
@@ -1212,6 +1483,7 @@ module tb_bank;
     if (!$value$plusargs("atomic_percent=%d", atomic_percent)) atomic_percent = 0;
     if (!$value$plusargs("group_percent=%d", group_percent)) group_percent = 0;
     if (!$value$plusargs("hot_groups=%d", hot_groups)) hot_groups = 0;
+    if (!$value$plusargs("hot_family=%d", hot_family)) hot_family = 0;
     if (!$value$plusargs("fadd_percent=%d", fadd_percent)) fadd_percent = 0;
     maintenance = $test$plusargs("maintenance");
     range_done_seen = 0;
@@ -1260,6 +1532,12 @@ module tb_bank;
       void'(make_request(0, pool[0], OP_READ, 1));
       drain("warm up");
       hot_word(hot_groups);
+    end
+    if ($test$plusargs("group_cases")) begin
+      group_cases();
+      if (group_cases_sent == 0) begin
+        fail("no directed group was sent");
+      end
     end
     random_traffic(num_requests);
     drain("traffic");
