@@ -69,6 +69,7 @@ module tb_alu;
   logic rst_n;
 
   logic s5_valid;
+  logic s5_continue;
   alu_kind_e s5_kind;
   key_t s5_word_key;
   word_t s5_word;
@@ -105,6 +106,7 @@ module tb_alu;
       .clk(clk),
       .rst_n(rst_n),
       .s5_valid(s5_valid),
+      .s5_continue(s5_continue),
       .s5_kind(s5_kind),
       .s5_word_key(s5_word_key),
       .s5_word(s5_word),
@@ -148,6 +150,11 @@ module tb_alu;
   int unsigned forwarded_ops;
   int unsigned poison_ops;
   int unsigned constant_poison_ops;
+  // a later segment of a group follows a map on its word in the cycle before, and its start
+  // value comes from the alu's own result, so the word and poison presented are noise
+  int unsigned continued_ops;
+  int previous_map_key;
+  bit continue_next;
   int unsigned cas_hits;
   int unsigned cas_misses;
   int unsigned fadd_checked;
@@ -435,6 +442,7 @@ module tb_alu;
 
   task automatic idle_inputs();
     s5_valid = 1'b0;
+    s5_continue = 1'b0;
     s5_kind = ALU_MAP;
     s5_word_key = '0;
     s5_word = '0;
@@ -472,6 +480,12 @@ module tb_alu;
     bit constant;
     for (int idx = 0; idx < count; idx++) members.push_back(random_member(segment));
     drive_common(key, expected);
+    if (continue_next) begin
+      s5_continue = 1'b1;
+      s5_word = {$urandom, $urandom};
+      s5_poison = 1'($urandom);
+      continued_ops++;
+    end
     s5_kind = ALU_MAP;
     expected.kind = ALU_MAP;
     composed = op_map(segment, members[0]);
@@ -650,12 +664,15 @@ module tb_alu;
     int key;
     int pick;
     none = empty_expect();
+    previous_map_key = -1;
     for (int op_idx = 0; op_idx < ops; op_idx++) begin
       expected = none;
       key = pick_key(span);
       pick = $urandom_range(99);
+      continue_next = 0;
       if (key < 0 || pick < 5) begin
         // idle cycle
+        previous_map_key = -1;
       end else begin
         if (cycle - last_touch[key] > 2 && $urandom_range(99) < poison_percent) begin
           truth_poison[key] = 1'b1;
@@ -685,8 +702,13 @@ module tb_alu;
           step(store);
           issue_fadd(key, vector, half, expected);
         end else begin
+          continue_next = (key == previous_map_key) && ($urandom_range(1) != 0);
           issue_segment(key, segment_e'($urandom_range(7)), 1 + $urandom_range(Inputs - 1),
                         expected);
+          previous_map_key = key;
+        end
+        if (expected.kind != ALU_MAP) begin
+          previous_map_key = -1;
         end
       end
       step(expected);
@@ -761,13 +783,14 @@ module tb_alu;
     end
     drain();
 
-    $display("RESULT checks %0d forwarded %0d poisoned %0d constant-over-poison %0d", checks,
-             forwarded_ops, poison_ops, constant_poison_ops);
+    $display("RESULT checks %0d forwarded %0d continued %0d poisoned %0d constant-over-poison %0d",
+             checks, forwarded_ops, continued_ops, poison_ops, constant_poison_ops);
     $display("RESULT cas hits %0d misses %0d fadd results %0d of %0d vectors", cas_hits,
              cas_misses, fadd_checked, vector_count);
     check(fadd_queue.size() == 0, "fadd results outstanding");
     if (errors == 0 && checks > 0 && fadd_checked >= vector_count && vector_count > 0
-        && constant_poison_ops > 0 && cas_hits > 0 && cas_misses > 0 && forwarded_ops > 0) begin
+        && constant_poison_ops > 0 && cas_hits > 0 && cas_misses > 0 && forwarded_ops > 0
+        && continued_ops > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
