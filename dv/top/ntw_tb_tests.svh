@@ -434,7 +434,8 @@
     int unsigned per_port;
     addr = class_addr(line_class, line) + 16;
     open_slot(1, addr);
-    per_port = family_mix == 0 ? window + 1500 : window / 2 + 1500;
+    // enough requests to keep every port busy through the window at one per cycle
+    per_port = window + 1500;
     for (int p = 0; p < Ports; p++) begin
       for (int i = 0; i < per_port; i++) begin
         opcode_e op;
@@ -443,6 +444,7 @@
           0: begin op = OP_ADD; operand = 64'(p + 1); end
           1: begin op = opcode_e'(OP_AND + $urandom % 3); operand = {$urandom, $urandom}; end
           2: begin op = opcode_e'(OP_SMIN + $urandom % 2); operand = 64'($urandom % 1000); end
+          3: begin op = opcode_e'(OP_UMIN + $urandom % 2); operand = 64'($urandom % 1000); end
           default: begin
             op = opcode_e'(OP_ADD + $urandom % 8);
             operand = op == OP_ADD ? 64'($urandom % 16) : {$urandom, $urandom};
@@ -475,10 +477,10 @@
 
   task automatic test_hot_word_mixed();
     real rate;
-    string names[4];
-    names = '{"add", "boolean", "clamp", "mixed families"};
+    string names[5];
+    names = '{"add", "boolean", "signed clamp", "unsigned clamp", "mixed families"};
     start_test();
-    for (int mix = 1; mix < 4; mix++) begin
+    for (int mix = 1; mix < 5; mix++) begin
       hot_word(CLASS_DEV_BIAS, mix, 4000, 4 + mix, rate);
       result($sformatf("hot word %s completions per cycle over 4000 cycles, %s build", names[mix],
                        BuildName), rate, "none stated, printed only");
