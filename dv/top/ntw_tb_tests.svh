@@ -1184,6 +1184,7 @@
     declared = -1;
     while (!$feof(file)) begin
       string text;
+      text = "";
       void'($fgets(text, file));
       if (text.len() == 0 || text == "\n" || text[0] == "/") continue;
       // the first word is the vector count
