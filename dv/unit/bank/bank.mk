@@ -66,6 +66,11 @@ BANK_ARGS_hot_line := +requests=4000 +sets=1 +tags=2 +atomic_percent=40 +write_p
   +burst_percent=90 +group_percent=10
 BANK_ARGS_hot_word := +hot_groups=2000 +requests=200 +sets=1 +tags=2 +device_percent=100 \
   +ready_percent=100 +max_delay=8
+# hot-word rates for the other families, printed only
+BANK_ARGS_hot_boolean := $(BANK_ARGS_hot_word) +hot_family=1
+BANK_ARGS_hot_sclamp := $(BANK_ARGS_hot_word) +hot_family=2
+BANK_ARGS_hot_uclamp := $(BANK_ARGS_hot_word) +hot_family=3
+BANK_ARGS_hot_mixed := $(BANK_ARGS_hot_word) +hot_family=4
 BANK_ARGS_maintenance := +requests=2000 +sets=2 +tags=12 +atomic_percent=20 +write_percent=40 \
   +maintenance +require0=acquire_fetch +require1=walk_writeback
 BANK_ARGS_maintenance_snoops := +requests=2000 +sets=1 +tags=10 +atomic_percent=20 \
