@@ -79,9 +79,9 @@ Units
      - Four single-port sub-arrays interleaved by set, SECDED per 64 bits, a
        write buffer, scrub on correct and poison marking
    * - Combining unit
-     - ``ntw_map_from_op``, ``ntw_map_compose``
+     - ``ntw_map_from_op``, ``ntw_map_compose``, ``ntw_map_segments``
      - Segmented Ladner-Fischer prefix over map composition, eight inputs wide
-       and three levels deep
+       and three levels deep, and the segment count used at issue
    * - Atomic ALU
      - ``ntw_atomic_alu``, ``ntw_map_apply``, ``ntw_fp32_add``
      - Applies one segment's map per cycle with forwarding, CAS in the same
@@ -156,6 +156,67 @@ same pass that allocates over it, so an update still in the ALU for that line
 is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
 issued again in order.
+
+A queue entry that meets a live MSHR on a device-bias line (DC or DD) is also
+cancelled, and it is issued again when an MSHR frees. Such an MSHR has its
+fill done and only drains replays and replies, so parking behind it would keep
+a hot word on the replay path for as long as new requests arrive. Host lines
+held in E or M still park behind their MSHR.
+
+Combining unit and atomic ALU
+=============================
+
+A group is a queue entry with at most one combinable atomic per port, all to
+one 64-bit word, in port order. It passes through ``ntw_combine`` whole. The
+combining unit divides it into segments by key (family and lane mode, as the
+interface specification defines them), composes the maps of each segment in a
+segmented Ladner-Fischer prefix over S1 to S3, and gives every member the
+exclusive prefix of the members before it in its segment. At S4 the carry-in
+map is composed in front of the first segment. It is the identity on a hit,
+and the MSHR chain path may supply a word map there instead.
+
+A group of S segments takes S consecutive ALU cycles, which are reserved at
+issue:
+
+* At S0, ``ntw_map_segments`` counts the segments from the members' opcodes
+  and sizes by the same boundary rule as the combining unit, and the issue
+  stage leaves the next S - 1 slots empty. Snoops, fills and replays wait for
+  those slots as well.
+* At S2, a group that hits starts its later segments. Each one takes one of
+  the empty slots from S3 on with the group's set, way and word, reads no
+  array and carries its segment number.
+* At S5, the ALU applies the segment's composed map. The first segment starts
+  from the word as read and forwarded. Segment k starts from the ALU's own
+  result register, which holds what segment k - 1 left one cycle earlier.
+* At S6, each member's reply is its prefix applied to the value at the start
+  of its own segment, and the members of segment k are answered at S7 of the
+  slot that applied segment k.
+
+A replayed group is read from the replay buffer only at S1, so at S0 it
+reserves one ALU cycle per member, which is never fewer than its segments.
+The slots it does not need stay empty.
+
+A group of one family has one segment and takes one slot, so a hot word
+sustains one group per cycle. The next group on the word takes its start
+value from the S6 line write through the S5 forwarding path. The only logic in
+the loop from the ALU result back to its input is one map apply and the
+forwarding multiplexers, and a multi-segment group adds no second apply to
+that cycle.
+
+CAS is a compare and select in the same loop. FADD runs in the separate FP32
+adder, and later operations on its word wait at S0 until the sum is close
+enough to be forwarded.
+
+Poison
+------
+
+A segment leaves a poisoned word poisoned and unchanged, unless its composed
+map is constant over the whole word (for example a clamp whose bounds meet, a
+64-bit STORE or SWAP, or Boolean maps that force every bit). A constant
+segment writes its value and clears the poison, and the segments after it
+apply to that value as usual. The poison seen by the first segment is kept
+for the whole group, so every reply of a group that started on a poisoned word
+is POISON.
 
 Builds
 ======

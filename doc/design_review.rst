@@ -55,7 +55,9 @@ or fail only in a narrower case.
        STORE or SWAP joins only Boolean and 32-bit segments.
      - ``top_large_groups``, ``top_small_groups`` and the ``combine_unit``
        tests pass, and so does the two-input combining proof (``make formal-
-       combine``). MSHR chains are not built yet, so the chain half has no
+       combine``). ``bank_groups`` and ``bank_large_groups`` send ADD64,
+       SWAP32 and ADD64 in one group, and groups with every segment boundary
+       position. MSHR chains are not built yet, so the chain half has no
        test.
    * - O4
      - Eight ports ADD to a cold word. After the fill has applied the chain, a
@@ -209,4 +211,6 @@ or fail only in a narrower case.
      - ``alu_unit`` checks the constant-over-poison rule in 364 cases.
        ``top_large_poison`` and ``top_small_poison`` send a group of ADD64 and
        STORE64 to a poisoned word and a partial WRITE to a poisoned word, and
-       expect POISON for every reply.
+       expect POISON for every reply. ``bank_groups`` and ``bank_large_groups``
+       send SMAX 5 then SMIN 3 after an ADD64 to a poisoned word and expect
+       POISON replies and the value 3 afterwards.
