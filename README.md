@@ -55,9 +55,11 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   forwarding.
 * Combining unit (`ntw_combine`, `ntw_map_*`): segmented Ladner-Fischer
   prefix, eight wide, for the add and store, Boolean, signed and unsigned
-  clamp and load families, and atomic ALU (`ntw_atomic_alu`,
-  `ntw_fp32_add`) with forwarding on a hot word, CAS and round-to-nearest-even
-  FP32 add.
+  clamp and load families. A group is combined whole and split only at
+  segment boundaries, and a group of S segments takes S consecutive ALU
+  cycles reserved at issue, so a hot word of one family runs at one group per
+  cycle. Atomic ALU (`ntw_atomic_alu`, `ntw_fp32_add`) with forwarding on a
+  hot word, CAS and round-to-nearest-even FP32 add.
 * MSHR file (`ntw_mshr`, `ntw_mshr_replay`): 24 MSHRs per bank, merged misses
   and a 32-entry replay buffer with in-order parking, replay at fill priority
   and re-arm with UPGRADE or RD_OWN. The per-word chains of composed maps and
@@ -98,7 +100,7 @@ that is not yet in place, each with its reason.
 The tools are Verilator, slang, Yosys with its slang front end, SymbiYosys,
 Python 3 and, for the protocol models, Rumur (Debian package `rumur`). The FP32
 test vectors were generated with the PyPI package `softfloatpy` and are
-committed with their generators.
+committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 
 | Command | What it runs |
 |---|---|
@@ -120,7 +122,7 @@ builds unless another target is named.
 | Measurement | Target | Large | Small |
 |---|---|---|---|
 | Hot word, all ports ADD64 to one device-bias word | at least 7.5 completions per cycle | 8.00 | 4.00 (no target) |
-| Hot word, Boolean / clamp / mixed families | printed | 1.41 / 1.78 / 1.12 | 1.33 / 1.60 / 1.11 |
+| Hot word, one bank, ADD64 / Boolean / signed clamp / unsigned clamp / mixed, `make bank_large-hot_word`, `-hot_boolean`, `-hot_sclamp`, `-hot_uclamp`, `-hot_mixed` (and `bank-` for four ports) | at least 7.5 completions per cycle (eight ports) | 7.74 / 7.68 / 7.68 / 7.68 / 1.77 | 3.98 / 3.98 / 3.98 / 3.98 / 1.71 (four ports, no target) |
 | Old values and final value fit one serial order per word | every run | passes | passes |
 | Uniform random hits | at least 90% of port bandwidth | 97.5% | 91.6% |
 | Device memory reads at 100 ns, four streams | at least 90% of the AXI4 ports | 81.9% (missed) | 100% |
@@ -131,6 +133,11 @@ builds unless another target is named.
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Protocol models, `make model` | pass | both pass (342 k and 2.2 M states) | |
 | Clock, `make synth-<unit>` before placement | 320 MHz at the slow corner | every unit timed so far meets it (see `doc/implementation.rst`) | |
+
+The bank figures count from the first group issued to the last response,
+2,000 groups of one per port. The top-level Boolean, clamp and mixed figures
+(`top_large_hot_word_mixed`) have not been measured since groups are combined
+whole.
 
 Not yet measured: line and branch coverage (`make coverage` is not written),
 the whole block's synthesis and any finished layout (`make synth`, `make pnr`).
