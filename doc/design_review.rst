@@ -55,7 +55,9 @@ or fail only in a narrower case.
        STORE or SWAP joins only Boolean and 32-bit segments.
      - ``top_large_groups``, ``top_small_groups`` and the ``combine_unit``
        tests pass, and so does the two-input combining proof (``make formal-
-       combine``). For chains, ``bank_chain_pending`` keys two words of one
+       combine``). ``bank_groups`` and ``bank_large_groups`` send ADD64,
+       SWAP32 and ADD64 in one group, and groups with every segment boundary
+       position. For chains, ``bank_chain_pending`` keys two words of one
        line differently, and ``bank_chain_poison_constant`` gives a chain of
        64-bit stores the key of the ADD group that follows.
    * - O4
@@ -207,7 +209,9 @@ or fail only in a narrower case.
      - ``alu_unit`` checks the constant-over-poison rule in 364 cases.
        ``top_large_poison`` and ``top_small_poison`` send a group of ADD64 and
        STORE64 to a poisoned word and a partial WRITE to a poisoned word, and
-       expect POISON for every reply.
+       expect POISON for every reply. ``bank_groups`` and ``bank_large_groups``
+       send SMAX 5 then SMIN 3 after an ADD64 to a poisoned word and expect
+       POISON replies and the value 3 afterwards.
    * - C7
      - A snoop to a page whose host-to-device flip waits for RD_OWN grants is
        held with every bias check of a flipping page, so it is answered only

@@ -435,7 +435,8 @@
     int unsigned per_port;
     addr = class_addr(line_class, line) + 16;
     open_slot(1, addr);
-    per_port = family_mix == 0 ? window + 1500 : window / 2 + 1500;
+    // enough requests to keep every port busy through the window at one per cycle
+    per_port = window + 1500;
     for (int p = 0; p < Ports; p++) begin
       for (int i = 0; i < per_port; i++) begin
         opcode_e op;
@@ -444,6 +445,7 @@
           0: begin op = OP_ADD; operand = 64'(p + 1); end
           1: begin op = opcode_e'(OP_AND + $urandom % 3); operand = {$urandom, $urandom}; end
           2: begin op = opcode_e'(OP_SMIN + $urandom % 2); operand = 64'($urandom % 1000); end
+          3: begin op = opcode_e'(OP_UMIN + $urandom % 2); operand = 64'($urandom % 1000); end
           default: begin
             op = opcode_e'(OP_ADD + $urandom % 8);
             operand = op == OP_ADD ? 64'($urandom % 16) : {$urandom, $urandom};
@@ -476,10 +478,10 @@
 
   task automatic test_hot_word_mixed();
     real rate;
-    string names[4];
-    names = '{"add", "boolean", "clamp", "mixed families"};
+    string names[5];
+    names = '{"add", "boolean", "signed clamp", "unsigned clamp", "mixed families"};
     start_test();
-    for (int mix = 1; mix < 4; mix++) begin
+    for (int mix = 1; mix < 5; mix++) begin
       hot_word(CLASS_DEV_BIAS, mix, 4000, 4 + mix, rate);
       result($sformatf("hot word %s completions per cycle over 4000 cycles, %s build", names[mix],
                        BuildName), rate, "none stated, printed only");
@@ -1176,6 +1178,7 @@
   task automatic test_fadd();
     int file;
     int count;
+    int declared;
     logic [31:0] x;
     logic [31:0] v;
     logic [31:0] sum;
@@ -1183,14 +1186,21 @@
     logic [31:0] running;
     start_test();
     running = 32'h3F80_0000;
-    file = $fopen("dv/tests/cases/fadd_vectors.txt", "r");
-    check(file != 0, "cannot open dv/tests/cases/fadd_vectors.txt");
+    file = $fopen("dv/tests/cases/fp32_add_vectors.txt", "r");
+    check(file != 0, "cannot open dv/tests/cases/fp32_add_vectors.txt");
     if (file == 0) return;
     count = 0;
+    declared = -1;
     while (!$feof(file)) begin
       string text;
+      text = "";
       void'($fgets(text, file));
-      if (text.len() == 0 || text[0] == "#") continue;
+      if (text.len() == 0 || text == "\n" || text[0] == "/") continue;
+      // the first word is the vector count
+      if (declared < 0) begin
+        check($sscanf(text, "%h", declared) == 1, {"unparsed fp32 vector count: ", text});
+        continue;
+      end
       check($sscanf(text, "%h %h %h", x, v, sum) == 3, {"unparsed fp32 vector line: ", text});
       fadd_table[{x, v}] = sum;
       if (count == chain.size() && x == running) begin
@@ -1200,6 +1210,7 @@
       count++;
     end
     $fclose(file);
+    check(count == declared, $sformatf("%0d fp32 vectors read, %0d declared", count, declared));
     check(count > 100 && chain.size() >= 32, $sformatf("only %0d fp32 vectors and a chain of %0d read",
                                                        count, chain.size()));
     for (int c = 0; c < 3; c++) begin
