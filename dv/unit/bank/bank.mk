@@ -57,3 +57,11 @@ BANK_ARGS_maintenance_snoops := +requests=2000 +sets=1 +tags=10 +atomic_percent=
 BANK_ARGS_fadd := +requests=2000 +sets=2 +tags=4 +atomic_percent=40 +fadd_percent=50
 BANK_ARGS_fadd_snoops := +requests=2000 +sets=1 +tags=6 +atomic_percent=40 +fadd_percent=50 \
   +snoop_permille=60 +burst_percent=60 +write_percent=30 +device_percent=0
+
+# single-fault checks; the hot word rate is the requirement's 7.5 completions per cycle on
+# eight ports, taken per port for the four ports of this build
+BANK_ARGS_hot_word += +hot_min_rate=3.75
+BANK_ARGS_fill_faults := +requests=500 +sets=2 +tags=12 +fill_faults
+BANK_ARGS_data_ue := +requests=500 +sets=2 +tags=12 +data_ue
+BANK_ARGS_invalidate_update := +requests=1500 +sets=2 +tags=12 +write_percent=40 +atomic_percent=20 \
+  +invalidate_update

@@ -555,7 +555,7 @@ module tb_bank;
            rsp.status,
            entry.status
            ));
-    end else if (rsp.data != entry.expected) begin
+    end else if ((entry.status != ST_POISON) && (rsp.data != entry.expected)) begin
       fail($sformatf(
            "port %0d tag %0d line %h: reply data differs from the model", port, tag, entry.line));
       for (int unsigned word = 0; word < WordsPerLine; word++) begin
@@ -608,8 +608,8 @@ module tb_bank;
         mem_bank_rd <= '{
             index: mem_reads[job].index,
             data: load_backing(mem_reads[job].line),
-            poison: 1'b0,
-            error: 1'b0
+            poison: read_fault(mem_reads[job].line, FaultPoison),
+            error: read_fault(mem_reads[job].line, FaultError)
         };
         mem_reads.delete(job);
         break;
@@ -970,6 +970,12 @@ module tb_bank;
     $display("RESULT hot word, %0d ports: %0d completions in %0d cycles, %0.2f per cycle", Ports,
              completed - start_completed, cycle - start_cycle,
              real'(completed - start_completed) / real'(cycle - start_cycle));
+    if (hot_min_rate > 0.0) begin
+      checks++;
+      if (real'(completed - start_completed) / real'(cycle - start_cycle) < hot_min_rate) begin
+        fail($sformatf("hot word below %0.2f completions per cycle", hot_min_rate));
+      end
+    end
   endtask
 
   // corner cases reached, read from the design's decision signals; a test that names a case
@@ -1043,6 +1049,7 @@ module tb_bank;
     ctrl_bank_range.end_line = '1;
     ctrl_bank_range.invalidate = invalidate;
     ctrl_bank_range_valid = 1'b1;
+    operations_open++;
     while (!bank_ctrl_range_ready) @(negedge clk);
     @(negedge clk);
     ctrl_bank_range_valid = 1'b0;
@@ -1070,6 +1077,7 @@ module tb_bank;
       end
       bias_bank_op = '{op: LOP_INVALIDATE, line_addr: line};
       bias_bank_op_valid = 1'b1;
+      operations_open++;
       while (!bank_bias_op_ready) @(negedge clk);
       @(negedge clk);
       bias_bank_op_valid = 1'b0;
@@ -1107,6 +1115,7 @@ module tb_bank;
     longint unsigned start;
     bias_bank_op = '{op: op, line_addr: line};
     bias_bank_op_valid = 1'b1;
+    operations_open++;
     while (!bank_bias_op_ready) @(negedge clk);
     @(negedge clk);
     bias_bank_op_valid = 1'b0;
@@ -1132,9 +1141,13 @@ module tb_bank;
   always @(posedge clk) begin
     if (rst_n && bank_ctrl_range_done) begin
       range_done_seen = 1;
+      operations_open--;
+      operations_done++;
     end
     if (rst_n && bank_bias_op_done_valid) begin
-      line_done_seen  = 1;
+      line_done_seen = 1;
+      operations_open--;
+      operations_done++;
       line_done_owned = bank_bias_op_done_owned;
     end
   end
@@ -1214,6 +1227,12 @@ module tb_bank;
     if (!$value$plusargs("hot_groups=%d", hot_groups)) hot_groups = 0;
     if (!$value$plusargs("fadd_percent=%d", fadd_percent)) fadd_percent = 0;
     maintenance = $test$plusargs("maintenance");
+    fill_faults = $test$plusargs("fill_faults");
+    data_ue = $test$plusargs("data_ue");
+    invalidate_update = $test$plusargs("invalidate_update");
+    if (!$value$plusargs("hot_min_rate=%f", hot_min_rate)) hot_min_rate = 0.0;
+    operations_open = 0;
+    operations_done = 0;
     range_done_seen = 0;
     line_done_seen = 0;
     bias_bank_op_valid = 1'b0;
@@ -1273,6 +1292,16 @@ module tb_bank;
       drain("traffic after flush");
       range_walk(1);
     end
+    if (fill_faults) begin
+      fill_fault_reads();
+    end
+    if (data_ue) begin
+      data_error_reads();
+    end
+    if (invalidate_update) begin
+      line_invalidates();
+      update_invalidated();
+    end
     final_readback();
 
     report_events();
@@ -1285,6 +1314,157 @@ module tb_bank;
       $fatal(1, "%0d errors", errors);
     end
     $finish;
+  end
+
+  // single-fault checks: faults injected on device reads and into the data array, and host
+  // updates after a device-to-host invalidate
+  localparam int unsigned FaultPoison = 0;
+  localparam int unsigned FaultError = 1;
+  localparam int unsigned FaultSet = 150;
+  localparam int unsigned UeSet = 200;
+  localparam int unsigned UeWord = 3;
+
+  bit fill_faults;
+  bit data_ue;
+  bit invalidate_update;
+  real hot_min_rate;
+  logic [1:0] read_faults[line_t];
+
+  function automatic logic read_fault(input line_t line, input int unsigned kind);
+    return read_faults.exists(line) && read_faults[line][kind];
+  endfunction
+
+  // the index-th device-bias line of device memory in a set that the pool does not use
+  function automatic line_t fresh_device_line(input int unsigned set, input int unsigned index);
+    int unsigned found;
+    found = 0;
+    for (int unsigned tag = DevTagBase; tag < DevTagLimit; tag++) begin
+      line_t line;
+      line = make_line(set, tag);
+      if (is_devmem(line) && page_device_bias(line[LineAddrWidth-1-:PageAddrWidth])) begin
+        if (found == index) begin
+          return line;
+        end
+        found++;
+      end
+    end
+    fail("no fresh device-bias line");
+    return '0;
+  endfunction
+
+  function automatic bit directed_request(input line_t line, input opcode_e op, input data_t data,
+                                          input data_t expected, input status_e status);
+    bank_entry_t entry;
+    if (!tag_free(0)) begin
+      return 0;
+    end
+    entry = '0;
+    entry.line_addr = line;
+    entry.port = '0;
+    entry.data = data;
+    entry.be = (op == OP_WRITE) ? '1 : '0;
+    entry.member[0].valid = 1'b1;
+    entry.member[0].op = op;
+    entry.member[0].tag = ReqTagWidth'(take_tag(0, line, expected, status));
+    request_queue.push_back(entry);
+    return 1;
+  endfunction
+
+  task automatic directed(input string phase, input line_t line, input opcode_e op,
+                          input data_t data, input data_t expected, input status_e status);
+    while (!directed_request(
+        line, op, data, expected, status
+    )) begin
+      @(negedge clk);
+    end
+    drain(phase);
+  endtask
+
+  // a fill with poison, with an error response, or with both is poisoned in every word, so
+  // reads of it answer POISON
+  task automatic fill_fault_reads();
+    for (int unsigned kind = 1; kind < 4; kind++) begin
+      line_t line;
+      line = fresh_device_line(FaultSet, kind);
+      read_faults[line] = 2'(kind);
+      directed($sformatf("fill fault %0d", kind), line, OP_READ, '0, '0, ST_POISON);
+      directed($sformatf("fill fault %0d again", kind), line, OP_READ, '0, '0, ST_POISON);
+    end
+  endtask
+
+  // flip two data bits of one word in every way of the set group of UeSet, which holds only the
+  // line under test
+  task automatic corrupt_word(input int unsigned set, input int unsigned word);
+    localparam int unsigned Ways = Cfg.num_ways;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      int unsigned addr;
+      addr = (set >> 2) * Ways + way;
+      dut.u_data_array.g_sub[0].u_ram.g_model.memory_q[addr][word*CodeWordWidth+:2] ^= 2'b11;
+      dut.u_data_array.g_sub[1].u_ram.g_model.memory_q[addr][word*CodeWordWidth+:2] ^= 2'b11;
+      dut.u_data_array.g_sub[2].u_ram.g_model.memory_q[addr][word*CodeWordWidth+:2] ^= 2'b11;
+      dut.u_data_array.g_sub[3].u_ram.g_model.memory_q[addr][word*CodeWordWidth+:2] ^= 2'b11;
+    end
+  endtask
+
+  // an uncorrectable word in a dirty line is marked poisoned, so every read answers POISON
+  // until a full write of the word replaces it
+  task automatic data_error_reads();
+    line_t line;
+    data_t value;
+    line = fresh_device_line(UeSet, 0);
+    value = random_data();
+    current[line] = value;
+    directed("dirty line", line, OP_WRITE, value, '0, ST_OK);
+    // let the array's write buffer drain
+    repeat (64) @(negedge clk);
+    corrupt_word(UeSet, UeWord);
+    directed("uncorrectable read", line, OP_READ, '0, '0, ST_POISON);
+    directed("poisoned read", line, OP_READ, '0, '0, ST_POISON);
+    value = random_data();
+    current[line] = value;
+    directed("full write", line, OP_WRITE, value, '0, ST_OK);
+    directed("read after write", line, OP_READ, '0, value, ST_OK);
+  endtask
+
+  // after a device-to-host invalidate the host may change the line in device memory, and the
+  // next read must see that value rather than a copy left in the cache
+  task automatic update_invalidated();
+    foreach (pool[index]) begin
+      line_t line;
+      data_t value;
+      line = pool[index];
+      if (is_devmem(line) && page_device_bias(line[LineAddrWidth-1-:PageAddrWidth])) begin
+        value = random_data();
+        device_memory[line] = value;
+        current[line] = value;
+      end
+    end
+  endtask
+
+  // watchdog over every outstanding request, snoop and line or range operation: a hang ends the
+  // test well inside its wall-clock limit
+  int operations_open;
+  int unsigned operations_done;
+  longint unsigned progress_cycle;
+  longint unsigned progress_mark;
+
+  always @(posedge clk) begin
+    longint unsigned mark;
+    bit waiting;
+    mark = longint'(completed) + longint'(snoops_answered) + longint'(operations_done);
+    waiting = (outstanding_total() != 0) || (request_queue.size() != 0) || snoops_open()
+        || (snoop_pending.size() != 0) || (operations_open != 0) || !bank_ctrl_sweep_done;
+    if (!rst_n || !waiting || (mark != progress_mark)) begin
+      progress_mark  <= mark;
+      progress_cycle <= cycle;
+    end else if (cycle - progress_cycle > StallLimit) begin
+      $display("ERROR at cycle %0d: watchdog, no progress for %0d cycles", cycle, StallLimit);
+      $display("  %0d requests, %0d snoops and %0d operations open",
+               outstanding_total() + request_queue.size(), snoop_pending.size(), operations_open);
+      dump_outstanding();
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
   end
 
 endmodule
