@@ -29,6 +29,11 @@ TEST_JOBS ?= 2
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS)
 
+# line, branch and cover-point coverage of rtl/ over every test, on builds of their own
+COVERAGE_JOBS ?= 2
+coverage:
+	$(PYTHON) dv/coverage/run.py --jobs $(COVERAGE_JOBS)
+
 # unit and top-level test builds add their rules here
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
@@ -37,5 +42,6 @@ clean:
 
 # deliberate one-line faults, each applied to a copy of the tree
 MUTANT_UNITS ?= all
+MUTANT_IDS ?=
 mutants:
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 4
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) --jobs 4

@@ -23,8 +23,32 @@ from run_tests import load_known_issues, load_tests  # noqa: E402
 COMMANDS = {name: (timeout, command) for name, timeout, command, _ in load_tests("")}
 
 
+# a test's binary is built before the test under a limit of its own, so that a slow build on a
+# loaded machine is not taken for a hang; a command 'BUILD && RUN' names its build
+BUILD_TARGETS = {"bank_": "make -s bank-build"}
+BUILD_TIMEOUT = 3600
+
+
+def build_command(name, command):
+    if "&&" in command:
+        return command.split("&&", 1)[0].strip()
+    for prefix, build in BUILD_TARGETS.items():
+        if name.startswith(prefix):
+            return build
+    return None
+
+
 def run_test(name, work):
     timeout, command = COMMANDS[name]
+    build = build_command(name, command)
+    if build:
+        try:
+            result = subprocess.run(build, shell=True, cwd=work, capture_output=True, text=True,
+                                    timeout=BUILD_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return "NO BUILD"
+        if result.returncode != 0:
+            return "NO BUILD"
     try:
         result = subprocess.run(command, shell=True, cwd=work, capture_output=True, text=True,
                                 timeout=timeout)
@@ -75,9 +99,19 @@ def run_row(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="all", help="comma separated units, or all")
+    parser.add_argument("--ids", default="", help="comma separated row ids; all rows if empty")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[2:] if line.strip()]
+    if args.ids:
+        ids = set(args.ids.split(","))
+        unknown = ids - {row[0] for row in rows}
+        if unknown:
+            sys.exit(f"no such rows: {', '.join(sorted(unknown))}")
+        for row in rows:
+            if row[0] not in ids:
+                print(f"NOT RUN {row[0]} {row[1]}: not selected")
+        rows = [row for row in rows if row[0] in ids]
     if args.units != "all":
         units = set(args.units.split(","))
         for row in rows:
