@@ -34,7 +34,10 @@ WRAPPER = ROOT / "dv" / "coverage" / "verilator_cov.sh"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
 TARGET = 90.0
+# coverage builds and runs are slower than the test builds, and a command that builds and runs
+# in one step has its build counted in its time
 TIMEOUT_FACTOR = 3
+BUILD_ALLOWANCE = 3600
 
 # cover checkers bound into each testbench that holds their modules, by test name
 TOP_COVER = ["dv/coverage/ntw_bank_cover.sv", "dv/coverage/ntw_devmem_cover.sv",
@@ -77,7 +80,7 @@ def run_tests(tests, jobs):
         name, timeout, command, area = test
         work = prepare(name)
         env = dict(os.environ, VERILATOR=str(WRAPPER), NTW_COVER_SOURCES=cover_sources(name))
-        timeout *= TIMEOUT_FACTOR
+        timeout = timeout * TIMEOUT_FACTOR + BUILD_ALLOWANCE
         start = time.time()
         output = ""
 
@@ -218,10 +221,11 @@ def report(merged, known):
                 excluded = True
         if excluded:
             continue
-        key = (path, line, point.get("n", ""), point.get("o", ""), point.get("h", ""))
+        # a point of the source counts once, hit when any instance in any build hits it;
+        # point numbers and hierarchy differ between builds, so they are not part of the key
+        key = (line, point.get("S", ""), point.get("o", ""))
         entry = files.setdefault(path, {"v_line": {}, "v_branch": {}})
-        # a point instantiated in several modules or builds counts once, hit by any of them
-        entry[kind][key[1:]] = entry[kind].get(key[1:], 0) + point["count"]
+        entry[kind][key] = entry[kind].get(key, 0) + point["count"]
     for rule, reason, used in rules:
         if used == 0:
             problems.append(f"exclusion {rule[0]}:{rule[1]} matches no coverage point ({reason})")
@@ -274,12 +278,14 @@ def report(merged, known):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default="")
+    parser.add_argument("--exclude", default="", help="leave out tests whose name holds this")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report-only", action="store_true",
                         help="report on the coverage files of the last run")
     args = parser.parse_args()
     known = load_known_issues()
-    tests = load_tests(args.filter)
+    tests = [test for test in load_tests(args.filter)
+             if not (args.exclude and args.exclude in test[0])]
     if not tests:
         print("no tests found")
         return 1
