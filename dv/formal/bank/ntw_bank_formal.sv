@@ -1,0 +1,377 @@
+module ntw_bank_formal
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgFormal,
+    localparam int unsigned Ports = Cfg.num_ports,
+    localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned Evicts = Cfg.evict_entries
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // queue head: a single read, write or 64-bit add from one port
+    input logic entry_valid,
+    input logic [1:0] entry_set,
+    input logic [1:0] entry_tag,
+    input logic [WordIdxWidth-1:0] entry_word,
+    input logic entry_port,
+    input logic [1:0] entry_kind,
+    input logic [ReqTagWidth-1:0] entry_tag_id,
+
+    // response lanes
+    input logic [Ports-1:0] port_bank_rsp_ready,
+
+    // host
+    input logic host_bank_req_ready,
+    input logic host_bank_rsp_valid,
+    input host_id_t host_rsp_id,
+    input logic host_rsp_exclusive,
+    input logic host_rsp_modified,
+    input logic host_bank_snp_valid,
+    input snoop_op_e snoop_op,
+    input logic snoop_id,
+    input logic [1:0] snoop_set,
+    input logic [1:0] snoop_tag,
+    input logic host_bank_snp_rsp_ready,
+
+    // device memory and bias tracker
+    input logic mem_bank_rd_ready,
+    input logic mem_bank_rd_valid,
+    input logic [MshrIdWidth-1:0] mem_rd_index,
+    input logic mem_bank_wr_ready,
+    input logic mem_bank_wr_rsp_valid,
+    input logic [MshrIdWidth-1:0] mem_wr_index,
+    input logic bias_bank_req_ready,
+    input logic bias_bank_rsp_valid,
+    input logic [MshrIdWidth-1:0] bias_rsp_index
+);
+
+  // lines: two set bits and two tag bits; tags 2 and 3 are device memory
+  function automatic logic [LineAddrWidth-1:0] line_at(input logic [1:0] set,
+                                                       input logic [1:0] tag);
+    return LineAddrWidth'({tag, 6'b0, set});
+  endfunction
+
+  localparam logic [LineAddrWidth-1:0] DevmemBase = LineAddrWidth'(1 << 9);
+  localparam logic [LineAddrWidth-1:0] DevmemLimit = LineAddrWidth'(1 << 10);
+
+  // each device memory page keeps one bias for the whole run
+  (* anyconst *) logic [1:0] page_device;
+
+  // dut
+  logic bank_ctrl_sweep_done;
+  logic router_bank_valid;
+  bank_entry_t router_bank_entry;
+  logic bank_router_pop;
+  logic [Ports-1:0] bank_port_rsp_valid;
+  lane_rsp_t [Ports-1:0] bank_port_rsp;
+  logic bank_host_req_valid;
+  host_req_t bank_host_req;
+  host_rsp_t host_bank_rsp;
+  logic bank_host_snp_ready;
+  host_snp_t host_bank_snp;
+  logic bank_host_snp_rsp_valid;
+  host_snp_rsp_t bank_host_snp_rsp;
+  logic bank_mem_rd_valid;
+  mem_rd_req_t bank_mem_rd;
+  mem_rd_rsp_t mem_bank_rd;
+  logic bank_mem_wr_valid;
+  mem_wr_req_t bank_mem_wr;
+  mem_wr_rsp_t mem_bank_wr_rsp;
+  logic bank_bias_req_valid;
+  bias_req_t bank_bias_req;
+  bias_rsp_t bias_bank_rsp;
+  logic bank_bias_op_ready;
+  logic bank_bias_op_done_valid;
+  logic bank_bias_op_done_owned;
+  logic bank_ctrl_range_ready;
+  logic bank_ctrl_range_done;
+  bank_events_t bank_ctrl_events;
+  logic bank_ctrl_err_valid;
+  err_rec_t bank_ctrl_err;
+
+  ntw_bank #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .top_bank_id('0),
+      .bank_ctrl_sweep_done(bank_ctrl_sweep_done),
+      .ctrl_bank_devmem_base(DevmemBase),
+      .ctrl_bank_devmem_limit(DevmemLimit),
+      .router_bank_valid(router_bank_valid),
+      .router_bank_entry(router_bank_entry),
+      .bank_router_pop(bank_router_pop),
+      .bank_port_rsp_valid(bank_port_rsp_valid),
+      .port_bank_rsp_ready(port_bank_rsp_ready),
+      .bank_port_rsp(bank_port_rsp),
+      .bank_host_req_valid(bank_host_req_valid),
+      .host_bank_req_ready(host_bank_req_ready),
+      .bank_host_req(bank_host_req),
+      .host_bank_rsp_valid(host_bank_rsp_valid),
+      .host_bank_rsp(host_bank_rsp),
+      .host_bank_snp_valid(host_bank_snp_valid),
+      .bank_host_snp_ready(bank_host_snp_ready),
+      .host_bank_snp(host_bank_snp),
+      .bank_host_snp_rsp_valid(bank_host_snp_rsp_valid),
+      .host_bank_snp_rsp_ready(host_bank_snp_rsp_ready),
+      .bank_host_snp_rsp(bank_host_snp_rsp),
+      .bank_mem_rd_valid(bank_mem_rd_valid),
+      .mem_bank_rd_ready(mem_bank_rd_ready),
+      .bank_mem_rd(bank_mem_rd),
+      .mem_bank_rd_valid(mem_bank_rd_valid),
+      .mem_bank_rd(mem_bank_rd),
+      .bank_mem_wr_valid(bank_mem_wr_valid),
+      .mem_bank_wr_ready(mem_bank_wr_ready),
+      .bank_mem_wr(bank_mem_wr),
+      .mem_bank_wr_rsp_valid(mem_bank_wr_rsp_valid),
+      .mem_bank_wr_rsp(mem_bank_wr_rsp),
+      .bank_bias_req_valid(bank_bias_req_valid),
+      .bias_bank_req_ready(bias_bank_req_ready),
+      .bank_bias_req(bank_bias_req),
+      .bias_bank_rsp_valid(bias_bank_rsp_valid),
+      .bias_bank_rsp(bias_bank_rsp),
+      .bias_bank_op_valid(1'b0),
+      .bank_bias_op_ready(bank_bias_op_ready),
+      .bias_bank_op('0),
+      .bank_bias_op_done_valid(bank_bias_op_done_valid),
+      .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .ctrl_bank_range_valid(1'b0),
+      .bank_ctrl_range_ready(bank_ctrl_range_ready),
+      .ctrl_bank_range('0),
+      .bank_ctrl_range_done(bank_ctrl_range_done),
+      .bank_ctrl_events(bank_ctrl_events),
+      .bank_ctrl_err_valid(bank_ctrl_err_valid),
+      .bank_ctrl_err(bank_ctrl_err)
+  );
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // queue head, held until popped
+  always_comb begin
+    router_bank_entry = '0;
+    router_bank_entry.line_addr = line_at(entry_set, entry_tag);
+    router_bank_entry.word_idx = entry_word;
+    router_bank_entry.port = PortIdWidth'(entry_port);
+    router_bank_entry.member[entry_port].valid = 1'b1;
+    router_bank_entry.member[entry_port].size64 = 1'b1;
+    router_bank_entry.member[entry_port].tag = entry_tag_id;
+    unique case (entry_kind)
+      2'd0: router_bank_entry.member[entry_port].op = OP_READ;
+      2'd1: begin
+        router_bank_entry.member[entry_port].op = OP_WRITE;
+        router_bank_entry.be = '1;
+      end
+      default: router_bank_entry.member[entry_port].op = OP_ADD;
+    endcase
+  end
+
+  assign router_bank_valid = entry_valid;
+
+  logic head_held_q;
+  logic [1:0] head_set_q;
+  logic [1:0] head_tag_q;
+  logic [WordIdxWidth-1:0] head_word_q;
+  logic head_port_q;
+  logic [1:0] head_kind_q;
+  logic [ReqTagWidth-1:0] head_tag_id_q;
+
+  always_ff @(posedge clk) begin
+    head_held_q <= rst_n && entry_valid && !bank_router_pop;
+    head_set_q <= entry_set;
+    head_tag_q <= entry_tag;
+    head_word_q <= entry_word;
+    head_port_q <= entry_port;
+    head_kind_q <= entry_kind;
+    head_tag_id_q <= entry_tag_id;
+  end
+
+  always_comb begin
+    if (head_held_q) begin
+      assume (entry_valid && (entry_set == head_set_q) && (entry_tag == head_tag_q)
+              && (entry_word == head_word_q) && (entry_port == head_port_q)
+              && (entry_kind == head_kind_q) && (entry_tag_id == head_tag_id_q));
+    end
+    assume (entry_kind != 2'd3);
+  end
+
+  // host requests waiting for an answer, by id kind and index
+  localparam int unsigned Keys = 8;
+
+  function automatic logic [2:0] key_of(input host_id_t id);
+    return {id.kind, id.index[0]};
+  endfunction
+
+  logic [Keys-1:0] host_open_q;
+  host_req_op_e host_open_op_q[Keys];
+  logic [LineAddrWidth-1:0] host_open_line_q[Keys];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_open_q <= '0;
+    end else begin
+      if (host_bank_rsp_valid) begin
+        host_open_q[key_of(host_rsp_id)] <= 1'b0;
+      end
+      if (bank_host_req_valid && host_bank_req_ready) begin
+        host_open_q[key_of(bank_host_req.id)] <= 1'b1;
+        host_open_op_q[key_of(bank_host_req.id)] <= bank_host_req.op;
+        host_open_line_q[key_of(bank_host_req.id)] <= bank_host_req.line_addr;
+      end
+    end
+  end
+
+  // answers of the kinds the grant table allows, always with data
+  host_req_op_e answered_op;
+
+  assign answered_op = host_open_op_q[key_of(host_rsp_id)];
+
+  always_comb begin
+    host_bank_rsp = '0;
+    host_bank_rsp.id = host_rsp_id;
+    host_bank_rsp.has_data = 1'b1;
+    unique case (answered_op)
+      HREQ_WRITEBACK: begin
+        host_bank_rsp.op = HRSP_WB_ACK;
+        host_bank_rsp.has_data = 1'b0;
+      end
+      HREQ_RD_SHARED: host_bank_rsp.op = host_rsp_exclusive ? HRSP_GRANT_E : HRSP_GRANT_S;
+      default: host_bank_rsp.op = host_rsp_modified ? HRSP_GRANT_M : HRSP_GRANT_E;
+    endcase
+  end
+
+  always_comb begin
+    if (host_bank_rsp_valid) begin
+      assume (host_open_q[key_of(host_rsp_id)] && (host_rsp_id.bank == '0) &&
+              (host_rsp_id.index[MshrIdWidth-1:1] == '0));
+    end
+  end
+
+  // snoops: ids 0 and 1, one at a time per line, none while a request for the line is open
+  logic [1:0] snoop_open_q;
+  logic [LineAddrWidth-1:0] snoop_open_line_q[2];
+  logic snoop_held_q;
+  host_snp_t snoop_held_value_q;
+  logic snoop_line_busy;
+
+  always_comb begin
+    host_bank_snp = '0;
+    host_bank_snp.op = snoop_op;
+    host_bank_snp.id = SnoopIdWidth'(snoop_id);
+    host_bank_snp.line_addr = line_at(snoop_set, snoop_tag);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_open_q <= '0;
+      snoop_held_q <= 1'b0;
+    end else begin
+      if (bank_host_snp_rsp_valid && host_bank_snp_rsp_ready) begin
+        snoop_open_q[bank_host_snp_rsp.id[0]] <= 1'b0;
+      end
+      if (host_bank_snp_valid && bank_host_snp_ready) begin
+        snoop_open_q[snoop_id] <= 1'b1;
+        snoop_open_line_q[snoop_id] <= host_bank_snp.line_addr;
+      end
+      snoop_held_q <= host_bank_snp_valid && !bank_host_snp_ready;
+      snoop_held_value_q <= host_bank_snp;
+    end
+  end
+
+  always_comb begin
+    snoop_line_busy = 1'b0;
+    for (int unsigned id = 0; id < 2; id++) begin
+      if (snoop_open_q[id] && (snoop_open_line_q[id] == host_bank_snp.line_addr)) begin
+        snoop_line_busy = 1'b1;
+      end
+    end
+    for (int unsigned key = 0; key < Keys; key++) begin
+      if (host_open_q[key] && (host_open_line_q[key] == host_bank_snp.line_addr)) begin
+        snoop_line_busy = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (snoop_held_q) begin
+      assume (host_bank_snp_valid && (host_bank_snp == snoop_held_value_q));
+    end else if (host_bank_snp_valid) begin
+      // a snoop to a device-bias page would start a flip, which this proof leaves out
+      assume (!snoop_open_q[snoop_id] && !snoop_line_busy
+              && !(snoop_tag[1] && page_device[snoop_tag[0]]));
+    end
+  end
+
+  // device memory and bias answers go to waiting indices only, with zero data
+  logic [ Mshrs-1:0] read_open_q;
+  logic [Evicts-1:0] write_open_q;
+  logic [ Mshrs-1:0] bias_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q  <= '0;
+      write_open_q <= '0;
+      bias_open_q  <= '0;
+    end else begin
+      if (mem_bank_rd_valid) begin
+        read_open_q[mem_rd_index[0]] <= 1'b0;
+      end
+      if (bank_mem_rd_valid && mem_bank_rd_ready) begin
+        read_open_q[bank_mem_rd.index[0]] <= 1'b1;
+      end
+      if (mem_bank_wr_rsp_valid) begin
+        write_open_q[mem_wr_index[0]] <= 1'b0;
+      end
+      if (bank_mem_wr_valid && mem_bank_wr_ready) begin
+        write_open_q[bank_mem_wr.index[0]] <= 1'b1;
+      end
+      if (bias_bank_rsp_valid) begin
+        bias_open_q[bias_rsp_index[0]] <= 1'b0;
+      end
+      if (bank_bias_req_valid && bias_bank_req_ready) begin
+        bias_open_q[bank_bias_req.index[0]] <= 1'b1;
+      end
+    end
+  end
+
+  // page of a lookup: the line's tag bits sit at page bits 2 and 3
+  logic [PageAddrWidth-1:0] bias_page_q[Mshrs];
+
+  always_ff @(posedge clk) begin
+    if (bank_bias_req_valid && bias_bank_req_ready) begin
+      bias_page_q[bank_bias_req.index[0]] <= bank_bias_req.page;
+    end
+  end
+
+  assign mem_bank_rd = '{index: mem_rd_index, data: '0, poison: 1'b0, error: 1'b0};
+  assign mem_bank_wr_rsp = '{index: mem_wr_index, error: 1'b0};
+  logic [PageAddrWidth-1:0] answered_page;
+
+  assign answered_page = bias_page_q[bias_rsp_index[0]];
+  assign bias_bank_rsp = '{
+          index: bias_rsp_index,
+          device_bias: answered_page[3] && page_device[answered_page[2]]
+      };
+
+  always_comb begin
+    if (mem_bank_rd_valid) begin
+      assume (read_open_q[mem_rd_index[0]] && (mem_rd_index[MshrIdWidth-1:1] == '0));
+    end
+    if (mem_bank_wr_rsp_valid) begin
+      assume (write_open_q[mem_wr_index[0]] && (mem_wr_index[MshrIdWidth-1:1] == '0));
+    end
+    if (bias_bank_rsp_valid) begin
+      assume (bias_open_q[bias_rsp_index[0]] && (bias_rsp_index[MshrIdWidth-1:1] == '0));
+    end
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+module ntw_bank_formal_sva
+  import ntw_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [BankIdWidth-1:0] top_bank_id,
+    input logic tag_wr_valid_s2,
+    input line_state_e tag_wr_state_s2,
+    input logic [SetIdxWidth-1:0] set_s2_q,
+    input logic walk_tag_write_s2,
+    input logic [LineTagWidth-1:0] walk_tag_s2,
+    input logic [LineTagWidth-1:0] tag_s2_q,
+    // the checker reads a few fields of each bus
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic bank_host_req_valid,
+    input logic host_bank_req_ready,
+    input host_req_t bank_host_req,
+    input logic host_bank_rsp_valid,
+    input host_rsp_t host_bank_rsp,
+    input logic host_bank_snp_valid,
+    input logic bank_host_snp_ready,
+    input host_snp_t host_bank_snp,
+    input logic bank_host_snp_rsp_valid,
+    input logic host_bank_snp_rsp_ready,
+    input host_snp_rsp_t bank_host_snp_rsp
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned SnoopIds = 1 << SnoopIdWidth;
+
+  logic [LineAddrWidth-1:0] write_line_s2;
+  logic owning_write_s2;
+  logic request_fire;
+  logic snoop_fire;
+  logic snoop_rsp_fire;
+  logic grant_owned;
+  logic release_request;
+
+  assign write_line_s2 = line_of(
+      top_bank_id, set_s2_q, walk_tag_write_s2 ? walk_tag_s2 : tag_s2_q, BankBits
+  );
+  assign owning_write_s2 = tag_wr_valid_s2 && (tag_wr_state_s2 inside {LS_E, LS_M});
+  assign request_fire = bank_host_req_valid && host_bank_req_ready;
+  assign snoop_fire = host_bank_snp_valid && bank_host_snp_ready;
+  assign snoop_rsp_fire = bank_host_snp_rsp_valid && host_bank_snp_rsp_ready;
+  assign grant_owned = host_bank_rsp_valid
+      && (host_bank_rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M});
+  assign release_request = request_fire && (bank_host_req.op == HREQ_WRITEBACK)
+      && !bank_host_req.keep;
+
+`ifdef FORMAL
+  // one line, chosen freely, is followed. Requests are known by id kind and the low index
+  // bits that the configuration uses, and the proof wrapper sends snoop ids 0 and 1 only.
+  localparam int unsigned IndexBits = $clog2(
+      (Cfg.num_mshrs > Cfg.evict_entries) ? Cfg.num_mshrs : Cfg.evict_entries
+  );
+  localparam int unsigned KeyWidth = $bits(host_id_kind_e) + IndexBits;
+
+  function automatic logic [KeyWidth-1:0] key_of(input host_id_t id);
+    return {id.kind, id.index[IndexBits-1:0]};
+  endfunction
+
+  (* anyconst *) logic [LineAddrWidth-1:0] watch_line;
+  logic [(1<<KeyWidth)-1:0] watch_request_q;
+  logic [1:0] watch_snoop_q;
+  logic owned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_request_q <= '0;
+      watch_snoop_q <= '0;
+      owned_q <= 1'b0;
+    end else begin
+      if (request_fire) begin
+        watch_request_q[key_of(bank_host_req.id)] <= (bank_host_req.line_addr == watch_line) &&
+            (bank_host_req.op != HREQ_WRITEBACK);
+      end
+      if (snoop_fire) begin
+        watch_snoop_q[host_bank_snp.id[0]] <= (host_bank_snp.line_addr == watch_line);
+      end
+      if (grant_owned && watch_request_q[key_of(host_bank_rsp.id)]) begin
+        owned_q <= 1'b1;
+      end else if ((release_request && (bank_host_req.line_addr == watch_line))
+                   || (snoop_rsp_fire && watch_snoop_q[bank_host_snp_rsp.id[0]])) begin
+        owned_q <= 1'b0;
+      end
+    end
+  end
+
+  // E and M are written only while a grant of ownership for the line stands
+  always_comb begin
+    if (rst_n && owning_write_s2 && (write_line_s2 == watch_line)) begin
+      assert (owned_q);
+    end
+  end
+`else
+  // every line is followed
+  logic [LineAddrWidth-1:0] request_line[logic [$bits(host_id_t)-1:0]];
+  logic [LineAddrWidth-1:0] snoop_line[SnoopIds];
+  bit owned[logic [LineAddrWidth-1:0]];
+  logic write_owned_s2;
+
+  // associative arrays take only blocking updates
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (request_fire && (bank_host_req.op != HREQ_WRITEBACK)) begin
+        request_line[bank_host_req.id] = bank_host_req.line_addr;
+      end
+      if (snoop_fire) begin
+        snoop_line[host_bank_snp.id] = host_bank_snp.line_addr;
+      end
+      if (grant_owned && request_line.exists(host_bank_rsp.id)) begin
+        owned[request_line[host_bank_rsp.id]] = 1'b1;
+      end
+      if (release_request) begin
+        owned[bank_host_req.line_addr] = 1'b0;
+      end
+      if (snoop_rsp_fire) begin
+        owned[snoop_line[bank_host_snp_rsp.id]] = 1'b0;
+      end
+    end else begin
+      request_line.delete();
+      owned.delete();
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // sampled before the updates of the same edge, so a grant counts from the next cycle
+  always @(negedge clk) begin
+    write_owned_s2 <= owned.exists(write_line_s2) && owned[write_line_s2];
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) owning_write_s2 |-> write_owned_s2);
+`endif
+
+endmodule
+
+bind ntw_bank ntw_bank_formal_sva #(.Cfg(Cfg)) u_bank_formal_sva (.*);
