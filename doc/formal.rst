@@ -96,6 +96,35 @@ is between S0 and S2. A cover task shows that both MSHRs are allocated, that
 requests park on a live MSHR, that replays complete and re-arm, and that an
 MSHR is freed, within its depth.
 
+Bank ownership
+==============
+
+The wrapper in ``dv/formal/bank/`` drives ``ntw_bank`` with an abstract host,
+device memory and bias tracker. The queue head is a single READ, WRITE or
+64-bit ADD from either port, held until it is popped, to one of 16 lines (two
+set bits and two tag bits, the upper two tags in device memory). Data is zero
+throughout, so the data path adds no free bits. The environment keeps these
+rules:
+
+* A host answer names a request that is waiting and has a kind the grant table
+  allows: WB_ACK for WRITEBACK, GRANT_S or GRANT_E for RD_SHARED, GRANT_E or
+  GRANT_M otherwise. Grants always carry data.
+* Snoops use ids 0 and 1 and are held until taken. A snoop never names a line
+  that already has a snoop outstanding or a host request waiting, nor a line of
+  a device-bias page.
+* Device memory and bias answers name waiting indices. Each device memory page
+  keeps one bias for the whole run.
+* Line operations and range operations are not driven. Reset is applied in the
+  first cycle only.
+
+The checker ``rtl/assert/ntw_bank_formal_sva.sv`` follows one line, chosen
+freely at the start. It records which host requests are for that line and
+marks the line owned when one of them is answered GRANT_E or GRANT_M. A
+snoop response for the line or a WRITEBACK without ``keep`` clears the mark.
+The property is that every tag write of E or M to the line happens while the
+mark is set. In simulation the same property is a concurrent assertion over
+every line, bound into the bank testbench of ``formal-sva-mshr``.
+
 Results
 =======
 
@@ -156,10 +185,16 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
      - Pass, 4 s
      - ``formal-mshr``
 
+``make formal`` runs in CI. Its proofs are the router bmc task, both replay
+buffer tasks, the three MSHR tasks and the combining unit tasks, each under
+``PROOF_TIMEOUT``. The bank ownership proof (``make formal-bank``) is not part
+of ``make formal``, because it has not yet finished within a time CI can
+afford (see `Not proved`_).
+
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs three bank tests
-(``one_set``, ``snoops_one_set``, ``atomics_snoops``) with the MSHR and replay
-checkers bound. In simulation the router checker watches every accepted request
+(``one_set``, ``snoops_one_set``, ``atomics_snoops``) with the MSHR, replay
+buffer and bank ownership checkers bound. In simulation the router checker watches every accepted request
 in turn. The concurrent forms were not separately shown to fail.
 
 Every property was shown to fail once on a fault planted in a copy of the RTL
@@ -228,7 +263,13 @@ checked by simulation:
 * Snoops held in an MSHR (``ntw_mshr``), and replies still waiting in the
   combining buffer when an MSHR is freed, which the bank tracks outside the
   unit.
-* Exclusive ownership and bounded completion of queue entries and snoops
-  (``ntw_bank``). The bank elaborates with ``read_slang`` at the formal
-  configuration (11,340 cells before flattening), but no proof of it has been
-  written.
+* Exclusive ownership in ``ntw_bank`` (see `Bank ownership`_). The wrapper
+  and checker elaborate with ``read_slang``. With ``prep`` alone or with
+  ``opt``, the smt2 back end stops on a logic loop reported at the entry index
+  function of ``ntw_evict_wb`` (``index_of``). With ``opt -full``, with and
+  without ``memory_map``, model preparation had not finished after 25 minutes
+  on a machine at a load average near 45. No depth has been reached (the task
+  is set to depth 12), so the property is checked only by the concurrent
+  assertion in simulation.
+* Bounded completion of queue entries and snoops (``ntw_bank``). No proof has
+  been written.

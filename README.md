@@ -91,6 +91,7 @@ that is not yet in place, each with its reason.
 * `doc/protocol_models.rst`: the Rumur models of the host protocol and of the
   bank pipeline, and what they found.
 * `doc/formal.rst`: the SymbiYosys proofs.
+* `doc/coverage.rst`: line, branch and cover-point coverage.
 * `doc/implementation.rst`: the OpenROAD flow setup and unit timing.
 
 ## Building and testing
@@ -105,12 +106,14 @@ committed with their generators.
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
 | `make test` | Every unit and top-level test listed in `dv/**/tests.list` |
 | `make elab` | Yosys elaboration of both builds, checking for latches, loops and undriven or multiply driven nets |
-| `make mutants` | The 30 drawn one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make formal` | The SymbiYosys proofs (outside CI) |
+| `make mutants` | The 30 drawn one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANT_IDS=M03,M07` picks rows) |
+| `make coverage` | Every test of `dv/**/tests.list` on coverage builds, with line, branch and cover-point figures for `rtl/` |
+| `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
 | `make synth`, `make pnr` | The OpenROAD flow (outside CI); layout runs unit by unit, with `ntw_combine` at a reduced word width |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make mutants`,
+`make coverage` and `make formal`, and prints the time each one took.
 
 ## Measured results
 
@@ -132,5 +135,8 @@ builds unless another target is named.
 | Protocol models, `make model` | pass | both pass (342 k and 2.2 M states) | |
 | Clock, `make synth-<unit>` before placement | 320 MHz at the slow corner | every unit timed so far meets it (see `doc/implementation.rst`) | |
 
-Not yet measured: line and branch coverage (`make coverage` is not written),
-the whole block's synthesis and any finished layout (`make synth`, `make pnr`).
+Not yet measured: line and branch coverage over the whole suite (`make
+coverage` finished 4 of its 102 tests on a heavily loaded machine, all unit
+tests, at 100% of their 112 line and 182 branch points), the run time of each
+CI target, the whole block's synthesis and any finished layout (`make synth`,
+`make pnr`).
