@@ -97,3 +97,11 @@ BANK_ARGS_chain_snoop := +requests=0 +chain_case=snoop +max_delay=120 \
   +require0=chain_snoop_wait +require1=chain_join
 BANK_ARGS_chain_upgrade := +requests=0 +chain_case=upgrade +max_delay=60 \
   +require0=chain_upgrade +require1=chain_join
+
+# single-fault checks; the hot word rate is the requirement's 7.5 completions per cycle on
+# eight ports, taken per port for the four ports of this build
+BANK_ARGS_hot_word += +hot_min_rate=3.75
+BANK_ARGS_fill_faults := +requests=500 +sets=2 +tags=12 +fill_faults
+BANK_ARGS_data_ue := +requests=500 +sets=2 +tags=12 +data_ue
+BANK_ARGS_invalidate_update := +requests=1500 +sets=2 +tags=12 +write_percent=40 +atomic_percent=20 \
+  +invalidate_update
