@@ -814,6 +814,7 @@ module ntw_tb;
   int unsigned seed;
 
   `include "ntw_tb_tests.svh"
+  `include "ntw_tb_tests_chain.svh"
 
   // test selection
 

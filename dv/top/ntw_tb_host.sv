@@ -67,6 +67,8 @@ module ntw_tb_host
   snoop_op_e snoop_with_grant[line_addr_t];
   snoop_op_e snoop_on_upgrade[line_addr_t];
   bit snoop_data_seen[line_addr_t];
+  line_t snoop_data[line_addr_t];
+  bit snoop_poison[line_addr_t];
   bit writeback_keep[line_addr_t];
   host_req_op_e last_request[line_addr_t];
   host_rsp_op_e last_grant[line_addr_t];
@@ -239,6 +241,10 @@ module ntw_tb_host
       check(message.op == SRSP_I, $sformatf("host: SNP_INV of line %h answered RSP_S", out.line_addr));
     end
     snoop_data_seen[out.line_addr] = message.has_data;
+    if (message.has_data) begin
+      snoop_data[out.line_addr] = message.data;
+      snoop_poison[out.line_addr] = message.poison;
+    end
     if (message.has_data) begin
       check(out.state == DIR_E || is_device(out.line_addr) == 1'b0 && line_busy.exists(out.line_addr),
             $sformatf("host: snoop of line %h returned data, device held it %s", out.line_addr,

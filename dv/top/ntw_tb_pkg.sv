@@ -183,6 +183,156 @@ package ntw_tb_pkg;
     bit known;
   } expect_t;
 
+  // segment keys of the poison rule; a 32-bit store or swap has none of its own
+  typedef enum int {
+    KEY_NONE,
+    KEY_ADD64,
+    KEY_ADD32,
+    KEY_BOOLEAN,
+    KEY_SCLAMP64,
+    KEY_SCLAMP32,
+    KEY_UCLAMP64,
+    KEY_UCLAMP32
+  } segment_key_e;
+
+  typedef struct {
+    opcode_e op;
+    bit size64;
+    int unsigned offset;
+    word_t operand;
+  } word_op_t;
+
+  function automatic word_op_t word_op_of(input req_t request);
+    /*verilator no_inline_task*/
+    word_op_t entry;
+    entry.op = request.op;
+    entry.size64 = request.size64;
+    entry.offset = request.addr[2:0];
+    entry.operand = operand_of(request);
+    return entry;
+  endfunction
+
+  function automatic segment_key_e key_of(input word_op_t entry);
+    /*verilator no_inline_task*/
+    unique case (entry.op)
+      OP_ADD: return entry.size64 ? KEY_ADD64 : KEY_ADD32;
+      OP_AND, OP_OR, OP_XOR: return KEY_BOOLEAN;
+      OP_SMIN, OP_SMAX: return entry.size64 ? KEY_SCLAMP64 : KEY_SCLAMP32;
+      OP_UMIN, OP_UMAX: return entry.size64 ? KEY_UCLAMP64 : KEY_UCLAMP32;
+      default: return KEY_NONE;
+    endcase
+  endfunction
+
+  function automatic bit is_narrow_store(input word_op_t entry);
+    /*verilator no_inline_task*/
+    return !entry.size64 && entry.op inside {OP_STORE, OP_SWAP};
+  endfunction
+
+  // whether a member fits a segment with this key, or with no key yet and a 32-bit store in it
+  function automatic bit fits_segment(input word_op_t entry, input segment_key_e key,
+                                      input bit has_narrow_store);
+    /*verilator no_inline_task*/
+    segment_key_e own;
+    own = key_of(entry);
+    if (is_narrow_store(entry)) return key inside {KEY_NONE, KEY_BOOLEAN, KEY_ADD32, KEY_SCLAMP32,
+                                                   KEY_UCLAMP32};
+    if (own == KEY_NONE) return 1'b1;
+    if (key == KEY_NONE) return !has_narrow_store || own inside {KEY_BOOLEAN, KEY_ADD32,
+                                                               KEY_SCLAMP32, KEY_UCLAMP32};
+    return own == key;
+  endfunction
+
+  function automatic word_t run_ops(input word_op_t ops[$], input word_t start);
+    word_t value;
+    word_t next;
+    word_t old_value;
+    value = start;
+    foreach (ops[i]) begin
+      void'(atomic_word(ops[i].op, ops[i].size64, ops[i].offset, value, ops[i].operand, '0, next,
+                        old_value));
+      value = next;
+    end
+    return value;
+  endfunction
+
+  // a composed map is constant when two probes that differ in every lane and bit it keys on
+  // give one result: add maps are x + a, boolean maps act per bit and clamps are monotone
+  function automatic bit segment_constant(input word_op_t ops[$], input segment_key_e key);
+    word_t low;
+    word_t high;
+    unique case (key)
+      KEY_ADD64: begin low = 64'd0; high = 64'd1; end
+      KEY_ADD32: begin low = 64'd0; high = 64'h0000_0001_0000_0001; end
+      KEY_SCLAMP64: begin low = 64'h8000_0000_0000_0000; high = 64'h7FFF_FFFF_FFFF_FFFF; end
+      KEY_SCLAMP32: begin low = 64'h8000_0000_8000_0000; high = 64'h7FFF_FFFF_7FFF_FFFF; end
+      default: begin low = 64'd0; high = '1; end
+    endcase
+    foreach (ops[i]) if (ops[i].op inside {OP_CAS, OP_FADD}) return 1'b0;
+    return run_ops(ops, low) == run_ops(ops, high);
+  endfunction
+
+  function automatic bit single_is_constant(input req_t request);
+    word_op_t ops[$];
+    if (!is_combinable_op(request.op)) return 1'b0;
+    ops.push_back(word_op_of(request));
+    return segment_constant(ops, key_of(ops[0]));
+  endfunction
+
+  // a group or chain on a poisoned word, in its order: the value from the last constant
+  // segment on, or cleared = 0 when no segment is constant and the word keeps its poison
+  function automatic word_t poisoned_group_value(input word_op_t ops[$], input word_t old_word,
+                                                 output bit cleared, output int unsigned segments);
+    word_op_t current[$];
+    segment_key_e key;
+    bit narrow;
+    int last_constant_start;
+    int start;
+    cleared = 1'b0;
+    segments = 0;
+    last_constant_start = -1;
+    start = 0;
+    key = KEY_NONE;
+    narrow = 1'b0;
+    for (int i = 0; i <= ops.size(); i++) begin
+      bit close;
+      close = i == ops.size() || !fits_segment(ops[i], key, narrow);
+      if (close && current.size() != 0) begin
+        segments++;
+        if (segment_constant(current, key)) last_constant_start = start;
+        current.delete();
+        key = KEY_NONE;
+        narrow = 1'b0;
+        start = i;
+      end
+      if (i < ops.size()) begin
+        current.push_back(ops[i]);
+        if (key == KEY_NONE) key = key_of(ops[i]);
+        if (is_narrow_store(ops[i])) narrow = 1'b1;
+      end
+    end
+    if (last_constant_start < 0) return old_word;
+    cleared = 1'b1;
+    begin
+      word_op_t tail[$];
+      for (int i = last_constant_start; i < ops.size(); i++) tail.push_back(ops[i]);
+      return run_ops(tail, old_word);
+    end
+  endfunction
+
+  // snoop response data against the line the model expects at the snoop's point
+  function automatic bit snoop_line_matches(input line_t seen, input line_t expected,
+                                            input string what);
+    if (seen !== expected) begin
+      for (int w = 0; w < WordsPerLine; w++) begin
+        if (seen[64*w+:64] !== expected[64*w+:64]) begin
+          $display("  word %0d seen %h expected %h", w, seen[64*w+:64], expected[64*w+:64]);
+        end
+      end
+    end
+    check(seen === expected, $sformatf("%s: snoop response data differs from the model", what));
+    return seen === expected;
+  endfunction
+
   // transaction-level reference model of the memory seen at the request ports
   class ref_model;
     line_t contents[line_addr_t];
@@ -270,9 +420,9 @@ package ntw_tb_pkg;
                                  line[WordWidth*word+:WordWidth], operand_of(request),
                                  compare_of(request), new_word, old_value);
       if (poison_bits[word]) begin
-        // a full-word store clears poison, every other atomic leaves the word as it was
+        // a single atomic whose map is constant over the word clears poison
         result.status = ST_POISON;
-        if (request.size64 && request.op inside {OP_STORE, OP_SWAP}) begin
+        if (single_is_constant(request)) begin
           line[WordWidth*word+:WordWidth] = new_word;
           poison_bits[word] = 1'b0;
           set_line(line_addr, line, poison_bits);
