@@ -55,8 +55,10 @@ or fail only in a narrower case.
        STORE or SWAP joins only Boolean and 32-bit segments.
      - ``top_large_groups``, ``top_small_groups`` and the ``combine_unit``
        tests pass, and so does the two-input combining proof (``make formal-
-       combine``). MSHR chains are not built yet, so the chain half has no
-       test.
+       combine``). MSHR chains are not built yet. ``top_large_chain_values``
+       and ``top_small_chain_values`` send ADD64, SWAP32 and ADD64, and ADD64
+       then ADD32, to cold words from several ports and pass on the replay
+       path.
    * - O4
      - Eight ports ADD to a cold word. After the fill has applied the chain, a
        group issued while replies drain joins the still-allocated MSHR and is
@@ -69,7 +71,9 @@ or fail only in a narrower case.
        replays after the fill. ``top_large_hot_cold`` and
        ``top_small_hot_cold`` (a hot word on a cold line, over 32 requests)
        pass. The pipeline model finds it as counterexample P3 (``make model``).
-       A group issued one cycle before the fill has no directed test.
+       ``top_large_chain_long`` and ``top_small_chain_long`` send 40
+       atomics per port to a cold word, and sweep a group across the cycles
+       around the fill of a device-bias line and the grant of a host line.
    * - O5
      - A miss at S2 picks dirty line V as victim while a READ of V is at S1.
        The READ misses, finds no eviction entry and reads stale device memory.

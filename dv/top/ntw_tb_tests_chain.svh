@@ -448,6 +448,10 @@
     end
     while (queued() != 0) @(posedge clk);
     wait_cycles(40);
+
+    // taken before the snoop, because the host model stores the snoop's data as memory
+    expected_line = model.read(line_addr);
+    expected_line[64*addr[5:3]+:64] = expected_word;
     if (delay < 0) begin
       u_host.snoop_with_grant[line_addr] = op;
     end else begin
@@ -461,8 +465,6 @@
     if (delay < 0) begin
       check(!u_host.snoop_with_grant.exists(line_addr), {what, ": snoop not presented with the grant"});
     end
-    expected_line = model.read(line_addr);
-    expected_line[64*addr[5:3]+:64] = expected_word;
     check(u_host.snoop_data.exists(line_addr), {what, ": snoop after the chain returned no data"});
     if (u_host.snoop_data.exists(line_addr)) begin
       void'(snoop_line_matches(u_host.snoop_data[line_addr], expected_line, what));
@@ -494,57 +496,72 @@
   endtask
 
   // page flips with a chain pending, both directions
+  // host to device with a chain waiting on a held grant; variants add an XOR to the chain
+  // and a read of another line of the page
+  task automatic flip_to_device_chain(int unsigned page, bit with_xor, bit other_line);
+    logic [AddrWidth-1:0] addr;
+    line_addr_t line_addr;
+    logic [31:0] status;
+    addr = class_addr(CLASS_HOST_BIAS, 64 * page) + 8;
+    line_addr = addr >> LineOffsetWidth;
+    open_slot(110, addr);
+    u_host.hold_line[line_addr] = 1'b1;
+    for (int p = 0; p < Ports; p++) begin
+      for (int k = 0; k < 3; k++) begin
+        send(p, make_atomic(with_xor && k == 1 ? OP_XOR : OP_ADD, 1'b1, addr, 64'(16 * p + k + 1)),
+             MODE_ORDER, 110);
+      end
+    end
+    if (other_line) send(0, make_read(addr + 64));
+    wait_cycles(40);
+    flip(addr, 1'b1, 1'b0);
+    wait_cycles(20);
+    u_host.hold_line.delete(line_addr);
+    flip_wait();
+    apb_read(12'h05C, status);
+    if (status[0]) begin
+      $display("flip of page %h with xor %0d and other line %0d still busy; host waiting on %0d requests",
+               addr, with_xor, other_line, u_host.waiting.size());
+      foreach (u_host.waiting[i]) begin
+        $display("  %s line %h due %0d", u_host.waiting[i].op.name(), u_host.waiting[i].line_addr,
+                 u_host.waiting[i].due);
+      end
+    end
+    drain();
+    close_slot(110);
+  endtask
+
+  // device to host with a chain waiting on a device memory read
+  task automatic flip_to_host_chain(int unsigned page, int unsigned delay);
+    logic [AddrWidth-1:0] addr;
+    longint unsigned requests_before;
+    addr = class_addr(CLASS_DEV_BIAS, 64 * page) + 16;
+    open_slot(111, addr);
+    for (int p = 0; p < Ports; p++) begin
+      for (int k = 0; k < 3; k++) begin
+        send(p, make_atomic(k == 1 ? OP_OR : OP_ADD, 1'b1, addr, 64'(16 * p + k + 1)), MODE_ORDER, 111);
+      end
+    end
+    wait_cycles(delay);
+    flip(addr, 1'b0, 1'b1);
+    drain();
+    close_slot(111);
+    requests_before = u_host.requests_seen;
+    send(1 % Ports, make_atomic(OP_ADD, 1'b1, addr + 64, 64'd1));
+    drain();
+    check(u_host.requests_seen == requests_before + 1,
+          "an atomic after a device-to-host flip did not ask the host for the line");
+  endtask
+
   task automatic test_chain_flip();
     start_test();
     u_host.modified_pct = 100;
     u_host.extra_delay_max = 100;
-    for (int round = 0; round < 2; round++) begin
-      logic [AddrWidth-1:0] addr;
-      line_addr_t line_addr;
-
-      // host to device, the chain waiting on a held grant
-      addr = class_addr(CLASS_HOST_BIAS, 64 * (40 + round)) + 8;
-      line_addr = addr >> LineOffsetWidth;
-      open_slot(110, addr);
-      u_host.hold_line[line_addr] = 1'b1;
-      for (int p = 0; p < Ports; p++) begin
-        for (int k = 0; k < 3; k++) begin
-          send(p, make_atomic(k == 1 ? OP_XOR : OP_ADD, 1'b1, addr, 64'(16 * p + k + 1)), MODE_ORDER,
-               110);
-        end
-      end
-      send(0, make_read(addr + 64));
-      wait_cycles(30 + 20 * round);
-      flip(addr, 1'b1, 1'b0);
-      wait_cycles(20);
-      u_host.hold_line.delete(line_addr);
-      flip_wait();
-      drain();
-      close_slot(110);
-
-      // device to host, the chain waiting on a device memory read
-      addr = class_addr(CLASS_DEV_BIAS, 64 * (40 + round)) + 16;
-      line_addr = addr >> LineOffsetWidth;
-      open_slot(111, addr);
-      for (int p = 0; p < Ports; p++) begin
-        for (int k = 0; k < 3; k++) begin
-          send(p, make_atomic(k == 1 ? OP_OR : OP_ADD, 1'b1, addr, 64'(16 * p + k + 1)), MODE_ORDER,
-               111);
-        end
-      end
-      wait_cycles(2 + 10 * round);
-      flip(addr, 1'b0, 1'b1);
-      drain();
-      close_slot(111);
-      begin
-        longint unsigned requests_before;
-        requests_before = u_host.requests_seen;
-        send(1 % Ports, make_atomic(OP_ADD, 1'b1, addr + 8, 64'd1));
-        drain();
-        check(u_host.requests_seen == requests_before + 1,
-              "an atomic after a device-to-host flip did not ask the host for the line");
-      end
-    end
+    flip_to_host_chain(40, 2);
+    flip_to_host_chain(41, 12);
+    flip_to_device_chain(42, 1'b0, 1'b0);
+    flip_to_device_chain(43, 1'b1, 1'b0);
+    flip_to_device_chain(44, 1'b0, 1'b1);
     read_back();
     minimum_checks = 40;
   endtask
@@ -559,8 +576,8 @@
 
   // more than 32 requests to one cold word, and a group just ahead of the fill
   task automatic test_chain_long();
-    longint unsigned offset_low;
-    longint unsigned offset_high;
+    longint offset_low;
+    longint offset_high;
     longint grant_low;
     longint grant_high;
     start_test();
@@ -581,8 +598,8 @@
     u_host.extra_delay_max = 0;
 
     // device-bias: the page's bias entry is cached first, so only the line misses
-    offset_low = '1;
-    offset_high = 0;
+    offset_low = 1000;
+    offset_high = -1000;
     for (int d = 0; d < 80; d++) begin
       logic [AddrWidth-1:0] page;
       logic [AddrWidth-1:0] addr;
@@ -607,8 +624,8 @@
       hold_issue = 1'b0;
       drain();
       if (read_issued.exists(line_addr)) begin
-        longint unsigned offset;
-        offset = accept_cycle[0] - read_issued[line_addr];
+        longint offset;
+        offset = longint'(accept_cycle[0]) - longint'(read_issued[line_addr]);
         if (offset < offset_low) offset_low = offset;
         if (offset > offset_high) offset_high = offset;
       end
@@ -620,7 +637,7 @@
     // host lines: the group sweeps the cycles around the grant of a held line
     grant_low = 1000;
     grant_high = -1000;
-    for (int e = 0; e < 16; e++) begin
+    for (int e = 0; e < 32; e++) begin
       logic [AddrWidth-1:0] addr;
       line_addr_t line_addr;
       addr = class_addr(e % 2 ? CLASS_HOST_BIAS : CLASS_HOST, 840 + e) + 8;
@@ -886,14 +903,14 @@
       end
       send(second, make_read(addr), MODE_PREDICT, 0, 8'hFE);
       wait_cycles(40);
+      expected_line = model.read(line_addr);
+      expected_line[63:0] = expected_word;
       u_host.snoop_on_grant_delay = 0;
       u_host.snoop_on_grant[line_addr] = op;
       u_host.snoop_data.delete(line_addr);
       u_host.hold_line.delete(line_addr);
       drain();
       wait_snoops();
-      expected_line = model.read(line_addr);
-      expected_line[63:0] = expected_word;
       check(u_host.snoop_data.exists(line_addr), {what, ": snoop returned no data"});
       if (u_host.snoop_data.exists(line_addr)) begin
         void'(snoop_line_matches(u_host.snoop_data[line_addr], expected_line, what));
