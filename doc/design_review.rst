@@ -57,8 +57,8 @@ or fail only in a narrower case.
        tests pass, and so does the two-input combining proof (``make formal-
        combine``). MSHR chains are not built yet. ``top_large_chain_values``
        and ``top_small_chain_values`` send ADD64, SWAP32 and ADD64, and ADD64
-       then ADD32, to cold words from several ports and pass on the replay
-       path.
+       then ADD32, to cold words from several ports. The small build passes
+       on the replay path, and the large build has not been run.
    * - O4
      - Eight ports ADD to a cold word. After the fill has applied the chain, a
        group issued while replies drain joins the still-allocated MSHR and is
@@ -74,6 +74,7 @@ or fail only in a narrower case.
        ``top_large_chain_long`` and ``top_small_chain_long`` send 40
        atomics per port to a cold word, and sweep a group across the cycles
        around the fill of a device-bias line and the grant of a host line.
+       The small build passes, and the large build has not been run.
    * - O5
      - A miss at S2 picks dirty line V as victim while a READ of V is at S1.
        The READ misses, finds no eviction entry and reads stale device memory.

@@ -498,7 +498,8 @@
   // page flips with a chain pending, both directions
   // host to device with a chain waiting on a held grant; variants add an XOR to the chain
   // and a read of another line of the page
-  task automatic flip_to_device_chain(int unsigned page, bit with_xor, bit other_line);
+  task automatic flip_to_device_chain(int unsigned page, bit with_xor, bit other_line,
+                                      int unsigned lead);
     logic [AddrWidth-1:0] addr;
     line_addr_t line_addr;
     logic [31:0] status;
@@ -513,7 +514,7 @@
       end
     end
     if (other_line) send(0, make_read(addr + 64));
-    wait_cycles(40);
+    wait_cycles(lead);
     flip(addr, 1'b1, 1'b0);
     wait_cycles(20);
     u_host.hold_line.delete(line_addr);
@@ -559,11 +560,21 @@
     u_host.extra_delay_max = 100;
     flip_to_host_chain(40, 2);
     flip_to_host_chain(41, 12);
-    flip_to_device_chain(42, 1'b0, 1'b0);
-    flip_to_device_chain(43, 1'b1, 1'b0);
-    flip_to_device_chain(44, 1'b0, 1'b1);
+    flip_to_device_chain(42, 1'b0, 1'b0, 40);
+    flip_to_device_chain(43, 1'b1, 1'b0, 40);
+    flip_to_device_chain(44, 1'b0, 1'b1, 40);
     read_back();
     minimum_checks = 40;
+  endtask
+
+  // both variants at once, as the first operation after reset
+  task automatic test_chain_flip_mixed();
+    start_test();
+    u_host.modified_pct = 100;
+    u_host.extra_delay_max = 100;
+    flip_to_device_chain(40, 1'b1, 1'b1, 30);
+    read_back();
+    minimum_checks = 20;
   endtask
 
   // lets every port with a queued request present it in the same cycle, then holds again
@@ -1217,6 +1228,15 @@
     if (test_name == "chain_selftest") begin
       test_matched = 1'b1;
       test_chain_selftest();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "chain_flip_mixed") begin
+      test_matched = 1'b1;
+      test_chain_flip_mixed();
       test_done = 1'b1;
     end
   end
