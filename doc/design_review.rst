@@ -59,7 +59,9 @@ or fail only in a narrower case.
        SWAP32 and ADD64 in one group, and groups with every segment boundary
        position. For chains, ``bank_chain_pending`` keys two words of one
        line differently, and ``bank_chain_poison_constant`` gives a chain of
-       64-bit stores the key of the ADD group that follows.
+       64-bit stores the key of the ADD group that follows ``top_large_chain_values``
+       and ``top_small_chain_values`` send ADD64, SWAP32 and ADD64, and ADD64
+       then ADD32, to cold words from several ports.
    * - O4
      - Eight ports ADD to a cold word. After the fill has applied the chain, a
        group issued while replies drain joins the still-allocated MSHR and is
@@ -71,7 +73,10 @@ or fail only in a narrower case.
      - ``bank_chain_over_buffer`` (48 requests to one cold word) passes.
        ``bank_chain_fill_race`` streams groups at cold lines to reach a group
        at S2 in the cycle the fill pass issues. The pipeline model finds the
-       case as counterexample P3 (``make model``).
+       case as counterexample P3 (``make model``). ``top_large_chain_long`` and
+       ``top_small_chain_long`` send 40 atomics per port to a cold word, and
+       sweep a group across the cycles around the fill of a device-bias line
+       and the grant of a host line.
    * - O5
      - A miss at S2 picks dirty line V as victim while a READ of V is at S1.
        The READ misses, finds no eviction entry and reads stale device memory.

@@ -837,6 +837,7 @@ module ntw_tb;
 
   `include "ntw_tb_tests.svh"
   `include "ntw_tb_tests_maint.svh"
+  `include "ntw_tb_tests_chain.svh"
 
   // test selection
 
