@@ -59,8 +59,8 @@ or fail only in a narrower case.
        SWAP32 and ADD64 in one group, and groups with every segment boundary
        position. For chains, ``bank_chain_pending`` keys two words of one
        line differently, and ``bank_chain_poison_constant`` gives a chain of
-       64-bit stores the key of the ADD group that follows ``top_large_chain_values``
-       and ``top_small_chain_values`` send ADD64, SWAP32 and ADD64, and ADD64
+       64-bit stores the key of the ADD group that follows.
+       ``top_large_chain_values`` and ``top_small_chain_values`` send ADD64, SWAP32 and ADD64, and ADD64
        then ADD32, to cold words from several ports.
    * - O4
      - Eight ports ADD to a cold word. After the fill has applied the chain, a
