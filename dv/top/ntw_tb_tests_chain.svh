@@ -1040,7 +1040,7 @@
                           compare_of(request), next, old_value));
         reply = '0;
         reply[8*request.addr[5:0]+:32] = old_value[31:0];
-        word_check.record(port, request, ST_OK, reply);
+        word_check.record(port, request, ST_OK, reply, longint'(step));
         current = next;
       end
       check(word_check.search(64'h0000_0005_0000_0010, current, why),

@@ -185,9 +185,6 @@ module tb_bank;
   // backing stores
   data_t host_memory  [line_t];
   data_t device_memory[line_t];
-  // lines whose fills arrive poisoned
-  bit poison_fill[line_t];
-
   function automatic data_t load_backing(input line_t line);
     if (is_devmem(line)) begin
       if (!device_memory.exists(line)) begin
