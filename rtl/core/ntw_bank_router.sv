@@ -227,6 +227,22 @@ module ntw_bank_router
     end
   end
 
+  // word of each registered request
+  //
+  // Members of a group share one word address, so each port's word is selected
+  // once by its own address instead of again in every bank slot.
+  logic [Ports-1:0][WordIdxWidth-1:0] group_word_idx;
+  logic [Ports-1:0][WordWidth-1:0] group_word;
+  logic [Ports-1:0][WordWidth/8-1:0] group_word_be;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      group_word_idx[port] = group_req_q[port].addr[LineOffsetWidth-1:3];
+      group_word[port] = group_req_q[port].data[group_word_idx[port]*WordWidth+:WordWidth];
+      group_word_be[port] = group_req_q[port].be[group_word_idx[port]*(WordWidth/8)+:(WordWidth/8)];
+    end
+  end
+
   // crossbar into the queues
   bank_entry_t [Banks-1:0][Slots-1:0] slot_entry;
 
@@ -259,10 +275,8 @@ module ntw_bank_router
     if (is_group) begin
       for (int unsigned port = 0; port < Ports; port++) begin
         if (members[port]) begin
-          entry.data[port*WordWidth+:WordWidth] =
-              group_req_q[port].data[entry.word_idx*WordWidth+:WordWidth];
-          entry.be[port*(WordWidth/8)+:(WordWidth/8)] =
-              group_req_q[port].be[entry.word_idx*(WordWidth/8)+:(WordWidth/8)];
+          entry.data[port*WordWidth+:WordWidth] = group_word[port];
+          entry.be[port*(WordWidth/8)+:(WordWidth/8)] = group_word_be[port];
         end
       end
     end else begin
