@@ -31,7 +31,11 @@ export SDC_FILE = $(NTW_ROOT)/syn/constraint.sdc
 #
 # adders are left to the flow's Kogge-Stone mapping and abc is skipped, which
 # keeps wide adders from becoming ripple chains
-export SYNTH_ARGS = -noabc
+#
+# FSM extraction is skipped because on ntw_bank it ran for nine minutes
+# without finishing. The state machines are encoded by hand, so it has nothing
+# to recode.
+export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE :=
 
 # memory macros used by the RAM wrappers

@@ -5,21 +5,45 @@ NTW_PNR_UNITS ?= ntw_combine ntw_atomic_alu
 # 40,000 cells at full width
 NTW_PNR_PARAMS_ntw_combine ?= Width 16
 
+# full-size builds, synthesized unit by unit
+#
+# A unit run is named top or top.name.value, and the build's Cfg is added to
+# its parameters. Identical instances share one run. Device memory manager 0
+# holds the bias path and managers 1 to 3 differ from each other only in a
+# constant bank offset, so manager 1 stands for all three.
+NTW_SYNTH_BUILDS ?= ntw_large ntw_small
+NTW_BLOCK_BUILDS ?= ntw_small ntw_large
+NTW_SYNTH_UNITS = ntw_bank ntw_bank_router ntw_host_agent ntw_bias_tracker \
+  ntw_devmem_port ntw_ctrl ntw_req_port
+NTW_RUNS_ntw_large = $(NTW_SYNTH_UNITS) ntw_devmem_port.ManagerId.1
+NTW_RUNS_ntw_small = $(NTW_SYNTH_UNITS)
+NTW_CFG_ntw_large = CfgLarge
+NTW_CFG_ntw_small = CfgSmall
+
+# The write-back buffer of ntw_evict_wb (data_q, 12 x 512) is a bare array, not
+# a RAM wrapper, and is inferred as a memory over the flow's 4,096-bit limit.
+# The limit is raised for the bank so that the array maps to flops.
+NTW_SYNTH_FLOW_ARGS_ntw_bank = SYNTH_MEMORY_MAX_BITS=8192
+
 NTW_NUM_CORES ?= 2
+# virtual memory limit of every flow step, in KiB
+NTW_FLOW_MEMORY ?= 14000000
 NTW_SYN_BUILD = $(BUILD)/syn
 NTW_EMPTY :=
 NTW_SPACE := $(NTW_EMPTY) $(NTW_EMPTY)
+NTW_PAREN := (
 
-# flow invocation for top $(1), parameters $(2) and flow target $(3)
+# flow invocation for top $(1), parameters $(2) and flow target $(3), with
+# an optional variant name $(4) in place of the one made from the parameters
 define ntw_flow
 test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
   || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 mkdir -p $(NTW_SYN_BUILD)/$(1)
-cd $(NTW_SYN_BUILD)/$(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+cd $(NTW_SYN_BUILD)/$(1) && ulimit -v $(NTW_FLOW_MEMORY) && TMPDIR=/tmp $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(NTW_SYN_BUILD)/$(1)) \
-  FLOW_VARIANT=$(call ntw_variant,$(2)) \
+  FLOW_VARIANT=$(or $(4),$(call ntw_variant,$(2))) \
   NTW_TOP=$(1) \
   NTW_PARAMS="$(strip $(2))" \
   NUM_CORES=$(NTW_NUM_CORES) \
@@ -27,9 +51,17 @@ cd $(NTW_SYN_BUILD)/$(1) && TMPDIR=/tmp $(MAKE) --no-print-directory \
 endef
 
 ntw_variant = $(if $(strip $(1)),$(subst :,_,$(subst $(NTW_SPACE),_,$(strip $(1)))),base)
-ntw_reports = $(NTW_SYN_BUILD)/$(1)/reports/asap7/$(1)/$(call ntw_variant,$(2))
+ntw_reports = $(NTW_SYN_BUILD)/$(1)/reports/asap7/$(1)/$(or $(3),$(call ntw_variant,$(2)))
+ntw_results = $(NTW_SYN_BUILD)/$(1)/results/asap7/$(1)/$(or $(3),$(call ntw_variant,$(2)))
 
-# summary check of top $(1), parameters $(2), stage $(3)
+# unit run stem build@run, split into its top and parameters
+ntw_stem_build = $(word 1,$(subst @, ,$(1)))
+ntw_stem_run = $(word 2,$(subst @, ,$(1)))
+ntw_stem_top = $(word 1,$(subst ., ,$(call ntw_stem_run,$(1))))
+ntw_stem_params = Cfg $(NTW_CFG_$(call ntw_stem_build,$(1))) \
+  $(wordlist 2,9,$(subst ., ,$(call ntw_stem_run,$(1))))
+
+# summary check of top $(1), parameters $(2), stage $(3), variant $(4)
 #
 # Every figure must be present and numeric, every slack at least 0 and
 # finite, and the summary complete. An unknown line fails the check too.
@@ -46,12 +78,59 @@ awk -v stage=$(3) ' \
   $$1 == "unrouted_nets" && $$2 != 0 { print "failed: unrouted nets"; bad = 1 } \
   END { for (name in need) if (!(name in seen)) { print "missing: " name; bad = 1 } \
         if (!complete) { print "summary incomplete"; bad = 1 } \
-        exit bad }' $(call ntw_reports,$(1),$(2))/ntw_$(3).rpt
+        exit bad }' $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3).rpt
 endef
 
 .PHONY: syn-ram-check
 
-synth: synth-$(NTW_SYNTH_TOP)
+synth: $(addprefix syn-build-,$(NTW_SYNTH_BUILDS))
+
+syn-build-%:
+	$(MAKE) --no-print-directory $(foreach run,$(NTW_RUNS_$*),syn-unit-$*@$(run)) \
+	  $(if $(filter $*,$(NTW_BLOCK_BUILDS)),syn-block-$*)
+	@echo "synth $*: every unit$(if $(filter $*,$(NTW_BLOCK_BUILDS)), and the whole block,) met 3.125 ns"
+
+syn-unit-%:
+	rm -f $(call ntw_reports,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))/ntw_synth.rpt
+	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),clean_synth)
+	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),$(NTW_SYNTH_FLOW_ARGS_$(call ntw_stem_top,$*)) synth)
+	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth NTW_STAGE=synth)
+	@echo "synth $*:"
+	@$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth)
+
+# the summary check alone, of a unit run (build@run) or a whole block (build)
+syn-check-%:
+	@$(if $(findstring @,$*),$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth),$(call ntw_check,$*,,synth,block))
+
+# whole block from the unit netlists
+#
+# The glue of the build (wiring and the reset synchronizer) is synthesized with
+# every unit as a black box. Its unit instances are then typed to the unit
+# netlists: parameter lists are dropped, and device memory managers after the
+# first take the ManagerId 1 netlist under its own module name.
+ntw_unit_netlist = $(call ntw_results,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1)))/1_2_yosys.v
+ntw_block_netlists = $(NTW_SYN_BUILD)/$(1)/block/glue.v \
+  $(foreach run,$(NTW_RUNS_$(1)),$(NTW_SYN_BUILD)/$(1)/block/$(subst .,_,$(run)).v)
+
+syn-block-%:
+	rm -f $(call ntw_reports,$*,,block)/ntw_synth.rpt
+	rm -rf $(NTW_SYN_BUILD)/$*/block
+	mkdir -p $(NTW_SYN_BUILD)/$*/block
+	$(call ntw_flow,$*,,clean_synth,glue)
+	$(call ntw_flow,$*,,SYNTH_BLACKBOXES="$(NTW_SYNTH_UNITS)" do-yosys-canonicalize do-yosys,glue)
+	awk '/^  ntw_[a-z_]+ #\($$/ { type = $$1; skip = 1; next } \
+	  skip && /\.ManagerId\(32.d[1-9]/ { type = type "_ManagerId_1" } \
+	  skip && /^  \) / { print "  " type " " $$2 " ("; skip = 0; next } \
+	  !skip { print }' $(call ntw_results,$*,,glue)/1_2_yosys.v > $(NTW_SYN_BUILD)/$*/block/glue.v
+	$(foreach run,$(NTW_RUNS_$*),test -f $(call ntw_unit_netlist,$*@$(run)) \
+	  || { echo "missing: netlist of $(run)"; exit 1; };)
+	$(foreach run,$(NTW_RUNS_$*),sed 's/^module $(call ntw_stem_top,$*@$(run))$(NTW_PAREN)/module $(subst .,_,$(run))$(NTW_PAREN)/' \
+	  $(call ntw_unit_netlist,$*@$(run)) > $(NTW_SYN_BUILD)/$*/block/$(subst .,_,$(run)).v;)
+	$(call ntw_flow,$*,,clean_synth,block)
+	$(call ntw_flow,$*,,SYNTH_NETLIST_FILES="$(abspath $(call ntw_block_netlists,$*))" synth,block)
+	$(call ntw_flow,$*,,run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth NTW_STAGE=synth,block)
+	@echo "synth $* whole block:"
+	@$(call ntw_check,$*,,synth,block)
 
 # Modules loaded from the library folders are not dependencies of the flow's
 # synthesis step, so every run starts from a clean result.
