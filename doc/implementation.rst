@@ -6,9 +6,11 @@ Nottoway-ACC is implemented with the stock OpenROAD flow on the ASAP7 PDK,
 taken from ``$FLOW_HOME``. One flow configuration (``syn/config.mk``) and one
 constraint file (``syn/constraint.sdc``) serve every design top. The make
 variable ``NTW_TOP`` names the top, which is either a unit of ``rtl/core`` or a
-build of ``rtl/builds``, and ``NTW_PARAMS`` can override its parameters. The
-full block is past 40,000 cells, so layout runs unit by unit, and units that are
-themselves past that size run at a reduced width.
+build of ``rtl/builds``, and ``NTW_PARAMS`` can override its parameters. A flat
+synthesis of the large build does not fit in the memory of the build machine,
+so both full-size builds are synthesized unit by unit, and identical instances
+of a unit share one netlist. Layout runs unit by unit as well, and units past
+40,000 cells run at a reduced width.
 
 Flow settings
 =============
@@ -27,8 +29,10 @@ Flow settings
    * - Defines
      - ``NTW_ASAP7_MACROS``, which maps the RAM wrappers to macros
    * - Synthesis
-     - ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``, so adders use
-       the flow's Kogge-Stone mapping
+     - ``SYNTH_ARGS = -noabc -nofsm`` and an empty ``ADDER_MAP_FILE``, so adders
+       use the flow's Kogge-Stone mapping. FSM extraction is off because it
+       ran for nine minutes on ``ntw_bank`` without finishing, and the state
+       machines are encoded by hand.
    * - Corners
      - WC (0.63 V, 100 C) for synthesis and optimization, WC and BC (0.77 V,
        25 C) for timing
@@ -141,10 +145,19 @@ Make targets
    * - Target
      - Work
    * - ``make synth``
-     - The full-size design (``ntw_large``) is synthesized and timed at both
-       corners.
+     - Both full-size builds (``ntw_large``, ``ntw_small``) are synthesized
+       unit by unit, and every unit is timed at its ports at both corners. The
+       whole block of each build in ``NTW_BLOCK_BUILDS`` is then linked from
+       the unit netlists and timed.
+   * - ``make syn-unit-<build>@<run>``
+     - One unit run of a build, such as ``syn-unit-ntw_large@ntw_bank`` or
+       ``syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``.
+   * - ``make syn-block-<build>``
+     - The whole block of a build, from unit netlists already made.
+   * - ``make syn-check-<build>@<run>``, ``make syn-check-<build>``
+     - The summary check alone, of a unit run or a whole block.
    * - ``make synth-<top>``
-     - The same for one unit or build, at full size.
+     - One unit or build synthesized flat with its default parameters.
    * - ``make pnr``
      - Every design of ``NTW_PNR_UNITS`` is taken through the flow to
        detailed routing and checked.
@@ -162,7 +175,70 @@ report folder under ``build/syn``, with the worst 20 setup paths in
 incomplete or has an unparsed line, when a slack at either corner is negative
 or no path is timed, and for ``pnr`` when a net is unrouted, the router's DRC
 report is missing or has a violation. Layout runs ``ntw_combine`` at
-``Width 16`` and ``ntw_atomic_alu`` at full size.
+``Width 16`` and ``ntw_atomic_alu`` at full size. Every flow step runs under a
+virtual memory limit of 14 GB (``NTW_FLOW_MEMORY``, in KiB) on two cores
+(``NTW_NUM_CORES``).
+
+The summary check was run on hand-made summaries to show that it fails. It
+failed on a missing summary, a negative setup slack, a slack written as
+``INF`` or ``1e+30``, a missing figure and a summary without its ``complete``
+line, and passed on a complete summary with positive slack.
+
+Hierarchical synthesis
+======================
+
+A build is split into the units below. Each unit is synthesized flat by the
+flow with the build's ``Cfg`` and timed at its ports with the port budgets of
+the constraint file, so a path that crosses a unit boundary is timed in two
+halves, each against its 30% budget. The bank number is a port of
+``ntw_bank``, and the ``PortId`` parameter of ``ntw_req_port`` is not used by
+its logic, so every bank and every request port of a build is one netlist.
+Device memory manager 0 holds the bias path. Managers 1 to 3 differ from each
+other only in a constant bank offset, so manager 1 is synthesized and stands
+for the three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances, ``ntw_large``
+     - Instances, ``ntw_small``
+   * - ``ntw_bank``
+     - 16
+     - 4
+   * - ``ntw_req_port``
+     - 8
+     - 4
+   * - ``ntw_devmem_port``, manager 0
+     - 1
+     - 1
+   * - ``ntw_devmem_port``, manager 1
+     - 3
+     - 0
+   * - ``ntw_bank_router``
+     - 1
+     - 1
+   * - ``ntw_host_agent``
+     - 1
+     - 1
+   * - ``ntw_bias_tracker``
+     - 1
+     - 1
+   * - ``ntw_ctrl``
+     - 1
+     - 1
+
+For the whole block, the glue of ``ntw_top`` (the response lane wiring and the
+reset synchronizer) is synthesized with every unit as a black box. Its unit
+instances are typed to the unit netlists, and the flow links the glue and the
+unit netlists into one flat database, which ``syn/timing.tcl`` times like a
+unit. In that netlist managers 2 and 3 carry the netlist of manager 1, and so
+its bank offset, which leaves the timing structure unchanged.
+
+The write-back buffer of ``ntw_evict_wb`` (``data_q``, 12 x 512 bits) is a
+bare array rather than a RAM wrapper. The flow infers it as a memory over its
+4,096-bit limit, so the bank runs with ``SYNTH_MEMORY_MAX_BITS = 8192`` and the
+array becomes flops.
 
 Results
 =======
@@ -175,7 +251,8 @@ Each figure below was produced by the flow's synthesis step followed by
 the worst setup slack at WC with ideal clocks and no wire load, before
 placement. Levels count the cells between the launching and capturing flop or
 port. A unit runs in the large build's configuration unless the table gives
-parameters, which were set through ``NTW_PARAMS``.
+parameters, which were set through ``NTW_PARAMS``. These runs were made with
+FSM extraction on, before ``-nofsm`` was set.
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +339,44 @@ keep one register per slot with its own write enable, so no memory is
 inferred. The router figure above predates that change and was run with
 ``SYNTH_MEMORY_MAX_BITS=16384``.
 
+Area of the router and the combining unit
+-----------------------------------------
+
+The bank queues of ``ntw_bank_router`` hold whole bank entries
+(``bank_entry_t``, 761 bits), of which 576 are data and byte enables. At 8
+entries per bank in the large build that is 97,408 bits of flops for 16 banks,
+and at 16 entries in the small build 48,704 bits for 4 banks. A queue takes up
+to two entries and gives up one per cycle, so a one-read one-write RAM would
+have to be split into two interleaved halves of 4 entries (large) or 8 entries
+(small). The large build's halves are 3,044 bits, under the size at which the
+wrappers use macros at all. As macros, the smallest one-read one-write macro
+(``fakeregfile_32x46``, 32 rows) would need 17 columns per half with 4 or 8 of
+its rows used, which is larger than the flops it replaces. The flops are
+therefore what this queue needs on this platform. The cost lies in the entry
+width, because reads and atomics carry the 576-bit payload slot although only
+writes and groups use it, and a narrower entry with the payload in a shared
+buffer is the change that would save area.
+
+The crossbar into the queues builds two entries per bank per cycle from the
+eight ports, an 8-to-32 selection of the 576-bit payload. The word of each
+group member used to be selected from its 512-bit request again in each of the
+32 bank slots of the large build, 18,432 eight-input multiplexers for the data
+and byte enables. It is now selected once per port (576 multiplexers), because
+all members of a group share one word address. The router
+figure above (small configuration) was measured before this change and before
+the queue change.
+
+``ntw_combine`` (94,703 cells, 6,607 flops, one per bank) spends most of its
+area on map compositions, at about 3,000 cells each (``ntw_map_compose``).
+It has 12 in the segmented Ladner-Fischer network (4 per level over three
+levels), which is the least a prefix over 8 members takes at depth three, and
+9 that apply the carry-in map in S4, one per member and one for the lead
+segment. The carry-in is known only in S4 (on a chained miss it is the word's
+pending map), so those 9 cannot be folded into the network. The flops are the
+S2 to S5 pipeline registers, which carry 8 maps of 134 bits and the group
+information. The storage and logic are what the function needs at this
+pipeline depth.
+
 Layout
 ------
 
@@ -298,9 +413,34 @@ stage reports, at WC with placement or global routing parasitics.
 Not run
 -------
 
-``make synth`` of the full-size design (``ntw_large``) has not been run to
-completion. It was started once and stopped during elaboration, so that the
-layout above could keep the machine. Every bank holds the full-width
-``ntw_combine`` (94,703 cells) and at least 406 macros (384 for the data array
-and 22 for the tags). ``make pnr`` of ``ntw_atomic_alu`` and the gate-level
-simulation of a routed netlist have not been run.
+No unit run of ``make synth`` has finished, so the full-size builds have no
+cell, flop or macro counts and no worst paths yet, and neither whole block has
+been timed. The runs were made one at a time on a shared machine whose load
+average stayed near 50, and the following happened to each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+   * - ``ntw_large@ntw_bank``, first run
+     - Stopped after FSM extraction had run for nine minutes, which led to
+       ``-nofsm``.
+   * - ``ntw_large@ntw_bank``, second run
+     - Refused by the flow's memory check on ``data_q`` of ``ntw_evict_wb``,
+       which led to ``SYNTH_MEMORY_MAX_BITS = 8192`` for the bank.
+   * - ``ntw_large@ntw_bank_router``
+     - Stopped in technology mapping (abc) after 28 minutes, to give the
+       bank the machine.
+   * - ``ntw_large@ntw_bank``, third run
+     - Still in technology mapping (abc) after 55 minutes, and stopped when
+       work ended.
+   * - Every other unit of both builds, and both whole blocks
+     - Not started.
+
+Every bank holds the full-width ``ntw_combine`` (94,703 cells) and at least 406
+macros (384 for the data array and 22 for the tags), so the large build has
+at least 1.5 million cells of combining logic alone. Whether OpenSTA can hold
+the linked large block within 14 GB is not known. ``make pnr`` of
+``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
+been run.
