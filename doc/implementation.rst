@@ -433,8 +433,8 @@ average stayed near 50, and the following happened to each.
      - Stopped in technology mapping (abc) after 28 minutes, to give the
        bank the machine.
    * - ``ntw_large@ntw_bank``, third run
-     - Still in technology mapping (abc) after 55 minutes, and stopped when
-       work ended.
+     - Still in technology mapping (abc) after 43 minutes, 65 minutes into
+       synthesis, and stopped when work ended.
    * - Every other unit of both builds, and both whole blocks
      - Not started.
 
