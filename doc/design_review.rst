@@ -8,7 +8,10 @@ cases through it (operations meeting on the same state, full queues, errors
 and resets in mid-operation) and recomputed its budgets. Every fault they
 could show is listed below with its fix, which the architecture and the
 interface specification already contain. Cases found after that review were
-fixed in the same way and are listed after the first fourteen.
+fixed in the same way and are listed after the first fourteen. The change to
+page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
+given only the requirements and the changed specification. Its findings are
+rows D1 to D7, which are open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -236,3 +239,67 @@ or fail only in a narrower case.
        bound. The tracker's assertions on held and forced checks are bound in
        ``mem_bias_tracker``, which passes. The message model, whose completion
        is one atomic step, passes (``make model``).
+   * - D1
+     - A host-to-device completion step holds snoop bias checks of page P. A
+       miss to another page evicts a clean E line L of P, or a range
+       invalidate drops it. The host sends SNP_INV L, which is held, and the
+       step sends RD_OWN L. A host that answers one line at a time holds that
+       grant until the snoop is answered, so neither completes.
+     - High
+     - Open. Proposed: no snoop hold may depend on the host. During the step
+       lines of P are not chosen as victims and range operations on P wait. A
+       line still lost aborts the step and releases the held snoops as host
+       bias.
+     - None yet (``review_flip_reacquire`` in the known issues).
+   * - D2
+     - The host has snoops outstanding to 64 device-bias pages. There is one
+       snoop flip context, so the last page's snoop waits for 63 page flushes,
+       at least 32,256 cycles against the bound. A snoop to a page under an
+       APB device-to-host flip waits for that whole flip the same way.
+     - Medium
+     - Open. Proposed: a queue of snooped lines served across pages ahead of
+       other line operations, one table update per page afterwards, and a
+       term for it in the bound.
+     - None yet (``snoop_during_flip_to_host`` and ``review_flip_contexts``).
+   * - D3
+     - The bound's bias lookup term assumes 24 table reads ahead of a snoop's
+       read, but the tracker's read queue has no stated limit. 63 snoops to
+       63 table words that miss put 159 reads ahead, for 1,367 cycles on the
+       large build.
+     - Medium
+     - Open. Proposed: a reserved slot or priority for snoop lookups, and the
+       term restated with the tracker's depth.
+     - None yet (``review_bias_read_depth``).
+   * - D4
+     - A host that keeps reading lines of a page flipping to device bias
+       always has one SNP_SHARED to the page between its bias check and its
+       answer, so the completion step never starts and BUSY never falls.
+     - Medium
+     - Open. Proposed: after a number of retries, hold new checks while the
+       snoops in flight drain, which needs nothing from the host.
+     - None yet (``review_flip_starvation``).
+   * - D5
+     - The main bound table counts only the snoop pass for a device-bias
+       page, while the held-snoop table counts the flush pass and the
+       dispatch from host agent to tracker to bank. With those terms the bound
+       is at least 1,307 (large) and 1,315 (small).
+     - Low
+     - Open. Proposed: count the flush pass and dispatch in the main table, or
+       state that the snoop pass performs the flush.
+     - None yet (``review_bound_terms``).
+   * - D6
+     - The small build's held-snoop table uses 153 cycles for the completion
+       row where its own rows sum to 157.
+     - Low
+     - Open: arithmetic in the specification.
+     - None needed.
+   * - D7
+     - The specification says both that the completion step acquires again
+       any line a snoop took and that it starts only when every line is
+       owned, and says that either order of two table writes of one word
+       leaves the page consistent, which is false when the host-to-device
+       write lands last.
+     - Low
+     - Open. Proposed: a later table write of a word waits for the earlier
+       one, and the text is made consistent.
+     - None yet.
