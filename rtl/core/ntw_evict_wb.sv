@@ -112,7 +112,7 @@ module ntw_evict_wb
   entry_mask_t wb_wait_q;
   entry_mask_t order_q[Entries];
   entry_info_t info_q[Entries];
-  logic [DataWidth-1:0] data_q[Entries];
+  logic [Entries-1:0][DataWidth-1:0] data_q;
 
   // allocation
   logic new_valid_s2;
