@@ -763,20 +763,30 @@
   // the fp32 chain of the test vectors, from 1.0
   task automatic load_fadd_chain(output logic [31:0] chain[$]);
     int file;
+    int unsigned count;
+    int unsigned loaded;
     logic [31:0] x;
     logic [31:0] v;
     logic [31:0] sum;
     logic [31:0] running;
     chain.delete();
     running = 32'h3F80_0000;
-    file = $fopen("dv/tests/cases/fadd_vectors.txt", "r");
-    check(file != 0, "cannot open dv/tests/cases/fadd_vectors.txt");
+    count = 0;
+    loaded = 0;
+    file = $fopen("dv/tests/cases/fp32_add_vectors.txt", "r");
+    check(file != 0, "cannot open dv/tests/cases/fp32_add_vectors.txt");
     if (file == 0) return;
     while (!$feof(file)) begin
       string text;
+      text = "";
       void'($fgets(text, file));
-      if (text.len() == 0 || text[0] == "#") continue;
+      if (text.len() < 2 || text[0] == "/") continue;
+      if (count == 0) begin
+        check($sscanf(text, "%h", count) == 1 && count != 0, {"unparsed fp32 vector count: ", text});
+        continue;
+      end
       check($sscanf(text, "%h %h %h", x, v, sum) == 3, {"unparsed fp32 vector line: ", text});
+      loaded++;
       fadd_table[{x, v}] = sum;
       if (x == running) begin
         chain.push_back(v);
@@ -784,6 +794,7 @@
       end
     end
     $fclose(file);
+    check(loaded == count, $sformatf("fp32 vectors: %0d read, %0d declared", loaded, count));
   endtask
 
   // serial atomics arriving mid-chain, and a port's own write and read behind its atomics
