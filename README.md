@@ -112,38 +112,41 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make coverage` | Every test of `dv/**/tests.list` on coverage builds, with line, branch and cover-point figures for `rtl/` |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
-| `make synth`, `make pnr` | The OpenROAD flow (outside CI); layout runs unit by unit, with `ntw_combine` at a reduced word width |
+| `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, timed at its ports, and the whole block timed from the unit netlists (outside CI) |
+| `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make mutants`,
-`make coverage` and `make formal`, and prints the time each one took.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make mutants`
+and `make formal`, and prints the time each one took. `make coverage` is left
+out of CI until a full run has been measured.
 
 ## Measured results
 
 Targets are the requirements' figures. Results are from `make test` on both
-builds unless another target is named.
+builds unless another target is named. The test that measured a figure is named
+in its row.
 
 | Measurement | Target | Large | Small |
 |---|---|---|---|
-| Hot word, all ports ADD64 to one device-bias word | at least 7.5 completions per cycle | 8.00 | 4.00 (no target) |
-| Hot word, one bank, ADD64 / Boolean / signed clamp / unsigned clamp / mixed, `make bank_large-hot_word`, `-hot_boolean`, `-hot_sclamp`, `-hot_uclamp`, `-hot_mixed` (and `bank-` for four ports) | at least 7.5 completions per cycle (eight ports) | 7.74 / 7.68 / 7.68 / 7.68 / 1.77 | 3.98 / 3.98 / 3.98 / 3.98 / 1.71 (four ports, no target) |
+| Hot word on a device-bias line, ADD64 / Boolean / signed clamp / unsigned clamp (`top_*_hot_add`, `_boolean`, `_sclamp`, `_uclamp`) | at least 7.5 completions per cycle (large) | 8.00 / 8.00 / 8.00 / 8.00 | 4.00 each (no target) |
+| The same on a host line held M (`top_*_hot_*_m`) | at least 7.5 (large) | 8.00 / 8.00 / 8.00 / 8.00 | 4.00 each (no target) |
+| Hot word, mixed families and 32-bit two-lane streams (`top_*_hot_mixed_lanes`) | printed | mixed 1.33, two-lane ADD32 8.00, two-lane mixed 1.31 | 1.28, 4.00, 1.27 |
 | Old values and final value fit one serial order per word | every run | passes | passes |
-| Uniform random hits | at least 90% of port bandwidth | 97.5% | 91.6% |
-| Device memory reads at 100 ns, four streams | at least 90% of the AXI4 ports | 81.9% (missed) | 100% |
-| Host reads at 500 ns | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
-| Device reads over a dirty cache | at least 90% | 86.8% (missed) | 100% |
-| Host reads over a dirty cache | at least 85% of 16 GB/s | 62.9% (missed) | 35.1% (no target) |
-| Snoop bound with a host-to-device flip in progress, `top_*_flip_snoop` | 1,299 cycles (large), 1,307 (small) | not measured | within 1,299 |
+| 64 atomics to one word across a miss (`top_*_chain_classes`): cold host line / host line held S / cold host-bias line / device-bias line | printed | 0.23 / 0.29 / 0.18 / 0.53 | 0.19 / 0.22 / 0.15 / 0.51 |
+| Uniform random hits (`top_*_perf_hits`) | at least 90% of port bandwidth | 97.5% | 91.6% |
+| Device memory reads at 100 ns, four streams on four managers (`top_*_perf_devmem`) | at least 90% of the AXI4 ports | 76.4% (missed) | 100% |
+| Host reads at 500 ns (`top_*_perf_host`) | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
+| Device reads over a dirty cache (`top_*_perf_dirty_device`) | at least 90% | 79.3% (missed) | 100% |
+| Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 60.7% (missed) | 35.3% (no target) |
+| Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`) | 1,299 cycles (large), 1,307 (small) | 62 | 62 |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Protocol models, `make model` | pass | both pass (342 k and 2.2 M states) | |
 | Clock, `make synth-<unit>` before placement | 320 MHz at the slow corner | every unit timed so far meets it (see `doc/implementation.rst`) | |
 
-The bank figures count from the first group issued to the last response,
-2,000 groups of one per port. The top-level Boolean, clamp and mixed figures
-(`top_large_hot_word_mixed`) have not been measured since groups are combined
-whole.
+The device memory streams were moved so that each of the four sits on its own
+AXI4 manager at every step; before that, all four shared one manager at each
+step and measured 81.9% and 86.8%.
 
 Not yet measured: line and branch coverage over the whole suite (`make
-coverage` finished 4 of its 102 tests on a heavily loaded machine, all unit
-tests, at 100% of their 112 line and 182 branch points), the run time of each
-CI target, the whole block's synthesis and any finished layout (`make synth`,
-`make pnr`).
+coverage` is written but has not finished a full run, so it is not in CI), the
+full-size synthesis of either build (`make synth` is written but has not
+finished) and any finished layout (`make pnr`).
