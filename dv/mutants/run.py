@@ -22,6 +22,9 @@ from run_tests import load_known_issues, load_tests  # noqa: E402
 
 COMMANDS = {name: (timeout, command) for name, timeout, command, _ in load_tests("")}
 
+# a test listed as a known issue fails on the product itself, so its failure kills nothing
+FAILING_ON_PRODUCT = set(load_known_issues())
+
 
 # a test's binary is built before the test under a limit of its own, so that a slow build on a
 # loaded machine is not taken for a hang; a command 'BUILD && RUN' names its build
@@ -88,12 +91,16 @@ def run_row(row):
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
     verdict = "SURVIVED"
+    skipped = [name for name in test.split("+") if name in FAILING_ON_PRODUCT]
     for name in test.split("+"):
+        if name in skipped:
+            continue
         verdict = run_test(name, work)
         if verdict != "SURVIVED":
             break
     shutil.rmtree(work, ignore_errors=True)
-    return ident, verdict, f"{unit} {file}:{index + 1} [{old}] -> [{new}] by {test}"
+    note = f" (not run, failing on the product: {', '.join(skipped)})" if skipped else ""
+    return ident, verdict, f"{unit} {file}:{index + 1} [{old}] -> [{new}] by {test}{note}"
 
 
 def main():
