@@ -346,6 +346,13 @@ module ntw_tb_host
           HRSP_GRANT_E, HRSP_GRANT_M: set_state(line_addr, DIR_E);
           default: ;
         endcase
+        // a snoop issued before this grant may meet the line after the grant, and is then
+        // answered from the granted state, with data once the line is dirty
+        if (rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M}) begin
+          foreach (snoop_out[id]) begin
+            if (snoop_out[id].line_addr == line_addr) snoop_out[id].state = DIR_E;
+          end
+        end
         if (snoop_on_grant.exists(line_addr)) begin
           snoop(line_addr, snoop_on_grant[line_addr], snoop_on_grant_delay);
           snoop_on_grant.delete(line_addr);
