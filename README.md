@@ -108,7 +108,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
 | `make test` | Every unit and top-level test listed in `dv/**/tests.list` |
 | `make elab` | Yosys elaboration of both builds, checking for latches, loops and undriven or multiply driven nets |
-| `make mutants` | The 30 drawn one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANT_IDS=M03,M07` picks rows) |
+| `make mutants` | The drawn one-line faults of `dv/mutants/mutants.tsv` (31 rows, deliberate test bugs), each on a copy of the tree (`MUTANT_IDS=M03,M07` picks rows) |
 | `make coverage` | Every test of `dv/**/tests.list` on coverage builds, with line, branch and cover-point figures for `rtl/` |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
