@@ -19,6 +19,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD_TIMEOUT = 3600
 
 
 def load_tests(pattern):
@@ -91,10 +92,12 @@ def main():
         output = ""
         try:
             if "&&" in command:
+                # the build has a limit of its own, so that a slow build on a loaded machine
+                # is not taken for a hang of the test
                 build, run = (part.strip() for part in command.split("&&", 1))
                 with lock_for(build):
                     result = subprocess.run(build, shell=True, cwd=ROOT, capture_output=True,
-                                            text=True, timeout=timeout)
+                                            text=True, timeout=BUILD_TIMEOUT)
                 output += result.stdout + result.stderr
                 if result.returncode == 0:
                     result = subprocess.run(run, shell=True, cwd=ROOT, capture_output=True,

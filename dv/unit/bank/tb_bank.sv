@@ -684,6 +684,7 @@ module tb_bank;
   bit snoop_busy[line_t];
   longint unsigned snoop_start[64];
   line_t snoop_line[64];
+  snoop_op_e snoop_kind[64];
   bit snoop_id_busy[64];
   host_snp_t snoop_pending[$];
   int unsigned snoops_sent;
@@ -785,6 +786,7 @@ module tb_bank;
         snoop_busy[line] = 1;
         snoop_id_busy[id] = 1;
         snoop_line[id] = line;
+        snoop_kind[id] = snoop.op;
         snoop_pending.push_back(snoop);
       end
     end
@@ -812,6 +814,9 @@ module tb_bank;
         line = snoop_line[id];
         if (cycle - snoop_start[id] > SnoopBound) begin
           fail($sformatf("snoop %0d answered after %0d cycles", id, cycle - snoop_start[id]));
+        end
+        if ((snoop_kind[id] == SNP_INV) && (bank_host_snp_rsp.op != SRSP_I)) begin
+          fail($sformatf("SNP_INV of line %h answered RSP_S", line));
         end
         if (bank_host_snp_rsp.has_data) begin
           store_backing(line, bank_host_snp_rsp.data);
@@ -1600,6 +1605,7 @@ module tb_bank;
     snoop_busy[line] = 1;
     snoop_id_busy[id] = 1;
     snoop_line[id] = line;
+    snoop_kind[id] = op;
     snoop_pending.push_back(snoop);
   endtask
 
