@@ -75,15 +75,6 @@ module ntw_mshr_chain
   } chain_key_t;
 
   typedef struct packed {
-    family_e family;
-    logic two_lane;
-    logic konst_hi;
-    logic konst_lo;
-    logic [WordWidth-1:0] a;
-    logic [WordWidth-1:0] b;
-  } word_map_t;
-
-  typedef struct packed {
     logic based;
     logic base_poison;
     logic [MshrIndexWidth-1:0] mshr;
@@ -128,10 +119,10 @@ module ntw_mshr_chain
   endfunction
 
   // a word map of constants takes the family of the first strict group, as a segment does
-  function automatic word_map_t rebase(input word_map_t constant_map, input family_e family,
+  function automatic map_t rebase(input map_t constant_map, input family_e family,
                                        input logic two_lane);
     localparam int unsigned Half = WordWidth / 2;
-    word_map_t rebased;
+    map_t rebased;
     logic constant_lo;
     logic constant_hi;
     logic is_signed;
@@ -407,15 +398,15 @@ module ntw_mshr_chain
   end
 
   // s4 carry-in, with the map the op ahead of it writes at s5 bypassed in
-  word_map_t carry_s4;
+  map_t carry_s4;
 
   always_comb begin
     carry_s4 = '0;
     if (append_s4_q.valid && !append_s4_q.fresh) begin
       if (append_s5_q.valid && (append_s5_q.slot == append_s4_q.slot)) begin
-        carry_s4 = word_map_t'(combine_chain_segment_map_s5);
+        carry_s4 = map_t'(combine_chain_segment_map_s5);
       end else begin
-        carry_s4 = word_map_t'(pool_map_q[append_s4_q.slot]);
+        carry_s4 = map_t'(pool_map_q[append_s4_q.slot]);
       end
     end
     chain_combine_carry_s4 = append_s4_q.rebase ? rebase(
@@ -428,10 +419,10 @@ module ntw_mshr_chain
   logic [Entries-1:0] fill_entries_s5;
 
   for (genvar word = 0; word < WordsPerLine; word++) begin : g_fill_word
-    word_map_t map;
+    map_t map;
     logic [WordWidth-1:0] result;
 
-    assign map = word_map_t'(pool_map_q[table_slot_q[fill_index_s5_q][word]]);
+    assign map = map_t'(pool_map_q[table_slot_q[fill_index_s5_q][word]]);
     assign fill_words_s5[word] = fill_s5_q && table_valid_q[fill_index_s5_q][word];
 
     ntw_map_apply #(
