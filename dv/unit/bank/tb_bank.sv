@@ -1358,6 +1358,12 @@ module tb_bank;
       if (!(is_devmem(line) && page_device_bias(line[LineAddrWidth-1-:PageAddrWidth]))) begin
         continue;
       end
+      // the line is brought in first, dirty or clean by turns, so that the invalidate meets a
+      // present line in DD or DC and a line left valid is read back stale
+      while (!make_request(0, line, (index % 2 == 0) ? OP_WRITE : OP_READ, 0)) begin
+        @(negedge clk);
+      end
+      drain("line before invalidate");
       bias_bank_op = '{op: LOP_INVALIDATE, line_addr: line};
       bias_bank_op_valid = 1'b1;
       operations_open++;
@@ -1377,6 +1383,14 @@ module tb_bank;
       if (current.exists(line) && (load_backing(line) != current[line])) begin
         fail($sformatf("line %h: device memory differs from the model after invalidate", line));
       end
+      // the host writes the line behind the cache at once; a read before any other traffic can
+      // take the line as a victim must miss and return the new value
+      current[line] = random_data();
+      device_memory[line] = current[line];
+      while (!make_request(0, line, OP_READ, 0)) begin
+        @(negedge clk);
+      end
+      drain("read after invalidate");
     end
   endtask
 
