@@ -79,9 +79,13 @@ Units
      - Four single-port sub-arrays interleaved by set, SECDED per 64 bits, a
        write buffer, scrub on correct and poison marking
    * - Combining unit
-     - ``ntw_map_from_op``, ``ntw_map_compose``, ``ntw_map_segments``
+     - ``ntw_combine``, ``ntw_map_from_op``, ``ntw_map_compose``,
+       ``ntw_map_segments``, ``ntw_map_rebase``, ``ntw_map_constant``
      - Segmented Ladner-Fischer prefix over map composition, eight inputs wide
-       and three levels deep, and the segment count used at issue
+       and three levels deep, and the segment count used at issue. The
+       boundary rule, the re-expression of a constant in a segment's family
+       and the constant-map test are single modules shared with the ALU and
+       the MSHR chains
    * - Atomic ALU
      - ``ntw_atomic_alu``, ``ntw_map_apply``, ``ntw_fp32_add``
      - Applies one segment's map per cycle with forwarding, CAS in the same
@@ -275,7 +279,8 @@ A group of S segments takes S consecutive ALU cycles, which are reserved at
 issue:
 
 * At S0, ``ntw_map_segments`` counts the segments from the members' opcodes
-  and sizes by the same boundary rule as the combining unit, and the issue
+  and sizes. The combining unit takes its boundaries from the same module at
+  S1, so the two cannot disagree. The issue
   stage leaves the next S - 1 slots empty. Snoops, fills and replays wait for
   those slots as well.
 * At S2, a group that hits starts its later segments. Each one takes one of

@@ -11,6 +11,8 @@ rtl/core/ntw_bank_queue.sv
 rtl/core/ntw_bank_router.sv
 rtl/core/ntw_map_from_op.sv
 rtl/core/ntw_map_compose.sv
+rtl/core/ntw_map_rebase.sv
+rtl/core/ntw_map_constant.sv
 rtl/core/ntw_map_apply.sv
 rtl/core/ntw_map_segments.sv
 rtl/core/ntw_combine.sv

@@ -181,6 +181,47 @@ package ntw_pkg;
 
   localparam int unsigned MapWidth = $bits(map_t);
 
+  // segments of a group split where the family or the lane mode changes
+  typedef struct packed {
+    family_e family;
+    logic two_lane;
+  } segment_key_t;
+
+  // nearest strict member of a scan, and whether a narrow constant came after it
+  typedef struct packed {
+    logic strict;
+    segment_key_t key;
+    logic narrow;
+  } segment_scan_t;
+
+  // loads, stores and swaps are not strict, so they take their segment's key
+  function automatic segment_key_t segment_key(input opcode_e op, input logic size64);
+    unique case (op)
+      OP_ADD: return '{family: FAM_ADD, two_lane: !size64};
+      OP_AND, OP_OR, OP_XOR: return '{family: FAM_BOOL, two_lane: 1'b0};
+      OP_SMIN, OP_SMAX: return '{family: FAM_SCLAMP, two_lane: !size64};
+      OP_UMIN, OP_UMAX: return '{family: FAM_UCLAMP, two_lane: !size64};
+      default: return '{family: FAM_NONE, two_lane: 1'b0};
+    endcase
+  endfunction
+
+  // a 32-bit store or swap cannot join a segment whose carries cross the lanes
+  function automatic logic segment_word_mode(input segment_key_t key);
+    return (key.family inside {FAM_ADD, FAM_SCLAMP, FAM_UCLAMP}) && !key.two_lane;
+  endfunction
+
+  function automatic segment_scan_t segment_scan_join(input segment_scan_t earlier,
+                                                      input segment_scan_t later);
+    segment_scan_t joined;
+    joined = later;
+    if (!later.strict) begin
+      joined.strict = earlier.strict;
+      joined.key = earlier.key;
+      joined.narrow = earlier.narrow || later.narrow;
+    end
+    return joined;
+  endfunction
+
   // bank input queue entry: a single request, or a group with one member per port
   typedef struct packed {
     logic valid;

@@ -1176,43 +1176,12 @@
 
   // fp32 add against precomputed sums
   task automatic test_fadd();
-    int file;
-    int count;
-    int declared;
-    logic [31:0] x;
-    logic [31:0] v;
-    logic [31:0] sum;
     logic [31:0] chain[$];
-    logic [31:0] running;
     start_test();
-    running = 32'h3F80_0000;
-    file = $fopen("dv/tests/cases/fp32_add_vectors.txt", "r");
-    check(file != 0, "cannot open dv/tests/cases/fp32_add_vectors.txt");
-    if (file == 0) return;
-    count = 0;
-    declared = -1;
-    while (!$feof(file)) begin
-      string text;
-      text = "";
-      void'($fgets(text, file));
-      if (text.len() == 0 || text == "\n" || text[0] == "/") continue;
-      // the first word is the vector count
-      if (declared < 0) begin
-        check($sscanf(text, "%h", declared) == 1, {"unparsed fp32 vector count: ", text});
-        continue;
-      end
-      check($sscanf(text, "%h %h %h", x, v, sum) == 3, {"unparsed fp32 vector line: ", text});
-      fadd_table[{x, v}] = sum;
-      if (count == chain.size() && x == running) begin
-        chain.push_back(v);
-        running = sum;
-      end
-      count++;
-    end
-    $fclose(file);
-    check(count == declared, $sformatf("%0d fp32 vectors read, %0d declared", count, declared));
-    check(count > 100 && chain.size() >= 32, $sformatf("only %0d fp32 vectors and a chain of %0d read",
-                                                       count, chain.size()));
+    load_fadd_chain(chain);
+    check(fadd_table.size() > 100 && chain.size() >= 32,
+          $sformatf("only %0d fp32 vectors and a chain of %0d read", fadd_table.size(),
+                    chain.size()));
     for (int c = 0; c < 3; c++) begin
       logic [AddrWidth-1:0] addr;
       addr = class_addr(class_e'(c), 640) + 4;

@@ -95,19 +95,8 @@ module ntw_atomic_alu
   end
 
   // s5 segment map
-  family_e s5_family;
-  logic s5_konst_hi;
-  logic s5_konst_lo;
-  logic [Width-1:0] s5_map_a;
-  logic [Width-1:0] s5_map_b;
   logic [Width-1:0] s5_map_result;
   logic s5_map_constant;
-
-  assign s5_family = family_e'(s5_map[MapBits-1-:3]);
-  assign s5_konst_hi = s5_map[2*Width+1];
-  assign s5_konst_lo = s5_map[2*Width];
-  assign s5_map_a = s5_map[2*Width-1-:Width];
-  assign s5_map_b = s5_map[Width-1:0];
 
   ntw_map_apply #(
       .Width(Width)
@@ -118,14 +107,12 @@ module ntw_atomic_alu
   );
 
   // maps that ignore the old value may clear poison
-  always_comb begin
-    unique case (s5_family)
-      FAM_ADD: s5_map_constant = s5_konst_hi && s5_konst_lo;
-      FAM_BOOL: s5_map_constant = (s5_map_a == '0);
-      FAM_SCLAMP, FAM_UCLAMP: s5_map_constant = (s5_map_a == s5_map_b);
-      default: s5_map_constant = 1'b0;
-    endcase
-  end
+  ntw_map_constant #(
+      .Width(Width)
+  ) u_segment_constant (
+      .map(s5_map),
+      .constant(s5_map_constant)
+  );
 
   // s5 compare and swap
   logic s5_cas_equal;

@@ -253,6 +253,7 @@ module ntw_bank_issue
   logic [Ports-1:0] segment_boundary_s0;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SegmentCountWidth-1:0] segment_count_s0;
+  segment_scan_t [Ports-1:0] segment_through_s0;
   logic [SegmentCountWidth-1:0] replay_members_s0;
 
   always_comb begin
@@ -270,8 +271,13 @@ module ntw_bank_issue
       .member_op(segment_op_s0),
       .member_size64(segment_size64_s0),
       .member_boundary(segment_boundary_s0),
+      .member_through(segment_through_s0),
       .segment_count(segment_count_s0)
   );
+
+  // issue needs the count alone
+  logic unused_segment_through;
+  assign unused_segment_through = ^segment_through_s0;
 
   // A replay's body is read only at s1, so a replayed group reserves one alu cycle per member,
   // which covers any number of segments it can have.

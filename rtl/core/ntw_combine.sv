@@ -41,7 +41,6 @@ module ntw_combine
     output logic [CountWidth-1:0] s5_segment_count
 );
 
-  localparam int unsigned Half = Width / 2;
   localparam int unsigned Levels = 3;
 
   typedef struct packed {
@@ -54,19 +53,8 @@ module ntw_combine
   } word_map_t;
 
   typedef struct packed {
-    family_e family;
-    logic two_lane;
-  } key_t;
-
-  typedef struct packed {
     logic strict;
-    key_t key;
-    logic narrow;
-  } scan_t;
-
-  typedef struct packed {
-    logic strict;
-    key_t key;
+    segment_key_t key;
     logic boundary;
   } forward_t;
 
@@ -78,7 +66,7 @@ module ntw_combine
   } member_info_t;
 
   typedef struct packed {
-    key_t key;
+    segment_key_t key;
     logic flexible;
   } segment_info_t;
 
@@ -95,22 +83,6 @@ module ntw_combine
     $error("ntw_combine supports 1 to 8 inputs and an even width of at least 4");
   end
 
-  function automatic logic word_mode(input key_t key);
-    return (key.family inside {FAM_ADD, FAM_SCLAMP, FAM_UCLAMP}) && !key.two_lane;
-  endfunction
-
-  // nearest strict member and the narrow constants after it
-  function automatic scan_t scan_join(input scan_t earlier, input scan_t later);
-    scan_t joined;
-    joined = later;
-    if (!later.strict) begin
-      joined.strict = earlier.strict;
-      joined.key = earlier.key;
-      joined.narrow = earlier.narrow || later.narrow;
-    end
-    return joined;
-  endfunction
-
   // loads and constants compose as boolean maps
   function automatic word_map_t compose_constants(input word_map_t first_map,
                                                   input word_map_t second_map);
@@ -123,52 +95,6 @@ module ntw_combine
       composed.b = (first_map.b & second_map.a) ^ second_map.b;
     end
     return composed;
-  endfunction
-
-  // A constant travels as a boolean map whose lanes are each all-constant or all-kept, so
-  // the top bit of each lane of a tells the two apart. This re-expresses it in another family.
-  function automatic word_map_t rebase(input word_map_t constant_map, input key_t key);
-    word_map_t rebased;
-    logic constant_lo;
-    logic constant_hi;
-    logic is_signed;
-    logic [Half-1:0] low_lo;
-    logic [Half-1:0] high_lo;
-    logic [Width-Half-1:0] low_hi;
-    logic [Width-Half-1:0] high_hi;
-    constant_lo = !constant_map.a[Half-1];
-    constant_hi = !constant_map.a[Width-1];
-    is_signed = (key.family == FAM_SCLAMP);
-    low_lo = (is_signed && key.two_lane) ? {1'b1, {(Half - 1) {1'b0}}} : '0;
-    high_lo = (is_signed && key.two_lane) ? {1'b0, {(Half - 1) {1'b1}}} : '1;
-    low_hi = is_signed ? {1'b1, {(Width - Half - 1) {1'b0}}} : '0;
-    high_hi = is_signed ? {1'b0, {(Width - Half - 1) {1'b1}}} : '1;
-    rebased = constant_map;
-    if (constant_map.family == FAM_BOOL) begin
-      unique case (key.family)
-        FAM_ADD: begin
-          rebased.family = FAM_ADD;
-          rebased.two_lane = key.two_lane;
-          rebased.konst_hi = constant_hi;
-          rebased.konst_lo = constant_lo;
-          rebased.a[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : '0;
-          rebased.a[Width-1:Half] = constant_hi ? constant_map.b[Width-1:Half] : '0;
-          rebased.b = '0;
-        end
-        FAM_SCLAMP, FAM_UCLAMP: begin
-          rebased.family = key.family;
-          rebased.two_lane = key.two_lane;
-          rebased.konst_hi = 1'b0;
-          rebased.konst_lo = 1'b0;
-          rebased.a[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : low_lo;
-          rebased.a[Width-1:Half] = constant_hi ? constant_map.b[Width-1:Half] : low_hi;
-          rebased.b[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : high_lo;
-          rebased.b[Width-1:Half] = constant_hi ? constant_map.b[Width-1:Half] : high_hi;
-        end
-        default: ;
-      endcase
-    end
-    return rebased;
   endfunction
 
   // s1 member maps
@@ -201,7 +127,7 @@ module ntw_combine
   logic [Inputs-1:0] strict_s1;
   logic [Inputs-1:0] narrow_valid_s1;
   logic [Inputs-1:0] constant_valid_s1;
-  key_t [Inputs-1:0] strict_key_s1;
+  segment_key_t [Inputs-1:0] strict_key_s1;
   word_map_t [Inputs-1:0] member_map_s1;
 
   for (genvar i = 0; i < Inputs; i++) begin : g_role
@@ -215,59 +141,27 @@ module ntw_combine
     assign member_map_s1[i] = member_valid_s1[i] ? word_map_t'(native_map_s1[i]) : IdentityMap;
   end
 
-  // s1 nearest strict member before each member
-  //
-  // every strict member of a segment has the segment's key, and after a strict member only a
-  // narrow constant under a word-mode key starts a segment, so the nearest strict member and
-  // the narrow constants since it decide each boundary.
-  scan_t [Inputs-1:0] before_s1;
-  scan_t [Inputs-1:0] through_s1;
-
-  always_comb begin
-    scan_t [Inputs-1:0] prefix;
-    scan_t [Inputs-1:0] next;
-    for (int unsigned i = 0; i < Inputs; i++) begin
-      prefix[i] = '{strict: strict_s1[i], key: strict_key_s1[i], narrow: narrow_valid_s1[i]};
-    end
-    for (int unsigned span = 1; span < Inputs; span = span * 2) begin
-      next = prefix;
-      for (int unsigned i = span; i < Inputs; i++) begin
-        next[i] = scan_join(prefix[i-span], prefix[i]);
-      end
-      prefix = next;
-    end
-    through_s1 = prefix;
-    before_s1  = '0;
-    for (int unsigned i = 1; i < Inputs; i++) begin
-      before_s1[i] = prefix[i-1];
-    end
-  end
-
-  // s1 segment boundaries
+  // s1 segment boundaries and the nearest strict member through each member
   logic [Inputs-1:0] boundary_s1;
+  segment_scan_t [Inputs-1:0] through_s1;
+  logic [CountWidth-1:0] segment_count_s1;
 
-  always_comb begin
-    logic closed;
-    for (int unsigned i = 0; i < Inputs; i++) begin
-      closed = before_s1[i].strict && word_mode(before_s1[i].key) && before_s1[i].narrow;
-      if (!member_valid_s1[i]) begin
-        boundary_s1[i] = 1'b0;
-      end else if (flexible_s1[i]) begin
-        boundary_s1[i] = narrow_s1[i] && before_s1[i].strict && word_mode(before_s1[i].key) &&
-            !before_s1[i].narrow;
-      end else if (!before_s1[i].strict || closed) begin
-        boundary_s1[i] = before_s1[i].narrow && word_mode(strict_key_s1[i]);
-      end else begin
-        boundary_s1[i] = (strict_key_s1[i] != before_s1[i].key);
-      end
-    end
-  end
+  ntw_map_segments #(
+      .Inputs(Inputs)
+  ) u_segments (
+      .member_valid(member_valid_s1),
+      .member_op(s1_op),
+      .member_size64(s1_size64),
+      .member_boundary(boundary_s1),
+      .member_through(through_s1),
+      .segment_count(segment_count_s1)
+  );
 
   // s1 segment key of each member for rebasing
   //
   // a member outside the segment of the strict member before it is in a segment with no
   // strict member yet, which the next strict member joins unless it starts a segment.
-  key_t [Inputs-1:0] rebase_key_s1;
+  segment_key_t [Inputs-1:0] rebase_key_s1;
 
   always_comb begin
     forward_t [Inputs-1:0] suffix;
@@ -285,7 +179,7 @@ module ntw_combine
     end
     for (int unsigned i = 0; i < Inputs; i++) begin
       after = (i + 1 < Inputs) ? suffix[(i+1)%Inputs] : '0;
-      if (through_s1[i].strict && !(word_mode(through_s1[i].key) && through_s1[i].narrow)) begin
+      if (through_s1[i].strict && !(segment_word_mode(through_s1[i].key) && through_s1[i].narrow)) begin
         rebase_key_s1[i] = through_s1[i].key;
       end else if (after.strict && !after.boundary) begin
         rebase_key_s1[i] = after.key;
@@ -321,7 +215,7 @@ module ntw_combine
   always_comb begin
     logic [Inputs-1:0] found;
     logic [Inputs-1:0] has_constant;
-    key_t key;
+    segment_key_t key;
     info_s1 = '0;
     for (int unsigned i = 0; i < Inputs; i++) begin
       info_s1.member[i].valid = member_valid_s1[i];
@@ -329,7 +223,7 @@ module ntw_combine
       info_s1.member[i].segment = segment_s1[i];
       info_s1.member[i].last = (i == Inputs - 1) || boundary_s1[(i+1)%Inputs];
     end
-    info_s1.count = (member_valid_s1 != '0) ? CountWidth'(segment_s1[Inputs-1]) + 1'b1 : '0;
+    info_s1.count = segment_count_s1;
 
     found = '0;
     has_constant = '0;
@@ -384,9 +278,17 @@ module ntw_combine
   // constant never joins a word-mode segment.
   for (genvar i = 0; i < Inputs; i++) begin : g_first
     if ((i % 2) == 0) begin : g_left
-      assign level_result[1][i] = strict_s1[i] ? member_map_s1[i] : rebase(
-          member_map_s1[i], rebase_key_s1[i]
+      logic [MapBits-1:0] rebased;
+
+      ntw_map_rebase #(
+          .Width(Width)
+      ) u_rebase (
+          .map(member_map_s1[i]),
+          .key(rebase_key_s1[i]),
+          .rebased(rebased)
       );
+
+      assign level_result[1][i] = strict_s1[i] ? member_map_s1[i] : word_map_t'(rebased);
       assign level_result_flag[1][i] = boundary_s1[i];
     end else begin : g_right
       localparam int unsigned Left = i - 1;
@@ -398,12 +300,28 @@ module ntw_combine
       word_map_t flexible_result;
       logic use_composed;
 
-      assign local_left = strict_s1[Left] ? member_map_s1[Left] : rebase(
-          member_map_s1[Left], strict_key_s1[i]
+      logic [MapBits-1:0] left_rebased;
+      logic [MapBits-1:0] right_rebased;
+      logic [MapBits-1:0] flexible_rebased;
+
+      ntw_map_rebase #(
+          .Width(Width)
+      ) u_left_rebase (
+          .map(member_map_s1[Left]),
+          .key(strict_key_s1[i]),
+          .rebased(left_rebased)
       );
-      assign local_right = strict_s1[i] ? member_map_s1[i] : rebase(
-          member_map_s1[i], strict_key_s1[Left]
+
+      ntw_map_rebase #(
+          .Width(Width)
+      ) u_right_rebase (
+          .map(member_map_s1[i]),
+          .key(strict_key_s1[Left]),
+          .rebased(right_rebased)
       );
+
+      assign local_left = strict_s1[Left] ? member_map_s1[Left] : word_map_t'(left_rebased);
+      assign local_right = strict_s1[i] ? member_map_s1[i] : word_map_t'(right_rebased);
 
       ntw_map_compose #(
           .Width(Width)
@@ -415,7 +333,16 @@ module ntw_combine
 
       assign constants = compose_constants(member_map_s1[Left], member_map_s1[i]);
       assign flexible_base = boundary_s1[i] ? member_map_s1[i] : constants;
-      assign flexible_result = rebase(flexible_base, rebase_key_s1[i]);
+
+      ntw_map_rebase #(
+          .Width(Width)
+      ) u_flexible_rebase (
+          .map(flexible_base),
+          .key(rebase_key_s1[i]),
+          .rebased(flexible_rebased)
+      );
+
+      assign flexible_result = word_map_t'(flexible_rebased);
       assign use_composed = !boundary_s1[i] && (strict_s1[Left] || strict_s1[i]);
 
       always_comb begin
@@ -527,7 +454,7 @@ module ntw_combine
 
   // s4 carry-in in front of the lead segment
   word_map_t carry_s4;
-  key_t carry_key_s4;
+  segment_key_t carry_key_s4;
   logic adopt_s4;
   word_map_t [Inputs-1:0] lead_prefix_s4;
   word_map_t [Inputs-1:0] prefix_s4;
@@ -543,7 +470,17 @@ module ntw_combine
   for (genvar i = 0; i < Inputs; i++) begin : g_carry
     logic [MapBits-1:0] composed;
 
-    assign lead_prefix_s4[i] = adopt_s4 ? rebase(exclusive_s4[i], carry_key_s4) : exclusive_s4[i];
+    logic [MapBits-1:0] rebased;
+
+    ntw_map_rebase #(
+        .Width(Width)
+    ) u_rebase (
+        .map(exclusive_s4[i]),
+        .key(carry_key_s4),
+        .rebased(rebased)
+    );
+
+    assign lead_prefix_s4[i] = adopt_s4 ? word_map_t'(rebased) : exclusive_s4[i];
 
     ntw_map_compose #(
         .Width(Width)
@@ -557,9 +494,17 @@ module ntw_combine
                                                               : exclusive_s4[i];
   end
 
-  assign lead_segment_map_s4 = adopt_s4 ? rebase(
-      segment_map_s4[0], carry_key_s4
-  ) : segment_map_s4[0];
+  logic [MapBits-1:0] lead_segment_rebased_s4;
+
+  ntw_map_rebase #(
+      .Width(Width)
+  ) u_lead_rebase (
+      .map(segment_map_s4[0]),
+      .key(carry_key_s4),
+      .rebased(lead_segment_rebased_s4)
+  );
+
+  assign lead_segment_map_s4 = adopt_s4 ? word_map_t'(lead_segment_rebased_s4) : segment_map_s4[0];
 
   ntw_map_compose #(
       .Width(Width)

@@ -114,68 +114,6 @@ module ntw_mshr_chain
     logic [WordWidth-1:0] base;
   } drain_t;
 
-  function automatic logic word_mode(input family_e family, input logic two_lane);
-    return (family inside {FAM_ADD, FAM_SCLAMP, FAM_UCLAMP}) && !two_lane;
-  endfunction
-
-  // a word map of constants takes the family of the first strict group, as a segment does
-  function automatic map_t rebase(input map_t constant_map, input family_e family,
-                                       input logic two_lane);
-    localparam int unsigned Half = WordWidth / 2;
-    map_t rebased;
-    logic constant_lo;
-    logic constant_hi;
-    logic is_signed;
-    logic [Half-1:0] low_lo;
-    logic [Half-1:0] high_lo;
-    logic [WordWidth-Half-1:0] low_hi;
-    logic [WordWidth-Half-1:0] high_hi;
-    constant_lo = !constant_map.a[Half-1];
-    constant_hi = !constant_map.a[WordWidth-1];
-    is_signed = (family == FAM_SCLAMP);
-    low_lo = (is_signed && two_lane) ? {1'b1, {(Half - 1) {1'b0}}} : '0;
-    high_lo = (is_signed && two_lane) ? {1'b0, {(Half - 1) {1'b1}}} : '1;
-    low_hi = is_signed ? {1'b1, {(WordWidth - Half - 1) {1'b0}}} : '0;
-    high_hi = is_signed ? {1'b0, {(WordWidth - Half - 1) {1'b1}}} : '1;
-    rebased = constant_map;
-    if (constant_map.family == FAM_BOOL) begin
-      case (family)
-        FAM_ADD: begin
-          rebased.family = FAM_ADD;
-          rebased.two_lane = two_lane;
-          rebased.konst_hi = constant_hi;
-          rebased.konst_lo = constant_lo;
-          rebased.a[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : '0;
-          rebased.a[WordWidth-1:Half] = constant_hi ? constant_map.b[WordWidth-1:Half] : '0;
-          rebased.b = '0;
-        end
-        FAM_SCLAMP, FAM_UCLAMP: begin
-          rebased.family = family;
-          rebased.two_lane = two_lane;
-          rebased.konst_hi = 1'b0;
-          rebased.konst_lo = 1'b0;
-          rebased.a[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : low_lo;
-          rebased.a[WordWidth-1:Half] = constant_hi ? constant_map.b[WordWidth-1:Half] : low_hi;
-          rebased.b[Half-1:0] = constant_lo ? constant_map.b[Half-1:0] : high_lo;
-          rebased.b[WordWidth-1:Half] = constant_hi ? constant_map.b[WordWidth-1:Half] : high_hi;
-        end
-        default: ;
-      endcase
-    end
-    return rebased;
-  endfunction
-
-  function automatic logic map_constant(input family_e family, input logic konst_hi,
-                                        input logic konst_lo, input logic [WordWidth-1:0] a,
-                                        input logic [WordWidth-1:0] b);
-    case (family)
-      FAM_ADD: return konst_hi && konst_lo;
-      FAM_BOOL: return (a == '0);
-      FAM_SCLAMP, FAM_UCLAMP: return (a == b);
-      default: return 1'b0;
-    endcase
-  endfunction
-
   // buffer, pool and word table state
   logic [Entries-1:0] entry_valid_q;
   entry_info_t [Entries-1:0] entry_q;
@@ -300,10 +238,10 @@ module ntw_mshr_chain
     if (!map_hit_s1 || (map_key_s1.family == FAM_NONE)) begin
       new_key_s1 = lead_key_s1;
     end else if (lead_key_s1.flexible) begin
-      key_ok_s1 = !(lead_key_s1.narrow && word_mode(map_key_s1.family, map_key_s1.two_lane));
+      key_ok_s1 = !(lead_key_s1.narrow && segment_word_mode('{family: map_key_s1.family, two_lane: map_key_s1.two_lane}));
       new_key_s1.narrow = map_key_s1.narrow || lead_key_s1.narrow;
     end else if (map_key_s1.flexible) begin
-      key_ok_s1  = !(map_key_s1.narrow && word_mode(lead_key_s1.family, lead_key_s1.two_lane));
+      key_ok_s1  = !(map_key_s1.narrow && segment_word_mode('{family: lead_key_s1.family, two_lane: lead_key_s1.two_lane}));
       rebase_s1  = 1'b1;
       new_key_s1 = lead_key_s1;
     end else begin
@@ -399,6 +337,16 @@ module ntw_mshr_chain
 
   // s4 carry-in, with the map the op ahead of it writes at s5 bypassed in
   map_t carry_s4;
+  logic [MapBits-1:0] carry_rebased_s4;
+
+  // a word map of constants takes the family of the first strict group, as a segment does
+  ntw_map_rebase #(
+      .Width(WordWidth)
+  ) u_carry_rebase (
+      .map(carry_s4),
+      .key('{family: append_s4_q.key.family, two_lane: append_s4_q.key.two_lane}),
+      .rebased(carry_rebased_s4)
+  );
 
   always_comb begin
     carry_s4 = '0;
@@ -409,10 +357,9 @@ module ntw_mshr_chain
         carry_s4 = map_t'(pool_map_q[append_s4_q.slot]);
       end
     end
-    chain_combine_carry_s4 = append_s4_q.rebase ? rebase(
-        carry_s4, append_s4_q.key.family, append_s4_q.key.two_lane
-    ) : carry_s4;
   end
+
+  assign chain_combine_carry_s4 = append_s4_q.rebase ? carry_rebased_s4 : carry_s4;
 
   // s5 fill pass: every chained word gets its composed map, a constant map clears poison
   logic [WordsPerLine-1:0] fill_words_s5;
@@ -421,6 +368,7 @@ module ntw_mshr_chain
   for (genvar word = 0; word < WordsPerLine; word++) begin : g_fill_word
     map_t map;
     logic [WordWidth-1:0] result;
+    logic constant;
 
     assign map = map_t'(pool_map_q[table_slot_q[fill_index_s5_q][word]]);
     assign fill_words_s5[word] = fill_s5_q && table_valid_q[fill_index_s5_q][word];
@@ -434,8 +382,14 @@ module ntw_mshr_chain
     );
 
     assign chain_data_write_s5[word*WordWidth+:WordWidth] = result;
-    assign chain_data_write_poison_s5[word] = data_chain_base_poison_s5[word]
-        && !map_constant(map.family, map.konst_hi, map.konst_lo, map.a, map.b);
+    ntw_map_constant #(
+        .Width(WordWidth)
+    ) u_constant (
+        .map(map),
+        .constant(constant)
+    );
+
+    assign chain_data_write_poison_s5[word] = data_chain_base_poison_s5[word] && !constant;
   end
 
   assign chain_data_write_mask_s5 = fill_words_s5;

@@ -9,7 +9,7 @@ bmc: depth 12
 bmc: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
+read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
 prep -top ntw_bank_formal
 opt -full
 async2sync
@@ -27,11 +27,15 @@ async2sync
 ../../../rtl/core/ntw_map_from_op.sv
 ../../../rtl/core/ntw_map_compose.sv
 ../../../rtl/core/ntw_map_apply.sv
+../../../rtl/core/ntw_map_rebase.sv
+../../../rtl/core/ntw_map_constant.sv
+../../../rtl/core/ntw_map_segments.sv
 ../../../rtl/core/ntw_combine.sv
 ../../../rtl/core/ntw_fp32_add.sv
 ../../../rtl/core/ntw_atomic_alu.sv
 ../../../rtl/core/ntw_evict_wb.sv
 ../../../rtl/core/ntw_mshr_replay.sv
+../../../rtl/core/ntw_mshr_chain.sv
 ../../../rtl/core/ntw_mshr.sv
 ../../../rtl/core/ntw_bank_reply.sv
 ../../../rtl/core/ntw_bank_walker.sv

@@ -16,7 +16,7 @@ cover: smtbmc yices
 prove: abc pdr
 
 [script]
-read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
+read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
 prep -top ntw_mshr_formal
 memory_map
 opt -full
@@ -28,6 +28,8 @@ async2sync
 ../../../rtl/common/ntw_ram_1r1w.sv
 ../../../rtl/core/ntw_mshr_replay.sv
 ../../../rtl/core/ntw_map_apply.sv
+../../../rtl/core/ntw_map_rebase.sv
+../../../rtl/core/ntw_map_constant.sv
 ../../../rtl/core/ntw_mshr_chain.sv
 ../../../rtl/core/ntw_mshr.sv
 ../../../rtl/assert/ntw_mshr_formal_sva.sv

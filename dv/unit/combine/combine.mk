@@ -16,7 +16,8 @@ combine-map-%: $(COMBINE_MAP_RTL) $(COMBINE_TB_PKG) dv/unit/combine/tb_map.sv
 	$(COMBINE_BUILD)/map$*/tb $(COMBINE_RUN_FLAGS) || { echo "TEST FAILED"; exit 1; }
 
 # combine-unit-<width>-<inputs>-<group percent>; one build serves every group rate
-COMBINE_UNIT_RTL := $(COMBINE_MAP_RTL) rtl/core/ntw_combine.sv rtl/assert/ntw_combine_sva.sv
+COMBINE_UNIT_RTL := $(COMBINE_MAP_RTL) rtl/core/ntw_map_rebase.sv rtl/core/ntw_map_segments.sv \
+  rtl/core/ntw_combine.sv rtl/assert/ntw_combine_sva.sv
 COMBINE_UNIT_TB := $(COMBINE_TB_PKG) dv/unit/combine/tb_combine.sv
 combine_word = $(word $(2),$(subst -, ,$(1)))
 
