@@ -838,6 +838,7 @@ module ntw_tb;
   `include "ntw_tb_tests.svh"
   `include "ntw_tb_tests_maint.svh"
   `include "ntw_tb_tests_chain.svh"
+  `include "ntw_tb_tests_flip.svh"
 
   // test selection
 

@@ -72,6 +72,9 @@ module ntw_tb_host
   bit writeback_keep[line_addr_t];
   host_req_op_e last_request[line_addr_t];
   host_rsp_op_e last_grant[line_addr_t];
+  // a line-serial host: no grant to a line while a snoop to it is queued or outstanding
+  bit serial_lines = 1'b0;
+  snoop_op_e snoop_on_request[line_addr_t];
 
   // directory and measurements
   dir_e directory[line_addr_t];
@@ -120,6 +123,12 @@ module ntw_tb_host
     order.line_addr = line_addr;
     order.due = cycle + delay;
     snoop_list.push_back(order);
+  endfunction
+
+  function automatic bit snoop_pending(line_addr_t line_addr);
+    if (snooping_line.exists(line_addr)) return 1'b1;
+    foreach (snoop_list[i]) if (snoop_list[i].line_addr == line_addr) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit grant_waiting(line_addr_t line_addr);
@@ -183,6 +192,10 @@ module ntw_tb_host
     if (message.op == HREQ_UPGRADE && snoop_on_upgrade.exists(message.line_addr)) begin
       snoop(message.line_addr, snoop_on_upgrade[message.line_addr], 0);
       snoop_on_upgrade.delete(message.line_addr);
+    end
+    if (message.op != HREQ_WRITEBACK && snoop_on_request.exists(message.line_addr)) begin
+      snoop(message.line_addr, snoop_on_request[message.line_addr], 0);
+      snoop_on_request.delete(message.line_addr);
     end
     entry.op = message.op;
     entry.id = message.id;
@@ -305,6 +318,7 @@ module ntw_tb_host
       snoop_with_grant.delete();
       snoop_on_grant.delete();
       snoop_on_upgrade.delete();
+      snoop_on_request.delete();
       hold_line.delete();
       directory.delete();
       known_lines.delete();
@@ -324,7 +338,8 @@ module ntw_tb_host
       tokens = tokens + lines_per_cycle;
       if (tokens > 2.0) tokens = 2.0;
       foreach (waiting[i]) begin
-        if (waiting[i].due <= cycle && !hold_line.exists(waiting[i].line_addr)) begin
+        if (waiting[i].due <= cycle && !hold_line.exists(waiting[i].line_addr)
+            && !(serial_lines && snoop_pending(waiting[i].line_addr))) begin
           send_list.push_back('0);
           send_line.push_back(waiting[i].line_addr);
           waiting[i].due = '1;
