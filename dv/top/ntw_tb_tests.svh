@@ -1287,12 +1287,96 @@
     rate = rate / real'(cycles * Managers);
   endtask
 
+  // stream probes: where a miss spends its time and where its read request waits
+  localparam int unsigned ProbeStates = 10;
+  bit probe_on;
+  longint unsigned probe_cycles;
+  longint unsigned probe_state[ProbeStates];
+  longint unsigned probe_bank_busy[Cfg.num_banks];
+  longint unsigned probe_mshr_full[Cfg.num_banks];
+  longint unsigned probe_queue_wait[Cfg.num_banks];
+  longint unsigned probe_mem_wait[Cfg.num_banks];
+  longint unsigned probe_mem_fire[Cfg.num_banks];
+  longint unsigned probe_bias_wait[Cfg.num_banks];
+  longint unsigned probe_bias_fire[Cfg.num_banks];
+  longint unsigned probe_ar_fire[4];
+  longint unsigned probe_ar_stall[4];
+  longint unsigned probe_ar_limit[4];
+  longint unsigned probe_reads[4];
+  longint unsigned probe_port_wait[Ports];
+
+  always @(posedge clk) if (probe_on) probe_cycles++;
+
+  for (genvar b = 0; b < Cfg.num_banks; b++) begin : g_probe_bank
+    always @(posedge clk) begin
+      if (probe_on) begin
+        for (int slot = 0; slot < Cfg.num_mshrs; slot++) begin
+          probe_state[int'(u_dut.u_top.g_bank[b].u_bank.u_mshr.entry_q[slot].state)]++;
+        end
+        probe_bank_busy[b] += $countones(u_dut.u_top.g_bank[b].u_bank.u_mshr.valid);
+        if (u_dut.u_top.g_bank[b].u_bank.mshr_free_count == 0) probe_mshr_full[b]++;
+        if (u_dut.u_top.router_bank_valid[b] && !u_dut.u_top.bank_router_pop[b])
+          probe_queue_wait[b]++;
+        if (u_dut.u_top.bank_mem_rd_valid[b] && !u_dut.u_top.mem_bank_rd_ready[b])
+          probe_mem_wait[b]++;
+        if (u_dut.u_top.bank_mem_rd_valid[b] && u_dut.u_top.mem_bank_rd_ready[b])
+          probe_mem_fire[b]++;
+        if (u_dut.u_top.bank_bias_req_valid[b] && !u_dut.u_top.bias_bank_req_ready[b])
+          probe_bias_wait[b]++;
+        if (u_dut.u_top.bank_bias_req_valid[b] && u_dut.u_top.bias_bank_req_ready[b])
+          probe_bias_fire[b]++;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < Managers; m++) begin : g_probe_manager
+    always @(posedge clk) begin
+      if (probe_on) begin
+        if (axi_ar_valid[m] && axi_ar_ready[m]) probe_ar_fire[m]++;
+        if (axi_ar_valid[m] && !axi_ar_ready[m]) probe_ar_stall[m]++;
+        if (!u_dut.u_top.g_manager[m].u_devmem_port.read_room) probe_ar_limit[m]++;
+        probe_reads[m] += u_dut.u_top.g_manager[m].u_devmem_port.reads_q;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_probe_port
+    always @(posedge clk) if (probe_on && port_req_valid[p] && !port_req_ready[p]) probe_port_wait[p]++;
+  end
+
+  task automatic probe_report();
+    string line;
+    real cycles;
+    cycles = real'(probe_cycles);
+    line = "";
+    for (int s = 0; s < ProbeStates; s++) line = {line, $sformatf(" %0.1f", real'(probe_state[s]) / cycles)};
+    $display("probe mshrs by state (idle evict bias_req bias_wait host_req host_wait mem_req mem_wait fill active):%s", line);
+    for (int b = 0; b < Cfg.num_banks; b++) begin
+      $display("probe bank %0d busy %0.1f full %0.3f queue_wait %0.3f mem_wait %0.3f mem_fire %0.3f bias_wait %0.3f bias_fire %0.3f",
+               b, real'(probe_bank_busy[b]) / cycles, real'(probe_mshr_full[b]) / cycles,
+               real'(probe_queue_wait[b]) / cycles, real'(probe_mem_wait[b]) / cycles,
+               real'(probe_mem_fire[b]) / cycles, real'(probe_bias_wait[b]) / cycles,
+               real'(probe_bias_fire[b]) / cycles);
+    end
+    for (int m = 0; m < Managers; m++) begin
+      $display("probe manager %0d ar_fire %0.3f ar_stall %0.3f at_limit %0.3f reads %0.1f", m,
+               real'(probe_ar_fire[m]) / cycles, real'(probe_ar_stall[m]) / cycles,
+               real'(probe_ar_limit[m]) / cycles, real'(probe_reads[m]) / cycles);
+    end
+    line = "";
+    for (int p = 0; p < Ports; p++) line = {line, $sformatf(" %0.3f", real'(probe_port_wait[p]) / cycles)};
+    $display("probe port request waits:%s", line);
+  endtask
+
   task automatic test_perf_devmem();
     real rate;
     start_test();
     stream_reads(CLASS_DEV_BIAS, 4096, 5600 * Managers + 2000);
     wait_cycles(1500);
+    probe_on = 1'b1;
     devmem_window(4000, rate);
+    probe_on = 1'b0;
+    probe_report();
     drain();
     result($sformatf("device memory reads at 100 ns, fraction of AXI4 port beats, %s build",
                      BuildName), rate, "at least 0.90");
