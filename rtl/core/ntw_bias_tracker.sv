@@ -112,10 +112,15 @@ module ntw_bias_tracker
   logic command_to_device;
   logic command_hold;
   logic command_updating;
+  logic command_lookup_hold;
   logic rst_n_active_q;
 
+  // a page flipping to device bias is host bias for misses until its completion step, because
+  // the acquire of a line waits for the line's mshr and that mshr must not wait for the flip
   function automatic logic page_flipping(input logic [PageAddrWidth-1:0] page);
-    return (command_flipping && (page == command_page)) || (snoop_flipping && (page == snoop_page));
+    return (command_flipping && (page == command_page)
+            && (!command_to_device || command_lookup_hold))
+        || (snoop_flipping && (page == snoop_page));
   endfunction
 
   // a page flipping to device bias stays host bias for snoops until its completion step
@@ -614,6 +619,7 @@ module ntw_bias_tracker
       .table_walker_result_bit(table_result_bit),
       .walker_command_hold(command_hold),
       .walker_command_updating(command_updating),
+      .walker_command_lookup_hold(command_lookup_hold),
       .host_walker_page_busy(host_bias_page_busy),
       .host_walker_snoop_done_valid(host_bias_snoop_done_valid),
       .host_walker_snoop_done_line(host_bias_snoop_done_line)

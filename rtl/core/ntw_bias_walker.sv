@@ -44,6 +44,7 @@ module ntw_bias_walker
     // host-bias snoops of device memory, for the host-to-device completion
     output logic walker_command_hold,
     output logic walker_command_updating,
+    output logic walker_command_lookup_hold,
     input logic host_walker_page_busy,
     input logic host_walker_snoop_done_valid,
     input logic [LineAddrWidth-1:0] host_walker_snoop_done_line
@@ -528,6 +529,13 @@ module ntw_bias_walker
   assign walker_table_snoop_req = snoop_table_req;
   assign walker_command_hold = command_hold;
   assign walker_command_updating = command_to_device_q && (command_state_q == CMD_UPDATE);
+
+  // misses to a page flipping to device bias wait only while its lines move to device states
+  assign walker_command_lookup_hold = command_to_device_q
+      && ((command_state_q inside {CMD_HOLD, CMD_UPDATE})
+          || (command_completing_q && (command_state_q == CMD_TO_DEVICE))
+          || (command_completing_q && (command_state_q == CMD_DRAIN)
+              && (command_phase_done_q == LOP_TO_DEVICE)));
 
   // only the line within the page is taken from the snooped line
   logic unused_flip_line;
