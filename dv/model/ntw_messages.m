@@ -237,7 +237,7 @@ begin
   undefine mshr[l];
   mshr[l].want_write := write;
   mshr[l].want_own := false;
-  if is_devmem(l) & flip != FLIP_NONE then
+  if is_devmem(l) & flip = FLIP_TO_HOST then
     mshr[l].phase := MSHR_LOOKUP;
   else
     mshr_issue(l);
@@ -453,8 +453,9 @@ ruleset l : line_t do
     clear_mshr(l);
   end;
 
+  -- a page flipping to device bias stays host bias for misses until the completion step
   rule "device bias lookup resolves"
-    is_used(l) & mshr[l].phase = MSHR_LOOKUP & flip = FLIP_NONE
+    is_used(l) & mshr[l].phase = MSHR_LOOKUP & flip != FLIP_TO_HOST
   ==>
   begin
     mshr_issue(l);
@@ -649,7 +650,8 @@ ruleset l : line_t do
   -- host-to-device flip acquires each line of the page
   rule "flip acquires line"
     is_used(l) & is_devmem(l) & flip = FLIP_TO_DEVICE & !owned[l] & !evict[l].valid
-    & (mshr[l].phase = MSHR_IDLE | mshr[l].phase = MSHR_LOOKUP | !mshr[l].want_own)
+    & mshr[l].phase != MSHR_LOOKUP
+    & (mshr[l].phase = MSHR_IDLE | !mshr[l].want_own)
   ==>
   begin
     if mshr[l].phase = MSHR_IDLE & dev_writable(dev_state[l]) then
@@ -657,9 +659,6 @@ ruleset l : line_t do
     elsif mshr[l].phase = MSHR_IDLE then
       undefine mshr[l];
       mshr[l].want_write := false;
-      mshr[l].want_own := true;
-      mshr_issue(l);
-    elsif mshr[l].phase = MSHR_LOOKUP then
       mshr[l].want_own := true;
       mshr_issue(l);
     else
@@ -682,13 +681,29 @@ begin
   endfor;
 end;
 
+-- the completion step waits for a line's request in flight and counts a line it finds
+-- without E or M as lost, to be acquired again
+ruleset l : line_t do
+  rule "flip completion finds line lost"
+    is_used(l) & is_devmem(l) & flip = FLIP_TO_DEVICE & owned[l]
+    & (mshr[l].phase = MSHR_IDLE | mshr[l].phase = MSHR_LOOKUP)
+    & !(dev_state[l] = DEV_E | dev_state[l] = DEV_M)
+  ==>
+  begin
+    owned[l] := false;
+  end;
+endruleset;
+
 rule "flip to device completes"
-  is_devmem(0) & flip = FLIP_TO_DEVICE & forall l : line_t do is_devmem(l) -> owned[l] endforall
+  is_devmem(0) & flip = FLIP_TO_DEVICE
+  & forall l : line_t do
+      is_devmem(l) -> (owned[l] & mshr[l].phase = MSHR_IDLE
+                       & (dev_state[l] = DEV_E | dev_state[l] = DEV_M))
+    endforall
 ==>
 begin
   for l : line_t do
     if is_devmem(l) then
-      assert mshr[l].phase = MSHR_IDLE | mshr[l].phase = MSHR_LOOKUP "owned line with a request in flight";
       if dev_state[l] = DEV_E then
         dev_state[l] := DEV_DC;
       elsif dev_state[l] = DEV_M then
