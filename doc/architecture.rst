@@ -180,8 +180,15 @@ leaves the page consistent, because the snoop context has flushed and dropped
 every line first. The snoop context shares the banks with the completion step
 instead of suspending it, so the held snoops never wait for a page flush.
 
-Bank lookups of a flipping page wait for the end of the flip in both
-directions.
+Bank lookups of a page flipping to host bias wait for the end of the flip. A
+page flipping to device bias keeps its host bias for bank lookups until the
+walker enters the completion step, because an acquire operation waits for the
+line's MSHR and that MSHR must not wait for the flip in turn. The walker drives
+``walker_command_lookup_hold`` from the completion step's first cycle (state
+``CMD_HOLD``) through the table write, and again for the completion pass after
+a re-acquisition. The completion pass passes over an MSHR that is still
+waiting for its lookup and reports its line lost, so the lookup is released in
+the back-off that follows and the line is acquired through that MSHR.
 
 Reset
 =====

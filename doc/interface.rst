@@ -1405,9 +1405,15 @@ line that it finds no longer held (because it was evicted) is acquired again
 before the table word is written, and the snoops to the page wait for that
 grant as well.
 
-While a page flips, a miss to it waits for the end of the flip and then uses
-the new bias. Requests that hit lines of the page before the flip reaches them
-complete normally. Flips of one page take place in the order they start.
+A miss to a page flipping to host bias waits for the end of the flip and then
+uses the new bias. A page flipping to device bias is host bias for misses until
+its completion step begins, so such a miss asks the host for its line and the
+flip's acquisition of that line waits for the grant. A miss made from the start
+of the completion step until the table word is written waits and then uses
+device bias. Its line counts as lost and is acquired again, and if the step
+has to start over its waiting miss is sent to the host as before. Requests
+that hit lines of the page before the flip reaches them complete normally.
+Flips of one page take place in the order they start.
 
 A snoop to a device-bias page starts a device-to-host flip of that page in a
 context kept for snoops. This flip never waits for host grants or for a
@@ -1648,16 +1654,20 @@ the line's serial order.
      - Waits for the write to complete, or refills a device-bias line from the
        eviction buffer
    * - Flip against traffic
-     - Misses to the flipping page wait for the end of the flip, hits before
-       the flip reaches their line complete normally, and the order between a
-       request and the flip is otherwise free. After a device-to-host flip no
+     - Misses to a page flipping to host bias, and misses to a page flipping
+       to device bias during its completion step, wait for the end of the
+       flip. Other misses to a page flipping to device bias go to the host.
+       Hits before the flip reaches their line complete normally, and the
+       order between a request and the flip is otherwise free. After a
+       device-to-host flip no
        line of the page is held in a device-bias state and every dirty line is
        in device memory. After a host-to-device flip the host holds no line of
        the page.
    * - Flip against a pending chain
-     - The flip's flush of the line waits for the line's MSHR, chain and
-       parked requests. An MSHR waiting for the page's bias lookup is passed
-       over and resolves with the new bias after the flip.
+     - The flip's flush or acquisition of the line waits for the line's MSHR,
+       chain and parked requests. In a flip to host bias, an MSHR waiting for
+       the page's bias lookup is passed over and resolves with the new bias
+       after the flip.
    * - Range operation against traffic
      - Order free per line. A line with an MSHR is handled after its fill.
        When ``RANGE_STATUS.BUSY`` falls, every line of the range that was
