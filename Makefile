@@ -26,13 +26,14 @@ elab-%:
 	@echo "elab ntw_$*: no latch, loop, undriven or multiply driven net"
 
 TEST_JOBS ?= 2
+# COVERAGE=1 runs the suite on line and branch coverage builds of their own, under build/cov
+COVERAGE ?= 0
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS)
+	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
 
-# line, branch and cover-point coverage of rtl/ over every test, on builds of their own
-COVERAGE_JOBS ?= 2
+# line, branch and cover-point coverage of rtl/ from the last make test COVERAGE=1
 coverage:
-	$(PYTHON) dv/coverage/run.py --jobs $(COVERAGE_JOBS)
+	$(PYTHON) dv/coverage/run.py
 
 # unit and top-level test builds add their rules here
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)

@@ -8,10 +8,18 @@ dv/known_issues.txt may fail without failing the run; each is reported.
 Tests run in parallel. A command of the form 'BUILD && RUN' holds a lock on
 BUILD while it builds, so one build is made once; any other command holds the
 lock of its tests.list for its whole run, because those share build folders.
+
+With --coverage, the tests run on line and branch coverage builds in build/cov/build/.
+Each test runs in its own folder build/cov/run/<name>/, whose build link points at that
+tree, so the commands of tests.list are unchanged and each test leaves its coverage file
+and verdict there for make coverage.
 """
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
+import shutil
 import threading
 import pathlib
 import subprocess
@@ -20,6 +28,19 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_TIMEOUT = 3600
+
+# coverage builds and runs
+COV = ROOT / "build" / "cov"
+COV_TREE = COV / "build"
+COV_RUNS = COV / "run"
+COV_WRAPPER = ROOT / "dv" / "coverage" / "verilator_cov.sh"
+# a coverage run takes up to 1.5 times a plain one, and a command that builds and runs in
+# one step also pays for the slower coverage build
+COV_TIMEOUT_FACTOR = 2
+TOP_COVER = "dv/coverage/ntw_bank_cover.sv dv/coverage/ntw_devmem_cover.sv " \
+    "dv/coverage/ntw_bias_cover.sv dv/coverage/ntw_top_cover.sv"
+COVER_SOURCES = {"top_large_": TOP_COVER, "top_small_": TOP_COVER,
+                 "bank_": "dv/coverage/ntw_bank_cover.sv"}
 
 
 def load_tests(pattern):
@@ -65,13 +86,46 @@ def load_known_issues():
     return known
 
 
+def cover_sources(name):
+    for prefix, sources in COVER_SOURCES.items():
+        if name.startswith(prefix):
+            return sources
+    return ""
+
+
+def coverage_setup(tests, whole_suite):
+    """Clears the verdicts of the tests about to run, and the coverage builds when the wrapper
+    or a cover checker changed, since the make rules do not depend on them."""
+    digest = hashlib.sha256()
+    for path in sorted((ROOT / "dv" / "coverage").iterdir()):
+        if path.suffix in (".sv", ".vlt", ".sh"):
+            digest.update(path.name.encode() + path.read_bytes())
+    stamp = COV / "checkers.sha256"
+    if not stamp.exists() or stamp.read_text() != digest.hexdigest():
+        shutil.rmtree(COV_TREE, ignore_errors=True)
+    if whole_suite:
+        shutil.rmtree(COV_RUNS, ignore_errors=True)
+    COV_TREE.mkdir(parents=True, exist_ok=True)
+    stamp.write_text(digest.hexdigest())
+    for test in tests:
+        work = COV_RUNS / test[0]
+        shutil.rmtree(work, ignore_errors=True)
+        work.mkdir(parents=True)
+        for item in ("Makefile", "rtl", "dv", "syn", "sw"):
+            if (ROOT / item).exists():
+                (work / item).symlink_to(ROOT / item)
+        (work / "build").symlink_to(COV_TREE)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default="")
-    parser.add_argument("--log-dir", default=str(ROOT / "build" / "logs"))
+    parser.add_argument("--log-dir", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--coverage", action="store_true",
+                        help="run on coverage builds and keep each test's coverage file")
     args = parser.parse_args()
-    log_dir = pathlib.Path(args.log_dir)
+    log_dir = pathlib.Path(args.log_dir or ROOT / "build" / ("cov/logs" if args.coverage else "logs"))
     log_dir.mkdir(parents=True, exist_ok=True)
     tests = load_tests(args.filter)
     known = load_known_issues()
@@ -79,6 +133,8 @@ def main():
     if not tests:
         print("no tests found")
         return 1
+    if args.coverage:
+        coverage_setup(tests, not args.filter)
     locks = {}
     locks_guard = threading.Lock()
 
@@ -90,23 +146,29 @@ def main():
         name, timeout, command, area = test
         start = time.time()
         output = ""
+        cwd, env = ROOT, None
+        if args.coverage:
+            cwd = COV_RUNS / name
+            env = dict(os.environ, VERILATOR=str(COV_WRAPPER), COVERAGE="1",
+                       NTW_COVER_SOURCES=cover_sources(name))
+            timeout *= COV_TIMEOUT_FACTOR
         try:
             if "&&" in command:
                 # the build has a limit of its own, so that a slow build on a loaded machine
                 # is not taken for a hang of the test
                 build, run = (part.strip() for part in command.split("&&", 1))
                 with lock_for(build):
-                    result = subprocess.run(build, shell=True, cwd=ROOT, capture_output=True,
-                                            text=True, timeout=BUILD_TIMEOUT)
+                    result = subprocess.run(build, shell=True, cwd=cwd, env=env,
+                                            capture_output=True, text=True, timeout=BUILD_TIMEOUT)
                 output += result.stdout + result.stderr
                 if result.returncode == 0:
-                    result = subprocess.run(run, shell=True, cwd=ROOT, capture_output=True,
-                                            text=True, timeout=timeout)
+                    result = subprocess.run(run, shell=True, cwd=cwd, env=env,
+                                            capture_output=True, text=True, timeout=timeout)
                     output += result.stdout + result.stderr
             else:
                 with lock_for(area):
-                    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
-                                            text=True, timeout=timeout)
+                    result = subprocess.run(command, shell=True, cwd=cwd, env=env,
+                                            capture_output=True, text=True, timeout=timeout)
                 output += result.stdout + result.stderr
             ok = result.returncode == 0 and "TEST PASSED" in output.splitlines()
             why = "" if ok else f"exit {result.returncode}"
@@ -116,6 +178,9 @@ def main():
             ok = False
             why = f"timed out after {timeout} s"
         (log_dir / f"{name}.log").write_text(output)
+        if args.coverage:
+            verdict = {"ok": ok, "why": why, "seconds": round(time.time() - start)}
+            (cwd / "verdict.json").write_text(json.dumps(verdict) + "\n")
         return name, ok, why, output, time.time() - start
 
     passed = failed = expected = 0

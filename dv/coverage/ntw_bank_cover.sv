@@ -20,6 +20,7 @@ module ntw_bank_cover
     input logic do_alloc_s2,
     input logic do_upgrade_s2,
     input logic do_rearm_s2,
+    input logic do_chain_s2,
     input logic do_snoop_park_s2,
     input logic do_evict_alloc_s2,
     input logic walk_evict_s2,
@@ -37,7 +38,8 @@ module ntw_bank_cover
     input logic ctrl_bank_range_valid,
     input logic bank_ctrl_range_ready,
     input range_op_t ctrl_bank_range,
-    input logic bank_ctrl_range_done
+    input logic bank_ctrl_range_done,
+    input bank_events_t bank_ctrl_events
 );
 
   localparam int unsigned Ports = Cfg.num_ports;
@@ -49,7 +51,7 @@ module ntw_bank_cover
   logic snoop_s2;
   line_state_e snoop_state_s2;
 
-  assign first_s2 = req_s2 && !op_s2_q.from_replay && !op_s2_q.later_part;
+  assign first_s2 = req_s2 && !op_s2_q.from_replay;
 
   always_comb begin
     members_s2 = '0;
@@ -181,6 +183,10 @@ module ntw_bank_cover
       first_s2 && op_s2_q.entry.is_group && (members_s2 == 8));
 
   // mshr cases
+  chain_append :
+  cover property (@(posedge clk) disable iff (!rst_n) do_chain_s2 && !do_alloc_s2);
+  fill_with_chain :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_ctrl_events.chain_valid);
   snoop_in_mshr :
   cover property (@(posedge clk) disable iff (!rst_n) do_snoop_park_s2);
   replay_rearm :

@@ -1,144 +1,100 @@
 #!/usr/bin/env python3
-"""Runs the tests of dv/**/tests.list on coverage builds and reports line, branch and
-cover-point coverage of the RTL under rtl/.
+"""Merges the coverage files of the last 'make test COVERAGE=1' and reports line, branch and
+cover-point coverage of the RTL under rtl/, per file, per unit and in total.
 
-Each test runs in its own folder under build/cov/run/, whose build/ link points at the
-shared coverage build folder build/cov/build/, so coverage builds never touch the test
-builds. The make rules call dv/coverage/verilator_cov.sh in place of verilator.
-
-The run fails when a test outside dv/known_issues.txt fails, when a coverage file or the
-merged report is missing, when a report line cannot be parsed, when an exclusion has no
-reason or matches nothing, when total line or branch coverage is under the target, or when
-a cover point of dv/coverage/cover_points.txt is not hit and its name, prefixed with
-cover_, is not in dv/known_issues.txt.
+The run fails when a test of dv/**/tests.list has no verdict from that run, when a test
+outside dv/known_issues.txt failed, when a coverage file or the merged report is missing,
+when a line of the merged report cannot be parsed, when an exclusion has no reason or
+matches nothing, when the total or a unit's line or branch figure is under the target, or
+when a cover point of dv/coverage/cover_points.txt is not hit. A unit figure under the
+target passes only as the known issue coverage_<unit>, and an unhit cover point only as
+cover_<name>.
 """
 import argparse
-import concurrent.futures
-import os
+import json
 import pathlib
 import re
-import shutil
 import subprocess
 import sys
-import threading
-import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import interleave, load_known_issues, load_tests  # noqa: E402
+from run_tests import COV, COV_RUNS, load_known_issues, load_tests  # noqa: E402
 
-COV = ROOT / "build" / "cov"
-RUNS = COV / "run"
-TREE = COV / "build"
-WRAPPER = ROOT / "dv" / "coverage" / "verilator_cov.sh"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
 TARGET = 90.0
-# coverage builds and runs are slower than the test builds, and a command that builds and runs
-# in one step has its build counted in its time
-TIMEOUT_FACTOR = 3
-BUILD_ALLOWANCE = 3600
 
-# cover checkers bound into each testbench that holds their modules, by test name
-TOP_COVER = ["dv/coverage/ntw_bank_cover.sv", "dv/coverage/ntw_devmem_cover.sv",
-             "dv/coverage/ntw_bias_cover.sv", "dv/coverage/ntw_top_cover.sv"]
-COVER_SOURCES = {
-    "top_large_": TOP_COVER,
-    "top_small_": TOP_COVER,
-    "bank_": ["dv/coverage/ntw_bank_cover.sv"],
-}
-
-
-def cover_sources(name):
-    for prefix, sources in COVER_SOURCES.items():
-        if name.startswith(prefix):
-            return " ".join(sources)
-    return ""
-
-
-def prepare(name):
-    work = RUNS / name
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    for item in ("Makefile", "rtl", "dv", "syn", "sw"):
-        if (ROOT / item).exists():
-            (work / item).symlink_to(ROOT / item)
-    (work / "build").symlink_to(TREE)
-    return work
+# units of the block, by the file names of their modules
+UNITS = [
+    ("req_port", ["ntw_req_port"]),
+    ("router", ["ntw_bank_router", "ntw_bank_queue"]),
+    ("bank", ["ntw_bank.", "ntw_bank_issue", "ntw_bank_lookup", "ntw_bank_data",
+              "ntw_bank_reply", "ntw_bank_walker", "ntw_bank_pkg"]),
+    ("tag_pipe", ["ntw_tag_pipe"]),
+    ("data_array", ["ntw_data_array"]),
+    ("combine", ["ntw_combine", "ntw_map_"]),
+    ("alu", ["ntw_atomic_alu", "ntw_fp32_add"]),
+    ("mshr", ["ntw_mshr"]),
+    ("evict_wb", ["ntw_evict_wb"]),
+    ("host_agent", ["ntw_host_agent"]),
+    ("bias", ["ntw_bias_"]),
+    ("devmem_port", ["ntw_devmem_port"]),
+    ("ctrl", ["ntw_ctrl"]),
+    ("common", ["rtl/common/"]),
+    ("top", ["ntw_top", "ntw_pkg", "rtl/builds/"]),
+]
+KINDS = (("v_line", "line"), ("v_branch", "branch"))
 
 
-def run_tests(tests, jobs):
-    """Runs every test with the locking of dv/run_tests.py; returns {name: (ok, why)}."""
-    locks = {}
-    guard = threading.Lock()
-
-    def lock_for(key):
-        with guard:
-            return locks.setdefault(key, threading.Lock())
-
-    def run_one(test):
-        name, timeout, command, area = test
-        work = prepare(name)
-        env = dict(os.environ, VERILATOR=str(WRAPPER), NTW_COVER_SOURCES=cover_sources(name))
-        timeout = timeout * TIMEOUT_FACTOR + BUILD_ALLOWANCE
-        start = time.time()
-        output = ""
-
-        def step(part):
-            return subprocess.run(part, shell=True, cwd=work, env=env, capture_output=True,
-                                  text=True, timeout=timeout)
-        try:
-            if "&&" in command:
-                build, run = (part.strip() for part in command.split("&&", 1))
-                with lock_for(build):
-                    result = step(build)
-                output += result.stdout + result.stderr
-                if result.returncode == 0:
-                    result = step(run)
-                    output += result.stdout + result.stderr
-            else:
-                with lock_for(area):
-                    result = step(command)
-                output += result.stdout + result.stderr
-            ok = result.returncode == 0 and "TEST PASSED" in output.splitlines()
-            why = "" if ok else f"exit {result.returncode}"
-        except subprocess.TimeoutExpired:
-            ok = False
-            why = f"timed out after {timeout} s"
-        (COV / "logs").mkdir(parents=True, exist_ok=True)
-        (COV / "logs" / f"{name}.log").write_text(output)
-        return name, ok, why, time.time() - start
-
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, ok, why, seconds in pool.map(run_one, interleave(tests)):
-            results[name] = (ok, why)
-            print(f"{'PASS' if ok else 'FAIL'} {name} ({seconds:.0f} s{', ' + why if why else ''})")
-            sys.stdout.flush()
-    return results
+def unit_of(path):
+    for unit, keys in UNITS:
+        if any(key in path for key in keys):
+            return unit
+    return None
 
 
-def merge(names):
+def collect(tests, known):
+    """Returns the coverage files of the last run and the list of failures."""
     files = []
-    missing = []
-    for name in names:
-        found = [path for path in (RUNS / name / "coverage.dat", RUNS / name / "logs" / "coverage.dat")
-                 if path.exists()]
-        if found:
-            files.extend(found)
+    failed = []
+    for name, _, _, _ in tests:
+        work = COV_RUNS / name
+        verdict_path = work / "verdict.json"
+        if not verdict_path.exists():
+            failed.append(f"no verdict from {name}; run make test COVERAGE=1 first")
+            continue
+        verdict = json.loads(verdict_path.read_text())
+        if not verdict["ok"]:
+            if name in known:
+                print(f"KNOWN test {name} failed ({verdict['why']})")
+            else:
+                failed.append(f"test {name} failed ({verdict['why']}; "
+                              f"log build/cov/logs/{name}.log)")
+        data = work / "coverage.dat"
+        if data.exists():
+            files.append(data)
+        elif name in known:
+            print(f"KNOWN no coverage file from {name}")
         else:
-            missing.append(name)
+            failed.append(f"no coverage file from {name}")
+    return files, failed
+
+
+def merge(files):
     merged = COV / "merged.dat"
     if merged.exists():
         merged.unlink()
-    if files:
-        subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
-                       check=True, capture_output=True, text=True)
-    return merged, missing
+    if not files:
+        return None, "no coverage files to merge"
+    result = subprocess.run(["verilator_coverage", "--write", str(merged)]
+                            + [str(path) for path in files], capture_output=True, text=True)
+    if result.returncode != 0 or not merged.exists():
+        return None, f"verilator_coverage --write failed: {result.stderr.strip()[-400:]}"
+    return merged, None
 
 
-# one coverage point of a .dat file: C '<key><value>...' <count>, keys and values split by
-# the bytes 0x01 and 0x02
+# one coverage point: C '<key><value>...' <count>, keys and values split by 0x01 and 0x02
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -190,7 +146,11 @@ def source_path(raw):
     return path[index:] if index >= 0 else None
 
 
-def report(merged, known):
+def figure(hit, total):
+    return f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-"
+
+
+def report(merged, known, missed_path):
     problems = []
     points, parse_problems = parse_points(merged)
     problems += parse_problems
@@ -223,42 +183,67 @@ def report(merged, known):
             continue
         # a point of the source counts once, hit when any instance in any build hits it;
         # point numbers and hierarchy differ between builds, so they are not part of the key
-        key = (line, point.get("S", ""), point.get("o", ""))
+        key = (line, point.get("n", ""), point.get("S", ""), point.get("o", ""))
         entry = files.setdefault(path, {"v_line": {}, "v_branch": {}})
         entry[kind][key] = entry[kind].get(key, 0) + point["count"]
     for rule, reason, used in rules:
         if used == 0:
             problems.append(f"exclusion {rule[0]}:{rule[1]} matches no coverage point ({reason})")
 
-    print(f"{'file':44} {'lines':>14} {'branches':>14}")
-    totals = {"v_line": [0, 0], "v_branch": [0, 0]}
+    # per file, with the points never hit written out for review
+    units = {}
+    totals = {kind: [0, 0] for kind, _ in KINDS}
+    missed = []
+    print(f"{'file':44} {'lines':>16} {'branches':>16}")
     for path in sorted(files):
+        unit = unit_of(path)
+        if unit is None:
+            problems.append(f"{path} belongs to no unit")
+            unit = "other"
         cells = []
-        for kind in ("v_line", "v_branch"):
+        for kind, label in KINDS:
             hit = sum(1 for count in files[path][kind].values() if count > 0)
             total = len(files[path][kind])
             totals[kind][0] += hit
             totals[kind][1] += total
-            cells.append(f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-")
-        print(f"{path:44} {cells[0]:>14} {cells[1]:>14}")
-    figures = {}
-    for kind, label in (("v_line", "line"), ("v_branch", "branch")):
-        hit, total = totals[kind]
-        if total == 0:
-            problems.append(f"no {label} coverage points found")
-            continue
-        figures[label] = 100.0 * hit / total
-        print(f"RESULT coverage {label}: {hit}/{total} {figures[label]:.1f}% (target {TARGET:.0f}%)")
+            sums = units.setdefault(unit, {k: [0, 0] for k, _ in KINDS})[kind]
+            sums[0] += hit
+            sums[1] += total
+            cells.append(figure(hit, total))
+            for key, count in sorted(files[path][kind].items()):
+                if count == 0:
+                    missed.append(f"{path}:{key[0]} {label} {key[3]} {key[2]}")
+        print(f"{path:44} {cells[0]:>16} {cells[1]:>16}")
+    missed_path.write_text("\n".join(missed) + "\n")
+    print(f"points never hit: {missed_path.relative_to(ROOT)}")
 
     failed = list(problems)
-    for label, value in figures.items():
+    print(f"\n{'unit':44} {'lines':>16} {'branches':>16}")
+    for unit, _ in UNITS + [("other", [])]:
+        if unit not in units:
+            continue
+        print(f"{unit:44} {figure(*units[unit]['v_line']):>16} {figure(*units[unit]['v_branch']):>16}")
+        for kind, label in KINDS:
+            hit, total = units[unit][kind]
+            if total and 100.0 * hit / total < TARGET:
+                value = 100.0 * hit / total
+                if f"coverage_{unit}" in known:
+                    print(f"KNOWN {unit} {label} coverage {value:.1f}% under {TARGET:.0f}% "
+                          f"({known[f'coverage_{unit}']})")
+                else:
+                    failed.append(f"{unit} {label} coverage {value:.1f}% is under {TARGET:.0f}%")
+    print()
+    for kind, label in KINDS:
+        hit, total = totals[kind]
+        if total == 0:
+            failed.append(f"no {label} coverage points found")
+            continue
+        value = 100.0 * hit / total
+        print(f"RESULT coverage {label}: {hit}/{total} {value:.1f}% (target {TARGET:.0f}%)")
         if value < TARGET:
-            if f"coverage_{label}" in known:
-                print(f"KNOWN {label} coverage {value:.1f}% under {TARGET:.0f}%")
-            else:
-                failed.append(f"{label} coverage {value:.1f}% is under {TARGET:.0f}%")
+            failed.append(f"total {label} coverage {value:.1f}% is under {TARGET:.0f}%")
 
-    for number, line in enumerate(COVER_POINTS.read_text().splitlines(), 1):
+    for line in COVER_POINTS.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
         name = line.split()[0]
@@ -270,46 +255,32 @@ def report(merged, known):
         else:
             failed.append(f"cover point {name} not hit"
                           + ("" if name in covers else " (not in the coverage data)"))
-    for problem in failed:
-        print(f"FAIL {problem}")
-    return not failed
+    return failed
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--filter", default="")
-    parser.add_argument("--exclude", default="", help="leave out tests whose name holds this")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--report-only", action="store_true",
-                        help="report on the coverage files of the last run")
+    parser.add_argument("--annotate", default="",
+                        help="also write sources annotated with their counts to this folder")
     args = parser.parse_args()
     known = load_known_issues()
-    tests = [test for test in load_tests(args.filter)
-             if not (args.exclude and args.exclude in test[0])]
+    tests = load_tests("")
     if not tests:
-        print("no tests found")
+        print("FAIL no tests found")
         return 1
-    ok = True
-    if not args.report_only:
-        TREE.mkdir(parents=True, exist_ok=True)
-        results = run_tests(tests, args.jobs)
-        for name, (passed, why) in sorted(results.items()):
-            if not passed and name not in known:
-                print(f"FAIL test {name} ({why}; log build/cov/logs/{name}.log)")
-                ok = False
-    merged, missing = merge([test[0] for test in tests])
-    for name in missing:
-        if name in known:
-            print(f"KNOWN no coverage file from {name}")
-        else:
-            print(f"FAIL no coverage file from {name}")
-            ok = False
-    if not merged.exists():
-        print("FAIL no merged coverage report")
-        return 1
-    ok = report(merged, known) and ok
-    print("coverage passed" if ok else "coverage failed")
-    return 0 if ok else 1
+    files, failed = collect(tests, known)
+    merged, problem = merge(files)
+    if merged is None:
+        failed.append(problem)
+    else:
+        failed += report(merged, known, COV / "missed.txt")
+        if args.annotate:
+            subprocess.run(["verilator_coverage", "--annotate", args.annotate, str(merged)],
+                           check=True, capture_output=True)
+    for problem in failed:
+        print(f"FAIL {problem}")
+    print("coverage failed" if failed else "coverage passed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
