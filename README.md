@@ -106,18 +106,21 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | Command | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
-| `make test` | Every unit and top-level test listed in `dv/**/tests.list` |
+| `make test` | Every unit and top-level test listed in `dv/**/tests.list` (`COVERAGE=1` runs them on line and branch coverage builds under `build/cov/`) |
 | `make elab` | Yosys elaboration of both builds, checking for latches, loops and undriven or multiply driven nets |
 | `make mutants` | The drawn one-line faults of `dv/mutants/mutants.tsv` (31 rows, deliberate test bugs), each on a copy of the tree (`MUTANT_IDS=M03,M07` picks rows) |
-| `make coverage` | Every test of `dv/**/tests.list` on coverage builds, with line, branch and cover-point figures for `rtl/` |
+| `make coverage` | Line, branch and cover-point figures for `rtl/`, per unit and in total, from the coverage files of the last `make test COVERAGE=1` |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
 | `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, timed at its ports, and the whole block timed from the unit netlists (outside CI) |
 | `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make mutants`
-and `make formal`, and prints the time each one took. `make coverage` is left
-out of CI until a full run has been measured.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test COVERAGE=1`,
+`make coverage`, `make mutants` and `make formal`, and prints the time each one
+took. The suite runs once, on the coverage builds, and `make coverage` merges
+its files and fails on a failed test, a missing coverage file, an unparsed
+report line, an exclusion without a reason or matching nothing, an unhit cover
+point or a figure under 90% (`doc/coverage.rst`).
 
 ## Measured results
 
@@ -146,7 +149,7 @@ The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
 step and measured 81.9% and 86.8%.
 
-Not yet measured: line and branch coverage over the whole suite (`make
-coverage` is written but has not finished a full run, so it is not in CI), the
+Not yet measured: line and branch coverage over the whole suite (`make test
+COVERAGE=1` followed by `make coverage` has not finished a full run), the
 full-size synthesis of either build (`make synth` is written but has not
 finished) and any finished layout (`make pnr`).
