@@ -10,8 +10,9 @@ builds in ``build/`` are left alone and stay fast. Each test runs in its own
 folder ``build/cov/run/<test>/``, whose ``build`` link points at that tree, so
 the commands of ``tests.list`` are unchanged. A test leaves its coverage file
 (``coverage.dat``) and its verdict there. The suite passes or fails on the same
-rules as a plain ``make test``, with each test's time limit doubled for the
-slower builds.
+rules as a plain ``make test``. Each test's time limit is doubled for the
+slower builds, and a test whose command builds and runs in one step also gets
+the hour allowed to a separate build step.
 
 ``make coverage`` then merges the coverage files with ``verilator_coverage``
 and reports the figures per file, per unit and in total. CI runs the two in

@@ -35,7 +35,7 @@ COV_TREE = COV / "build"
 COV_RUNS = COV / "run"
 COV_WRAPPER = ROOT / "dv" / "coverage" / "verilator_cov.sh"
 # a coverage run takes up to 1.5 times a plain one, and a command that builds and runs in
-# one step also pays for the slower coverage build
+# one step also gets the build's own limit for the slower coverage build
 COV_TIMEOUT_FACTOR = 2
 TOP_COVER = "dv/coverage/ntw_bank_cover.sv dv/coverage/ntw_devmem_cover.sv " \
     "dv/coverage/ntw_bias_cover.sv dv/coverage/ntw_top_cover.sv"
@@ -152,6 +152,8 @@ def main():
             env = dict(os.environ, VERILATOR=str(COV_WRAPPER), COVERAGE="1",
                        NTW_COVER_SOURCES=cover_sources(name))
             timeout *= COV_TIMEOUT_FACTOR
+            if "&&" not in command:
+                timeout += BUILD_TIMEOUT
         try:
             if "&&" in command:
                 # the build has a limit of its own, so that a slow build on a loaded machine
