@@ -57,8 +57,11 @@ runner reads them, and each one that is used is printed.
 Units
 =====
 
-A unit is the set of files below. The figures are those of ``make coverage``
-after ``make test COVERAGE=1`` over the whole suite.
+A unit is the set of files below. The figures are to be those of
+``make coverage`` after ``make test COVERAGE=1`` over the whole suite. No such
+run has finished yet, so the table holds no figures, and the cost of the
+coverage build of the large top level (memory and run time against the plain
+build) is not measured either.
 
 .. list-table:: Units and their line and branch coverage
    :header-rows: 1
