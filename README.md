@@ -115,12 +115,14 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, timed at its ports, and the whole block timed from the unit netlists (outside CI) |
 | `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test COVERAGE=1`,
-`make coverage`, `make mutants` and `make formal`, and prints the time each one
-took. The suite runs once, on the coverage builds, and `make coverage` merges
-its files and fails on a failed test, a missing coverage file, an unparsed
-report line, an exclusion without a reason or matching nothing, an unhit cover
-point or a figure under 90% (`doc/coverage.rst`).
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make
+mutants` and `make formal`, and prints the time each one took. Coverage is not
+in CI yet, because `make test COVERAGE=1` followed by `make coverage` has not
+finished a run over the whole suite, so neither its figures nor its time are
+known. Once it has, it replaces the plain `make test` in CI, so the suite still
+runs once. `make coverage` fails on a failed test, a missing coverage file, an
+unparsed report line, an exclusion without a reason or matching nothing, an
+unhit cover point or a figure under 90% (`doc/coverage.rst`).
 
 ## Measured results
 
