@@ -373,6 +373,7 @@ module ntw_tb;
   longint unsigned accepted_total;
   longint unsigned last_progress;
   longint unsigned accept_cycle[Ports];
+  longint unsigned first_accept_cycle[Ports];
   int unsigned flight_total;
 
   function automatic bit chance(int unsigned pct);
@@ -412,6 +413,7 @@ module ntw_tb;
     counts.note_request(presented[p].request, cycle);
     in_flight[p][presented[p].request.tag] = entry;
     accept_cycle[p] = cycle;
+    if (first_accept_cycle[p] == 0) first_accept_cycle[p] = cycle;
     accepted_total++;
     flight_total++;
   endfunction
@@ -611,6 +613,7 @@ module ntw_tb;
     counts.clear();
     error_log.clear();
     foreach (checkers[slot]) checkers[slot].clear();
+    foreach (first_accept_cycle[p]) first_accept_cycle[p] = 0;
     repeat (cycles_low) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -894,8 +894,8 @@
     wait_open();
     drain();
     for (int p = 0; p < Ports; p++) begin
-      check(accept_cycle[p] == open_at, $sformatf("port %0d took its first request after the reset in cycle %0d, opened in %0d",
-                                                  p, accept_cycle[p], open_at));
+      check(first_accept_cycle[p] == open_at, $sformatf("port %0d took its first request after the reset in cycle %0d, opened in %0d",
+                                                  p, first_accept_cycle[p], open_at));
       issue_pct[p] = 90;
     end
     random_traffic(300, 1'b0);
@@ -923,8 +923,8 @@
       wait_open();
       drain();
       for (int p = 0; p < Ports; p++) begin
-        check(accept_cycle[p] == open_at, $sformatf("port %0d took its first request in cycle %0d, opened in %0d",
-                                                    p, accept_cycle[p],
+        check(first_accept_cycle[p] == open_at, $sformatf("port %0d took its first request in cycle %0d, opened in %0d",
+                                                    p, first_accept_cycle[p],
                                                     open_at));
       end
     end
