@@ -158,6 +158,17 @@ is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
 issued again in order.
 
+A way hits when its stored code word lies within distance one of the lookup's
+code word (encoded in S1 from the request tag with a zero state), or differs
+from it in one state bit only. The hit is therefore decided on the corrected
+entry, and the SECDED decoder runs beside the compare instead of in front of
+it. Each lookup reports at most one way with a tag error, the lowest. That way
+is logged, counted and rewritten (corrected, or invalid when uncorrectable) in
+the same array write as the lookup's own state write. The lookup one cycle
+behind read the array before the rewrite and does not report the way again.
+Poison received with a fill is logged at S5 of the fill pass, with the way the
+line was installed in.
+
 Page flips
 ===
 

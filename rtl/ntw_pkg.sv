@@ -417,6 +417,8 @@ package ntw_pkg;
     logic [3:0] group_size;
     logic chain_valid;
     logic [5:0] chain_length;
+    logic tag_ce;
+    logic tag_ue;
   } bank_events_t;
 
   // address placement

@@ -93,6 +93,8 @@ module ntw_top
   bank_events_t [Banks-1:0] bank_ctrl_events;
   logic [Banks-1:0] bank_ctrl_err_valid;
   err_rec_t [Banks-1:0] bank_ctrl_err;
+  logic [Banks-1:0] bank_ctrl_tag_err_valid;
+  err_rec_t [Banks-1:0] bank_ctrl_tag_err;
   logic host_ctrl_err_valid;
   err_rec_t host_ctrl_err;
   logic host_ctrl_event_message;
@@ -228,6 +230,8 @@ module ntw_top
       .bank_ctrl_events(bank_ctrl_events),
       .bank_ctrl_err_valid(bank_ctrl_err_valid),
       .bank_ctrl_err(bank_ctrl_err),
+      .bank_ctrl_tag_err_valid(bank_ctrl_tag_err_valid),
+      .bank_ctrl_tag_err(bank_ctrl_tag_err),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
@@ -333,7 +337,9 @@ module ntw_top
         .bank_ctrl_range_done(bank_ctrl_range_done[bank]),
         .bank_ctrl_events(bank_ctrl_events[bank]),
         .bank_ctrl_err_valid(bank_ctrl_err_valid[bank]),
-        .bank_ctrl_err(bank_ctrl_err[bank])
+        .bank_ctrl_err(bank_ctrl_err[bank]),
+        .bank_ctrl_tag_err_valid(bank_ctrl_tag_err_valid[bank]),
+        .bank_ctrl_tag_err(bank_ctrl_tag_err[bank])
     );
   end
 

@@ -1,7 +1,8 @@
 module ntw_tag_pipe_sva
   import ntw_pkg::*;
 #(
-    parameter int unsigned Ways = 16
+    parameter int unsigned Ways = 16,
+    parameter int unsigned Sets = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +19,10 @@ module ntw_tag_pipe_sva
     input logic [WayIdxWidth-1:0] s2_victim_way,
     input logic s2_touch_valid,
     input logic [WayIdxWidth-1:0] s2_touch_way,
-    input logic [WayIdxWidth-1:0] wr_way
+    input logic [WayIdxWidth-1:0] wr_way,
+    input logic [SetIdxWidth-1:0] wr_set,
+    input logic [SetIdxWidth-1:0] s2_set,
+    input logic s2_error_valid
 );
 
   localparam int unsigned WayWidth = $clog2(Ways);
@@ -48,13 +52,19 @@ module ntw_tag_pipe_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     s2_valid |-> (s2_victim_valid == (s2_pending_ways != '1)));
 
+  // a scrub shares the ram write with the lookup's own state write, so both name one set
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s2_error_valid && wr_valid) |-> (wr_set[$clog2(Sets)-1:0] == s2_set[$clog2(Sets)-1:0]));
+  assert property (@(posedge clk) disable iff (!rst_n) s2_error_valid |-> s2_valid);
+
   // touches belong to a lookup in s2
   assert property (@(posedge clk) disable iff (!rst_n) s2_touch_valid |-> s2_valid);
 
 endmodule
 
 bind ntw_tag_pipe ntw_tag_pipe_sva #(
-    .Ways(Cfg.num_ways)
+    .Ways(Cfg.num_ways),
+    .Sets(Cfg.num_sets)
 ) u_tag_pipe_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -71,5 +81,8 @@ bind ntw_tag_pipe ntw_tag_pipe_sva #(
     .s2_victim_way(s2_victim_way),
     .s2_touch_valid(s2_touch_valid),
     .s2_touch_way(s2_touch_way),
-    .wr_way(wr_way)
+    .wr_way(wr_way),
+    .wr_set(wr_set),
+    .s2_set(SetIdxWidth'(s2_set_q)),
+    .s2_error_valid(s2_error_valid)
 );

@@ -67,7 +67,9 @@ module ntw_bank
     output logic bank_ctrl_range_done,
     output bank_events_t bank_ctrl_events,
     output logic bank_ctrl_err_valid,
-    output err_rec_t bank_ctrl_err
+    output err_rec_t bank_ctrl_err,
+    output logic bank_ctrl_tag_err_valid,
+    output err_rec_t bank_ctrl_tag_err
 );
 
   localparam int unsigned Ports = Cfg.num_ports;
@@ -133,6 +135,7 @@ module ntw_bank
     logic [DataWidth-1:0] data;
     logic [ByteEnWidth-1:0] be;
     logic poison;
+    logic poison_in;
   } late_t;
 
   // s0 select and issue window
@@ -180,6 +183,7 @@ module ntw_bank
   bank_entry_t replay_entry_s1;
   logic [DataWidth-1:0] fill_data_s1;
   logic fill_poison_s1;
+  logic fill_poison_in_s1;
   logic mshr_match_s1;
   logic [MshrIndexWidth-1:0] mshr_match_index_s1;
   logic [Ways-1:0] pending_ways_s1;
@@ -264,12 +268,16 @@ module ntw_bank
   line_state_e [Ways-1:0] way_state_s2;
   logic [Ways-1:0][LineTagWidth-1:0] way_tag_s2;
   logic [Ways-1:0][secded_hamming_bits(LineTagWidth+StateWidth):0] way_syndrome_s2;
+  logic [Ways-1:0] way_ce_s2;
+  logic [Ways-1:0] way_ue_s2;
   logic defer_push_ready;
   logic snoop_rsp_push_ready;
   logic [LineAddrWidth-1:0] evict_release_line;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Ways-1:0] way_ce_s2;
-  logic [Ways-1:0] way_ue_s2;
+  logic tag_error_s2;
+  logic tag_error_ue_s2;
+  logic [WayIdxWidth-1:0] tag_error_way_s2;
+  logic [secded_hamming_bits(LineTagWidth+StateWidth):0] tag_error_syndrome_s2;
   logic hit_s2;
   logic [WayIdxWidth-1:0] hit_way_s2;
   line_state_e hit_state_s2;
@@ -421,6 +429,7 @@ module ntw_bank
       .replay_entry_s1(replay_entry_s1),
       .fill_data_s1(fill_data_s1),
       .fill_poison_s1(fill_poison_s1),
+      .fill_poison_in_s1(fill_poison_in_s1),
       .line_s1(line_s1),
       .set_s1(set_s1),
       .tag_s1(tag_s1),
@@ -729,9 +738,6 @@ module ntw_bank
       .top_bank_id(top_bank_id),
       .late_s2(late_s2),
       .segment_count_s2(combine_segment_count_s2_q),
-      .set_s2(set_s2_q),
-      .way_ce_s2(way_ce_s2),
-      .way_ue_s2(way_ue_s2),
       .s4_rd_valid(s4_rd_valid),
       .s4_rd_data(s4_rd_data),
       .s4_rd_ce(s4_rd_ce),
@@ -879,6 +885,10 @@ module ntw_bank
       .s2_hit(hit_s2),
       .s2_hit_way(hit_way_s2),
       .s2_hit_state(hit_state_s2),
+      .s2_error_valid(tag_error_s2),
+      .s2_error_uncorrectable(tag_error_ue_s2),
+      .s2_error_way(tag_error_way_s2),
+      .s2_error_syndrome(tag_error_syndrome_s2),
       .s2_pending_ways(pending_ways_s2_q),
       .s2_victim_valid(victim_valid_s2),
       .s2_victim_way(victim_way_s2),
@@ -894,6 +904,32 @@ module ntw_bank
   );
 
   assign bank_ctrl_sweep_done = sweep_done;
+
+  // tag error records, one per lookup
+  logic tag_err_valid_s3_q;
+  err_rec_t tag_err_s3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_err_valid_s3_q <= 1'b0;
+    end else begin
+      tag_err_valid_s3_q <= tag_error_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_error_s2) begin
+      tag_err_s3_q <= '0;
+      tag_err_s3_q.kind <= tag_error_ue_s2 ? ERR_TAG_UE : ERR_TAG_CE;
+      tag_err_s3_q.bank <= top_bank_id;
+      tag_err_s3_q.set <= set_s2_q;
+      tag_err_s3_q.way <= tag_error_way_s2;
+      tag_err_s3_q.syndrome <= EccWidth'(tag_error_syndrome_s2);
+    end
+  end
+
+  assign bank_ctrl_tag_err_valid = tag_err_valid_s3_q;
+  assign bank_ctrl_tag_err = tag_err_s3_q;
 
   // data array
   ntw_data_array #(
@@ -993,6 +1029,7 @@ module ntw_bank
       .mshr_pipe_replay_entry_s1(replay_entry_s1),
       .mshr_pipe_fill_data_s1(fill_data_s1),
       .mshr_pipe_fill_poison_s1(fill_poison_s1),
+      .mshr_pipe_fill_poison_in_s1(fill_poison_in_s1),
       .mshr_host_req_valid(mshr_host_req_valid),
       .host_mshr_req_ready(host_mshr_req_ready),
       .mshr_host_req(mshr_host_req),
@@ -1093,6 +1130,8 @@ module ntw_bank
     bank_ctrl_events.ecc_ue = ecc_ue_s5;
     bank_ctrl_events.chain_valid = chain_events_valid_s5;
     bank_ctrl_events.chain_length = chain_events_length_s5;
+    bank_ctrl_events.tag_ce = tag_error_s2 && !tag_error_ue_s2;
+    bank_ctrl_events.tag_ue = tag_error_s2 && tag_error_ue_s2;
   end
 
 endmodule

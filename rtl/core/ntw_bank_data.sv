@@ -8,19 +8,15 @@ module ntw_bank_data
     parameter int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 3,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned SegmentWidth = (Ports > 1) ? $clog2(Ports) : 1,
-    localparam int unsigned SegmentCountWidth = $clog2(Ports + 1),
-    localparam int unsigned Ways = Cfg.num_ways
+    localparam int unsigned SegmentCountWidth = $clog2(Ports + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic [BankIdWidth-1:0] top_bank_id,
 
-    // s2 work and tag errors
+    // s2 work
     input late_t late_s2,
     input logic [SegmentCountWidth-1:0] segment_count_s2,
-    input logic [SetIdxWidth-1:0] set_s2,
-    input logic [Ways-1:0] way_ce_s2,
-    input logic [Ways-1:0] way_ue_s2,
 
     // array read at s4
     input logic s4_rd_valid,
@@ -487,11 +483,11 @@ module ntw_bank_data
     snoop_rsp_s7.poison = late_s7_q.poison && late_s7_q.snoop_rsp.has_data;
   end
 
-  // error records: data errors at s5 go ahead of tag errors from the same cycle
-  logic tag_err_s3_q;
-  err_rec_t tag_err_rec_s3_q;
+  // error records: data errors and poison received with a fill, never both in one pass
   logic [WordIdxWidth-1:0] err_word_s5;
   err_rec_t data_err_rec_s5;
+  logic poison_in_s5;
+  err_rec_t poison_rec_s5;
 
   assign ecc_ce_s5 = (ce_s5 != '0);
   assign ecc_ue_s5 = (ue_s5 != '0);
@@ -512,22 +508,17 @@ module ntw_bank_data
     data_err_rec_s5.syndrome = syndrome_s5_q[err_word_s5];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_err_s3_q <= 1'b0;
-    end else begin
-      tag_err_s3_q <= ((way_ce_s2 | way_ue_s2) != '0);
-    end
+  assign poison_in_s5 = late_s5_q.valid && late_s5_q.fill && late_s5_q.poison_in;
+
+  always_comb begin
+    poison_rec_s5 = '0;
+    poison_rec_s5.kind = ERR_POISON_IN;
+    poison_rec_s5.bank = top_bank_id;
+    poison_rec_s5.set = late_s5_q.set;
+    poison_rec_s5.way = late_s5_q.way;
   end
 
-  always_ff @(posedge clk) begin
-    tag_err_rec_s3_q <= '0;
-    tag_err_rec_s3_q.kind <= (way_ue_s2 != '0) ? ERR_TAG_UE : ERR_TAG_CE;
-    tag_err_rec_s3_q.bank <= top_bank_id;
-    tag_err_rec_s3_q.set <= set_s2;
-  end
-
-  assign bank_ctrl_err_valid = ((ce_s5 | ue_s5) != '0) || tag_err_s3_q;
-  assign bank_ctrl_err = ((ce_s5 | ue_s5) != '0) ? data_err_rec_s5 : tag_err_rec_s3_q;
+  assign bank_ctrl_err_valid = ((ce_s5 | ue_s5) != '0) || poison_in_s5;
+  assign bank_ctrl_err = ((ce_s5 | ue_s5) != '0) ? data_err_rec_s5 : poison_rec_s5;
 
 endmodule

@@ -22,6 +22,7 @@ module ntw_bank_lookup
     input bank_entry_t replay_entry_s1,
     input logic [DataWidth-1:0] fill_data_s1,
     input logic fill_poison_s1,
+    input logic fill_poison_in_s1,
     output logic [LineAddrWidth-1:0] line_s1,
     output logic [SetIdxWidth-1:0] set_s1,
     output logic [LineTagWidth-1:0] tag_s1,
@@ -198,6 +199,7 @@ module ntw_bank_lookup
   logic evict_match_poison_s2_q;
   logic [DataWidth-1:0] fill_data_s2_q;
   logic fill_poison_s2_q;
+  logic fill_poison_in_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +226,7 @@ module ntw_bank_lookup
       evict_match_poison_s2_q <= evict_match_poison_s1;
       fill_data_s2_q <= fill_data_s1;
       fill_poison_s2_q <= fill_poison_s1;
+      fill_poison_in_s2_q <= fill_poison_in_s1;
     end
   end
 
@@ -412,6 +415,7 @@ module ntw_bank_lookup
       late_s2.way = op_s2_q.fill_way;
       late_s2.data = fill_data_s2_q;
       late_s2.poison = fill_poison_s2_q;
+      late_s2.poison_in = fill_poison_in_s2_q;
     end
     if (do_snoop_answer_s2) begin
       late_s2.valid = 1'b1;

@@ -52,6 +52,8 @@ module ntw_ctrl
     input bank_events_t [Cfg.num_banks-1:0] bank_ctrl_events,
     input logic [Cfg.num_banks-1:0] bank_ctrl_err_valid,
     input err_rec_t [Cfg.num_banks-1:0] bank_ctrl_err,
+    input logic [Cfg.num_banks-1:0] bank_ctrl_tag_err_valid,
+    input err_rec_t [Cfg.num_banks-1:0] bank_ctrl_tag_err,
     input logic host_ctrl_err_valid,
     input err_rec_t host_ctrl_err,
     input logic host_ctrl_event_message,
@@ -62,7 +64,7 @@ module ntw_ctrl
 
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
-  localparam int unsigned LogSources = Cfg.num_banks + 1 + Cfg.num_axi;
+  localparam int unsigned LogSources = 2 * Cfg.num_banks + 1 + Cfg.num_axi;
   localparam int unsigned Counters = 23;
   localparam int unsigned EventCounters = 10;
   localparam int unsigned GroupCounters = 8;
@@ -473,8 +475,10 @@ module ntw_ctrl
   ) u_log (
       .clk(clk),
       .rst_n(rst_n),
-      .source_log_valid({mem_ctrl_err_valid, host_ctrl_err_valid, bank_ctrl_err_valid}),
-      .source_log_record({mem_ctrl_err, host_ctrl_err, bank_ctrl_err}),
+      .source_log_valid({
+        mem_ctrl_err_valid, host_ctrl_err_valid, bank_ctrl_tag_err_valid, bank_ctrl_err_valid
+      }),
+      .source_log_record({mem_ctrl_err, host_ctrl_err, bank_ctrl_tag_err, bank_ctrl_err}),
       .ctrl_log_pop(log_pop),
       .ctrl_log_overflow_clear(log_overflow_clear),
       .log_ctrl_valid(log_valid),

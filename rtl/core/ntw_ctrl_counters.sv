@@ -23,7 +23,7 @@ module ntw_ctrl_counters
     output logic [Counters-1:0][CounterWidth-1:0] counters_ctrl_value
 );
 
-  localparam int unsigned IncrementWidth = $clog2(MaxBanks + 1);
+  localparam int unsigned IncrementWidth = $clog2(2 * MaxBanks + 1);
   localparam int unsigned GroupSizes = 8;
   localparam int unsigned ChainBins = 5;
 
@@ -54,6 +54,8 @@ module ntw_ctrl_counters
   logic [Cfg.num_banks-1:0] miss_q;
   logic [Cfg.num_banks-1:0] ecc_ce_q;
   logic [Cfg.num_banks-1:0] ecc_ue_q;
+  logic [Cfg.num_banks-1:0] tag_ce_q;
+  logic [Cfg.num_banks-1:0] tag_ue_q;
   logic [Cfg.num_banks-1:0] chain_valid_q;
   logic [Cfg.num_banks-1:0][5:0] chain_length_q;
   logic message_q;
@@ -70,6 +72,8 @@ module ntw_ctrl_counters
       miss_q <= '0;
       ecc_ce_q <= '0;
       ecc_ue_q <= '0;
+      tag_ce_q <= '0;
+      tag_ue_q <= '0;
       chain_valid_q <= '0;
       chain_length_q <= '0;
       message_q <= 1'b0;
@@ -85,6 +89,8 @@ module ntw_ctrl_counters
         miss_q[bank] <= bank_ctrl_events[bank].miss;
         ecc_ce_q[bank] <= bank_ctrl_events[bank].ecc_ce;
         ecc_ue_q[bank] <= bank_ctrl_events[bank].ecc_ue;
+        tag_ce_q[bank] <= bank_ctrl_events[bank].tag_ce;
+        tag_ue_q[bank] <= bank_ctrl_events[bank].tag_ue;
         chain_valid_q[bank] <= bank_ctrl_events[bank].chain_valid;
         chain_length_q[bank] <= bank_ctrl_events[bank].chain_length;
       end
@@ -132,6 +138,8 @@ module ntw_ctrl_counters
       increment[CntMiss] += IncrementWidth'(miss_q[bank]);
       increment[CntEccCorrected] += IncrementWidth'(ecc_ce_q[bank]);
       increment[CntEccUncorrected] += IncrementWidth'(ecc_ue_q[bank]);
+      increment[CntEccCorrected] += IncrementWidth'(tag_ce_q[bank]);
+      increment[CntEccUncorrected] += IncrementWidth'(tag_ue_q[bank]);
       for (int unsigned bin = 0; bin < ChainBins; bin++) begin
         if (chain_valid_q[bank] && chain_bin(chain_length_q[bank]) [bin]) begin
           increment[CntChainFirst+bin] += 1'b1;

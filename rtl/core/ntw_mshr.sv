@@ -83,6 +83,7 @@ module ntw_mshr
     output bank_entry_t mshr_pipe_replay_entry_s1,
     output logic [DataWidth-1:0] mshr_pipe_fill_data_s1,
     output logic mshr_pipe_fill_poison_s1,
+    output logic mshr_pipe_fill_poison_in_s1,
 
     // host agent
     output logic mshr_host_req_valid,
@@ -138,6 +139,7 @@ module ntw_mshr
     logic fill_has_data;
     logic fill_from_host;
     logic fill_poison;
+    logic fill_poison_in;
     logic fill_issued;
     logic fill_done;
     logic replay_busy;
@@ -464,6 +466,7 @@ module ntw_mshr
   logic [DataWidth-1:0] mem_buffer_data;
   logic fill_from_host_s1_q;
   logic fill_poison_s1_q;
+  logic fill_poison_in_s1_q;
 
   assign host_rsp_index = IndexWidth'(host_mshr_rsp.id.index);
   assign mem_rsp_index  = IndexWidth'(mem_bank_rd.index);
@@ -502,14 +505,17 @@ module ntw_mshr
     if (!rst_n) begin
       fill_from_host_s1_q <= 1'b0;
       fill_poison_s1_q <= 1'b0;
+      fill_poison_in_s1_q <= 1'b0;
     end else if (issue_mshr_fill_take_s0) begin
       fill_from_host_s1_q <= entry_q[mshr_issue_fill_index].fill_from_host;
       fill_poison_s1_q <= entry_q[mshr_issue_fill_index].fill_poison;
+      fill_poison_in_s1_q <= entry_q[mshr_issue_fill_index].fill_poison_in;
     end
   end
 
   assign mshr_pipe_fill_data_s1   = fill_from_host_s1_q ? host_buffer_data : mem_buffer_data;
   assign mshr_pipe_fill_poison_s1 = fill_poison_s1_q;
+  assign mshr_pipe_fill_poison_in_s1 = fill_poison_in_s1_q;
 
   // entry updates
   logic [IndexWidth-1:0] host_fire_index;
@@ -586,6 +592,7 @@ module ntw_mshr
           entry.fill_state = grant_state(host_mshr_rsp.op);
           entry.fill_from_host = 1'b1;
           entry.fill_poison = host_mshr_rsp.poison;
+          entry.fill_poison_in = host_mshr_rsp.poison && host_mshr_rsp.has_data;
           entry.fill_has_data = host_mshr_rsp.has_data;
           if (host_mshr_rsp.has_data || entry_q[slot].copy) begin
             entry.state = MS_FILL;
@@ -608,6 +615,7 @@ module ntw_mshr
           entry.fill_has_data = 1'b1;
           entry.fill_from_host = 1'b0;
           entry.fill_poison = mem_bank_rd.poison || mem_bank_rd.error;
+          entry.fill_poison_in = mem_bank_rd.poison && !mem_bank_rd.error;
           entry.state = MS_FILL;
         end
 

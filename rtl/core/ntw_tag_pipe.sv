@@ -26,6 +26,12 @@ module ntw_tag_pipe
     output logic [WayIdxWidth-1:0] s2_hit_way,
     output line_state_e s2_hit_state,
 
+    // s2 error report, at most one way per lookup
+    output logic s2_error_valid,
+    output logic s2_error_uncorrectable,
+    output logic [WayIdxWidth-1:0] s2_error_way,
+    output logic [TagCheckWidth-1:0] s2_error_syndrome,
+
     // s2 victim
     input logic [Cfg.num_ways-1:0] s2_pending_ways,
     output logic s2_victim_valid,
@@ -67,6 +73,38 @@ module ntw_tag_pipe
   } tag_code_t;
 
   typedef logic [PlruWidth-1:0] plru_row_t;
+
+  localparam int unsigned HammingWidth = TagCheckWidth - 1;
+  localparam int unsigned DistanceWidth = LineTagWidth + TagCheckWidth;
+  localparam int unsigned DistanceLevels = $clog2(DistanceWidth);
+  localparam int unsigned DistanceSpan = 1 << DistanceLevels;
+
+  // check bits of an entry, as ntw_secded_enc computes them; the code is linear
+  function automatic logic [TagCheckWidth-1:0] entry_check(input tag_entry_t entry);
+    logic [HammingWidth-1:0] hamming;
+    for (int unsigned check_idx = 0; check_idx < HammingWidth; check_idx++) begin
+      hamming[check_idx] = ^(entry & EntryWidth'(secded_mask(EntryWidth, check_idx)));
+    end
+    return {(^entry) ^ (^hamming), hamming};
+  endfunction
+
+  // at most one bit set, as a balanced tree of (none, at most one) pairs
+  function automatic logic at_most_one(input logic [DistanceWidth-1:0] bits);
+    logic [DistanceSpan-1:0] none;
+    logic [DistanceSpan-1:0] single;
+    none   = '1;
+    single = '1;
+    for (int unsigned bit_idx = 0; bit_idx < DistanceWidth; bit_idx++) begin
+      none[bit_idx] = !bits[bit_idx];
+    end
+    for (int unsigned level = 0; level < DistanceLevels; level++) begin
+      for (int unsigned node = 0; node < (DistanceSpan >> (level + 1)); node++) begin
+        single[node] = (single[2*node] && none[2*node+1]) || (none[2*node] && single[2*node+1]);
+        none[node]   = none[2*node] && none[2*node+1];
+      end
+    end
+    return single[0];
+  endfunction
 
   // one-hot heap walk: each node on the way's path points at the other half
   function automatic plru_row_t plru_touch(input plru_row_t row, input logic [WayWidth-1:0] way);
@@ -116,7 +154,7 @@ module ntw_tag_pipe
 
   assign sweep_done = sweep_done_q;
 
-  // write stage: the encoder sits behind a flop, off the bank's s2 path
+  // write stage: the encoders sit behind a flop, off the bank's s2 path
   logic write_valid_q;
   logic [SetWidth-1:0] write_set_q;
   logic [WayWidth-1:0] write_way_q;
@@ -153,24 +191,64 @@ module ntw_tag_pipe
 
   assign write_code = '{check: write_check, entry: write_entry};
 
-  // tag ram
+  // scrub of the way reported at s2, written with the lookup's own state write
+  logic scrub_fire_s2;
+  tag_entry_t scrub_entry_s2;
+  logic scrub_valid_q;
+  logic [SetWidth-1:0] scrub_set_q;
+  logic [WayWidth-1:0] scrub_way_q;
+  tag_entry_t scrub_entry_q;
+  logic [TagCheckWidth-1:0] scrub_check;
+  tag_code_t scrub_code;
+
+  ntw_secded_enc #(
+      .Width(EntryWidth)
+  ) u_scrub_enc (
+      .data (scrub_entry_q),
+      .check(scrub_check)
+  );
+
+  assign scrub_code = '{check: scrub_check, entry: scrub_entry_q};
+
+  // tag ram; the state write and the scrub share the set, and the state write wins a way
   logic ram_write_enable;
   logic [SetWidth-1:0] ram_write_addr;
   logic [Ways-1:0] ram_write_mask;
+  logic [RowWidth-1:0] ram_write_row;
   logic [RowWidth-1:0] ram_write_data;
   logic [RowWidth-1:0] ram_read_data;
 
-  assign ram_write_enable = sweep_active_q || write_valid_q;
-  assign ram_write_addr   = sweep_active_q ? sweep_set_q : write_set_q;
-  assign ram_write_data   = {Ways{write_code}};
+  assign ram_write_enable = sweep_active_q || write_valid_q || scrub_valid_q;
+
+  always_comb begin
+    ram_write_addr = scrub_set_q;
+    if (sweep_active_q) begin
+      ram_write_addr = sweep_set_q;
+    end else if (write_valid_q) begin
+      ram_write_addr = write_set_q;
+    end
+  end
 
   always_comb begin
     ram_write_mask = '0;
-    ram_write_mask[write_way_q] = 1'b1;
+    for (int unsigned way_idx = 0; way_idx < Ways; way_idx++) begin
+      ram_write_row[way_idx*CodeWidth+:CodeWidth] = scrub_code;
+      if (sweep_active_q || (write_valid_q && (write_way_q == WayWidth'(way_idx)))) begin
+        ram_write_row[way_idx*CodeWidth+:CodeWidth] = write_code;
+      end
+    end
+    if (scrub_valid_q) begin
+      ram_write_mask[scrub_way_q] = 1'b1;
+    end
+    if (write_valid_q) begin
+      ram_write_mask[write_way_q] = 1'b1;
+    end
     if (sweep_active_q) begin
       ram_write_mask = '1;
     end
   end
+
+  assign ram_write_data = ram_write_row;
 
   ntw_ram_1r1w #(
       .Width  (RowWidth),
@@ -187,26 +265,39 @@ module ntw_tag_pipe
       .write_data(ram_write_data)
   );
 
-  // s1 bypass of writes the ram read misses: the one in the write stage and the incoming one
+  // s1 bypass of writes the ram read misses: the write stage's two and the incoming one
   logic [Ways-1:0] s1_bypass_new;
   logic [Ways-1:0] s1_bypass_old;
+  logic [Ways-1:0] s1_bypass_scrub;
   logic s1_bypass_new_hit;
   logic s1_bypass_old_hit;
+  logic s1_bypass_scrub_hit;
 
   always_comb begin
-    s1_bypass_new = '0;
-    s1_bypass_old = '0;
+    s1_bypass_new   = '0;
+    s1_bypass_old   = '0;
+    s1_bypass_scrub = '0;
     if (wr_valid && (wr_set_index == s1_set_index)) begin
       s1_bypass_new[wr_way_index] = 1'b1;
     end
     if (write_valid_q && (write_set_q == s1_set_index)) begin
       s1_bypass_old[write_way_q] = 1'b1;
     end
+    if (scrub_valid_q && (scrub_set_q == s1_set_index)) begin
+      s1_bypass_scrub[scrub_way_q] = 1'b1;
+    end
     s1_bypass_old &= ~s1_bypass_new;
+    s1_bypass_scrub &= ~(s1_bypass_new | s1_bypass_old);
   end
 
   assign s1_bypass_new_hit = (wr_tag == s1_tag) && (wr_state != LS_I);
   assign s1_bypass_old_hit = (write_entry_q.tag == s1_tag) && (write_entry_q.state != LS_I);
+  assign s1_bypass_scrub_hit = (scrub_entry_q.tag == s1_tag) && (scrub_entry_q.state != LS_I);
+
+  // lookup code word with a zero state, so that s2 compares whole code words
+  logic [TagCheckWidth-1:0] s1_lookup_check;
+
+  assign s1_lookup_check = entry_check('{state: LS_I, tag: s1_tag});
 
   // replacement bits
   plru_row_t plru_q[Sets];
@@ -237,10 +328,14 @@ module ntw_tag_pipe
   logic [LineTagWidth-1:0] s2_tag_q;
   logic [Ways-1:0] s2_bypass_new_q;
   logic [Ways-1:0] s2_bypass_old_q;
+  logic [Ways-1:0] s2_bypass_scrub_q;
   tag_entry_t s2_bypass_new_entry_q;
   tag_entry_t s2_bypass_old_entry_q;
+  tag_entry_t s2_bypass_scrub_entry_q;
   logic s2_bypass_new_hit_q;
   logic s2_bypass_old_hit_q;
+  logic s2_bypass_scrub_hit_q;
+  logic [TagCheckWidth-1:0] s2_lookup_check_q;
   plru_row_t s2_plru_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,15 +352,24 @@ module ntw_tag_pipe
       s2_tag_q <= s1_tag;
       s2_bypass_new_q <= s1_bypass_new;
       s2_bypass_old_q <= s1_bypass_old;
+      s2_bypass_scrub_q <= s1_bypass_scrub;
       s2_bypass_new_entry_q <= '{state: wr_state, tag: wr_tag};
       s2_bypass_old_entry_q <= write_entry_q;
+      s2_bypass_scrub_entry_q <= scrub_entry_q;
       s2_bypass_new_hit_q <= s1_bypass_new_hit;
       s2_bypass_old_hit_q <= s1_bypass_old_hit;
+      s2_bypass_scrub_hit_q <= s1_bypass_scrub_hit;
+      s2_lookup_check_q <= s1_lookup_check;
       s2_plru_row_q <= s1_plru_row;
     end
   end
 
-  // s2 decode; the hit uses the raw compare, correction only flags the way
+  // s2 decode and compare
+  //
+  // A way hits when its stored code word lies within distance one of the lookup's code word
+  // (tag and check bits, with the stored state's share of the check bits removed), or differs
+  // from it only by one state bit. This is the compare against the corrected entry, made without
+  // the decoder in front of it, so the decoder runs beside the compare as before.
   tag_code_t [Ways-1:0] s2_code;
   tag_entry_t [Ways-1:0] s2_corrected;
   tag_entry_t [Ways-1:0] s2_entry;
@@ -275,12 +379,18 @@ module ntw_tag_pipe
   logic [Ways-1:0] s2_bypass;
   logic [Ways-1:0] s2_way_hit;
   logic [Ways-1:0] s2_invalid;
+  logic [Ways-1:0][StateWidth-1:0] s2_hit_state_bits;
 
   assign s2_code   = ram_read_data;
-  assign s2_bypass = s2_bypass_new_q | s2_bypass_old_q;
+  assign s2_bypass = s2_bypass_new_q | s2_bypass_old_q | s2_bypass_scrub_q;
 
   for (genvar way_idx = 0; way_idx < Ways; way_idx++) begin : g_way
-    logic raw_match;
+    logic [LineTagWidth-1:0] tag_difference;
+    logic [TagCheckWidth-1:0] check_difference;
+    logic near_match;
+    logic [StateWidth-1:0] state_flip;
+    logic [StateWidth-1:0] fixed_state;
+    logic code_match;
 
     ntw_secded_dec #(
         .Width(EntryWidth)
@@ -293,19 +403,38 @@ module ntw_tag_pipe
         .error_uncorrectable(s2_ue[way_idx])
     );
 
-    assign raw_match = (s2_code[way_idx].entry.tag == s2_tag_q)
-                    && (s2_code[way_idx].entry.state != LS_I);
+    assign tag_difference = s2_code[way_idx].entry.tag ^ s2_tag_q;
+    assign check_difference = s2_code[way_idx].check ^ s2_lookup_check_q
+        ^ entry_check('{state: s2_code[way_idx].entry.state, tag: '0});
+    assign near_match = at_most_one({tag_difference, check_difference});
+
+    for (genvar state_bit = 0; state_bit < StateWidth; state_bit++) begin : g_state_bit
+      localparam tag_entry_t StateBitEntry = '{state: line_state_e'(1 << state_bit), tag: '0};
+      assign state_flip[state_bit] = (tag_difference == '0)
+          && (check_difference == entry_check(StateBitEntry));
+    end
+
+    assign fixed_state = s2_code[way_idx].entry.state ^ state_flip;
+    assign code_match = (near_match || (state_flip != '0)) && !s2_ue[way_idx]
+        && (fixed_state != LS_I);
 
     always_comb begin
       if (s2_bypass_new_q[way_idx]) begin
         s2_way_hit[way_idx] = s2_bypass_new_hit_q;
-        s2_entry[way_idx]   = s2_bypass_new_entry_q;
+        s2_entry[way_idx] = s2_bypass_new_entry_q;
+        s2_hit_state_bits[way_idx] = s2_bypass_new_entry_q.state;
       end else if (s2_bypass_old_q[way_idx]) begin
         s2_way_hit[way_idx] = s2_bypass_old_hit_q;
-        s2_entry[way_idx]   = s2_bypass_old_entry_q;
+        s2_entry[way_idx] = s2_bypass_old_entry_q;
+        s2_hit_state_bits[way_idx] = s2_bypass_old_entry_q.state;
+      end else if (s2_bypass_scrub_q[way_idx]) begin
+        s2_way_hit[way_idx] = s2_bypass_scrub_hit_q;
+        s2_entry[way_idx] = s2_bypass_scrub_entry_q;
+        s2_hit_state_bits[way_idx] = s2_bypass_scrub_entry_q.state;
       end else begin
-        s2_way_hit[way_idx] = raw_match && !s2_ue[way_idx];
-        s2_entry[way_idx]   = s2_corrected[way_idx];
+        s2_way_hit[way_idx] = code_match;
+        s2_entry[way_idx] = s2_corrected[way_idx];
+        s2_hit_state_bits[way_idx] = fixed_state;
         if (s2_ue[way_idx]) begin
           s2_entry[way_idx].state = LS_I;
         end
@@ -330,8 +459,7 @@ module ntw_tag_pipe
     for (int unsigned way_idx = 0; way_idx < Ways; way_idx++) begin
       if (s2_way_hit[way_idx]) begin
         hit_way_index |= WayWidth'(way_idx);
-        hit_state_bits |= s2_bypass[way_idx] ? s2_entry[way_idx].state
-                                             : s2_code[way_idx].entry.state;
+        hit_state_bits |= s2_hit_state_bits[way_idx];
       end
     end
   end
@@ -340,6 +468,50 @@ module ntw_tag_pipe
   assign s2_hit = s2_valid_q && (s2_way_hit != '0);
   assign s2_hit_way = WayIdxWidth'(hit_way_index);
   assign s2_hit_state = line_state_e'(hit_state_bits);
+
+  // error report: the lowest flagged way, unless the scrub in the write stage already fixes it.
+  // The lookup behind a scrubbed one read the ram before the scrub, so it sees the error again.
+  logic [Ways-1:0] error_ways;
+  logic [WayWidth-1:0] error_way_index;
+
+  always_comb begin
+    error_ways = s2_way_ce | s2_way_ue;
+    if (scrub_valid_q && (scrub_set_q == s2_set_q)) begin
+      error_ways[scrub_way_q] = 1'b0;
+    end
+    error_way_index = '0;
+    for (int way_idx = int'(Ways) - 1; way_idx >= 0; way_idx--) begin
+      if (error_ways[way_idx]) begin
+        error_way_index = WayWidth'(way_idx);
+      end
+    end
+  end
+
+  assign s2_error_valid = (error_ways != '0);
+  assign s2_error_uncorrectable = s2_ue[error_way_index];
+  assign s2_error_way = WayIdxWidth'(error_way_index);
+  assign s2_error_syndrome = s2_syndrome[error_way_index];
+
+  // an uncorrectable way is rewritten invalid
+  assign scrub_fire_s2 = s2_error_valid;
+  assign scrub_entry_s2 = s2_ue[error_way_index] ? '{state: LS_I, tag: '0}
+                                                 : s2_corrected[error_way_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_valid_q <= 1'b0;
+    end else begin
+      scrub_valid_q <= scrub_fire_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_fire_s2) begin
+      scrub_set_q   <= s2_set_q;
+      scrub_way_q   <= s2_error_way[WayWidth-1:0];
+      scrub_entry_q <= scrub_entry_s2;
+    end
+  end
 
   // victim: an invalid way first, else the tree walk, never a pending way
   logic [Ways-1:0] eligible;

@@ -83,6 +83,8 @@ module tb_bank;
   bank_events_t bank_ctrl_events;
   logic bank_ctrl_err_valid;
   err_rec_t bank_ctrl_err;
+  logic bank_ctrl_tag_err_valid;
+  err_rec_t bank_ctrl_tag_err;
 
   ntw_bank #(
       .Cfg(Cfg)
@@ -136,7 +138,9 @@ module tb_bank;
       .bank_ctrl_range_done(bank_ctrl_range_done),
       .bank_ctrl_events(bank_ctrl_events),
       .bank_ctrl_err_valid(bank_ctrl_err_valid),
-      .bank_ctrl_err(bank_ctrl_err)
+      .bank_ctrl_err(bank_ctrl_err),
+      .bank_ctrl_tag_err_valid(bank_ctrl_tag_err_valid),
+      .bank_ctrl_tag_err(bank_ctrl_tag_err)
   );
 
   initial clk = 1'b0;

@@ -44,6 +44,8 @@ module tb_ctrl;
   bank_events_t [Banks-1:0] bank_ctrl_events;
   logic [Banks-1:0] bank_ctrl_err_valid;
   err_rec_t [Banks-1:0] bank_ctrl_err;
+  logic [Banks-1:0] bank_ctrl_tag_err_valid;
+  err_rec_t [Banks-1:0] bank_ctrl_tag_err;
   logic host_ctrl_err_valid;
   err_rec_t host_ctrl_err;
   logic host_ctrl_event_message;
@@ -89,6 +91,8 @@ module tb_ctrl;
     .bank_ctrl_events(bank_ctrl_events),
     .bank_ctrl_err_valid(bank_ctrl_err_valid),
     .bank_ctrl_err(bank_ctrl_err),
+    .bank_ctrl_tag_err_valid(bank_ctrl_tag_err_valid),
+    .bank_ctrl_tag_err(bank_ctrl_tag_err),
     .host_ctrl_err_valid(host_ctrl_err_valid),
     .host_ctrl_err(host_ctrl_err),
     .host_ctrl_event_message(host_ctrl_event_message),
@@ -213,6 +217,8 @@ module tb_ctrl;
     bank_ctrl_events = '0;
     bank_ctrl_err_valid = '0;
     bank_ctrl_err = '0;
+    bank_ctrl_tag_err_valid = '0;
+    bank_ctrl_tag_err = '0;
     host_ctrl_err_valid = 0;
     host_ctrl_err = '0;
     host_ctrl_event_message = 0;
