@@ -45,6 +45,10 @@ module tb_tag_pipe
   logic s2_hit;
   logic [WayIdxWidth-1:0] s2_hit_way;
   line_state_e s2_hit_state;
+  logic s2_error_valid;
+  logic s2_error_uncorrectable;
+  logic [WayIdxWidth-1:0] s2_error_way;
+  logic [CheckWidth-1:0] s2_error_syndrome;
   logic [Ways-1:0] s2_pending_ways;
   logic s2_victim_valid;
   logic [WayIdxWidth-1:0] s2_victim_way;
@@ -76,6 +80,10 @@ module tb_tag_pipe
       .s2_hit(s2_hit),
       .s2_hit_way(s2_hit_way),
       .s2_hit_state(s2_hit_state),
+      .s2_error_valid(s2_error_valid),
+      .s2_error_uncorrectable(s2_error_uncorrectable),
+      .s2_error_way(s2_error_way),
+      .s2_error_syndrome(s2_error_syndrome),
       .s2_pending_ways(s2_pending_ways),
       .s2_victim_valid(s2_victim_valid),
       .s2_victim_way(s2_victim_way),
@@ -99,6 +107,13 @@ module tb_tag_pipe
   corruption_e corruption[Sets][Ways];
   int last_write[Sets][Ways];
   int corrupt_from[Sets][Ways];
+  int corrupt_until[Sets][Ways];
+  int scrub_set;
+  int scrub_way;
+  int scrub_cycle;
+  corruption_e scrub_kind;
+  int report_set;
+  int report_way;
   logic [Ways-2:0] plru[Sets];
   lookup_t at_s2;
   int cycle;
@@ -110,6 +125,9 @@ module tb_tag_pipe
   int unsigned doubles;
   int unsigned pending_victims;
   int unsigned plru_victims;
+  int unsigned corrected_hits;
+  int unsigned reports;
+  int unsigned shadowed;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -152,6 +170,7 @@ module tb_tag_pipe
   // test-only backdoor: flip code word bits of the write stage on their way into the ram
   logic [CodeWidth-1:0] inject_flip;
   int inject_cycle;
+  int inject_way;
   bit inject_forced;
 
   task automatic inject_step();
@@ -161,7 +180,8 @@ module tb_tag_pipe
       inject_forced = 1'b0;
     end
     if (inject_cycle == cycle) begin
-      corrupted = dut.ram_write_data ^ {Ways{inject_flip}};
+      corrupted = dut.ram_write_data
+          ^ ((Ways * CodeWidth)'(inject_flip) << (inject_way * CodeWidth));
       force dut.ram_write_data = corrupted;
       inject_forced = 1'b1;
     end
@@ -182,14 +202,18 @@ module tb_tag_pipe
   endtask
 
   task automatic check_s2(output int hit_way);
-    bit any_single = 1'b0;
     int expected_hit = -1;
+    int expected_report = -1;
     logic [Ways-1:0] eligible;
     logic [Ways-1:0] invalid_eligible;
     int expected_victim;
     hit_way = -1;
+    report_set = -1;
     check(s2_valid == at_s2.valid, "s2_valid");
-    if (!at_s2.valid) return;
+    if (!at_s2.valid) begin
+      check(!s2_error_valid, "error report without a lookup");
+      return;
+    end
     for (int way = 0; way < Ways; way++) begin
       line_state_e state = at_s2.state[way];
       if (at_s2.corruption[way] == DOUBLE) state = LS_I;
@@ -207,19 +231,43 @@ module tb_tag_pipe
       check(s2_way_ue[way] == (at_s2.corruption[way] == DOUBLE), $sformatf("way %0d ue", way));
       check((s2_way_syndrome[way] != '0) == (at_s2.corruption[way] != CLEAN), $sformatf(
             "way %0d syndrome", way));
-      if (at_s2.corruption[way] == SINGLE) any_single = 1'b1;
       if (state != LS_I && at_s2.way_tag[way] == at_s2.tag) expected_hit = way;
-    end
-    // a corrected way may mislead the raw compare; the bank rewrites it and replays
-    if (!any_single) begin
-      check(s2_hit == (expected_hit >= 0), $sformatf(
-            "set %0d hit %0d expected way %0d", at_s2.set, s2_hit, expected_hit));
-      if (expected_hit >= 0) begin
-        hits++;
-        check(int'(s2_hit_way) == expected_hit, "hit way");
-        check(s2_hit_state == at_s2.state[expected_hit], "hit state");
-        hit_way = expected_hit;
+
+      // the scrub of the lookup ahead, on this set, already fixes its way
+      if (at_s2.corruption[way] != CLEAN && expected_report < 0) begin
+        if (scrub_cycle == cycle - 1 && scrub_set == at_s2.set && scrub_way == way) begin
+          shadowed++;
+        end else begin
+          expected_report = way;
+        end
       end
+    end
+
+    // the hit is decided on the corrected entries
+    check(s2_hit == (expected_hit >= 0), $sformatf(
+          "set %0d hit %0d expected way %0d", at_s2.set, s2_hit, expected_hit));
+    if (expected_hit >= 0) begin
+      hits++;
+      if (at_s2.corruption[expected_hit] == SINGLE) corrected_hits++;
+      check(int'(s2_hit_way) == expected_hit, "hit way");
+      check(s2_hit_state == at_s2.state[expected_hit], "hit state");
+      hit_way = expected_hit;
+    end
+
+    // one error reported per lookup, and that way is scrubbed
+    check(s2_error_valid == (expected_report >= 0), $sformatf(
+          "set %0d error report %0d expected way %0d", at_s2.set, s2_error_valid,
+          expected_report));
+    if (expected_report >= 0) begin
+      reports++;
+      check(int'(s2_error_way) == expected_report, $sformatf(
+            "error way %0d expected %0d", s2_error_way, expected_report));
+      check(s2_error_uncorrectable == (at_s2.corruption[expected_report] == DOUBLE),
+            "error kind");
+      check(s2_error_syndrome == s2_way_syndrome[expected_report] && s2_error_syndrome != '0,
+            "error syndrome");
+      report_set = at_s2.set;
+      report_way = expected_report;
     end
     eligible = ~s2_pending_ways;
     invalid_eligible = '0;
@@ -276,6 +324,18 @@ module tb_tag_pipe
     end
     #1;
     check_s2(hit_way);
+    if (report_set >= 0) begin
+      corrupt_until[report_set][report_way] = cycle + 1;
+      scrub_kind = corruption[report_set][report_way];
+      if (scrub_kind == DOUBLE) begin
+        truth_state[report_set][report_way] = LS_I;
+        truth_tag[report_set][report_way] = '0;
+      end
+      corruption[report_set][report_way] = CLEAN;
+      scrub_set = report_set;
+      scrub_way = report_way;
+      scrub_cycle = cycle;
+    end
     if (at_s2.valid && $urandom_range(3) != 0) begin
       s2_touch_valid = 1'b1;
       s2_touch_way   = WayIdxWidth'((hit_way >= 0) ? hit_way : $urandom_range(Ways - 1));
@@ -284,6 +344,8 @@ module tb_tag_pipe
     // state write, never a second valid copy of a tag in one set
     if ($urandom_range(99) < write_percent) begin
       set = $urandom_range(set_span - 1);
+      // a write beside a scrub goes to the lookup's set, as the bank's writes do
+      if (report_set >= 0) set = report_set;
       way = $urandom_range(Ways - 1);
       tag = LineTagWidth'($urandom_range(2 * Ways));
       if ($urandom_range(7) == 0) tag = {$urandom};
@@ -300,6 +362,7 @@ module tb_tag_pipe
       truth_state[set][way] = wr_state;
       truth_tag[set][way] = tag;
       corruption[set][way] = CLEAN;
+      corrupt_until[set][way] = cycle;
       last_write[set][way] = cycle;
       // the flipped code word reaches the ram two cycles on; the bypass covers it until then
       if ($urandom_range(99) < inject_percent) begin
@@ -308,7 +371,9 @@ module tb_tag_pipe
         inject_flip = '0;
         inject_flip[first] = 1'b1;
         inject_cycle = cycle + 1;
+        inject_way = way;
         corrupt_from[set][way] = cycle + 2;
+        corrupt_until[set][way] = 1 << 30;
         if ($urandom_range(1) == 0) begin
           corruption[set][way] = SINGLE;
           singles++;
@@ -327,6 +392,13 @@ module tb_tag_pipe
       s1_valid = 1'b1;
       s1_set = SetIdxWidth'(set);
       s1_tag = LineTagWidth'($urandom_range(2 * Ways));
+      // aim at a way with a single error now and then, so that corrected entries hit
+      for (int other = 0; other < Ways; other++) begin
+        if (corruption[set][other] == SINGLE && cycle >= corrupt_from[set][other]
+            && cycle < corrupt_until[set][other] && $urandom_range(1) == 0) begin
+          s1_tag = truth_tag[set][other];
+        end
+      end
       at_s2.valid = 1'b1;
       at_s2.set = set;
       at_s2.tag = s1_tag;
@@ -334,8 +406,14 @@ module tb_tag_pipe
       for (int other = 0; other < Ways; other++) begin
         at_s2.state[other] = truth_state[set][other];
         at_s2.way_tag[other] = truth_tag[set][other];
-        at_s2.corruption[other] = (cycle >= corrupt_from[set][other]) ? corruption[set][other]
-                                                                       : CLEAN;
+        at_s2.corruption[other] = (cycle >= corrupt_from[set][other]
+                                   && cycle < corrupt_until[set][other]) ? corruption[set][other]
+                                                                         : CLEAN;
+        // a lookup beside the scrub still reads the old code word
+        if (cycle == scrub_cycle && set == scrub_set && other == scrub_way
+            && last_write[set][other] != cycle) begin
+          at_s2.corruption[other] = scrub_kind;
+        end
         if (last_write[set][other] >= cycle - 1) bypassed++;
       end
     end
@@ -358,6 +436,14 @@ module tb_tag_pipe
     doubles = 0;
     pending_victims = 0;
     plru_victims = 0;
+    corrected_hits = 0;
+    reports = 0;
+    shadowed = 0;
+    scrub_cycle = -10;
+    scrub_kind = CLEAN;
+    scrub_set = -1;
+    scrub_way = -1;
+    report_set = -1;
     at_s2.valid = 1'b0;
     for (int set = 0; set < Sets; set++) begin
       plru[set] = '0;
@@ -367,6 +453,7 @@ module tb_tag_pipe
         corruption[set][way] = CLEAN;
         last_write[set][way] = -10;
         corrupt_from[set][way] = 0;
+        corrupt_until[set][way] = 0;
       end
     end
     idle_inputs();
@@ -425,8 +512,11 @@ module tb_tag_pipe
              checks, hits, bypassed);
     $display("RESULT single %0d double %0d plru victims %0d with pending ways %0d", singles,
              doubles, plru_victims, pending_victims);
+    $display("RESULT corrected hits %0d error reports %0d reports left to a scrub %0d",
+             corrected_hits, reports, shadowed);
     if (errors == 0 && checks > 0 && hits > 1000 && bypassed > 1000 && singles > 10
-        && doubles > 10 && pending_victims > 1000) begin
+        && doubles > 10 && pending_victims > 1000 && corrected_hits > 10 && reports > 10
+        && shadowed > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
