@@ -1401,6 +1401,22 @@ module tb_bank;
   // host-to-device steps on every host-bias line of the pool: acquire, then move to device
   // states; both must report the line owned
   task automatic line_acquires();
+    line_t absent;
+    int unsigned tag;
+
+    // directed: a host-bias line that no request has brought in, so the acquire must fetch it
+    tag = DevTagBase + 'h180;
+    forever begin
+      absent = make_line(120, tag);
+      if (is_devmem(absent) && !page_device_bias(absent[LineAddrWidth-1-:PageAddrWidth])
+          && !current.exists(absent)) begin
+        break;
+      end
+      tag++;
+    end
+    line_operation(LOP_ACQUIRE, absent, 1);
+    line_operation(LOP_TO_DEVICE, absent, 1);
+
     foreach (pool[index]) begin
       line_t line;
       line = pool[index];
