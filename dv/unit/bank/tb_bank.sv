@@ -83,6 +83,8 @@ module tb_bank;
   bank_events_t bank_ctrl_events;
   logic bank_ctrl_err_valid;
   err_rec_t bank_ctrl_err;
+  logic bank_ctrl_tag_err_valid;
+  err_rec_t bank_ctrl_tag_err;
 
   ntw_bank #(
       .Cfg(Cfg)
@@ -136,7 +138,9 @@ module tb_bank;
       .bank_ctrl_range_done(bank_ctrl_range_done),
       .bank_ctrl_events(bank_ctrl_events),
       .bank_ctrl_err_valid(bank_ctrl_err_valid),
-      .bank_ctrl_err(bank_ctrl_err)
+      .bank_ctrl_err(bank_ctrl_err),
+      .bank_ctrl_tag_err_valid(bank_ctrl_tag_err_valid),
+      .bank_ctrl_tag_err(bank_ctrl_tag_err)
   );
 
   initial clk = 1'b0;
@@ -1397,6 +1401,22 @@ module tb_bank;
   // host-to-device steps on every host-bias line of the pool: acquire, then move to device
   // states; both must report the line owned
   task automatic line_acquires();
+    line_t absent;
+    int unsigned tag;
+
+    // directed: a host-bias line that no request has brought in, so the acquire must fetch it
+    tag = DevTagBase + 'h180;
+    forever begin
+      absent = make_line(120, tag);
+      if (is_devmem(absent) && !page_device_bias(absent[LineAddrWidth-1-:PageAddrWidth])
+          && !current.exists(absent)) begin
+        break;
+      end
+      tag++;
+    end
+    line_operation(LOP_ACQUIRE, absent, 1);
+    line_operation(LOP_TO_DEVICE, absent, 1);
+
     foreach (pool[index]) begin
       line_t line;
       line = pool[index];
