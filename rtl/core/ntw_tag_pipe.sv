@@ -297,7 +297,12 @@ module ntw_tag_pipe
   // lookup code word with a zero state, so that s2 compares whole code words
   logic [TagCheckWidth-1:0] s1_lookup_check;
 
-  assign s1_lookup_check = entry_check('{state: LS_I, tag: s1_tag});
+  ntw_secded_enc #(
+      .Width(EntryWidth)
+  ) u_lookup_enc (
+      .data(tag_entry_t'{state: LS_I, tag: s1_tag}),
+      .check(s1_lookup_check)
+  );
 
   // replacement bits
   plru_row_t plru_q[Sets];
@@ -403,15 +408,24 @@ module ntw_tag_pipe
         .error_uncorrectable(s2_ue[way_idx])
     );
 
+    logic [TagCheckWidth-1:0] state_check;
+
+    // the stored state's share of the check bits
+    ntw_secded_enc #(
+        .Width(EntryWidth)
+    ) u_state_enc (
+        .data(tag_entry_t'{state: s2_code[way_idx].entry.state, tag: '0}),
+        .check(state_check)
+    );
+
     assign tag_difference = s2_code[way_idx].entry.tag ^ s2_tag_q;
-    assign check_difference = s2_code[way_idx].check ^ s2_lookup_check_q
-        ^ entry_check('{state: s2_code[way_idx].entry.state, tag: '0});
+    assign check_difference = s2_code[way_idx].check ^ s2_lookup_check_q ^ state_check;
     assign near_match = at_most_one({tag_difference, check_difference});
 
     for (genvar state_bit = 0; state_bit < StateWidth; state_bit++) begin : g_state_bit
       localparam tag_entry_t StateBitEntry = '{state: line_state_e'(1 << state_bit), tag: '0};
-      assign state_flip[state_bit] = (tag_difference == '0)
-          && (check_difference == entry_check(StateBitEntry));
+      localparam logic [TagCheckWidth-1:0] StateBitCheck = entry_check(StateBitEntry);
+      assign state_flip[state_bit] = (tag_difference == '0) && (check_difference == StateBitCheck);
     end
 
     assign fixed_state = s2_code[way_idx].entry.state ^ state_flip;
