@@ -239,6 +239,21 @@ or fail only in a narrower case.
        bound. The tracker's assertions on held and forced checks are bound in
        ``mem_bias_tracker``, which passes. The message model, whose completion
        is one atomic step, passes (``make model``).
+   * - C8
+     - A port misses on line L of page P while a host-to-device flip of P
+       acquires its lines. The miss waits for its bias lookup until the flip
+       ends, and the flip's acquire of L waits for the miss's MSHR, so
+       neither completes and the flip stays BUSY.
+     - High
+     - Misses to a page flipping to device bias are looked up as host bias
+       until the completion step starts, so the miss goes to the host and the
+       acquire waits for its grant. A miss still waiting at the completion
+       step has its line counted as lost and acquired again after the step
+       releases the lookup. The message model was changed to match and passes
+       (``make model``).
+     - ``top_small_maint_traffic``, ``top_large_chain_flip_mixed`` and
+       ``top_small_chain_flip_mixed`` (listed as known issues until they are
+       run with the change).
    * - D1
      - A host-to-device completion step holds snoop bias checks of page P. A
        miss to another page evicts a clean E line L of P, or a range
