@@ -1276,6 +1276,8 @@
 
   always @(posedge clk) if (probe_on) probe_cycles++;
 
+  // the probes read the block's internals, which the models-only build does not hold
+`ifndef NTW_MODELS_ONLY
   for (genvar b = 0; b < Cfg.num_banks; b++) begin : g_probe_bank
     always @(posedge clk) begin
       if (probe_on) begin
@@ -1308,6 +1310,7 @@
       end
     end
   end
+`endif
 
   for (genvar p = 0; p < Ports; p++) begin : g_probe_port
     always @(posedge clk) if (probe_on && port_req_valid[p] && !port_req_ready[p]) probe_port_wait[p]++;
