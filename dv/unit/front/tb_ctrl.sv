@@ -453,6 +453,8 @@ module tb_ctrl;
         counter_model[4] += bank_ctrl_events[bank].miss;
         counter_model[8] += bank_ctrl_events[bank].ecc_ce;
         counter_model[9] += bank_ctrl_events[bank].ecc_ue;
+        counter_model[8] += bank_ctrl_events[bank].tag_ce;
+        counter_model[9] += bank_ctrl_events[bank].tag_ue;
         if (bank_ctrl_events[bank].chain_valid && bank_ctrl_events[bank].chain_length != 0) begin
           counter_model[18+chain_bin(32'(bank_ctrl_events[bank].chain_length))]++;
         end
