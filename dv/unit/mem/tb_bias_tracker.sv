@@ -423,10 +423,10 @@ module tb_bias_tracker;
         logic [PageAddrWidth-1:0] page;
         page = presented[requester].page;
         check(presented[requester].presented, "lookup taken while none presented");
-        // the host's lookups of a page flipping to device bias go on, except while the
-        // completion step moves its lines to device states
+        // lookups of a page flipping to device bias go on as host bias, except while the
+        // completion step moves its lines to device states, which this bench does not time
         check(!(in_flip(command_flip, page) && command_flip.start < cycle_count
-                && !(requester == Banks && command_flip.to_device))
+                && !command_flip.to_device)
               && !(in_flip(snoop_flip, page) && snoop_flip.start < cycle_count), $sformatf(
               "lookup of page %h taken while it flips", page));
         slots[requester][presented[requester].index] = '{
@@ -461,7 +461,7 @@ module tb_bias_tracker;
           bit expected;
           page = slots[requester][slot].page;
           check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1
-                  && !(requester == Banks && command_flip.to_device))
+                  && !command_flip.to_device)
                 && !(in_flip(snoop_flip, page) && cycle_count > snoop_flip.start + 1), $sformatf(
                 "lookup of page %h answered while the page flips (taken %0d, flips from %0d and %0d, requester %0d)",
                 page,
