@@ -1386,8 +1386,8 @@ Bias flips and the host
 A flip from device to host bias writes every dirty line of the page back to
 device memory and drops every line of the page from the cache, then writes the
 table word. It sends no host message. A flip from host to device bias acquires
-with RD_OWN every line of the page that the device does not hold in E or M, and
-writes a grant's data into the cache or to device memory. It completes in one
+every line of the page that the device does not hold in E or M, with UPGRADE
+for a line held in S and RD_OWN for a line not held, and writes a grant's data into the cache or to device memory. It completes in one
 step that checks that all 64 lines are still owned (acquiring again any line
 that a snoop took meanwhile), moves the page's lines to the device-bias states
 and writes the table word.
