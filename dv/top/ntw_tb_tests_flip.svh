@@ -535,10 +535,14 @@
     for (int i = 0; i < LinesPerPage; i++) begin
       logic [AddrWidth-1:0] addr;
       addr = page_line(page, i);
-      if (i < 32) begin
+      if (i < 16) begin
         check(host_ops(addr, HREQ_RD_OWN) == 1 && host_requests(addr) == 1,
-              $sformatf("line %0d (%s) sent %0d requests, %0d of them RD_OWN, expected one RD_OWN", i,
-                        i < 16 ? "not held" : "S", host_requests(addr), host_ops(addr, HREQ_RD_OWN)));
+              $sformatf("line %0d (not held) sent %0d requests, %0d of them RD_OWN, expected one RD_OWN",
+                        i, host_requests(addr), host_ops(addr, HREQ_RD_OWN)));
+      end else if (i < 32) begin
+        check(host_ops(addr, HREQ_UPGRADE) == 1 && host_requests(addr) == 1,
+              $sformatf("line %0d (S) sent %0d requests, %0d of them UPGRADE, expected one UPGRADE",
+                        i, host_requests(addr), host_ops(addr, HREQ_UPGRADE)));
       end else begin
         check(host_requests(addr) == 0,
               $sformatf("line %0d held in %s sent %0d requests during the flip", i, i < 48 ? "E" : "M",

@@ -144,7 +144,7 @@ in its row.
 | Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 60.7% (missed) | 35.3% (no target) |
 | Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`) | 1,299 cycles (large), 1,307 (small) | 62 | 62 |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
-| Protocol models, `make model` | pass | both pass (342 k and 2.2 M states) | |
+| Protocol models, `make model` | pass | the message model passes at 319 k states after the flip lookup change; the pipeline model passed at 2.2 M states and was not rerun since | |
 | Clock, `make synth-<unit>` before placement | 320 MHz at the slow corner | every unit timed so far meets it (see `doc/implementation.rst`) | |
 
 The device memory streams were moved so that each of the four sits on its own
