@@ -251,9 +251,8 @@ or fail only in a narrower case.
        step has its line counted as lost and acquired again after the step
        releases the lookup. The message model was changed to match and passes
        (``make model``).
-     - ``top_small_maint_traffic``, ``top_large_chain_flip_mixed`` and
-       ``top_small_chain_flip_mixed`` (listed as known issues until they are
-       run with the change).
+     - ``top_*_maint_traffic`` and ``top_*_chain_flip_mixed`` pass on both
+       builds.
    * - D1
      - A host-to-device completion step holds snoop bias checks of page P. A
        miss to another page evicts a clean E line L of P, or a range
@@ -265,7 +264,9 @@ or fail only in a narrower case.
        lines of P are not chosen as victims and range operations on P wait. A
        line still lost aborts the step and releases the held snoops as host
        bias.
-     - None yet (``review_flip_reacquire`` in the known issues).
+     - ``top_*_flip_reacquire_evict`` and ``top_*_flip_reacquire_range``
+       fail as described (the snoop waits 59,947 cycles), listed as known
+       issues.
    * - D2
      - The host has snoops outstanding to 64 device-bias pages. There is one
        snoop flip context, so the last page's snoop waits for 63 page flushes,
@@ -275,7 +276,9 @@ or fail only in a narrower case.
      - Open. Proposed: a queue of snooped lines served across pages ahead of
        other line operations, one table update per page afterwards, and a
        term for it in the bound.
-     - None yet (``snoop_during_flip_to_host`` and ``review_flip_contexts``).
+     - ``top_*_flip_snoop_pages`` fails (slowest snoop 1,490 cycles large,
+       3,079 small), listed as a known issue. ``top_*_flip_snoop_walk``
+       passes.
    * - D3
      - The bound's bias lookup term assumes 24 table reads ahead of a snoop's
        read, but the tracker's read queue has no stated limit. 63 snoops to
@@ -284,7 +287,9 @@ or fail only in a narrower case.
      - Medium
      - Open. Proposed: a reserved slot or priority for snoop lookups, and the
        term restated with the tracker's depth.
-     - None yet (``review_bias_read_depth``).
+     - ``top_*_flip_snoop_table_reads`` passes (slowest snoop 273 cycles on
+       the small build), with table reads behind 96 misses and 48 snoops,
+       fewer than the review's 159.
    * - D4
      - A host that keeps reading lines of a page flipping to device bias
        always has one SNP_SHARED to the page between its bias check and its
@@ -292,7 +297,8 @@ or fail only in a narrower case.
      - Medium
      - Open. Proposed: after a number of retries, hold new checks while the
        snoops in flight drain, which needs nothing from the host.
-     - None yet (``review_flip_starvation``).
+     - ``top_*_flip_snoop_starve`` fails (the flip stays BUSY while the
+       snoops go on), listed as a known issue.
    * - D5
      - The main bound table counts only the snoop pass for a device-bias
        page, while the held-snoop table counts the flush pass and the
@@ -317,4 +323,5 @@ or fail only in a narrower case.
      - Low
      - Open. Proposed: a later table write of a word waits for the earlier
        one, and the text is made consistent.
-     - None yet.
+     - ``top_*_flip_table_order`` passes, but each of its snoops was answered
+       the host-bias way, so the device-bias order is not yet exercised.
