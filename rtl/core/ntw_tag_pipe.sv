@@ -74,19 +74,9 @@ module ntw_tag_pipe
 
   typedef logic [PlruWidth-1:0] plru_row_t;
 
-  localparam int unsigned HammingWidth = TagCheckWidth - 1;
   localparam int unsigned DistanceWidth = LineTagWidth + TagCheckWidth;
   localparam int unsigned DistanceLevels = $clog2(DistanceWidth);
   localparam int unsigned DistanceSpan = 1 << DistanceLevels;
-
-  // check bits of an entry, as ntw_secded_enc computes them; the code is linear
-  function automatic logic [TagCheckWidth-1:0] entry_check(input tag_entry_t entry);
-    logic [HammingWidth-1:0] hamming;
-    for (int unsigned check_idx = 0; check_idx < HammingWidth; check_idx++) begin
-      hamming[check_idx] = ^(entry & EntryWidth'(secded_mask(EntryWidth, check_idx)));
-    end
-    return {(^entry) ^ (^hamming), hamming};
-  endfunction
 
   // at most one bit set, as a balanced tree of (none, at most one) pairs
   function automatic logic at_most_one(input logic [DistanceWidth-1:0] bits);
@@ -389,6 +379,19 @@ module ntw_tag_pipe
   assign s2_code   = ram_read_data;
   assign s2_bypass = s2_bypass_new_q | s2_bypass_old_q | s2_bypass_scrub_q;
 
+  // check bits of each single state bit; the code is linear, so a flipped state bit shows as
+  // exactly these bits in a way's check difference
+  logic [StateWidth-1:0][TagCheckWidth-1:0] state_bit_check;
+
+  for (genvar state_bit = 0; state_bit < StateWidth; state_bit++) begin : g_state_bit_check
+    ntw_secded_enc #(
+        .Width(EntryWidth)
+    ) u_state_bit_enc (
+        .data(tag_entry_t'{state: line_state_e'(1 << state_bit), tag: '0}),
+        .check(state_bit_check[state_bit])
+    );
+  end
+
   for (genvar way_idx = 0; way_idx < Ways; way_idx++) begin : g_way
     logic [LineTagWidth-1:0] tag_difference;
     logic [TagCheckWidth-1:0] check_difference;
@@ -423,9 +426,8 @@ module ntw_tag_pipe
     assign near_match = at_most_one({tag_difference, check_difference});
 
     for (genvar state_bit = 0; state_bit < StateWidth; state_bit++) begin : g_state_bit
-      localparam tag_entry_t StateBitEntry = '{state: line_state_e'(1 << state_bit), tag: '0};
-      localparam logic [TagCheckWidth-1:0] StateBitCheck = entry_check(StateBitEntry);
-      assign state_flip[state_bit] = (tag_difference == '0) && (check_difference == StateBitCheck);
+      assign state_flip[state_bit] = (tag_difference == '0)
+          && (check_difference == state_bit_check[state_bit]);
     end
 
     assign fixed_state = s2_code[way_idx].entry.state ^ state_flip;
