@@ -147,13 +147,13 @@ Make targets
    * - ``make synth``
      - Both full-size builds (``ntw_large``, ``ntw_small``) are synthesized
        unit by unit, and every unit is timed at its ports at both corners. The
-       whole block of each build in ``NTW_BLOCK_BUILDS`` is then linked from
-       the unit netlists and timed.
+       whole block of each build in ``NTW_BLOCK_BUILDS`` is then timed from
+       its glue and the units' timing models.
    * - ``make syn-unit-<build>@<run>``
      - One unit run of a build, such as ``syn-unit-ntw_large@ntw_bank`` or
        ``syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``.
    * - ``make syn-block-<build>``
-     - The whole block of a build, from unit netlists already made.
+     - The whole block of a build, from unit runs already made.
    * - ``make syn-check-<build>@<run>``, ``make syn-check-<build>``
      - The summary check alone, of a unit run or a whole block.
    * - ``make synth-<top>``
@@ -230,10 +230,28 @@ for the three.
 
 For the whole block, the glue of ``ntw_top`` (the response lane wiring and the
 reset synchronizer) is synthesized with every unit as a black box. Its unit
-instances are typed to the unit netlists, and the flow links the glue and the
-unit netlists into one flat database, which ``syn/timing.tcl`` times like a
-unit. In that netlist managers 2 and 3 carry the netlist of manager 1, and so
-its bank offset, which leaves the timing structure unchanged.
+instances are typed to the unit runs, with managers 2 and 3 taking the run of
+manager 1. Each unit run writes a timing model of its sized netlist, one
+Liberty library per corner (``write_timing_model``), and the glue is timed in
+OpenSTA with every unit instance as its model. A path that crosses units is
+then timed from the launching flop in one unit through the glue to the
+capturing flop in the other, with each unit's own delays. No flat netlist of
+the block is built, because sixteen large banks at about a million cells each
+do not fit in the build machine's memory. The block's cells, flops and macros
+are the sums over its unit instances and the glue.
+
+Timing at synthesis
+-------------------
+
+Abc maps each unit without knowing the loads outside its logic network, so a
+net that ends at macro pins or flop inputs is left on a minimum-size driver.
+In the first run of the large bank a data array address net reached 96 macros
+from one ``AO21x1`` gate, which alone took 3.1 ns. ``syn/timing.tcl``
+therefore runs OpenROAD's ``repair_design`` before timing, which sizes drivers
+for slew, capacitance and fanout as the floorplan step would, with no
+placement and no wires. The summary gives the mapped figure as
+``unsized_worst_WC`` for reference, and the setup and hold slacks after
+sizing, which are the ones checked.
 
 The write-back buffer of ``ntw_evict_wb`` (``data_q``, 12 x 512 bits) is a
 bare array rather than a RAM wrapper. The flow infers it as a memory over its

@@ -72,6 +72,7 @@ awk -v stage=$(3) ' \
           if (stage == "route") need["unrouted_nets"]; bad = 0 } \
   NF != 2 || $$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/ { print "unparsed: " $$0; bad = 1; next } \
   $$1 == "complete" { complete = 1; next } \
+  $$1 == "unsized_worst_WC" { printf "  %-16s %s\n", $$1, $$2; next } \
   !($$1 in need) { print "unknown figure: " $$1; bad = 1; next } \
   { seen[$$1] = $$2; printf "  %-16s %s\n", $$1, $$2 } \
   $$1 ~ /slack/ && ($$2 < 0 || $$2 > 1e20) { print "failed: " $$1 " " $$2; bad = 1 } \
@@ -94,7 +95,7 @@ syn-unit-%:
 	rm -f $(call ntw_reports,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))/ntw_synth.rpt
 	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),clean_synth)
 	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),$(NTW_SYNTH_FLOW_ARGS_$(call ntw_stem_top,$*)) synth)
-	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth NTW_STAGE=synth)
+	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth NTW_STAGE=synth NTW_MODEL_CELL=$(call ntw_model_cell,$*))
 	@echo "synth $*:"
 	@$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth)
 
@@ -102,15 +103,21 @@ syn-unit-%:
 syn-check-%:
 	@$(if $(findstring @,$*),$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth),$(call ntw_check,$*,,synth,block))
 
-# whole block from the unit netlists
+# whole block from the unit timing models
 #
 # The glue of the build (wiring and the reset synchronizer) is synthesized with
 # every unit as a black box. Its unit instances are then typed to the unit
-# netlists: parameter lists are dropped, and device memory managers after the
-# first take the ManagerId 1 netlist under its own module name.
-ntw_unit_netlist = $(call ntw_results,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1)))/1_2_yosys.v
-ntw_block_netlists = $(NTW_SYN_BUILD)/$(1)/block/glue.v \
-  $(foreach run,$(NTW_RUNS_$(1)),$(NTW_SYN_BUILD)/$(1)/block/$(subst .,_,$(run)).v)
+# runs: parameter lists are dropped, and device memory managers after the
+# first take the ManagerId 1 run. The glue is timed with each unit as the
+# timing model its own run wrote, so no flat netlist of the block is built
+# (sixteen large banks would not fit in memory), and the block's cells, flops
+# and macros are summed over the unit instances.
+ntw_model_cell = $(subst .,_,$(call ntw_stem_run,$(1)))
+ntw_unit_results = $(call ntw_results,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1)))
+ntw_unit_summary = $(call ntw_reports,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1)))/ntw_synth.rpt
+ntw_unit_models = $(foreach run,$(NTW_RUNS_$(1)),$(call ntw_unit_results,$(1)@$(run))/ntw_model_$(2).lib)
+ntw_unit_files = $(call ntw_unit_models,$(1),WC) $(call ntw_unit_models,$(1),BC) \
+  $(foreach run,$(NTW_RUNS_$(1)),$(call ntw_unit_summary,$(1)@$(run)))
 
 syn-block-%:
 	rm -f $(call ntw_reports,$*,,block)/ntw_synth.rpt
@@ -122,13 +129,17 @@ syn-block-%:
 	  skip && /\.ManagerId\(32.d[1-9]/ { type = type "_ManagerId_1" } \
 	  skip && /^  \) / { print "  " type " " $$2 " ("; skip = 0; next } \
 	  !skip { print }' $(call ntw_results,$*,,glue)/1_2_yosys.v > $(NTW_SYN_BUILD)/$*/block/glue.v
-	$(foreach run,$(NTW_RUNS_$*),test -f $(call ntw_unit_netlist,$*@$(run)) \
-	  || { echo "missing: netlist of $(run)"; exit 1; };)
-	$(foreach run,$(NTW_RUNS_$*),sed 's/^module $(call ntw_stem_top,$*@$(run))$(NTW_PAREN)/module $(subst .,_,$(run))$(NTW_PAREN)/' \
-	  $(call ntw_unit_netlist,$*@$(run)) > $(NTW_SYN_BUILD)/$*/block/$(subst .,_,$(run)).v;)
-	$(call ntw_flow,$*,,clean_synth,block)
-	$(call ntw_flow,$*,,SYNTH_NETLIST_FILES="$(abspath $(call ntw_block_netlists,$*))" synth,block)
-	$(call ntw_flow,$*,,run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth NTW_STAGE=synth,block)
+	$(foreach file,$(call ntw_unit_files,$*),test -f $(file) || { echo "missing: $(file)"; exit 1; };)
+	mkdir -p $(call ntw_reports,$*,,block)
+	$(call ntw_flow,$*,,vars,block)
+	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/$*/objects/asap7/$*/block/vars.tcl) \
+	  $(abspath syn/timing.tcl) > $(NTW_SYN_BUILD)/$*/block/timing_run.tcl
+	cd $(FLOW_HOME) && ulimit -v $(NTW_FLOW_MEMORY) && NTW_STAGE=block \
+	  NTW_GLUE_NETLIST=$(abspath $(NTW_SYN_BUILD)/$*/block/glue.v) \
+	  NTW_UNIT_MODELS_WC="$(abspath $(call ntw_unit_models,$*,WC))" \
+	  NTW_UNIT_MODELS_BC="$(abspath $(call ntw_unit_models,$*,BC))" \
+	  NTW_UNIT_SUMMARIES="$(foreach run,$(NTW_RUNS_$*),$(call ntw_model_cell,$*@$(run))=$(abspath $(call ntw_unit_summary,$*@$(run))))" \
+	  sta -no_splash -exit $(abspath $(NTW_SYN_BUILD)/$*/block/timing_run.tcl)
 	@echo "synth $* whole block:"
 	@$(call ntw_check,$*,,synth,block)
 

@@ -1,24 +1,45 @@
 # The summary holds one "name value" line per figure and ends with
 # "complete 1". The make rules read only the summary, so one cut short by an
 # error fails them.
-source $::env(SCRIPTS_DIR)/load.tcl
-
 set stage $::env(NTW_STAGE)
+# the block is timed in OpenSTA alone, which has no database and no flow
+# scripts
+if {$stage ne "block"} {
+  source $::env(SCRIPTS_DIR)/load.tcl
+}
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   # the reset net is not buffered yet, so only data pins are timed
   set sta_recovery_removal_checks_enabled 0
+  # abc leaves nets that end at macros and flops unsized, so a driver of
+  # a 96-macro address net is a minimum-size gate; the drivers are sized
+  # as the floorplan step would, without placement or wires
+  set mapped_wns [sta::worst_slack -max -corner [lindex $::env(CORNERS) 0]]
+  repair_design
 } elseif {$stage eq "route"} {
   load_design 5_route.odb 5_route.sdc
   set_propagated_clock [all_clocks]
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
+} elseif {$stage eq "block"} {
+  # glue netlist with every unit as its timing model
+  define_corners {*}$::env(CORNERS)
+  foreach corner $::env(CORNERS) {
+    foreach lib [concat $::env(${corner}_LIB_FILES) $::env(NTW_UNIT_MODELS_$corner)] {
+      read_liberty -corner $corner $lib
+    }
+  }
+  read_verilog $::env(NTW_GLUE_NETLIST)
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(SDC_FILE)
+  set sta_recovery_removal_checks_enabled 0
 } else {
   error "unknown NTW_STAGE $stage"
 }
 
-set summary [open $::env(REPORTS_DIR)/ntw_$stage.rpt w]
-set paths [open $::env(REPORTS_DIR)/ntw_${stage}_paths.rpt w]
+set report_stem [expr {$stage eq "route" ? "route" : "synth"}]
+set summary [open $::env(REPORTS_DIR)/ntw_$report_stem.rpt w]
+set paths [open $::env(REPORTS_DIR)/ntw_${report_stem}_paths.rpt w]
 
 proc figure {name value} {
   puts $::summary "$name $value"
@@ -26,21 +47,54 @@ proc figure {name value} {
 }
 
 # size
-set block [ord::get_db_block]
 set cells 0
 set macros 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {[$master isBlock]} {
-    incr macros
-  } elseif {![$master isFiller] && [$master getType] ne "CORE_WELLTAP"
-      && ![string match ENDCAP* [$master getType]]} {
-    incr cells
+set flops [llength [all_registers -edge_triggered]]
+if {$stage eq "block"} {
+  # each unit instance adds the figures of its unit run
+  foreach entry $::env(NTW_UNIT_SUMMARIES) {
+    lassign [split $entry =] unit_cell unit_summary
+    set unit_file [open $unit_summary]
+    while {[gets $unit_file line] >= 0} {
+      set unit_figures($unit_cell,[lindex $line 0]) [lindex $line 1]
+    }
+    close $unit_file
+  }
+  # a unit model has clock arcs, so it is among the registers too
+  set flops 0
+  foreach inst [all_registers -edge_triggered -cells] {
+    if {![info exists unit_figures([get_property $inst ref_name],flops)]} {
+      incr flops
+    }
+  }
+  foreach inst [get_cells -hierarchical *] {
+    set ref [get_property $inst ref_name]
+    if {[info exists unit_figures($ref,cells)]} {
+      incr cells $unit_figures($ref,cells)
+      incr macros $unit_figures($ref,macros)
+      incr flops $unit_figures($ref,flops)
+    } elseif {![get_property $inst is_hierarchical]} {
+      incr cells
+    }
+  }
+} else {
+  set block [ord::get_db_block]
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isBlock]} {
+      incr macros
+    } elseif {![$master isFiller] && [$master getType] ne "CORE_WELLTAP"
+        && ![string match ENDCAP* [$master getType]]} {
+      incr cells
+    }
   }
 }
 figure cells $cells
 figure macros $macros
-figure flops [llength [all_registers -edge_triggered]]
+figure flops $flops
+if {$stage eq "synth"} {
+  figure unsized_worst_[lindex $::env(CORNERS) 0] [format %.1f $mapped_wns]
+}
 
 # slack per corner, in ps
 foreach corner $::env(CORNERS) {
@@ -74,7 +128,19 @@ foreach path_end $path_ends {
     [get_full_name $start_pin] [get_full_name $end_pin]]
 }
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
-  $::env(REPORTS_DIR)/ntw_${stage}_worst.rpt
+  $::env(REPORTS_DIR)/ntw_${report_stem}_worst.rpt
+
+# timing model of the unit for the block run, one library per corner
+if {$stage eq "synth"} {
+  set model_cell $::env(DESIGN_NAME)
+  if {[info exists ::env(NTW_MODEL_CELL)]} {
+    set model_cell $::env(NTW_MODEL_CELL)
+  }
+  foreach corner $::env(CORNERS) {
+    write_timing_model -scene $corner -library_name ${model_cell}_$corner \
+      -cell_name $model_cell $::env(RESULTS_DIR)/ntw_model_$corner.lib
+  }
+}
 
 # routing
 if {$stage eq "route"} {
