@@ -153,6 +153,9 @@ module tb_alu;
   // a later segment of a group follows a map on its word in the cycle before, and its start
   // value comes from the alu's own result, so the word and poison presented are noise
   int unsigned continued_ops;
+  // the bank puts a cycle count in its keys, so a later segment there matches none of the
+  // alu's forwards and only the continue input gives its start value
+  int unsigned continued_fresh_key_ops;
   int previous_map_key;
   bit continue_next;
   int unsigned cas_hits;
@@ -485,6 +488,12 @@ module tb_alu;
       s5_word = {$urandom, $urandom};
       s5_poison = 1'($urandom);
       continued_ops++;
+      // the next op on the word waits until the forwards have passed and reads the array
+      if ($urandom_range(1) != 0) begin
+        s5_word_key = key_t'(key) | key_t'(1 << (KeyWidth - 1));
+        blocked_until[key] = cycle + 3;
+        continued_fresh_key_ops++;
+      end
     end
     s5_kind = ALU_MAP;
     expected.kind = ALU_MAP;
@@ -783,14 +792,15 @@ module tb_alu;
     end
     drain();
 
-    $display("RESULT checks %0d forwarded %0d continued %0d poisoned %0d constant-over-poison %0d",
-             checks, forwarded_ops, continued_ops, poison_ops, constant_poison_ops);
+    $display("RESULT checks %0d forwarded %0d continued %0d (%0d with a fresh key) poisoned %0d",
+             checks, forwarded_ops, continued_ops, continued_fresh_key_ops, poison_ops);
+    $display("RESULT constant-over-poison %0d", constant_poison_ops);
     $display("RESULT cas hits %0d misses %0d fadd results %0d of %0d vectors", cas_hits,
              cas_misses, fadd_checked, vector_count);
     check(fadd_queue.size() == 0, "fadd results outstanding");
     if (errors == 0 && checks > 0 && fadd_checked >= vector_count && vector_count > 0
         && constant_poison_ops > 0 && cas_hits > 0 && cas_misses > 0 && forwarded_ops > 0
-        && continued_ops > 0) begin
+        && continued_ops > 0 && continued_fresh_key_ops > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
