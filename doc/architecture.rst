@@ -274,7 +274,7 @@ Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.
 After a grant it waits in the MSHR until the fill pass, and with it the chain,
 has been applied, and its data then holds the chain's result.
-=======
+
 A queue entry that meets a live MSHR on a device-bias line (DC or DD) is also
 cancelled, and it is issued again when an MSHR frees. Such an MSHR has its
 fill done and only drains replays and replies, so parking behind it would keep
