@@ -149,6 +149,10 @@ module ntw_mshr_chain
   logic [PoolWidth-1:0] map_slot_s1;
   chain_key_t lead_key_s1;
   chain_key_t new_key_s1;
+  segment_key_t map_segment_key_s1;
+  segment_key_t lead_segment_key_s1;
+  logic map_word_mode_s1;
+  logic lead_word_mode_s1;
   logic key_ok_s1;
   logic rebase_s1;
   logic single_segment_s1;
@@ -230,6 +234,12 @@ module ntw_mshr_chain
       };
   assign single_segment_s1 = (combine_chain_segment_count_s1 == SegmentCountWidth'(1));
 
+  // 64-bit add and clamp keys, which take no 32-bit constant
+  assign map_segment_key_s1 = '{family: map_key_s1.family, two_lane: map_key_s1.two_lane};
+  assign lead_segment_key_s1 = '{family: lead_key_s1.family, two_lane: lead_key_s1.two_lane};
+  assign map_word_mode_s1 = segment_word_mode(map_segment_key_s1);
+  assign lead_word_mode_s1 = segment_word_mode(lead_segment_key_s1);
+
   // a word map of loads only is the identity and takes any key
   always_comb begin
     key_ok_s1  = 1'b1;
@@ -238,10 +248,10 @@ module ntw_mshr_chain
     if (!map_hit_s1 || (map_key_s1.family == FAM_NONE)) begin
       new_key_s1 = lead_key_s1;
     end else if (lead_key_s1.flexible) begin
-      key_ok_s1 = !(lead_key_s1.narrow && segment_word_mode('{family: map_key_s1.family, two_lane: map_key_s1.two_lane}));
+      key_ok_s1 = !(lead_key_s1.narrow && map_word_mode_s1);
       new_key_s1.narrow = map_key_s1.narrow || lead_key_s1.narrow;
     end else if (map_key_s1.flexible) begin
-      key_ok_s1  = !(map_key_s1.narrow && segment_word_mode('{family: lead_key_s1.family, two_lane: lead_key_s1.two_lane}));
+      key_ok_s1  = !(map_key_s1.narrow && lead_word_mode_s1);
       rebase_s1  = 1'b1;
       new_key_s1 = lead_key_s1;
     end else begin
