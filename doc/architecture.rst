@@ -220,12 +220,14 @@ MSHR file and chains
 
 A miss allocates one of 24 MSHRs at S2, and a later request to the same line
 never allocates a second one. A combinable atomic that misses, or that meets an
-MSHR which asked for ownership (RD_OWN, UPGRADE, or a device-bias read after
-its bias lookup), joins the line's chain instead of parking. Each chained word
-has a composed map in a pool of 32 word maps per bank, keyed on family and lane
-mode as a combining segment is. Each chained request takes one entry of the
-32-entry combining buffer, which holds its exclusive prefix within the chain,
-its port, tag, size and lane.
+MSHR which asked for ownership (RD_OWN, UPGRADE, or a device memory read
+allocated by a write or atomic, before and after its bias lookup), joins the
+line's chain instead of parking. A read that misses parks in the replay list of
+the MSHR it allocates and is answered by its replay after the fill, so no chain
+opens behind a read miss. Each chained word has a composed map in a pool of 32
+word maps per bank, keyed on family and lane mode as a combining segment is.
+Each chained request takes one entry of the 32-entry combining buffer, which
+holds its exclusive prefix within the chain, its port, tag, size and lane.
 
 .. list-table:: Chain append
    :header-rows: 1

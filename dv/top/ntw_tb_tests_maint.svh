@@ -888,7 +888,9 @@
     minimum_checks = 100;
   endtask
 
-  // chain histogram: a read misses, then atomics join its MSHR before the fill
+  // chain histogram: an add misses and further adds join its MSHR before the fill. A read
+  // that misses first would park, and every request behind a parked one parks too, so no
+  // read is sent ahead of the adds.
   task automatic test_chain_counts();
     int unsigned lengths[5] = '{1, 3, 5, 9, 17};
     longint unsigned value;
@@ -900,7 +902,6 @@
     foreach (lengths[i]) begin
       logic [AddrWidth-1:0] addr;
       addr = class_addr(CLASS_DEV_BIAS, 1600 + 64 * i);
-      send(0, make_read(addr));
       for (int a = 0; a < lengths[i]; a++) begin
         send(0, make_atomic(OP_ADD, 1'b1, addr + 48'(8 * (a % WordsPerLine)), 64'(a + 1)));
       end
