@@ -80,6 +80,9 @@ var
   flip : flip_t;
   flushed : array [line_t] of boolean;
   owned : array [line_t] of boolean;
+  completing : boolean;
+  checked : array [line_t] of boolean;
+  gate : boolean;
 
   dev_host_req : array [line_t] of req_t;
   host_dev_rsp : array [line_t] of rsp_t;
@@ -111,6 +114,12 @@ end;
 function device_bias(l : line_t) : boolean;
 begin
   return is_devmem(l) & bias = BIAS_DEVICE;
+end;
+
+-- snoops and misses to the page wait while the completion step or the gate holds it
+function page_held(l : line_t) : boolean;
+begin
+  return is_devmem(l) & (completing | gate);
 end;
 
 function dev_valid(s : dev_state_t) : boolean;
@@ -237,7 +246,7 @@ begin
   undefine mshr[l];
   mshr[l].want_write := write;
   mshr[l].want_own := false;
-  if is_devmem(l) & flip = FLIP_TO_HOST then
+  if is_devmem(l) & (flip = FLIP_TO_HOST | completing) then
     mshr[l].phase := MSHR_LOOKUP;
   else
     mshr_issue(l);
@@ -267,9 +276,12 @@ begin
     mem[l] := 0;
     undefine owned[l];
     undefine flushed[l];
+    undefine checked[l];
   endfor;
   bias := BIAS_HOST;
   flip := FLIP_NONE;
+  completing := false;
+  gate := false;
 end;
 
 procedure start_flip_to_host();
@@ -434,7 +446,7 @@ ruleset l : line_t do
         write_line(l);
         set_line(l, DEV_M, 0);
       endif;
-      if flip = FLIP_TO_DEVICE & is_devmem(l) & dev_writable(dev_state[l]) then
+      if flip = FLIP_TO_DEVICE & !completing & is_devmem(l) & dev_writable(dev_state[l]) then
         owned[l] := true;
       endif;
       clear_mshr(l);
@@ -455,7 +467,7 @@ ruleset l : line_t do
 
   -- a page flipping to device bias stays host bias for misses until the completion step
   rule "device bias lookup resolves"
-    is_used(l) & mshr[l].phase = MSHR_LOOKUP & flip != FLIP_TO_HOST
+    is_used(l) & mshr[l].phase = MSHR_LOOKUP & flip != FLIP_TO_HOST & !completing
   ==>
   begin
     mshr_issue(l);
@@ -471,7 +483,7 @@ ruleset l : line_t do
   end;
 
   rule "device answers snoop"
-    is_used(l) & host_dev_snp[l].valid & !host_dev_snp[l].after_grant
+    is_used(l) & host_dev_snp[l].valid & !host_dev_snp[l].after_grant & !page_held(l)
     & (device_bias(l) -> line_flushed(l))
     & (!device_bias(l) & !evict[l].valid -> mshr[l].phase != MSHR_FILL)
   ==>
@@ -501,16 +513,18 @@ ruleset l : line_t do
         send_snp_rsp(l, RSP_I, true, data);
       endif;
     else
-      assert dev_state[l] != DEV_DC & dev_state[l] != DEV_DD "device-bias state on a host-bias line";
+      -- DC and DD left by a completion step that was given up stand for E and M
+      assert (dev_state[l] != DEV_DC & dev_state[l] != DEV_DD) | flip = FLIP_TO_DEVICE
+        "device-bias state on a host-bias line";
       if dev_state[l] = DEV_I then
         send_snp_rsp(l, RSP_I, false, 0);
       elsif op = SNP_INV then
         data := dev_data[l];
-        send_snp_rsp(l, RSP_I, dev_state[l] = DEV_M, data);
+        send_snp_rsp(l, RSP_I, dev_state[l] = DEV_M | dev_state[l] = DEV_DD, data);
         drop_line(l);
       else
         data := dev_data[l];
-        send_snp_rsp(l, RSP_S, dev_state[l] = DEV_M, data);
+        send_snp_rsp(l, RSP_S, dev_state[l] = DEV_M | dev_state[l] = DEV_DD, data);
         set_line(l, DEV_S, data);
       endif;
     endif;
@@ -649,7 +663,7 @@ ruleset l : line_t do
 
   -- host-to-device flip acquires each line of the page
   rule "flip acquires line"
-    is_used(l) & is_devmem(l) & flip = FLIP_TO_DEVICE & !owned[l] & !evict[l].valid
+    is_used(l) & is_devmem(l) & flip = FLIP_TO_DEVICE & !completing & !owned[l] & !evict[l].valid
     & mshr[l].phase != MSHR_LOOKUP
     & (mshr[l].phase = MSHR_IDLE | !mshr[l].want_own)
   ==>
@@ -681,39 +695,70 @@ begin
   endfor;
 end;
 
--- the completion step waits for a line's request in flight and counts a line it finds
--- without E or M as lost, to be acquired again
+-- after repeated give-ups the flip holds the page's snoops through an acquisition, and lets
+-- them go when its time runs out
+rule "flip opens the snoop gate"
+  is_devmem(0) & flip = FLIP_TO_DEVICE & !completing & !gate
+==>
+begin
+  gate := true;
+end;
+
+rule "snoop gate times out"
+  gate
+==>
+begin
+  gate := false;
+end;
+
+-- the completion step holds the page's snoops and misses while it checks every line
+rule "flip completion starts"
+  is_devmem(0) & flip = FLIP_TO_DEVICE & !completing
+  & forall l : line_t do is_devmem(l) -> owned[l] endforall
+==>
+begin
+  completing := true;
+  gate := false;
+  for l : line_t do
+    if is_devmem(l) then
+      checked[l] := false;
+    endif;
+  endfor;
+end;
+
+-- the step never waits: a line with a request or a victim in flight, or without an owned
+-- state, is lost
 ruleset l : line_t do
-  rule "flip completion finds line lost"
-    is_used(l) & is_devmem(l) & flip = FLIP_TO_DEVICE & owned[l]
-    & (mshr[l].phase = MSHR_IDLE | mshr[l].phase = MSHR_LOOKUP)
-    & !(dev_state[l] = DEV_E | dev_state[l] = DEV_M)
+  rule "flip completion checks line"
+    is_used(l) & is_devmem(l) & completing & !checked[l]
   ==>
   begin
-    owned[l] := false;
+    checked[l] := true;
+    if mshr[l].phase != MSHR_IDLE | evict[l].valid | !dev_writable(dev_state[l]) then
+      owned[l] := false;
+    elsif dev_state[l] = DEV_E then
+      dev_state[l] := DEV_DC;
+    elsif dev_state[l] = DEV_M then
+      dev_state[l] := DEV_DD;
+    endif;
   end;
 endruleset;
 
-rule "flip to device completes"
-  is_devmem(0) & flip = FLIP_TO_DEVICE
-  & forall l : line_t do
-      is_devmem(l) -> (owned[l] & mshr[l].phase = MSHR_IDLE
-                       & (dev_state[l] = DEV_E | dev_state[l] = DEV_M))
-    endforall
+rule "flip completion ends"
+  is_devmem(0) & completing & forall l : line_t do is_devmem(l) -> checked[l] endforall
 ==>
 begin
+  completing := false;
   for l : line_t do
-    if is_devmem(l) then
-      if dev_state[l] = DEV_E then
-        dev_state[l] := DEV_DC;
-      elsif dev_state[l] = DEV_M then
-        dev_state[l] := DEV_DD;
-      endif;
-      undefine owned[l];
-    endif;
+    undefine checked[l];
   endfor;
-  bias := BIAS_DEVICE;
-  flip := FLIP_NONE;
+  if forall l : line_t do is_devmem(l) -> owned[l] endforall then
+    for l : line_t do
+      undefine owned[l];
+    endfor;
+    bias := BIAS_DEVICE;
+    flip := FLIP_NONE;
+  endif;
 end;
 
 rule "flip to host starts"
@@ -775,7 +820,7 @@ invariant "line state matches page bias"
     (device_bias(l) -> dev_state[l] = DEV_I | dev_state[l] = DEV_DC | dev_state[l] = DEV_DD)
     & (device_bias(l) & line_flushed(l) -> dev_state[l] = DEV_I)
     & (device_bias(l) & !line_flushed(l) -> cpu_state[l] = CPU_I)
-    & (!device_bias(l) -> dev_state[l] != DEV_DC & dev_state[l] != DEV_DD)
+    & (!device_bias(l) & flip != FLIP_TO_DEVICE -> dev_state[l] != DEV_DC & dev_state[l] != DEV_DD)
   endforall;
 
 -- scenarios the run must reach
@@ -826,6 +871,16 @@ cover "host takes a line during a flip to device"
     flip = FLIP_TO_DEVICE & is_devmem(l) & cpu_state[l] = CPU_M
   endexists;
 
+cover "completion step given up with a line moved"
+  exists l : line_t do
+    flip = FLIP_TO_DEVICE & !completing & is_devmem(l) & dev_state[l] = DEV_DD
+  endexists;
+
+cover "snoop held by the gate"
+  exists l : line_t do
+    gate & is_devmem(l) & host_dev_snp[l].valid
+  endexists;
+
 cover "owned line written while the flip to device runs"
   exists l : line_t do
     flip = FLIP_TO_DEVICE & is_devmem(l) & owned[l] & mshr[l].phase = MSHR_IDLE
@@ -833,7 +888,7 @@ cover "owned line written while the flip to device runs"
   endexists;
 
 liveness "every request, snoop and flip completes"
-  flip = FLIP_NONE
+  flip = FLIP_NONE & !gate
   & forall l : line_t do
       mshr[l].phase = MSHR_IDLE & !evict[l].valid
       & !dev_host_req[l].valid & !host_dev_rsp[l].valid
