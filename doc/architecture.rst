@@ -195,6 +195,15 @@ leaves the page consistent, because the snoop context has flushed and dropped
 every line first. The snoop context shares the banks with the completion step
 instead of suspending it, so the held snoops never wait for a page flush.
 
+The completion step holds snoops, so its line operation (``LOP_TO_DEVICE``)
+never retries. A line that is not in E or M, or that has an MSHR or an
+eviction entry, is reported lost, and the walker gives the step up after its
+drain. It clears ``command_completing_q``, which releases the snoop and lookup
+holds, and goes back to acquisition through ``CMD_BACKOFF``. Lines already
+moved stay in DC or DD, and the bank answers a snoop to such a line as for E or
+M (S2 in ``ntw_bank_lookup``). A snoop to a device-bias page reaches its bank
+only after its line has been flushed, so the rule never applies there.
+
 Bank lookups of a page flipping to host bias wait for the end of the flip. A
 page flipping to device bias keeps its host bias for bank lookups until the
 walker enters the completion step, because an acquire operation waits for the

@@ -11,7 +11,7 @@ interface specification already contain. Cases found after that review were
 fixed in the same way and are listed after the first fourteen. The change to
 page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
 given only the requirements and the changed specification. Its findings are
-rows D1 to D7, which are open.
+rows D1 to D7. D1 is fixed (row C9) and the others are open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -253,6 +253,21 @@ or fail only in a narrower case.
        (``make model``).
      - ``top_*_maint_traffic`` and ``top_*_chain_flip_mixed`` pass on both
        builds.
+   * - C9
+     - Row D1. The completion step of a host-to-device flip finds a line
+       evicted or dropped by a range invalidate and sends RD_OWN for it while
+       it holds the snoop checks of the page, among them the host's SNP_INV
+       of that line.
+     - High
+     - The step never waits. A line not in E or M, or with an MSHR or an
+       eviction entry, is reported lost, and the step is given up after its
+       drain, which releases the held snoops and misses as host bias. Lines
+       already moved stay in DC or DD, and a snoop to such a line is answered
+       as for E or M. The message model checks the step line by line with the
+       give-up and passes (``make model``).
+     - ``top_small_flip_reacquire_evict`` and
+       ``top_small_flip_reacquire_range`` pass (the snoop of line 1 is
+       answered in 15 cycles). The large build has not been run since.
    * - D1
      - A host-to-device completion step holds snoop bias checks of page P. A
        miss to another page evicts a clean E line L of P, or a range
@@ -260,13 +275,10 @@ or fail only in a narrower case.
        step sends RD_OWN L. A host that answers one line at a time holds that
        grant until the snoop is answered, so neither completes.
      - High
-     - Open. Proposed: no snoop hold may depend on the host. During the step
-       lines of P are not chosen as victims and range operations on P wait. A
-       line still lost aborts the step and releases the held snoops as host
-       bias.
+     - Fixed by row C9. A line lost gives the step up and releases the held
+       snoops as host bias.
      - ``top_*_flip_reacquire_evict`` and ``top_*_flip_reacquire_range``
-       fail as described (the snoop waits 59,947 cycles), listed as known
-       issues.
+       failed as described (the snoop waited 59,947 cycles). See row C9.
    * - D2
      - The host has snoops outstanding to 64 device-bias pages. There is one
        snoop flip context, so the last page's snoop waits for 63 page flushes,

@@ -1387,9 +1387,9 @@ A flip from device to host bias writes every dirty line of the page back to
 device memory and drops every line of the page from the cache, then writes the
 table word. It sends no host message. A flip from host to device bias acquires
 every line of the page that the device does not hold in E or M, with UPGRADE
-for a line held in S and RD_OWN for a line not held, and writes a grant's data into the cache or to device memory. It completes in one
-step that checks that all 64 lines are still owned (acquiring again any line
-that a snoop took meanwhile), moves the page's lines to the device-bias states
+for a line held in S and RD_OWN for a line not held, and writes a grant's data
+into the cache or to device memory. Once every line is owned it completes in
+one step that checks all 64 lines again, moves them to the device-bias states
 and writes the table word.
 
 Until that completion step begins the page is host bias, and a snoop to it is
@@ -1400,10 +1400,16 @@ snoop to the page is between its bias check and its answer. From then on, bias
 checks of snoops to the page wait until every line of the page is in DC or DD.
 A snoop checked after that point, including while the table word is being
 written, is handled as a snoop to a device-bias page and starts a
-device-to-host flip. The completion step waits for nothing from the host. A
-line that it finds no longer held (because it was evicted) is acquired again
-before the table word is written, and the snoops to the page wait for that
-grant as well.
+device-to-host flip.
+
+The completion step waits for nothing from the host. A line that it finds no
+longer held in E or M (because it was evicted or dropped by a range
+invalidate), or that has a miss or a writeback in flight, makes it give the
+step up. The table word is not written, the lines already moved stay in DC or
+DD, and the held snoop checks and misses go on as for a host-bias page. A snoop
+to a line in DC or DD of a host-bias page is answered as for E or M, with data
+from a line in DD. The flip then acquires the lost lines again and begins the
+step anew.
 
 A miss to a page flipping to host bias waits for the end of the flip and then
 uses the new bias. A page flipping to device bias is host bias for misses until
@@ -1596,10 +1602,10 @@ case is counted below.
      - 1,279
      -
 
-Two cases are not covered by the bound. The completion step acquires a line
-again when an eviction took it during the step, and the snoops held by the step
-then also wait for the host's grant. The step also shares the banks' walkers
-with a snoop-started flip of another page, whose line flushes can come first.
+A completion step that finds a line lost is given up after its drain and never
+waits for a grant, so the held snoops wait for no more than the row above. One
+case is not covered by the bound. The step shares the banks' walkers with a
+snoop-started flip of another page, whose line flushes can come first.
 
 Meeting points
 ==============

@@ -82,7 +82,6 @@ var
   owned : array [line_t] of boolean;
   completing : boolean;
   checked : array [line_t] of boolean;
-  gate : boolean;
 
   dev_host_req : array [line_t] of req_t;
   host_dev_rsp : array [line_t] of rsp_t;
@@ -116,10 +115,10 @@ begin
   return is_devmem(l) & bias = BIAS_DEVICE;
 end;
 
--- snoops and misses to the page wait while the completion step or the gate holds it
+-- snoops and misses to the page wait while the completion step holds it
 function page_held(l : line_t) : boolean;
 begin
-  return is_devmem(l) & (completing | gate);
+  return is_devmem(l) & completing;
 end;
 
 function dev_valid(s : dev_state_t) : boolean;
@@ -281,7 +280,6 @@ begin
   bias := BIAS_HOST;
   flip := FLIP_NONE;
   completing := false;
-  gate := false;
 end;
 
 procedure start_flip_to_host();
@@ -695,22 +693,6 @@ begin
   endfor;
 end;
 
--- after repeated give-ups the flip holds the page's snoops through an acquisition, and lets
--- them go when its time runs out
-rule "flip opens the snoop gate"
-  is_devmem(0) & flip = FLIP_TO_DEVICE & !completing & !gate
-==>
-begin
-  gate := true;
-end;
-
-rule "snoop gate times out"
-  gate
-==>
-begin
-  gate := false;
-end;
-
 -- the completion step holds the page's snoops and misses while it checks every line
 rule "flip completion starts"
   is_devmem(0) & flip = FLIP_TO_DEVICE & !completing
@@ -718,7 +700,6 @@ rule "flip completion starts"
 ==>
 begin
   completing := true;
-  gate := false;
   for l : line_t do
     if is_devmem(l) then
       checked[l] := false;
@@ -876,11 +857,6 @@ cover "completion step given up with a line moved"
     flip = FLIP_TO_DEVICE & !completing & is_devmem(l) & dev_state[l] = DEV_DD
   endexists;
 
-cover "snoop held by the gate"
-  exists l : line_t do
-    gate & is_devmem(l) & host_dev_snp[l].valid
-  endexists;
-
 cover "owned line written while the flip to device runs"
   exists l : line_t do
     flip = FLIP_TO_DEVICE & is_devmem(l) & owned[l] & mshr[l].phase = MSHR_IDLE
@@ -888,7 +864,7 @@ cover "owned line written while the flip to device runs"
   endexists;
 
 liveness "every request, snoop and flip completes"
-  flip = FLIP_NONE & !gate
+  flip = FLIP_NONE
   & forall l : line_t do
       mshr[l].phase = MSHR_IDLE & !evict[l].valid
       & !dev_host_req[l].valid & !host_dev_rsp[l].valid

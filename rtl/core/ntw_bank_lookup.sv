@@ -357,7 +357,8 @@ module ntw_bank_lookup
       tag_wr_state_s2 = chain_mshr_mapped[op_s2_q.mshr] ? written_state(op_s2_q.fill_state)
                                                         : op_s2_q.fill_state;
     end
-    if (do_snoop_answer_s2 && hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M})) begin
+    if (do_snoop_answer_s2 && hit_s2
+        && (hit_state_s2 inside {LS_S, LS_E, LS_M, LS_DC, LS_DD})) begin
       tag_wr_valid_s2 = 1'b1;
       tag_wr_state_s2 = (op_s2_q.snoop.op == SNP_SHARED) ? LS_S : LS_I;
     end
@@ -429,10 +430,13 @@ module ntw_bank_lookup
         late_s2.snoop_rsp.has_data = evict_match_dirty_s2_q;
         late_s2.data = evict_match_data_s2_q;
         late_s2.poison = evict_match_poison_s2_q;
-      end else if (hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M})) begin
+      end else if (hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M, LS_DC, LS_DD})) begin
+        // a snoop reaches a line of a device-bias page only after the line's flush, so DC and DD
+        // are seen only in a host-bias page whose completion step was given up, and stand for E
+        // and M there
         late_s2.snoop_rsp.op = (op_s2_q.snoop.op == SNP_SHARED) ? SRSP_S : SRSP_I;
-        late_s2.snoop_rsp.has_data = (hit_state_s2 == LS_M);
-        late_s2.read = (hit_state_s2 == LS_M);
+        late_s2.snoop_rsp.has_data = (hit_state_s2 inside {LS_M, LS_DD});
+        late_s2.read = (hit_state_s2 inside {LS_M, LS_DD});
       end
     end
   end

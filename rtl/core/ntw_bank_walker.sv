@@ -172,13 +172,20 @@ module ntw_bank_walker
         walk_flush_s2 = dirty && !range_q.invalidate;
         walk_tag_state_s2 = range_q.invalidate ? LS_I : ((walk_state_s2 == LS_DD) ? LS_DC : LS_E);
       end
+    end else if (walk_s2 && (walk_op_s2 == LOP_TO_DEVICE)) begin
+      // the completion of a flip to device holds the page's snoops, so it never waits: a line
+      // with an mshr or an eviction entry is reported lost and the flip gives the step up
+      walk_done_s2 = 1'b1;
+      if (!mshr_live_s2 && !evict_live_s2) begin
+        walk_owned_s2 = present && (hit_state_s2 != LS_S);
+        walk_tag_write_s2 = present && (hit_state_s2 inside {LS_E, LS_M});
+        walk_tag_state_s2 = (hit_state_s2 == LS_M) ? LS_DD : LS_DC;
+      end
     end else if (walk_s2) begin
       // a miss still waiting for its bias has sent nothing and holds no data, so an invalidate
-      // passes over it; the completion of a flip to device also passes over a victim of the line
-      // and reports the line lost, because waiting for its WB_ACK would hold snoops on the host
-      if ((mshr_live_s2 && !((walk_op_s2 inside {LOP_INVALIDATE, LOP_TO_DEVICE})
-                              && mshr_bias_wait_s2))
-          || (evict_live_s2 && !((walk_op_s2 == LOP_TO_DEVICE) && !hit_s2))) begin
+      // passes over it
+      if ((mshr_live_s2 && !((walk_op_s2 == LOP_INVALIDATE) && mshr_bias_wait_s2))
+          || evict_live_s2) begin
         walk_retry_s2 = 1'b1;
       end else begin
         unique case (walk_op_s2)
@@ -215,9 +222,6 @@ module ntw_bank_walker
           end
           default: begin
             walk_done_s2 = 1'b1;
-            walk_owned_s2 = present && (hit_state_s2 != LS_S);
-            walk_tag_write_s2 = present && (hit_state_s2 inside {LS_E, LS_M});
-            walk_tag_state_s2 = (hit_state_s2 == LS_M) ? LS_DD : LS_DC;
           end
         endcase
       end

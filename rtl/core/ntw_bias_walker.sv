@@ -341,7 +341,9 @@ module ntw_bias_walker
               command_state_q <= CMD_UPDATE;
               command_completing_q <= 1'b0;
             end else begin
+              // a lost line gives the step up, and the held snoops go on as host-bias snoops
               command_state_q <= CMD_BACKOFF;
+              command_completing_q <= 1'b0;
             end
           end
         end
