@@ -888,10 +888,10 @@
     minimum_checks = 100;
   endtask
 
-  // chain histogram: an add misses and further adds join its MSHR before the fill. A read
-  // that misses first would park, and every request behind a parked one parks too, so no
-  // read is sent ahead of the adds.
-  task automatic test_chain_counts();
+  // chain histogram: an add misses and further adds join its MSHR before the fill; with
+  // read_first a read misses ahead of the adds, which join the read's MSHR and ask for
+  // ownership after it
+  task automatic test_chain_counts(input bit read_first);
     int unsigned lengths[5] = '{1, 3, 5, 9, 17};
     longint unsigned value;
     longint unsigned expected[ChainBuckets];
@@ -902,6 +902,7 @@
     foreach (lengths[i]) begin
       logic [AddrWidth-1:0] addr;
       addr = class_addr(CLASS_DEV_BIAS, 1600 + 64 * i);
+      if (read_first) send(0, make_read(addr));
       for (int a = 0; a < lengths[i]; a++) begin
         send(0, make_atomic(OP_ADD, 1'b1, addr + 48'(8 * (a % WordsPerLine)), 64'(a + 1)));
       end
@@ -1011,7 +1012,12 @@
     wait (test_go);
     if (test_name == "chain_counts") begin
       test_matched = 1'b1;
-      test_chain_counts();
+      test_chain_counts(1'b0);
+      test_done = 1'b1;
+    end
+    if (test_name == "chain_counts_after_read") begin
+      test_matched = 1'b1;
+      test_chain_counts(1'b1);
       test_done = 1'b1;
     end
   end
