@@ -43,6 +43,7 @@ module ntw_tb_host
     line_addr_t line_addr;
     dir_e state;
     longint unsigned sent;
+    bit modified_after;
   } snoop_out_t;
 
   // knobs set by the tests
@@ -83,6 +84,7 @@ module ntw_tb_host
   longint unsigned requests_seen;
   longint unsigned snoops_answered;
   longint unsigned worst_snoop_cycles;
+  longint unsigned snoop_cycles[line_addr_t];
 
   pending_t waiting[$];
   host_rsp_t send_list[$];
@@ -247,6 +249,7 @@ module ntw_tb_host
     snooping_line.delete(out.line_addr);
     snoops_answered++;
     if (cycle - out.sent > worst_snoop_cycles) worst_snoop_cycles = cycle - out.sent;
+    snoop_cycles[out.line_addr] = cycle - out.sent;
     check(!bound_applies || cycle - out.sent <= snoop_bound,
           $sformatf("host: snoop of line %h answered after %0d cycles (bound %0d)", out.line_addr,
                     cycle - out.sent, snoop_bound));
@@ -275,10 +278,10 @@ module ntw_tb_host
     if (message.op == SRSP_S) begin
       check(out.state != DIR_I || line_busy.exists(out.line_addr),
             $sformatf("host: RSP_S for line %h the device never held", out.line_addr));
-      set_state(out.line_addr, DIR_S);
-    end else begin
-      set_state(out.line_addr, DIR_I);
     end
+    // an answer without data to a snoop that a GRANT_M followed was made before that grant,
+    // because the granted line is dirty, so the line stays held writable
+    if (!(out.modified_after && !message.has_data)) set_state(out.line_addr, message.op == SRSP_S ? DIR_S : DIR_I);
   endfunction
 
   // the snoop bound runs from the transfer, so the clock starts when the block takes it
@@ -296,6 +299,7 @@ module ntw_tb_host
     out.line_addr = line_addr;
     out.state = state_of(line_addr);
     out.sent = '1;
+    out.modified_after = 1'b0;
     snoop_out[message.id] = out;
     snooping_line[line_addr] = 1'b1;
     snoop_presented = 1'b1;
@@ -365,7 +369,10 @@ module ntw_tb_host
         // answered from the granted state, with data once the line is dirty
         if (rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M}) begin
           foreach (snoop_out[id]) begin
-            if (snoop_out[id].line_addr == line_addr) snoop_out[id].state = DIR_E;
+            if (snoop_out[id].line_addr == line_addr) begin
+              snoop_out[id].state = DIR_E;
+              if (snoop_out[id].sent != '1 && rsp.op == HRSP_GRANT_M) snoop_out[id].modified_after = 1'b1;
+            end
           end
         end
         if (snoop_on_grant.exists(line_addr)) begin
