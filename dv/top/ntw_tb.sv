@@ -842,6 +842,7 @@ module ntw_tb;
   `include "ntw_tb_tests_maint.svh"
   `include "ntw_tb_tests_chain.svh"
   `include "ntw_tb_tests_flip.svh"
+  `include "ntw_tb_tests_flip2.svh"
 
   // test selection
 
