@@ -387,44 +387,158 @@
 
   // bias lookups of many uncached table words ahead of a snoop to a device-bias page
   localparam int unsigned BurstWord = 1024;
-  localparam int unsigned SnoopWord = 2048;
+  localparam int unsigned SnoopWord = 3072;
+  localparam int unsigned BurstMisses = 40;
+  localparam int unsigned BurstRounds = 4;
+  localparam int unsigned ReadsAheadAssumed = 24;
+  localparam int unsigned WordsPerTableLine = 8;
+
+  // table reads on manager 0 between a snoop's transfer and the read of its own table line
+  bit table_watch_on;
+  bit table_watch_open;
+  logic [AddrWidth-1:0] table_watch_line;
+  logic [AddrWidth-1:0] table_watch_snoop;
+  int unsigned table_reads_ahead;
+
+  always @(posedge clk) begin
+    if (rst_n && table_watch_on) begin
+      if (host_snp_valid && host_snp_ready && host_snp.line_addr == table_watch_snoop >> LineOffsetWidth) begin
+        table_watch_open = 1'b1;
+        table_reads_ahead = 0;
+      end else if (table_watch_open && axi_ar_valid[0] && axi_ar_ready[0]) begin
+        logic [AddrWidth-1:0] addr;
+        addr = {axi_ar[0].addr[AddrWidth-1:LineOffsetWidth], 6'b0};
+        if (addr == table_watch_line) table_watch_open = 1'b0;
+        else if (addr >= BiasBase && addr - BiasBase < (DevSize >> PageOffsetWidth) / 8) table_reads_ahead++;
+      end
+    end
+  end
+
+  function automatic int unsigned burst_word(int unsigned round, int unsigned index);
+    /*verilator no_inline_task*/
+    return BurstWord + WordsPerTableLine * ((BurstMisses + 1) * round + index);
+  endfunction
 
   task automatic test_flip_snoop_table_reads();
-    int unsigned burst;
     logic [AddrWidth-1:0] target;
+    int unsigned most_ahead;
     flip_test_start(8 * FlipLimit);
-    burst = Ports * 24;
-    for (int word = 0; word < burst + 4; word++) set_table_word(BurstWord + word, 1'b1);
-
-    // misses to device-bias pages, one table word each
-    flip_stage = "misses";
-    for (int i = 0; i < burst; i++) begin
-      send(i % Ports, make_read(page_line(word_page(BurstWord + i, i % 64), (7 * i) % 64)));
+    for (int round = 0; round < BurstRounds; round++) begin
+      for (int i = 0; i <= BurstMisses; i++) set_table_word(burst_word(round, i), 1'b1);
     end
-    while (queued() != 0) @(posedge clk);
-    target = page_line(word_page(BurstWord + burst + 1, 3), 5);
-    u_host.snoop(target >> LineOffsetWidth, SNP_INV, 0);
-    drain();
-    wait_snoops();
-    check(!u_host.snoop_data_seen[target >> LineOffsetWidth],
-          "snoop of a device-bias line not held answered with data");
+    set_table_word(SnoopWord + 64, 1'b1);
+
+    // misses to device-bias pages, one table line each, with the snoop sent at a later point
+    // of the burst in every round
+    most_ahead = 0;
+    for (int round = 0; round < BurstRounds; round++) begin
+      longint unsigned accepted_before;
+      flip_stage = $sformatf("misses, round %0d", round);
+      target = page_line(word_page(burst_word(round, BurstMisses), 3), 5);
+      table_watch_snoop = target;
+      table_watch_line = BiasBase + 48'(TableWordBytes * burst_word(round, BurstMisses));
+      table_watch_open = 1'b0;
+      table_reads_ahead = 0;
+      table_watch_on = 1'b1;
+      accepted_before = accepted_total;
+      for (int i = 0; i < BurstMisses; i++) begin
+        send(i % Ports, make_read(page_line(word_page(burst_word(round, i), i % 64), (7 * i) % 64)));
+      end
+      while (accepted_total - accepted_before < 8 * round) @(posedge clk);
+      u_host.snoop(target >> LineOffsetWidth, SNP_INV, 0);
+      drain();
+      wait_snoops();
+      table_watch_on = 1'b0;
+      $display("round %0d: snoop sent after %0d misses, %0d table reads ahead of its own, answered after %0d cycles",
+               round, 8 * round, table_reads_ahead, u_host.snoop_cycles[target >> LineOffsetWidth]);
+      check(!table_watch_open, $sformatf("round %0d: the snoop's table line was never read", round));
+      if (table_reads_ahead > most_ahead) most_ahead = table_reads_ahead;
+      check(!u_host.snoop_data_seen[target >> LineOffsetWidth],
+            "snoop of a device-bias line not held answered with data");
+    end
+    $display("most table reads ahead of a snoop's read %0d, assumed by the bound %0d", most_ahead,
+             ReadsAheadAssumed);
+    check(most_ahead >= ReadsAheadAssumed,
+          $sformatf("at most %0d table reads queued ahead of a snoop's read, the bound assumes %0d", most_ahead,
+                    ReadsAheadAssumed));
 
     // host-bias snoops to uncached words, then a device-bias one
     flip_stage = "snoops";
     for (int i = 0; i < 48; i++) begin
       u_host.snoop(page_line(word_page(SnoopWord + i, i % 64), i % 64) >> LineOffsetWidth, SNP_SHARED, 0);
     end
-    target = page_line(word_page(BurstWord + burst + 2, 9), 11);
+    target = page_line(word_page(SnoopWord + 64, 9), 11);
     u_host.snoop(target >> LineOffsetWidth, SNP_INV, 0);
     wait_snoops();
     check(!u_host.snoop_data_seen[target >> LineOffsetWidth],
           "snoop of a device-bias line not held answered with data");
-    check(!table_bit(page_line(word_page(BurstWord + burst + 1, 3), 0)),
-          "table bit of the first snooped device-bias page still set");
     read_back();
+    for (int round = 0; round < BurstRounds; round++) begin
+      check(!table_bit(page_line(word_page(burst_word(round, BurstMisses), 3), 0)),
+            $sformatf("round %0d: table bit of the snooped page still device bias", round));
+    end
     flip_test_end();
-    minimum_checks = 2 * burst;
+    minimum_checks = 2 * BurstRounds * BurstMisses;
   endtask
+
+  // link events of one page, printed when a snoop answer does not fit the host directory
+  bit link_watch_on;
+  logic [AddrWidth-1:0] link_watch_page;
+  string link_events[line_addr_t][$];
+  int unsigned link_surprises;
+  int unsigned link_before_grant;
+
+  function automatic bit link_watched(line_addr_t line_addr);
+    return link_watch_on && (line_addr >> 6) == (link_watch_page >> PageOffsetWidth);
+  endfunction
+
+  function automatic void link_note(line_addr_t line_addr, string what);
+    link_events[line_addr].push_back($sformatf("%0d %s, directory %0d", cycle, what,
+                                               int'(u_host.state_of(line_addr))));
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && link_watch_on) begin
+      if (host_req_valid && host_req_ready && link_watched(host_req.line_addr)) begin
+        link_note(host_req.line_addr, $sformatf("%s id %h", host_req.op.name(), host_req.id));
+      end
+      if (host_rsp_valid && host_rsp_ready && u_host.send_line.size() != 0
+          && link_watched(u_host.send_line[0])) begin
+        link_note(u_host.send_line[0], $sformatf("%s id %h data %0d", host_rsp.op.name(), host_rsp.id,
+                                                 host_rsp.has_data));
+      end
+      if (host_snp_valid && host_snp_ready && link_watched(host_snp.line_addr)) begin
+        link_note(host_snp.line_addr, $sformatf("%s id %0d taken", host_snp.op.name(), host_snp.id));
+      end
+      for (int m = 0; m < Managers; m++) begin
+        if (axi_aw_valid[m] && axi_aw_ready[m] && link_watched(axi_aw[m].addr >> LineOffsetWidth)) begin
+          link_note(axi_aw[m].addr >> LineOffsetWidth, "AXI write");
+        end
+      end
+      if (host_snp_rsp_valid && host_snp_rsp_ready && u_host.snoop_out.exists(host_snp_rsp.id)) begin
+        line_addr_t line_addr;
+        int unsigned state;
+        bit busy;
+        line_addr = u_host.snoop_out[host_snp_rsp.id].line_addr;
+        state = int'(u_host.snoop_out[host_snp_rsp.id].state);
+        busy = u_host.line_busy.exists(line_addr);
+        if (link_watched(line_addr)) begin
+          if (u_host.snoop_out[host_snp_rsp.id].modified_after && !host_snp_rsp.has_data) link_before_grant++;
+          link_note(line_addr, $sformatf("%s id %0d data %0d, state at snoop %0d", host_snp_rsp.op.name(),
+                                         host_snp_rsp.id, host_snp_rsp.has_data, state));
+          if ((host_snp_rsp.has_data && state != 2) || (host_snp_rsp.op == SRSP_S && state == 0 && !busy)) begin
+            link_surprises++;
+            if (link_surprises <= 6) begin
+              $display("link events of line %h:", {line_addr, 6'b0});
+              foreach (link_events[line_addr][i]) begin
+                if (i + 14 >= link_events[line_addr].size()) $display("  %s", link_events[line_addr][i]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
 
   // a host that keeps a snoop to the page in flight while the page flips to device bias
   bit snoop_stream_on;
@@ -461,6 +575,8 @@
     drain();
 
     flip_stage = "flip under snoops";
+    link_watch_page = page;
+    link_watch_on = 1'b1;
     snoop_stream_page = page;
     snoop_stream_on = 1'b1;
     wait_cycles(100);
@@ -483,6 +599,9 @@
       flip_poll(FlipLimit, status);
       $display("flip status %b once the snoops stopped", status[2:0]);
     end
+    link_watch_on = 1'b0;
+    $display("%0d snoop answers that do not fit the host directory, %0d answered without data before a GRANT_M",
+             link_surprises, link_before_grant);
     read_back();
     flip_test_end();
     minimum_checks = 30;
