@@ -357,6 +357,87 @@ keep one register per slot with its own write enable, so no memory is
 inferred. The router figure above predates that change and was run with
 ``SYNTH_MEMORY_MAX_BITS=16384``.
 
+The large bank
+--------------
+
+``make syn-unit-ntw_large@ntw_bank`` has finished once, on the source of an
+earlier commit than the current one (the tag pipe's corrected compare and the
+shared map modules came later). It took 2 h 43 min on two cores at a machine
+load near 30, with a peak of 4.3 GB, most of it in abc. A later run on the
+current source was stopped twice by the machine's out-of-memory killer while
+other builds ran, so the bank's figures below are those of the earlier source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 962,815
+   * - Flops
+     - 100,955 (the summary's 101,402 counts the 447 macros as well)
+   * - Macros
+     - 447: 384 ``fakeram7_256x32`` (data array), 22 ``fakeregfile_128x64``
+       (tags), 41 ``fakeregfile_32x46`` (MSHR line buffers and smaller arrays)
+   * - Area
+     - 259,394 um\ :sup:`2` of cells and macros, 14.3% of it in flops
+   * - WC setup slack as mapped
+     - -2,427.7 ps
+   * - WC setup slack after sizing
+     - -220.7 ps
+   * - WC hold slack as mapped
+     - 56.7 ps
+
+Every one of the 3,000 worst endpoints after sizing is an address pin of a
+data array macro. The address of a sub-array is chosen in the cycle it is
+used, by a select that depends on the atomic ALU's S6 result (through the
+write buffer's merge check) and on ``s3_valid_q``, and the chosen address then
+drives the 96 macros of the sub-array from one gate. That gate alone takes
+1.5 ns after sizing. Until the data array drives its macros from registers,
+the bank fails 3.125 ns, and paths behind this one are hidden by it.
+
+Flops by unit, counted from the instance names of the bank netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flops
+     - Main storage
+   * - ``u_reply``
+     - 42,048
+     - Response lanes, 8 ports x 10 slots x 524 bits
+   * - ``u_chain``
+     - 15,853
+     - Chain word maps, combining-buffer prefixes and bases
+   * - ``u_data``
+     - 7,489
+     - S3 to S7 pipeline registers carrying the whole line
+   * - ``u_evict``
+     - 6,970
+     - Eviction buffer, 12 x 512 bits
+   * - ``u_combine``
+     - 6,394
+     - S2 to S5 pipeline registers (maps)
+   * - ``u_data_array``
+     - 5,392
+     - Write buffer, 8 x 576 bits
+   * - ``u_mshr``
+     - 4,196
+     - Control state (line data is in macros)
+   * - ``u_tag_pipe``
+     - 4,069
+     - PLRU bits, 3,840
+   * - ``u_issue``
+     - 3,939
+     - Issue window, 3,044 bits
+
+The response lanes are 42% of the bank's flops. Each slot holds a whole line
+for the round trip from S0 reservation to the port's acceptance, which the
+per-port reservation needs, but most replies are a word or less, so a shared
+line buffer with narrow slots would be far smaller. That change has not been
+made.
+
 Area of the router and the combining unit
 -----------------------------------------
 
@@ -431,34 +512,11 @@ stage reports, at WC with placement or global routing parasitics.
 Not run
 -------
 
-No unit run of ``make synth`` has finished, so the full-size builds have no
-cell, flop or macro counts and no worst paths yet, and neither whole block has
-been timed. The runs were made one at a time on a shared machine whose load
-average stayed near 50, and the following happened to each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Outcome
-   * - ``ntw_large@ntw_bank``, first run
-     - Stopped after FSM extraction had run for nine minutes, which led to
-       ``-nofsm``.
-   * - ``ntw_large@ntw_bank``, second run
-     - Refused by the flow's memory check on ``data_q`` of ``ntw_evict_wb``,
-       which led to ``SYNTH_MEMORY_MAX_BITS = 8192`` for the bank.
-   * - ``ntw_large@ntw_bank_router``
-     - Stopped in technology mapping (abc) after 28 minutes, to give the
-       bank the machine.
-   * - ``ntw_large@ntw_bank``, third run
-     - Still in technology mapping (abc) after 43 minutes, 65 minutes into
-       synthesis, and stopped when work ended.
-   * - Every other unit of both builds, and both whole blocks
-     - Not started.
-
-Every bank holds the full-width ``ntw_combine`` (94,703 cells) and at least 406
-macros (384 for the data array and 22 for the tags), so the large build has
-at least 1.5 million cells of combining logic alone. Whether OpenSTA can hold
-the linked large block within 14 GB is not known. ``make pnr`` of
+Of the large build, only the bank (above, earlier source) and
+``ntw_bank_router`` have been synthesized. The other units, the small build
+and both whole blocks have not been run, so the whole-block flow from timing
+models has been tried only on a one-unit glue. The machine's memory, shared
+with simulation builds, was the limit: the bank needs 4.3 GB and over an
+hour and a half of abc, and was killed twice. ``make pnr`` of
 ``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
 been run.

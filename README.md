@@ -112,7 +112,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make coverage` | Line, branch and cover-point figures for `rtl/`, per unit and in total, from the coverage files of the last `make test COVERAGE=1` |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
-| `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, timed at its ports, and the whole block timed from the unit netlists (outside CI) |
+| `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
 | `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make
@@ -144,14 +144,14 @@ in its row.
 | Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 60.7% (missed) | 35.3% (no target) |
 | Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`) | 1,299 cycles (large), 1,307 (small) | 62 | 62 |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
-| Protocol models, `make model` | pass | the message model passes at 319 k states after the flip lookup change; the pipeline model passed at 2.2 M states and was not rerun since | |
-| Clock, `make synth-<unit>` before placement | 320 MHz at the slow corner | every unit timed so far meets it (see `doc/implementation.rst`) | |
+| Protocol models, `make model` | pass | the message model passes at 369,963 states with the completion step that gives up a lost line; the pipeline model passed at 2.2 M states and was not rerun since | |
+| Clock, `make syn-unit-ntw_large@ntw_bank` before placement, drivers sized | 320 MHz at the slow corner | -220.7 ps on the data array's macro address (missed; earlier source, see `doc/implementation.rst`) | |
 
 The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
 step and measured 81.9% and 86.8%.
 
 Not yet measured: line and branch coverage over the whole suite (`make test
-COVERAGE=1` followed by `make coverage` has not finished a full run), the
-full-size synthesis of either build (`make synth` is written but has not
-finished) and any finished layout (`make pnr`).
+COVERAGE=1` followed by `make coverage` has not finished a full run), every
+unit of the large build but the bank and the router, the small build and both
+whole blocks (`make synth`), and any finished layout (`make pnr`).
