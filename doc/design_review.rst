@@ -11,7 +11,9 @@ interface specification already contain. Cases found after that review were
 fixed in the same way and are listed after the first fourteen. The change to
 page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
 given only the requirements and the changed specification. Its findings are
-rows D1 to D7. D1 is fixed (row C9) and the others are open.
+rows D1 to D7. D1 is fixed (row C9) and the others are open. The fix of row
+C9 was reviewed the same way, and its findings are rows E1 to E11, which are
+open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -337,3 +339,95 @@ or fail only in a narrower case.
        one, and the text is made consistent.
      - ``top_*_flip_table_order`` passes, but each of its snoops was answered
        the host-bias way, so the device-bias order is not yet exercised.
+   * - E1
+     - A host-to-device flip is given up for ever: misses to one set keep
+       evicting a clean E line of the page, or a host CPU keeps snooping a
+       line of it, so every completion step finds a line lost, and
+       FLIP_STATUS.BUSY stays set with every later flip command refused.
+     - High
+     - Open. Proposed: keep ownership per line in the flip context, cleared
+       only by a snoop answer or a WRITEBACK, so a clean drop or a dirty
+       victim written to device memory does not lose the line.
+     - ``top_*_flip_snoop_starve`` fails with the flip BUSY under constant
+       snoops (row D4).
+   * - E2
+     - The specification tests ownership as E or M in the acquisition and in
+       the step, so after a give-up the lines already in DC or DD, or a line
+       whose grant went to device memory, fail the test and a retry can never
+       succeed as written.
+     - High
+     - Open. Proposed: one definition of an owned line (E, M, DC, DD, or
+       acquired into device memory and not lost since) used in the
+       acquisition, the start condition and the step.
+     - None yet. The design treats DC and DD as owned.
+   * - E3
+     - A snoop held by a completion step waits while another page's snoop-
+       started flip takes the walkers, and a chain of such pages makes the
+       wait unbounded. The specification says this case is outside the bound.
+     - High
+     - Open. Proposed: flush only the snooped line of the other page ahead of
+       the step, or give the step up when another snoop-started flip claims
+       the walkers.
+     - ``top_*_flip_completion_bound`` fails (4,588 cycles against 1,307 on
+       the small build).
+   * - E4
+     - A DC or DD line left in a host-bias page after a give-up is evicted,
+       refilled from the eviction buffer or met by a range operation, and the
+       specification does not say whether host-bias or device-bias rules
+       apply. Mixed readings leave a writable device copy the host has
+       released.
+     - Medium
+     - Open. Proposed: such lines follow the rules of E and M of a host-bias
+       device memory line until the step completes.
+     - None yet.
+   * - E5
+     - The step has no stated commit point. A snoop checked during the table
+       write is handled the device-bias way while a later eviction could
+       still give the step up.
+     - Medium
+     - Open. Proposed: the step cannot be given up once its last line has
+       moved.
+     - None yet.
+   * - E6
+     - A snoop that arrives after the grant of a flip acquisition (ID kind 2)
+       while its data is written to device memory has no stated wait or
+       answer, and the bound text speaks of an MSHR where the flip uses its
+       own slot.
+     - Medium
+     - Open. Proposed: state the wait, count it in the bound and name the
+       flip slot.
+     - None yet.
+   * - E7
+     - The number of snoop-started flip contexts is not given, and a second
+       snoop to another device-bias page can wait for the first page's whole
+       flush.
+     - Medium
+     - Open. The same fault as row D2.
+     - ``top_*_flip_snoop_pages`` fails (row D2).
+   * - E8
+     - DC and DD are not defined in the specification, nor which of E and M
+       maps to which, nor where DD data goes on SNP_SHARED.
+     - Medium
+     - Open. Proposed: a line state table and DC and DD rows in the snoop
+       table.
+     - None yet.
+   * - E9
+     - The meeting-point row for a flip against traffic says misses wait for
+       the end of the flip, while the flip text releases them at a give-up,
+       and no row covers a held snoop or a DC or DD line in a host-bias page.
+     - Low
+     - Open.
+     - None.
+   * - E10
+     - The small build's held-snoop row adds to 236 where its terms give 240,
+       so the total is 1,283 rather than 1,279, and the give-up path (1,291)
+       is not stated.
+     - Low
+     - Open. Both are within 1,307.
+     - None.
+   * - E11
+     - No counter or status reports a give-up and no register cancels a flip,
+       so a test cannot tell a looping flip from a slow host.
+     - Low
+     - Open. Proposed: a give-up counter and a bound on give-ups.
+     - None.
