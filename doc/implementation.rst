@@ -357,6 +357,40 @@ keep one register per slot with its own write enable, so no memory is
 inferred. The router figure above predates that change and was run with
 ``SYNTH_MEMORY_MAX_BITS=16384``.
 
+Full-size units
+---------------
+
+Figures from ``make syn-unit-<build>@<run>``, with drivers sized before timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Macros
+     - WC setup slack (ps)
+     - WC hold slack (ps)
+     - BC setup / hold slack (ps)
+   * - ``ntw_large@ntw_bank_router``
+     - 952,385
+     - 103,264
+     - 0
+     - 104.6
+     - 78.8
+     - 700.0 / 36.8
+   * - ``ntw_large@ntw_bank`` (earlier source)
+     - 962,815
+     - 100,955
+     - 447
+     - -220.7 (-2,427.7 as mapped)
+     - 56.7 (as mapped)
+     - 613.5 / 1.3 (as mapped)
+
+The router's area is 114,958 um\ :sup:`2`, a third of it in flops. Its
+103,264 flops are almost all the bank queues, 97,408 bits of whole bank
+entries at 8 entries for each of 16 banks, as the next section works out.
+
 The large bank
 --------------
 
