@@ -12,8 +12,8 @@ fixed in the same way and are listed after the first fourteen. The change to
 page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
 given only the requirements and the changed specification. Its findings are
 rows D1 to D7. D1 is fixed (row C9) and the others are open. The fix of row
-C9 was reviewed the same way, and its findings are rows E1 to E11, which are
-open.
+C9 was reviewed the same way, and its findings are rows E1 to E11. E10 is
+fixed in the text and the others are open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -423,7 +423,8 @@ or fail only in a narrower case.
        so the total is 1,283 rather than 1,279, and the give-up path (1,291)
        is not stated.
      - Low
-     - Open. Both are within 1,307.
+     - Fixed in the specification: the row is 240, the total 1,283, and the
+       give-up path's totals (1,219 large, 1,291 small) are stated.
      - None.
    * - E11
      - No counter or status reports a give-up and no register cancels a flip,

@@ -1579,11 +1579,11 @@ case is counted below.
      -
    * - Completion step
      - 176
-     - 236
+     - 240
      - One cycle to start, 5 cycles per line operation of the busiest bank (4
        on the large build, 16 on the small), 2 cycles of drain, and at most
-       153 cycles in which the bank's S0 goes to fills and snoops (the two
-       rows of those in the table above)
+       153 cycles (157 on the small build) in which the bank's S0 goes to
+       fills and snoops (the two rows of those in the table above)
    * - Bias lookup
      - 4
      - 4
@@ -1599,11 +1599,13 @@ case is counted below.
      - As in the table above
    * - Total
      - 1,211
-     - 1,279
+     - 1,283
      -
 
 A completion step that finds a line lost is given up after its drain and never
-waits for a grant, so the held snoops wait for no more than the row above. One
+waits for a grant, so the held snoops wait for no more than the row above. They
+then go on as host-bias snoops, which takes at most 1,219 cycles in all on the
+large build and 1,291 on the small. One
 case is not covered by the bound. The step shares the banks' walkers with a
 snoop-started flip of another page, whose line flushes can come first.
 
