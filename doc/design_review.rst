@@ -408,8 +408,9 @@ or fail only in a narrower case.
      - DC and DD are not defined in the specification, nor which of E and M
        maps to which, nor where DD data goes on SNP_SHARED.
      - Medium
-     - Open. Proposed: a line state table and DC and DD rows in the snoop
-       table.
+     - Partly fixed: the specification defines the six line states and
+       maps E to DC and M to DD. Where DD data goes on SNP_SHARED in a
+       host-bias page is still not stated.
      - None yet.
    * - E9
      - The meeting-point row for a flip against traffic says misses wait for

@@ -1380,6 +1380,17 @@ table lives in device memory and the block only reads it and updates it during
 flips. Software initializes it before the first request to the window, and the
 table region must not be accessed through the request ports or by the host.
 
+Line states
+-----------
+
+A cached line is in one of six states. I, S, E and M are the MESI states of a
+line under the host's coherence, which covers host memory lines and host-bias
+device memory lines. DC and DD are the states of a device-bias line, which the
+host does not track: DC is clean against device memory and DD is dirty. The
+completion step of a host-to-device flip moves E to DC and M to DD. On eviction
+a DC line is dropped and a DD line is written to device memory, with no host
+message in either case.
+
 Bias flips and the host
 -----------------------
 
