@@ -12,8 +12,8 @@ fixed in the same way and are listed after the first fourteen. The change to
 page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
 given only the requirements and the changed specification. Its findings are
 rows D1 to D7. D1 is fixed (row C9) and the others are open. The fix of row
-C9 was reviewed the same way, and its findings are rows E1 to E11. E10 is
-fixed in the text and the others are open.
+C9 was reviewed the same way, and its findings are rows E1 to E11. E9 and E10
+are fixed in the text, E8 in part, and the others are open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -417,7 +417,8 @@ or fail only in a narrower case.
        the end of the flip, while the flip text releases them at a give-up,
        and no row covers a held snoop or a DC or DD line in a host-bias page.
      - Low
-     - Open.
+     - Fixed in the specification: the row follows the give-up, and a row
+       for a snoop against a completion step is added.
      - None.
    * - E10
      - The small build's held-snoop row adds to 236 where its terms give 240,

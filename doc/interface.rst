@@ -1673,15 +1673,23 @@ the line's serial order.
      - Waits for the write to complete, or refills a device-bias line from the
        eviction buffer
    * - Flip against traffic
-     - Misses to a page flipping to host bias, and misses to a page flipping
-       to device bias during its completion step, wait for the end of the
-       flip. Other misses to a page flipping to device bias go to the host.
-       Hits before the flip reaches their line complete normally, and the
-       order between a request and the flip is otherwise free. After a
-       device-to-host flip no
-       line of the page is held in a device-bias state and every dirty line is
-       in device memory. After a host-to-device flip the host holds no line of
-       the page.
+     - Misses to a page flipping to host bias wait for the end of the flip.
+       Misses to a page flipping to device bias during its completion step
+       wait for the step, and use device bias if it completes or go to the
+       host if it is given up. Other misses to a page flipping to device bias
+       go to the host. Hits before the flip reaches their line complete
+       normally, and the order between a request and the flip is otherwise
+       free. After a device-to-host flip no line of the page is held in a
+       device-bias state and every dirty line is in device memory. After a
+       host-to-device flip the host holds no line of the page. Between a
+       given-up step and the next, lines already moved stay in DC or DD while
+       the page is host bias.
+   * - Snoop against a completion step
+     - A snoop to a page whose completion step has begun waits for the step
+       (see the second table of the snoop bound). If the step completes, the
+       snoop is handled as for a device-bias page, and if it is given up, as
+       for a host-bias page, where a line in DC or DD is answered as for E or
+       M.
    * - Flip against a pending chain
      - The flip's flush or acquisition of the line waits for the line's MSHR,
        chain and parked requests. In a flip to host bias, an MSHR waiting for
