@@ -12,8 +12,8 @@ fixed in the same way and are listed after the first fourteen. The change to
 page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
 given only the requirements and the changed specification. Its findings are
 rows D1 to D7. D1 is fixed (row C9) and the others are open. The fix of row
-C9 was reviewed the same way, and its findings are rows E1 to E11. E9 and E10
-are fixed in the text, E8 in part, and the others are open.
+C9 was reviewed the same way, and its findings are rows E1 to E11. E5, E9 and
+E10 are fixed in the text, E8 in part, and the others are open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -385,8 +385,8 @@ or fail only in a narrower case.
        write is handled the device-bias way while a later eviction could
        still give the step up.
      - Medium
-     - Open. Proposed: the step cannot be given up once its last line has
-       moved.
+     - Fixed in the specification: the step commits when the drain of its
+       line operations finds every line owned, and cannot be given up after.
      - None yet.
    * - E6
      - A snoop that arrives after the grant of a flip acquisition (ID kind 2)

@@ -1420,7 +1420,8 @@ step up. The table word is not written, the lines already moved stay in DC or
 DD, and the held snoop checks and misses go on as for a host-bias page. A snoop
 to a line in DC or DD of a host-bias page is answered as for E or M, with data
 from a line in DD. The flip then acquires the lost lines again and begins the
-step anew.
+step anew. The step commits when the drain of its line operations finds every
+line owned. From then on it cannot be given up, and the table word is written.
 
 A miss to a page flipping to host bias waits for the end of the flip and then
 uses the new bias. A page flipping to device bias is host bias for misses until
