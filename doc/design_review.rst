@@ -269,7 +269,8 @@ or fail only in a narrower case.
        give-up and passes (``make model``).
      - ``top_small_flip_reacquire_evict`` and
        ``top_small_flip_reacquire_range`` pass (the snoop of line 1 is
-       answered in 15 cycles). The large build has not been run since.
+       answered in 15 cycles), and so do ``top_large_flip_reacquire_evict``
+       and ``top_large_flip_reacquire_range``.
    * - D1
      - A host-to-device completion step holds snoop bias checks of page P. A
        miss to another page evicts a clean E line L of P, or a range
