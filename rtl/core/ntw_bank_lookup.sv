@@ -234,6 +234,8 @@ module ntw_bank_lookup
   opcode_e op_code_s2;
   logic error_op_s2;
   logic state_ok_s2;
+  logic snoop_line_held_s2;
+  logic snoop_line_dirty_s2;
 
   assign op_code_s2 = op_s2_q.entry.member[op_s2_q.entry.port].op;
   assign req_s2 = op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_REQ);
@@ -248,6 +250,12 @@ module ntw_bank_lookup
   assign evict_live_s2 = evict_match_s2_q
       && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
+
+  // a snoop reaches a line of a device-bias page only after the line's flush, so DC and DD
+  // are seen only in a host-bias page whose completion step was given up, and stand for E
+  // and M there
+  assign snoop_line_held_s2 = hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M, LS_DC, LS_DD});
+  assign snoop_line_dirty_s2 = hit_state_s2 inside {LS_M, LS_DD};
   assign victim_dirty_s2 = victim_state_s2 inside {LS_M, LS_DD};
   assign victim_line_s2 = line_of(top_bank_id, set_s2_q, victim_tag_s2, BankBits);
   assign victim_class_s2 = (victim_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
@@ -357,8 +365,7 @@ module ntw_bank_lookup
       tag_wr_state_s2 = chain_mshr_mapped[op_s2_q.mshr] ? written_state(op_s2_q.fill_state)
                                                         : op_s2_q.fill_state;
     end
-    if (do_snoop_answer_s2 && hit_s2
-        && (hit_state_s2 inside {LS_S, LS_E, LS_M, LS_DC, LS_DD})) begin
+    if (do_snoop_answer_s2 && snoop_line_held_s2) begin
       tag_wr_valid_s2 = 1'b1;
       tag_wr_state_s2 = (op_s2_q.snoop.op == SNP_SHARED) ? LS_S : LS_I;
     end
@@ -430,13 +437,10 @@ module ntw_bank_lookup
         late_s2.snoop_rsp.has_data = evict_match_dirty_s2_q;
         late_s2.data = evict_match_data_s2_q;
         late_s2.poison = evict_match_poison_s2_q;
-      end else if (hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M, LS_DC, LS_DD})) begin
-        // a snoop reaches a line of a device-bias page only after the line's flush, so DC and DD
-        // are seen only in a host-bias page whose completion step was given up, and stand for E
-        // and M there
+      end else if (snoop_line_held_s2) begin
         late_s2.snoop_rsp.op = (op_s2_q.snoop.op == SNP_SHARED) ? SRSP_S : SRSP_I;
-        late_s2.snoop_rsp.has_data = (hit_state_s2 inside {LS_M, LS_DD});
-        late_s2.read = (hit_state_s2 inside {LS_M, LS_DD});
+        late_s2.snoop_rsp.has_data = snoop_line_dirty_s2;
+        late_s2.read = snoop_line_dirty_s2;
       end
     end
   end
