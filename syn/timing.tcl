@@ -49,7 +49,6 @@ proc figure {name value} {
 # size
 set cells 0
 set macros 0
-set flops [llength [all_registers -edge_triggered]]
 if {$stage eq "block"} {
   # each unit instance adds the figures of its unit run
   foreach entry $::env(NTW_UNIT_SUMMARIES) {
@@ -78,6 +77,7 @@ if {$stage eq "block"} {
     }
   }
 } else {
+  set flops [llength [all_registers -edge_triggered]]
   set block [ord::get_db_block]
   foreach inst [$block getInsts] {
     set master [$inst getMaster]
