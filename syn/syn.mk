@@ -31,7 +31,6 @@ NTW_FLOW_MEMORY ?= 14000000
 NTW_SYN_BUILD = $(BUILD)/syn
 NTW_EMPTY :=
 NTW_SPACE := $(NTW_EMPTY) $(NTW_EMPTY)
-NTW_PAREN := (
 
 # flow invocation for top $(1), parameters $(2) and flow target $(3), with
 # an optional variant name $(4) in place of the one made from the parameters
