@@ -152,6 +152,9 @@ Make targets
    * - ``make syn-unit-<build>@<run>``
      - One unit run of a build, such as ``syn-unit-ntw_large@ntw_bank`` or
        ``syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``.
+   * - ``make syn-time-<build>@<run>``
+     - The timing step and timing models alone, on a unit run already
+       synthesized.
    * - ``make syn-block-<build>``
      - The whole block of a build, from unit runs already made.
    * - ``make syn-check-<build>@<run>``, ``make syn-check-<build>``
@@ -235,7 +238,13 @@ manager 1. Each unit run writes a timing model of its sized netlist, one
 Liberty library per corner (``write_timing_model``), and the glue is timed in
 OpenSTA with every unit instance as its model. A path that crosses units is
 then timed from the launching flop in one unit through the glue to the
-capturing flop in the other, with each unit's own delays. No flat netlist of
+capturing flop in the other, with each unit's own delays. Each model is
+written by an OpenSTA run that loads the unit's sized netlist with only its own
+corner's libraries, because with both corners loaded ``write_timing_model
+-scene BC`` gave BC slews with delays close to WC (415 ps in place of 197 ps
+for a flop to port arc of ``ntw_bank_queue``). With the models written this
+way, the one-unit trial gave the unit's own BC setup slack (1,990.7 ps) at the
+block. No flat netlist of
 the block is built, because sixteen large banks at about a million cells each
 do not fit in the build machine's memory. The block's cells, flops and macros
 are the sums over its unit instances and the glue.

@@ -94,6 +94,11 @@ syn-unit-%:
 	rm -f $(call ntw_reports,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))/ntw_synth.rpt
 	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),clean_synth)
 	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),$(NTW_SYNTH_FLOW_ARGS_$(call ntw_stem_top,$*)) synth)
+	$(MAKE) --no-print-directory syn-time-$*
+
+# the timing step alone, on a unit run's existing synthesis result
+syn-time-%:
+	rm -f $(call ntw_reports,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))/ntw_synth.rpt
 	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth NTW_STAGE=synth NTW_MODEL_CELL=$(call ntw_model_cell,$*))
 	@echo "synth $*:"
 	@$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth)

@@ -131,14 +131,35 @@ report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
   $::env(REPORTS_DIR)/ntw_${report_stem}_worst.rpt
 
 # timing model of the unit for the block run, one library per corner
+#
+# With both corners loaded, write_timing_model -scene BC gives the BC slews but
+# delays close to WC (415 ps in place of 197 ps for a flop to port arc), so
+# each model is written by an OpenSTA run that loads only its own corner.
 if {$stage eq "synth"} {
   set model_cell $::env(DESIGN_NAME)
   if {[info exists ::env(NTW_MODEL_CELL)]} {
     set model_cell $::env(NTW_MODEL_CELL)
   }
+  set sized_netlist $::env(RESULTS_DIR)/ntw_sized.v
+  write_verilog $sized_netlist
   foreach corner $::env(CORNERS) {
-    write_timing_model -scene $corner -library_name ${model_cell}_$corner \
-      -cell_name $model_cell $::env(RESULTS_DIR)/ntw_model_$corner.lib
+    set model_script $::env(RESULTS_DIR)/ntw_model_$corner.tcl
+    set script [open $model_script w]
+    puts $script "define_corners $corner"
+    foreach lib $::env(${corner}_LIB_FILES) {
+      puts $script "read_liberty -corner $corner $lib"
+    }
+    puts $script "read_verilog $sized_netlist"
+    puts $script "link_design $::env(DESIGN_NAME)"
+    puts $script "read_sdc $::env(RESULTS_DIR)/1_synth.sdc"
+    puts $script "write_timing_model -library_name ${model_cell}_$corner\
+      -cell_name $model_cell $::env(RESULTS_DIR)/ntw_model_$corner.lib"
+    close $script
+    file delete $::env(RESULTS_DIR)/ntw_model_$corner.lib
+    exec sta -no_splash -exit $model_script >& $::env(RESULTS_DIR)/ntw_model_$corner.log
+    if {![file exists $::env(RESULTS_DIR)/ntw_model_$corner.lib]} {
+      error "no timing model for $corner, see ntw_model_$corner.log"
+    }
   }
 }
 
