@@ -76,6 +76,8 @@ module ntw_bias_tracker
   localparam int unsigned LineWordBits = $clog2(DataWidth / TableWordBits);
   localparam logic [MshrIdWidth-1:0] TableSlot = '0;
   localparam int unsigned MissDepth = 4;
+  localparam int unsigned RecentWords = 4;
+  localparam int unsigned RecentIdxWidth = $clog2(RecentWords);
   localparam int unsigned MissCountWidth = $clog2(MissDepth + 1);
 
   typedef struct packed {
@@ -288,8 +290,9 @@ module ntw_bias_tracker
         valid_b_q <= accept_a;
         if (accept_a) begin
           entry_valid_b_q <= entry_valid_q[entry_idx_a];
-          forced_b_q <= (winner == RequesterWidth'(HostRequester))
-              && host_page_forced(lookup_a.page);
+          forced_b_q <= (winner == RequesterWidth'(HostRequester)) && host_page_forced(
+              lookup_a.page
+          );
         end
       end
     end
@@ -372,6 +375,46 @@ module ntw_bias_tracker
     end
   end
 
+  // last table words installed, so that misses queued behind a fetch of their
+  // word are answered without reading device memory again
+  logic [RecentWords-1:0] recent_valid_q;
+  logic [TableWordWidth-1:0] recent_word_q[RecentWords];
+  logic [TableWordBits-1:0] recent_bits_q[RecentWords];
+  logic [RecentIdxWidth-1:0] recent_next_q;
+  logic [RecentWords-1:0] recent_same;
+  logic [RecentIdxWidth-1:0] recent_slot;
+
+  always_comb begin
+    recent_slot = recent_next_q;
+    for (int unsigned slot = 0; slot < RecentWords; slot++) begin
+      recent_same[slot] = recent_valid_q[slot] && (recent_word_q[slot] == table_word_idx);
+      if (recent_same[slot]) begin
+        recent_slot = RecentIdxWidth'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid_q <= '0;
+      recent_next_q  <= '0;
+    end else if (table_install) begin
+      recent_valid_q[recent_slot] <= 1'b1;
+      if (recent_same == '0) begin
+        recent_next_q <= recent_next_q + 1'b1;
+      end
+    end else if (table_drop) begin
+      recent_valid_q <= recent_valid_q & ~recent_same;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_install) begin
+      recent_word_q[recent_slot] <= table_word_idx;
+      recent_bits_q[recent_slot] <= table_word;
+    end
+  end
+
   // ----- table unit: fills, probes and read-modify-write updates, one at a time -----
   logic command_table_req;
   logic command_table_update;
@@ -389,12 +432,30 @@ module ntw_bias_tracker
   logic table_result_bit;
   logic [PageAddrWidth-1:0] table_request_page;
   logic [LineAddrWidth-1:0] table_line_addr;
+  logic [Copies-1:0] fill_recent;
+  logic [TableWordBits-1:0] fill_recent_bits[Copies];
+  logic take_recent;
+  logic [TableWordBits-1:0] take_recent_bits;
 
   // a miss to a flipping page is fetched only after the flip, because a walker
   // that passed over its waiting lookup would not see a line filled with the old bias
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
       fill_ready[copy] = miss_pending[copy] && !page_flipping(miss_head[copy].page);
+    end
+  end
+
+  // a waiting miss whose word was installed since it missed
+  always_comb begin
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      fill_recent[copy] = 1'b0;
+      fill_recent_bits[copy] = '0;
+      for (int unsigned slot = 0; slot < RecentWords; slot++) begin
+        if (recent_valid_q[slot] && (recent_word_q[slot] == word_of(miss_head[copy].page))) begin
+          fill_recent[copy] = 1'b1;
+          fill_recent_bits[copy] = recent_bits_q[slot];
+        end
+      end
     end
   end
 
@@ -409,7 +470,11 @@ module ntw_bias_tracker
   // a fetch that a flip of its page overtook is dropped and made again after
   // the flip, so a lookup passed over by the walker never gets the old bias
   assign fill_answer = (table_state_q == TU_ANSWER) && ((table_owner_q == TU_OWN_HOST) ?
-      !host_page_held(table_lookup_q.page) : !page_flipping(table_lookup_q.page));
+      !host_page_held(
+      table_lookup_q.page
+  ) : !page_flipping(
+      table_lookup_q.page
+  ));
 
   // host lookup slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,6 +518,9 @@ module ntw_bias_tracker
     table_request_page = table_take_snoop ? snoop_page : command_page;
   end
 
+  assign take_recent = table_take_fill && fill_recent[fill_copy];
+  assign take_recent_bits = fill_recent_bits[fill_copy];
+
   assign table_line_addr = ctrl_bias_table_base[AddrWidth-1:LineOffsetWidth]
       + LineAddrWidth'(table_word_idx[TableWordWidth-1:LineWordBits]);
 
@@ -482,6 +550,12 @@ module ntw_bias_tracker
             table_owner_q   <= TU_OWN_COMMAND;
             table_update_q  <= command_table_update;
             table_new_bit_q <= command_to_device;
+          end else if (take_recent) begin
+            table_state_q  <= TU_FINISH;
+            table_owner_q  <= TU_OWN_FILL;
+            table_update_q <= 1'b0;
+            table_copy_q   <= fill_copy;
+            table_bad_q    <= 1'b0;
           end else if (table_take_fill) begin
             table_state_q  <= TU_READ;
             table_owner_q  <= TU_OWN_FILL;
@@ -529,6 +603,10 @@ module ntw_bias_tracker
       table_lookup_q.page <= table_request_page;
     end else if (table_take_fill) begin
       table_lookup_q <= miss_head[fill_copy];
+    end
+    if (take_recent) begin
+      table_line_q[word_of(miss_head[fill_copy].page) [LineWordBits-1:0]*
+                   TableWordBits+:TableWordBits] <= take_recent_bits;
     end else if (table_take_host) begin
       table_lookup_q <= host_miss_q;
     end
@@ -625,7 +703,7 @@ module ntw_bias_tracker
       .host_walker_snoop_done_line(host_bias_snoop_done_line)
   );
 
-  assign bias_host_hold_page = command_page;
+  assign bias_host_hold_page  = command_page;
 
   assign bias_ctrl_event_flip = bias_ctrl_done || table_done_snoop;
 

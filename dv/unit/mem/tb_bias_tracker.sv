@@ -757,6 +757,30 @@ module tb_bias_tracker;
       lookup_pct = 30;
     end
 
+    // every bank asks in every cycle for pages of two words not yet cached; the
+    // lookups queued behind a word's fetch are answered from it, so each word is
+    // read once for the banks and at most once more for the host's own slot
+    begin
+      logic [PageAddrWidth-1:0] saved_pool[$];
+      int unsigned cold_reads_before;
+      saved_pool = page_pool;
+      page_pool.delete();
+      for (int unsigned offset = 1024; offset < 1088; offset++) begin
+        page_pool.push_back(DevPage0 + PageAddrWidth'(offset));
+        page_pool.push_back(DevPage0 + PageAddrWidth'(offset + 128));
+      end
+      lookup_pct = 100;
+      cold_reads_before = table_reads;
+      repeat (1500) tick();
+      $display("table reads for two new words under full lookup load: %0d",
+               table_reads - cold_reads_before);
+      check(table_reads - cold_reads_before <= 4, $sformatf(
+            "%0d table reads for two words, queued misses read their word again",
+            table_reads - cold_reads_before));
+      page_pool  = saved_pool;
+      lookup_pct = 30;
+    end
+
     // device to host under lookups, the flipping page among them
     flip_page = page_with_bias(1'b1, 3);
     page_pool.push_back(flip_page);
