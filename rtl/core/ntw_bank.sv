@@ -4,8 +4,8 @@ module ntw_bank
 #(
     parameter cfg_t Cfg = CfgLarge
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     input logic [BankIdWidth-1:0] top_bank_id,
     output logic bank_ctrl_sweep_done,
 
@@ -1117,21 +1117,32 @@ module ntw_bank
     end
   end
 
-  // counters, counted once per queue entry at s2
+  // counters, counted once per queue entry at s2; the events are registered
+  // because the snoop and ecc events follow host link inputs in the same cycle
+  bank_events_t events_next;
+
   always_comb begin
-    bank_ctrl_events = '0;
-    bank_ctrl_events.read = queue_done_s2 && !atomic_s2 && !own_s2;
-    bank_ctrl_events.write = queue_done_s2 && !atomic_s2 && own_s2;
-    bank_ctrl_events.atomic = queue_done_s2 && atomic_s2;
-    bank_ctrl_events.hit = queue_done_s2 && do_hit_s2;
-    bank_ctrl_events.miss = queue_done_s2 && (do_alloc_s2 || do_chain_s2);
-    bank_ctrl_events.snoop = bank_host_snp_ready;
-    bank_ctrl_events.ecc_ce = ecc_ce_s5;
-    bank_ctrl_events.ecc_ue = ecc_ue_s5;
-    bank_ctrl_events.chain_valid = chain_events_valid_s5;
-    bank_ctrl_events.chain_length = chain_events_length_s5;
-    bank_ctrl_events.tag_ce = tag_error_s2 && !tag_error_ue_s2;
-    bank_ctrl_events.tag_ue = tag_error_s2 && tag_error_ue_s2;
+    events_next = '0;
+    events_next.read = queue_done_s2 && !atomic_s2 && !own_s2;
+    events_next.write = queue_done_s2 && !atomic_s2 && own_s2;
+    events_next.atomic = queue_done_s2 && atomic_s2;
+    events_next.hit = queue_done_s2 && do_hit_s2;
+    events_next.miss = queue_done_s2 && (do_alloc_s2 || do_chain_s2);
+    events_next.snoop = bank_host_snp_ready;
+    events_next.ecc_ce = ecc_ce_s5;
+    events_next.ecc_ue = ecc_ue_s5;
+    events_next.chain_valid = chain_events_valid_s5;
+    events_next.chain_length = chain_events_length_s5;
+    events_next.tag_ce = tag_error_s2 && !tag_error_ue_s2;
+    events_next.tag_ue = tag_error_s2 && tag_error_ue_s2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_ctrl_events <= '0;
+    end else begin
+      bank_ctrl_events <= events_next;
+    end
   end
 
 endmodule
