@@ -173,8 +173,21 @@ behind read the array before the rewrite and does not report the way again.
 Poison received with a fill is logged at S5 of the fill pass, with the way the
 line was installed in.
 
+Bias lookups
+============
+
+Each copy of the bias cache takes one lookup per cycle from its four banks and
+answers a hit in the next cycle. A lookup that misses waits in a queue of four
+per copy, and the table unit fetches the table line of the oldest waiting miss
+of one copy at a time through manager 0. The unit keeps the last four table
+words it installed in registers. A waiting miss whose word is among them is
+answered from the registers in three cycles, without another device memory
+read, so a stream that enters a new table word costs one fetch and not one per
+waiting lookup and copy. A table update or a dropped word replaces or clears
+its register in the same cycle as the cache entry.
+
 Page flips
-===
+==========
 
 The bias tracker runs two flip contexts in ``ntw_bias_walker``, one for APB
 commands and one for flips started by snoops to device-bias pages. Each sends
