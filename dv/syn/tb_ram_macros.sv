@@ -28,6 +28,8 @@ module tb_ram_macros;
   logic [DataMaskWidth-1:0] data_write_mask;
   logic [DataWidth-1:0] data_write_data;
   logic [DataWidth-1:0] data_read_data;
+  logic [DataWidth-1:0] staged_read_data;
+  logic staged_rst_n;
 
   logic tag_read_enable;
   logic [TagAddrWidth-1:0] tag_read_addr;
@@ -50,12 +52,30 @@ module tb_ram_macros;
     .Granule(DataGranule)
   ) u_data (
     .clk(clk),
+    .rst_n(1'b1),
     .enable(data_enable),
     .write(data_write),
     .addr(data_addr),
     .write_mask(data_write_mask),
     .write_data(data_write_data),
     .read_data(data_read_data)
+  );
+
+  // the same sub-array with registered inputs, one cycle later
+  ntw_ram_1p #(
+    .Width(DataWidth),
+    .Depth(DataDepth),
+    .Granule(DataGranule),
+    .InputRegs(1'b1)
+  ) u_data_staged (
+    .clk(clk),
+    .rst_n(staged_rst_n),
+    .enable(data_enable),
+    .write(data_write),
+    .addr(data_addr),
+    .write_mask(data_write_mask),
+    .write_data(data_write_data),
+    .read_data(staged_read_data)
   );
 
   ntw_ram_1r1w #(
@@ -107,9 +127,15 @@ module tb_ram_macros;
   int unsigned data_checks = 0;
   int unsigned tag_checks = 0;
   int unsigned buffer_checks = 0;
+  int unsigned staged_checks = 0;
+  bit staged_pending = 1'b0;
+  logic [DataWidth-1:0] staged_expect;
+  logic [DataMaskWidth-1:0] staged_known;
 
   initial begin
     void'($urandom(32'd7));
+    staged_rst_n = 1'b0;
+    #1 staged_rst_n = 1'b1;
     for (int unsigned index = 0; index < DataDepth; index++) data_known[index] = '0;
     for (int unsigned index = 0; index < TagDepth; index++) tag_known[index] = '0;
     for (int unsigned index = 0; index < BufferDepth; index++) buffer_known[index] = 1'b0;
@@ -135,6 +161,22 @@ module tb_ram_macros;
 
       @(posedge clk);
       #1;
+
+      // the registered-input copy returns the read of the previous cycle
+      if (staged_pending) begin
+        staged_checks++;
+        for (int unsigned granule_idx = 0; granule_idx < DataMaskWidth; granule_idx++) begin
+          if (staged_known[granule_idx]
+              && staged_read_data[granule_idx*DataGranule+:DataGranule]
+              !== staged_expect[granule_idx*DataGranule+:DataGranule]) begin
+            errors++;
+            $display("staged data mismatch at cycle %0d granule %0d", cycle, granule_idx);
+          end
+        end
+      end
+      staged_pending = data_enable && !data_write;
+      staged_expect = data_model[data_addr];
+      staged_known = data_known[data_addr];
 
       // each read is compared with the contents from before this edge
       if (data_enable && !data_write) begin
@@ -192,9 +234,10 @@ module tb_ram_macros;
       end
     end
 
-    $display("ram check: %0d data, %0d tag, %0d buffer reads compared, %0d errors",
-             data_checks, tag_checks, buffer_checks, errors);
-    if (errors != 0 || data_checks == 0 || tag_checks == 0 || buffer_checks == 0) begin
+    $display("ram check: %0d data, %0d staged data, %0d tag, %0d buffer reads compared, %0d errors",
+             data_checks, staged_checks, tag_checks, buffer_checks, errors);
+    if (errors != 0 || data_checks == 0 || staged_checks == 0 || tag_checks == 0
+        || buffer_checks == 0) begin
       $fatal(1, "ram check failed");
     end
     $finish;

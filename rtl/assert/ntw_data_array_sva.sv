@@ -10,7 +10,7 @@ module ntw_data_array_sva
     input logic rst_n,
     input logic s2_rd_valid,
     input logic s4_rd_valid,
-    input logic wr_valid,
+    input logic staged_valid_q,
     input logic wr_merge,
     input logic wr_through,
     input logic [WbDepth-1:0] entry_free,
@@ -29,9 +29,9 @@ module ntw_data_array_sva
   assert property (@(posedge clk) disable iff (!rst_n) !s2_rd_valid |-> ##2 !s4_rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s4_rd_valid, wb_valid_q}));
 
-  // no write is lost: it merges, writes through or finds an entry
+  // no write is lost: the staged write merges, writes through or finds an entry
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_valid |-> (wr_merge || wr_through || (entry_free != '0)));
+    staged_valid_q |-> (wr_merge || wr_through || (entry_free != '0)));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_match));
 
   // a sub-array being read takes no write
@@ -63,7 +63,7 @@ bind ntw_data_array ntw_data_array_sva #(
     .rst_n(rst_n),
     .s2_rd_valid(s2_rd_valid),
     .s4_rd_valid(s4_rd_valid),
-    .wr_valid(wr_valid),
+    .staged_valid_q(staged_valid_q),
     .wr_merge(wr_merge),
     .wr_through(wr_through),
     .entry_free(entry_free),

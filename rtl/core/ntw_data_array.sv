@@ -70,8 +70,37 @@ module ntw_data_array
   assign wr_set_index = wr_set[SetWidth-1:0];
   assign wr_way_index = wr_way[WayWidth-1:0];
 
-  // write encode
-  line_code_t wr_code;
+  // staged write
+  //
+  // A write is registered before it takes a buffer entry or a sub-array, so the sub-array
+  // choice below is made from registers and the write's own timing stays out of it.
+  logic staged_valid_q;
+  logic [SetWidth-1:0] staged_set_q;
+  logic [WayWidth-1:0] staged_way_q;
+  logic [WordsPerLine-1:0] staged_mask_q;
+  logic [WordsPerLine-1:0] staged_poison_q;
+  logic [DataWidth-1:0] staged_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_valid_q <= 1'b0;
+    end else begin
+      staged_valid_q <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      staged_set_q <= wr_set_index;
+      staged_way_q <= wr_way_index;
+      staged_mask_q <= wr_word_mask;
+      staged_poison_q <= wr_poison;
+      staged_data_q <= wr_data;
+    end
+  end
+
+  // staged write encode
+  line_code_t staged_code;
 
   for (genvar word_idx = 0; word_idx < WordsPerLine; word_idx++) begin : g_encode
     logic [EccWidth-1:0] check;
@@ -79,12 +108,13 @@ module ntw_data_array
     ntw_secded_enc #(
         .Width(WordWidth)
     ) u_enc (
-        .data (wr_data[word_idx*WordWidth+:WordWidth]),
+        .data (staged_data_q[word_idx*WordWidth+:WordWidth]),
         .check(check)
     );
 
-    assign wr_code[word_idx] = {
-      check ^ (wr_poison[word_idx] ? PoisonPattern : '0), wr_data[word_idx*WordWidth+:WordWidth]
+    assign staged_code[word_idx] = {
+      check ^ (staged_poison_q[word_idx] ? PoisonPattern : '0),
+      staged_data_q[word_idx*WordWidth+:WordWidth]
     };
   end
 
@@ -123,6 +153,7 @@ module ntw_data_array
   logic wr_merge;
   logic [SubArrays-1:0] sub_read;
   logic [SubArrays-1:0][WbDepth-1:0] drain_select;
+  logic [SubArrays-1:0] drain_ready;
   logic [SubArrays-1:0] drain_valid;
   logic [SubArrays-1:0] through_valid;
   logic [WbDepth-1:0] draining;
@@ -133,32 +164,35 @@ module ntw_data_array
 
   always_comb begin
     for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
-      wr_match[entry_idx] = wb_valid_q[entry_idx] && (wb_set_q[entry_idx] == wr_set_index)
-                         && (wb_way_q[entry_idx] == wr_way_index);
+      wr_match[entry_idx] = wb_valid_q[entry_idx] && (wb_set_q[entry_idx] == staged_set_q)
+                         && (wb_way_q[entry_idx] == staged_way_q);
     end
   end
 
-  assign wr_merge = wr_valid && (wr_match != '0);
+  assign wr_merge = staged_valid_q && (wr_match != '0);
 
-  // drain: per sub-array, the lowest entry whose sub-array is not read in s3; an entry that
-  // the incoming write merges into stays this cycle
+  // Sub-array use for the next cycle is chosen in s2: the s2 read first, then the lowest entry
+  // of that sub-array, then the staged write. An entry that the staged write merges into stays.
+  // The entry choice is made without the read, so that only the address and enables wait for it.
   always_comb begin
     drain_select  = '0;
+    drain_ready   = '0;
     drain_valid   = '0;
     through_valid = '0;
     for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
-      sub_read[sub_idx] = s3_valid_q && (s3_sub == SubWidth'(sub_idx));
+      sub_read[sub_idx] = s2_rd_valid && (rd_set_index[SubWidth-1:0] == SubWidth'(sub_idx));
       for (int entry_idx = int'(WbDepth) - 1; entry_idx >= 0; entry_idx--) begin
         if (wb_valid_q[entry_idx] && (wb_set_q[entry_idx][SubWidth-1:0] == SubWidth'(sub_idx))
-            && !(wr_valid && wr_match[entry_idx]) && !sub_read[sub_idx]) begin
+            && !(staged_valid_q && wr_match[entry_idx])) begin
           drain_select[sub_idx] = '0;
           drain_select[sub_idx][entry_idx] = 1'b1;
         end
       end
-      drain_valid[sub_idx] = (drain_select[sub_idx] != '0);
-      through_valid[sub_idx] = wr_valid && !wr_merge && !sub_read[sub_idx]
-                            && !drain_valid[sub_idx]
-                            && (wr_set_index[SubWidth-1:0] == SubWidth'(sub_idx));
+      drain_ready[sub_idx] = (drain_select[sub_idx] != '0);
+      drain_valid[sub_idx] = drain_ready[sub_idx] && !sub_read[sub_idx];
+      through_valid[sub_idx] = staged_valid_q && !wr_merge && !sub_read[sub_idx]
+                            && !drain_ready[sub_idx]
+                            && (staged_set_q[SubWidth-1:0] == SubWidth'(sub_idx));
     end
   end
 
@@ -167,13 +201,15 @@ module ntw_data_array
   always_comb begin
     draining = '0;
     for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
-      draining |= drain_select[sub_idx];
+      if (drain_valid[sub_idx]) begin
+        draining |= drain_select[sub_idx];
+      end
     end
   end
 
-  // allocation may reuse an entry that drains in the same cycle
-  assign entry_free = ~wb_valid_q | draining;
-  assign wr_alloc   = wr_valid && !wr_merge && !wr_through;
+  // a draining entry is not reused in the same cycle; the hold leaves a free one
+  assign entry_free = ~wb_valid_q;
+  assign wr_alloc   = staged_valid_q && !wr_merge && !wr_through;
 
   always_comb begin
     alloc_select = '0;
@@ -199,27 +235,28 @@ module ntw_data_array
   always_ff @(posedge clk) begin
     for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
       if (alloc_select[entry_idx]) begin
-        wb_set_q[entry_idx] <= wr_set_index;
-        wb_way_q[entry_idx] <= wr_way_index;
-        wb_mask_q[entry_idx] <= wr_word_mask;
-        wb_poison_q[entry_idx] <= wr_poison;
-        wb_code_q[entry_idx] <= wr_code;
-      end else if (wr_valid && wr_match[entry_idx]) begin
-        wb_mask_q[entry_idx] <= wb_mask_q[entry_idx] | wr_word_mask;
+        wb_set_q[entry_idx] <= staged_set_q;
+        wb_way_q[entry_idx] <= staged_way_q;
+        wb_mask_q[entry_idx] <= staged_mask_q;
+        wb_poison_q[entry_idx] <= staged_poison_q;
+        wb_code_q[entry_idx] <= staged_code;
+      end else if (staged_valid_q && wr_match[entry_idx]) begin
+        wb_mask_q[entry_idx] <= wb_mask_q[entry_idx] | staged_mask_q;
         for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
-          if (wr_word_mask[word_idx]) begin
-            wb_poison_q[entry_idx][word_idx] <= wr_poison[word_idx];
-            wb_code_q[entry_idx][word_idx]   <= wr_code[word_idx];
+          if (staged_mask_q[word_idx]) begin
+            wb_poison_q[entry_idx][word_idx] <= staged_poison_q[word_idx];
+            wb_code_q[entry_idx][word_idx]   <= staged_code[word_idx];
           end
         end
       end
     end
   end
 
+  // the staged write counts as an entry
   logic [CountWidth-1:0] wb_count;
 
   always_comb begin
-    wb_count = '0;
+    wb_count = CountWidth'(staged_valid_q);
     for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
       wb_count += CountWidth'(wb_valid_q[entry_idx]);
     end
@@ -227,7 +264,7 @@ module ntw_data_array
 
   assign wb_almost_full = (wb_count >= CountWidth'(WbDepth - WbHoldMargin));
 
-  // sub-arrays
+  // sub-arrays, with their inputs registered at the end of s2 and the access in s3
   logic [SubArrays-1:0][LineCodeWidth-1:0] sub_read_data;
 
   for (genvar sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin : g_sub
@@ -260,23 +297,25 @@ module ntw_data_array
 
     always_comb begin
       if (sub_read[sub_idx]) begin
-        addr = sub_addr(s3_set_q, s3_way_q);
-      end else if (drain_valid[sub_idx]) begin
+        addr = sub_addr(rd_set_index, rd_way_index);
+      end else if (drain_ready[sub_idx]) begin
         addr = sub_addr(drain_set, drain_way);
       end else begin
-        addr = sub_addr(wr_set_index, wr_way_index);
+        addr = sub_addr(staged_set_q, staged_way_q);
       end
     end
 
-    assign write_mask = drain_valid[sub_idx] ? drain_mask : wr_word_mask;
-    assign write_code = drain_valid[sub_idx] ? drain_code : wr_code;
+    assign write_mask = drain_ready[sub_idx] ? drain_mask : staged_mask_q;
+    assign write_code = drain_ready[sub_idx] ? drain_code : staged_code;
 
     ntw_ram_1p #(
-        .Width  (LineCodeWidth),
-        .Depth  (SubDepth),
-        .Granule(CodeWordWidth)
+        .Width    (LineCodeWidth),
+        .Depth    (SubDepth),
+        .Granule  (CodeWordWidth),
+        .InputRegs(1'b1)
     ) u_ram (
         .clk(clk),
+        .rst_n(rst_n),
         .enable(enable),
         .write(!sub_read[sub_idx]),
         .addr(addr),
@@ -286,7 +325,8 @@ module ntw_data_array
     );
   end
 
-  // s3 forwarding from the buffer and the write arriving this cycle, newest first
+  // s3 forwarding from the buffer, the staged write and the write arriving this cycle, newest
+  // last; every write not yet in the sub-array when the s3 access is made is among them
   logic [WordsPerLine-1:0] s3_fwd_mask;
   logic [WordsPerLine-1:0] s3_fwd_poison;
   logic [DataWidth-1:0] s3_fwd_data;
@@ -303,6 +343,15 @@ module ntw_data_array
         for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
           s3_fwd_data[word_idx*WordWidth+:WordWidth] |=
               wb_code_q[entry_idx][word_idx][WordWidth-1:0];
+        end
+      end
+    end
+    if (staged_valid_q && (staged_set_q == s3_set_q) && (staged_way_q == s3_way_q)) begin
+      for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
+        if (staged_mask_q[word_idx]) begin
+          s3_fwd_mask[word_idx] = 1'b1;
+          s3_fwd_poison[word_idx] = staged_poison_q[word_idx];
+          s3_fwd_data[word_idx*WordWidth+:WordWidth] = staged_data_q[word_idx*WordWidth+:WordWidth];
         end
       end
     end

@@ -93,6 +93,7 @@ module tb_data_array
   int pending_line;
   bit code_forced;
   logic [WordsPerLine*CodeWordWidth-1:0] corrupted_code;
+  logic [WordsPerLine*CodeWordWidth-1:0] pending_flip;
   int cycle;
   int unsigned checks;
   int unsigned errors;
@@ -186,6 +187,12 @@ module tb_data_array
   // one cycle of the bank: s0 issue unless held, reads at s2, writes at s6
   task automatic bank_cycle(input bit issue, input op_t op);
     read_expect_t expected;
+    if (pending_flip != '0) begin
+      corrupted_code = dut.staged_code ^ pending_flip;
+      force dut.staged_code = corrupted_code;
+      code_forced  = 1'b1;
+      pending_flip = '0;
+    end
     // write from s6
     if (pipeline.size() != 0 && pipeline_issue[0] == cycle - int'(WriteStage)) begin
       op_t done = pipeline.pop_front();
@@ -210,13 +217,9 @@ module tb_data_array
             endcase
           end
         end
-        // test-only backdoor: flip bits of the encoded write on its way into the array
-        if (done.flip != '0) begin
-          #1;
-          corrupted_code = dut.wr_code ^ done.flip;
-          force dut.wr_code = corrupted_code;
-          code_forced = 1'b1;
-        end
+        // test-only backdoor: flip bits of the encoded write on its way into the array, in the
+        // next cycle, when the write is staged and encoded
+        pending_flip = done.flip;
       end
     end
 
@@ -257,7 +260,7 @@ module tb_data_array
 
     @(negedge clk);
     if (code_forced) begin
-      release dut.wr_code;
+      release dut.staged_code;
       code_forced = 1'b0;
     end
     cycle++;
@@ -291,6 +294,7 @@ module tb_data_array
     forwarded_reads = 0;
     pending_valid = 1'b0;
     code_forced = 1'b0;
+    pending_flip = '0;
     idle_inputs();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
