@@ -162,6 +162,16 @@ is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
 issued again in order.
 
+The data array decides in S2 what each sub-array does in S3, and registers the
+address, selects, write mask and write data at the end of S2, so every macro
+input comes from a flop. The S2 read takes its sub-array. Each other sub-array
+takes the lowest write-buffer entry of its sets, or else the staged write. A
+write from S6 is registered once (the staged write) before it merges into an
+entry, takes a free entry or writes its sub-array, so the choice never waits
+for the ALU result of the same cycle. The S3 read is completed from the
+buffer, the staged write and the write arriving in S3, in that order of age.
+The staged write counts as a buffer entry for the S0 hold.
+
 A way hits when its stored code word lies within distance one of the lookup's
 code word (encoded in S1 from the request tag with a zero state), or differs
 from it in one state bit only. The hit is therefore decided on the corrected

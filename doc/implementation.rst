@@ -127,14 +127,22 @@ the tag array is widened to bits and ways share macros. The candidates are
 and ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64`` for
 one read and one write.
 
+The data sub-arrays use the wrapper's registered inputs (``InputRegs``). Each
+granule has its own copy of the address and write flops, which drives the 12
+macros of that granule, and each macro select has a flop per row and granule,
+so no flop drives more than 12 macros and each write-data flop drives 4. The
+address and write copies carry the ``keep`` attribute, because synthesis
+merges identical flops otherwise and would rebuild the net of 96 macros.
+
 The macro simulation models in ``dv/syn`` are written for this project, because
 the platform's Verilog models do not match the macros' Liberty pins. They
 return the old contents when one address is read and written in the same
 cycle, like the behavioral model. That behaviour is not described by the
 macros' Liberty files and must be checked against the real memories. The
-testbench ``dv/syn/tb_ram_macros.sv`` compares a tiled data sub-array, a tag
-array and an MSHR buffer with a reference for 20,000 random cycles (``make
-syn-ram-check``). It passed with 0 errors.
+testbench ``dv/syn/tb_ram_macros.sv`` compares a tiled data sub-array, the
+same sub-array with registered inputs, a tag array and an MSHR buffer with a
+reference for 20,000 random cycles (``make syn-ram-check``). It passed with 0
+errors.
 
 Make targets
 ============
