@@ -170,7 +170,7 @@ write from S6 is registered once (the staged write) before it merges into an
 entry, takes a free entry or writes its sub-array, so the choice never waits
 for the ALU result of the same cycle. The S3 read is completed from the
 buffer, the staged write and the write arriving in S3, in that order of age.
-The staged write counts as a buffer entry for the S0 hold.
+A staged write that does not merge counts as a buffer entry for the S0 hold.
 
 A way hits when its stored code word lies within distance one of the lookup's
 code word (encoded in S1 from the request tag with a zero state), or differs

@@ -328,8 +328,26 @@ FSM extraction on, before ``-nofsm`` was set.
      - 229
      - ``write_way_q`` to the tag macros' ``wmask_in``
      - 3
+   * - ``ntw_data_array``
+     - 75,241
+     - 9,049
+     - 384
+     - 1,094
+     - ``read_row_q`` to ``s4_rd_data`` (S4 output)
+     - 23
 
 Hold slack before placement was positive in every unit at both corners.
+``ntw_data_array`` was run later, with ``make syn-unit-ntw_large@ntw_data_array``
+and ``-nofsm``, after its macro inputs were registered.
+
+The first run of ``make syn-unit-ntw_large@ntw_bank`` (962,815 cells, 101,402
+flops, 447 macros) failed by 2,427.7 ps. Its worst paths ended at the data
+macros' address pins, each driven by one gate through a net of 96 macros, and
+came either from the S3 read valid through the sub-array choice or from the
+ALU result through the write's valid. The data array now registers every macro
+input and takes the staged write in place of the arriving one, and its own run
+meets 3.125 ns with 1,094 ps to spare. The bank has not been synthesized again
+since.
 
 ``ntw_combine`` first failed by 273 ps, on a serial segment boundary scan in
 S1 ahead of the first composition level. The scan is now a log-depth prefix

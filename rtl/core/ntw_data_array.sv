@@ -252,11 +252,11 @@ module ntw_data_array
     end
   end
 
-  // the staged write counts as an entry
+  // a staged write that will need an entry counts as one
   logic [CountWidth-1:0] wb_count;
 
   always_comb begin
-    wb_count = CountWidth'(staged_valid_q);
+    wb_count = CountWidth'(staged_valid_q && !wr_merge);
     for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
       wb_count += CountWidth'(wb_valid_q[entry_idx]);
     end
