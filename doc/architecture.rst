@@ -205,6 +205,15 @@ leaves the page consistent, because the snoop context has flushed and dropped
 every line first. The snoop context shares the banks with the completion step
 instead of suspending it, so the held snoops never wait for a page flush.
 
+The completion step holds snoops, so its line operation (``LOP_TO_DEVICE``)
+never retries. A line that is not in E or M, or that has an MSHR or an
+eviction entry, is reported lost, and the walker gives the step up after its
+drain. It clears ``command_completing_q``, which releases the snoop and lookup
+holds, and goes back to acquisition through ``CMD_BACKOFF``. Lines already
+moved stay in DC or DD, and the bank answers a snoop to such a line as for E or
+M (S2 in ``ntw_bank_lookup``). A snoop to a device-bias page reaches its bank
+only after its line has been flushed, so the rule never applies there.
+
 Bank lookups of a page flipping to host bias wait for the end of the flip. A
 page flipping to device bias keeps its host bias for bank lookups until the
 walker enters the completion step, because an acquire operation waits for the
@@ -230,12 +239,14 @@ MSHR file and chains
 
 A miss allocates one of 24 MSHRs at S2, and a later request to the same line
 never allocates a second one. A combinable atomic that misses, or that meets an
-MSHR which asked for ownership (RD_OWN, UPGRADE, or a device-bias read after
-its bias lookup), joins the line's chain instead of parking. Each chained word
-has a composed map in a pool of 32 word maps per bank, keyed on family and lane
-mode as a combining segment is. Each chained request takes one entry of the
-32-entry combining buffer, which holds its exclusive prefix within the chain,
-its port, tag, size and lane.
+MSHR which asked for ownership (RD_OWN, UPGRADE, or a device memory read
+allocated by a write or atomic, before and after its bias lookup), joins the
+line's chain instead of parking. A read that misses parks in the replay list of
+the MSHR it allocates and is answered by its replay after the fill, so no chain
+opens behind a read miss. Each chained word has a composed map in a pool of 32
+word maps per bank, keyed on family and lane mode as a combining segment is.
+Each chained request takes one entry of the 32-entry combining buffer, which
+holds its exclusive prefix within the chain, its port, tag, size and lane.
 
 .. list-table:: Chain append
    :header-rows: 1
@@ -284,7 +295,7 @@ Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.
 After a grant it waits in the MSHR until the fill pass, and with it the chain,
 has been applied, and its data then holds the chain's result.
-=======
+
 A queue entry that meets a live MSHR on a device-bias line (DC or DD) is also
 cancelled, and it is issued again when an MSHR frees. Such an MSHR has its
 fill done and only drains replays and replies, so parking behind it would keep

@@ -1380,6 +1380,17 @@ table lives in device memory and the block only reads it and updates it during
 flips. Software initializes it before the first request to the window, and the
 table region must not be accessed through the request ports or by the host.
 
+Line states
+-----------
+
+A cached line is in one of six states. I, S, E and M are the MESI states of a
+line under the host's coherence, which covers host memory lines and host-bias
+device memory lines. DC and DD are the states of a device-bias line, which the
+host does not track: DC is clean against device memory and DD is dirty. The
+completion step of a host-to-device flip moves E to DC and M to DD. On eviction
+a DC line is dropped and a DD line is written to device memory, with no host
+message in either case.
+
 Bias flips and the host
 -----------------------
 
@@ -1387,9 +1398,9 @@ A flip from device to host bias writes every dirty line of the page back to
 device memory and drops every line of the page from the cache, then writes the
 table word. It sends no host message. A flip from host to device bias acquires
 every line of the page that the device does not hold in E or M, with UPGRADE
-for a line held in S and RD_OWN for a line not held, and writes a grant's data into the cache or to device memory. It completes in one
-step that checks that all 64 lines are still owned (acquiring again any line
-that a snoop took meanwhile), moves the page's lines to the device-bias states
+for a line held in S and RD_OWN for a line not held, and writes a grant's data
+into the cache or to device memory. Once every line is owned it completes in
+one step that checks all 64 lines again, moves them to the device-bias states
 and writes the table word.
 
 Until that completion step begins the page is host bias, and a snoop to it is
@@ -1400,10 +1411,17 @@ snoop to the page is between its bias check and its answer. From then on, bias
 checks of snoops to the page wait until every line of the page is in DC or DD.
 A snoop checked after that point, including while the table word is being
 written, is handled as a snoop to a device-bias page and starts a
-device-to-host flip. The completion step waits for nothing from the host. A
-line that it finds no longer held (because it was evicted) is acquired again
-before the table word is written, and the snoops to the page wait for that
-grant as well.
+device-to-host flip.
+
+The completion step waits for nothing from the host. A line that it finds no
+longer held in E or M (because it was evicted or dropped by a range
+invalidate), or that has a miss or a writeback in flight, makes it give the
+step up. The table word is not written, the lines already moved stay in DC or
+DD, and the held snoop checks and misses go on as for a host-bias page. A snoop
+to a line in DC or DD of a host-bias page is answered as for E or M, with data
+from a line in DD. The flip then acquires the lost lines again and begins the
+step anew. The step commits when the drain of its line operations finds every
+line owned. From then on it cannot be given up, and the table word is written.
 
 A miss to a page flipping to host bias waits for the end of the flip and then
 uses the new bias. A page flipping to device bias is host bias for misses until
@@ -1573,11 +1591,11 @@ case is counted below.
      -
    * - Completion step
      - 176
-     - 236
+     - 240
      - One cycle to start, 5 cycles per line operation of the busiest bank (4
        on the large build, 16 on the small), 2 cycles of drain, and at most
-       153 cycles in which the bank's S0 goes to fills and snoops (the two
-       rows of those in the table above)
+       153 cycles (157 on the small build) in which the bank's S0 goes to
+       fills and snoops (the two rows of those in the table above)
    * - Bias lookup
      - 4
      - 4
@@ -1593,13 +1611,15 @@ case is counted below.
      - As in the table above
    * - Total
      - 1,211
-     - 1,279
+     - 1,283
      -
 
-Two cases are not covered by the bound. The completion step acquires a line
-again when an eviction took it during the step, and the snoops held by the step
-then also wait for the host's grant. The step also shares the banks' walkers
-with a snoop-started flip of another page, whose line flushes can come first.
+A completion step that finds a line lost is given up after its drain and never
+waits for a grant, so the held snoops wait for no more than the row above. They
+then go on as host-bias snoops, which takes at most 1,219 cycles in all on the
+large build and 1,291 on the small. One
+case is not covered by the bound. The step shares the banks' walkers with a
+snoop-started flip of another page, whose line flushes can come first.
 
 Meeting points
 ==============
@@ -1654,15 +1674,23 @@ the line's serial order.
      - Waits for the write to complete, or refills a device-bias line from the
        eviction buffer
    * - Flip against traffic
-     - Misses to a page flipping to host bias, and misses to a page flipping
-       to device bias during its completion step, wait for the end of the
-       flip. Other misses to a page flipping to device bias go to the host.
-       Hits before the flip reaches their line complete normally, and the
-       order between a request and the flip is otherwise free. After a
-       device-to-host flip no
-       line of the page is held in a device-bias state and every dirty line is
-       in device memory. After a host-to-device flip the host holds no line of
-       the page.
+     - Misses to a page flipping to host bias wait for the end of the flip.
+       Misses to a page flipping to device bias during its completion step
+       wait for the step, and use device bias if it completes or go to the
+       host if it is given up. Other misses to a page flipping to device bias
+       go to the host. Hits before the flip reaches their line complete
+       normally, and the order between a request and the flip is otherwise
+       free. After a device-to-host flip no line of the page is held in a
+       device-bias state and every dirty line is in device memory. After a
+       host-to-device flip the host holds no line of the page. Between a
+       given-up step and the next, lines already moved stay in DC or DD while
+       the page is host bias.
+   * - Snoop against a completion step
+     - A snoop to a page whose completion step has begun waits for the step
+       (see the second table of the snoop bound). If the step completes, the
+       snoop is handled as for a device-bias page, and if it is given up, as
+       for a host-bias page, where a line in DC or DD is answered as for E or
+       M.
    * - Flip against a pending chain
      - The flip's flush or acquisition of the line waits for the line's MSHR,
        chain and parked requests. In a flip to host bias, an MSHR waiting for
