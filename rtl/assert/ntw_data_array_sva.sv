@@ -8,6 +8,7 @@ module ntw_data_array_sva
 ) (
     input logic clk,
     input logic rst_n,
+    input logic s2_op_valid,
     input logic s2_rd_valid,
     input logic s4_rd_valid,
     input logic staged_valid_q,
@@ -18,7 +19,7 @@ module ntw_data_array_sva
     input logic [WbDepth-1:0][SetWidth-1:0] wb_set_q,
     input logic [WbDepth-1:0][WayWidth-1:0] wb_way_q,
     input logic [WbDepth-1:0] wr_match,
-    input logic [SubArrays-1:0] sub_read,
+    input logic [SubArrays-1:0] sub_slot,
     input logic [SubArrays-1:0] drain_valid,
     input logic [SubArrays-1:0] through_valid,
     input logic wb_almost_full
@@ -34,10 +35,11 @@ module ntw_data_array_sva
     staged_valid_q |-> (wr_merge || wr_through || (entry_free != '0)));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_match));
 
-  // a sub-array being read takes no write
+  // a read comes with its operation, and the sub-array it takes gets no write
+  assert property (@(posedge clk) disable iff (!rst_n) s2_rd_valid |-> s2_op_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sub_read & (drain_valid | through_valid)) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sub_read));
+    (sub_slot & (drain_valid | through_valid)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sub_slot));
 
   // one entry per line
   for (genvar first = 0; first < WbDepth; first++) begin : g_unique
@@ -61,6 +63,7 @@ bind ntw_data_array ntw_data_array_sva #(
 ) u_data_array_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .s2_op_valid(s2_op_valid),
     .s2_rd_valid(s2_rd_valid),
     .s4_rd_valid(s4_rd_valid),
     .staged_valid_q(staged_valid_q),
@@ -71,7 +74,7 @@ bind ntw_data_array ntw_data_array_sva #(
     .wb_set_q(wb_set_q),
     .wb_way_q(wb_way_q),
     .wr_match(wr_match),
-    .sub_read(sub_read),
+    .sub_slot(sub_slot),
     .drain_valid(drain_valid),
     .through_valid(through_valid),
     .wb_almost_full(wb_almost_full)

@@ -937,6 +937,7 @@ module ntw_bank
   ) u_data_array (
       .clk(clk),
       .rst_n(rst_n),
+      .s2_op_valid(op_s2_q.valid),
       .s2_rd_valid(late_s2.valid && late_s2.read),
       .s2_rd_set(late_s2.set),
       .s2_rd_way(late_s2.way),

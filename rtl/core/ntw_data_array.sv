@@ -10,7 +10,8 @@ module ntw_data_array
 
     // set and way fields are sized for the largest build, so smaller builds leave upper bits unused
     /* verilator lint_off UNUSEDSIGNAL */
-    // s2 read request
+    // s2 operation and read request
+    input logic s2_op_valid,
     input logic s2_rd_valid,
     input logic [SetIdxWidth-1:0] s2_rd_set,
     input logic [WayIdxWidth-1:0] s2_rd_way,
@@ -151,7 +152,7 @@ module ntw_data_array
 
   logic [WbDepth-1:0] wr_match;
   logic wr_merge;
-  logic [SubArrays-1:0] sub_read;
+  logic [SubArrays-1:0] sub_slot;
   logic [SubArrays-1:0][WbDepth-1:0] drain_select;
   logic [SubArrays-1:0] drain_ready;
   logic [SubArrays-1:0] drain_valid;
@@ -171,16 +172,17 @@ module ntw_data_array
 
   assign wr_merge = staged_valid_q && (wr_match != '0);
 
-  // Sub-array use for the next cycle is chosen in s2: the s2 read first, then the lowest entry
-  // of that sub-array, then the staged write. An entry that the staged write merges into stays.
-  // The entry choice is made without the read, so that only the address and enables wait for it.
+  // Sub-array use for the next cycle is chosen in s2: the s2 operation first, then the lowest
+  // entry of that sub-array, then the staged write. An entry that the staged write merges into
+  // stays. The s2 operation takes its sub-array and reads it whether or not it asked for a read,
+  // because the read valid waits for the tag hit and would otherwise reach every macro input.
   always_comb begin
     drain_select  = '0;
     drain_ready   = '0;
     drain_valid   = '0;
     through_valid = '0;
     for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
-      sub_read[sub_idx] = s2_rd_valid && (rd_set_index[SubWidth-1:0] == SubWidth'(sub_idx));
+      sub_slot[sub_idx] = s2_op_valid && (rd_set_index[SubWidth-1:0] == SubWidth'(sub_idx));
       for (int entry_idx = int'(WbDepth) - 1; entry_idx >= 0; entry_idx--) begin
         if (wb_valid_q[entry_idx] && (wb_set_q[entry_idx][SubWidth-1:0] == SubWidth'(sub_idx))
             && !(staged_valid_q && wr_match[entry_idx])) begin
@@ -189,8 +191,8 @@ module ntw_data_array
         end
       end
       drain_ready[sub_idx] = (drain_select[sub_idx] != '0);
-      drain_valid[sub_idx] = drain_ready[sub_idx] && !sub_read[sub_idx];
-      through_valid[sub_idx] = staged_valid_q && !wr_merge && !sub_read[sub_idx]
+      drain_valid[sub_idx] = drain_ready[sub_idx] && !sub_slot[sub_idx];
+      through_valid[sub_idx] = staged_valid_q && !wr_merge && !sub_slot[sub_idx]
                             && !drain_ready[sub_idx]
                             && (staged_set_q[SubWidth-1:0] == SubWidth'(sub_idx));
     end
@@ -293,10 +295,10 @@ module ntw_data_array
       end
     end
 
-    assign enable = sub_read[sub_idx] || drain_valid[sub_idx] || through_valid[sub_idx];
+    assign enable = sub_slot[sub_idx] || drain_valid[sub_idx] || through_valid[sub_idx];
 
     always_comb begin
-      if (sub_read[sub_idx]) begin
+      if (sub_slot[sub_idx]) begin
         addr = sub_addr(rd_set_index, rd_way_index);
       end else if (drain_ready[sub_idx]) begin
         addr = sub_addr(drain_set, drain_way);
@@ -317,7 +319,7 @@ module ntw_data_array
         .clk(clk),
         .rst_n(rst_n),
         .enable(enable),
-        .write(!sub_read[sub_idx]),
+        .write(!sub_slot[sub_idx]),
         .addr(addr),
         .write_mask(write_mask),
         .write_data(write_code),
