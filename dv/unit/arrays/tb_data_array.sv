@@ -39,6 +39,7 @@ module tb_data_array
 
   logic clk;
   logic rst_n;
+  logic s2_op_valid;
   logic s2_rd_valid;
   logic [SetIdxWidth-1:0] s2_rd_set;
   logic [WayIdxWidth-1:0] s2_rd_way;
@@ -61,6 +62,7 @@ module tb_data_array
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .s2_op_valid(s2_op_valid),
       .s2_rd_valid(s2_rd_valid),
       .s2_rd_set(s2_rd_set),
       .s2_rd_way(s2_rd_way),
@@ -104,6 +106,7 @@ module tb_data_array
   int unsigned doubles;
   int unsigned poison_words;
   int unsigned forwarded_reads;
+  int unsigned retenancy_cases;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -156,6 +159,7 @@ module tb_data_array
   endtask
 
   task automatic idle_inputs();
+    s2_op_valid = 1'b0;
     s2_rd_valid = 1'b0;
     s2_rd_set = '0;
     s2_rd_way = '0;
@@ -236,12 +240,15 @@ module tb_data_array
     end
     pending_valid = 1'b0;
 
-    // read from s2
+    // s2 operation, which reserves its sub-array, and its read
     foreach (pipeline[idx]) begin
-      if (pipeline_issue[idx] == cycle - int'(ReadStage) && pipeline[idx].read) begin
-        s2_rd_valid = 1'b1;
+      if (pipeline_issue[idx] == cycle - int'(ReadStage)) begin
+        s2_op_valid = 1'b1;
         s2_rd_set = SetIdxWidth'(line_set(pipeline[idx].line));
         s2_rd_way = WayIdxWidth'(line_way(pipeline[idx].line));
+      end
+      if (pipeline_issue[idx] == cycle - int'(ReadStage) && pipeline[idx].read) begin
+        s2_rd_valid = 1'b1;
         pending_valid = 1'b1;
         pending_line = pipeline[idx].line;
         foreach (pipeline[older]) begin
@@ -273,6 +280,14 @@ module tb_data_array
     end
   endtask
 
+  // issue that is never dropped by the hold
+  task automatic issue_held(input op_t op);
+    op_t none;
+    none = random_op(0, 0, 0);
+    while (wb_almost_full) bank_cycle(1'b0, none);
+    bank_cycle(1'b1, op);
+  endtask
+
   task automatic quiesce();
     op_t none;
     none = random_op(0, 0, 0);
@@ -292,6 +307,7 @@ module tb_data_array
     doubles = 0;
     poison_words = 0;
     forwarded_reads = 0;
+    retenancy_cases = 0;
     pending_valid = 1'b0;
     code_forced = 1'b0;
     pending_flip = '0;
@@ -305,7 +321,7 @@ module tb_data_array
       automatic op_t op = random_op(line, 100, 0);
       op.read = 1'b0;
       op.mask = '1;
-      bank_cycle(1'b1, op);
+      issue_held(op);
     end
     quiesce();
 
@@ -339,6 +355,35 @@ module tb_data_array
     end
     uniform_holds = hold_cycles - uniform_holds;
     quiesce();
+
+    // A partial write of a line's old tenant followed at once by the full-line write of its new
+    // tenant, while reads of the same sub-array keep both in the staged register and the buffer.
+    // Reads at every distance behind the two writes, and one at rest, must see the new tenant.
+    repeat (200) begin
+      automatic int line = $urandom_range(Lines - 1);
+      automatic int neighbour = ((line_set(line) + 4) % Sets) * Ways + $urandom_range(Ways - 1);
+      automatic op_t op = random_op(line, 100, 5);
+      op.read = ($urandom_range(1) == 0);
+      if (op.mask == '1) op.mask = 8'h5a;
+      issue_held(op);
+      op = random_op(line, 100, 0);
+      op.read = 1'b0;
+      op.mask = '1;
+      issue_held(op);
+      repeat ($urandom_range(12)) begin
+        op = random_op(($urandom_range(1) == 0) ? line : neighbour, 0, 0);
+        op.read = 1'b1;
+        op.write = 1'b0;
+        bank_cycle(1'b1, op);
+      end
+      quiesce();
+      op = random_op(line, 0, 0);
+      op.read = 1'b1;
+      op.write = 1'b0;
+      bank_cycle(1'b1, op);
+      quiesce();
+      retenancy_cases++;
+    end
 
     // injected errors and poison on lines at rest
     repeat (400) begin
@@ -375,13 +420,16 @@ module tb_data_array
 
     $display("RESULT build %0d checks %0d reads %0d forwarded from writes in flight %0d", Build,
              checks, reads_checked, forwarded_reads);
+    $display("RESULT line rewritten by a new tenant behind a partial write: %0d cases",
+             retenancy_cases);
     $display("RESULT injected single %0d double %0d poisoned words %0d", singles, doubles,
              poison_words);
     $display("RESULT s0 hold %0d of 20000 cycles in uniform random traffic, %0d in all",
              uniform_holds, hold_cycles);
     check(reads.size() == 0, "reads outstanding");
     if (errors == 0 && checks > 0 && reads_checked > 10000 && singles > 100 && doubles > 100
-        && poison_words > 100 && forwarded_reads > 1000 && hold_cycles > 0) begin
+        && poison_words > 100 && forwarded_reads > 1000 && hold_cycles > 0
+        && retenancy_cases == 200) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
