@@ -2014,6 +2014,12 @@ module tb_bank;
       data_t value;
       line = pool[index];
       if (is_devmem(line) && page_device_bias(line[LineAddrWidth-1-:PageAddrWidth])) begin
+        // line_invalidates read every line back after its invalidate, so it may be cached again
+        // and must be invalidated before the host writes it behind the cache
+        line_operation(LOP_INVALIDATE, line, 0);
+        if (current.exists(line) && (load_backing(line) != current[line])) begin
+          fail($sformatf("line %h: device memory differs from the model after invalidate", line));
+        end
         value = random_data();
         device_memory[line] = value;
         current[line] = value;
