@@ -164,8 +164,10 @@ issued again in order.
 
 The data array decides in S2 what each sub-array does in S3, and registers the
 address, selects, write mask and write data at the end of S2, so every macro
-input comes from a flop. The S2 read takes its sub-array. Each other sub-array
-takes the lowest write-buffer entry of its sets, or else the staged write. A
+input comes from a flop. The S2 operation takes the sub-array of its set and
+reads it whether or not it asked for a read, because the read valid depends on
+the tag hit. Each other sub-array takes the lowest write-buffer entry of its
+sets, or else the staged write. A
 write from S6 is registered once (the staged write) before it merges into an
 entry, takes a free entry or writes its sub-array, so the choice never waits
 for the ALU result of the same cycle. The S3 read is completed from the

@@ -367,6 +367,15 @@ input and takes the staged write in place of the arriving one, and its own run
 meets 3.125 ns with 1,094 ps to spare. The bank has not been synthesized again
 since.
 
+The sub-array choice is made from registers only (the S2 operation's valid
+and set, the buffer and the staged write), so the tag hit reaches the data
+address flops through the way bits alone. From the per-way hit to the flop D
+pin these pass eight logic levels, read from the RTL: two for the hit way's
+encoding, four 2:1 selects of ``late_s2.way`` in the bank lookup, the read leg
+of the address select and the flop's load enable. The selects of the victim
+and walker ways in the lookup still depend on the hit through the request
+decision, and that path has not been timed.
+
 ``ntw_combine`` first failed by 273 ps, on a serial segment boundary scan in
 S1 ahead of the first composition level. The scan is now a log-depth prefix
 and the first level composes each pair under its partner's own key, with the
