@@ -374,7 +374,8 @@ pin these pass eight logic levels, read from the RTL: two for the hit way's
 encoding, four 2:1 selects of ``late_s2.way`` in the bank lookup, the read leg
 of the address select and the flop's load enable. The selects of the victim
 and walker ways in the lookup still depend on the hit through the request
-decision, and that path has not been timed.
+decision, and that path has not been timed. The data array's 1,094 ps above
+was measured before its sub-array choice moved to registers.
 
 ``ntw_combine`` first failed by 273 ps, on a serial segment boundary scan in
 S1 ahead of the first composition level. The scan is now a log-depth prefix
