@@ -127,14 +127,22 @@ the tag array is widened to bits and ways share macros. The candidates are
 and ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64`` for
 one read and one write.
 
+The data sub-arrays use the wrapper's registered inputs (``InputRegs``). Each
+granule has its own copy of the address and write flops, which drives the 12
+macros of that granule, and each macro select has a flop per row and granule,
+so no flop drives more than 12 macros and each write-data flop drives 4. The
+address and write copies carry the ``keep`` attribute, because synthesis
+merges identical flops otherwise and would rebuild the net of 96 macros.
+
 The macro simulation models in ``dv/syn`` are written for this project, because
 the platform's Verilog models do not match the macros' Liberty pins. They
 return the old contents when one address is read and written in the same
 cycle, like the behavioral model. That behaviour is not described by the
 macros' Liberty files and must be checked against the real memories. The
-testbench ``dv/syn/tb_ram_macros.sv`` compares a tiled data sub-array, a tag
-array and an MSHR buffer with a reference for 20,000 random cycles (``make
-syn-ram-check``). It passed with 0 errors.
+testbench ``dv/syn/tb_ram_macros.sv`` compares a tiled data sub-array, the
+same sub-array with registered inputs, a tag array and an MSHR buffer with a
+reference for 20,000 random cycles (``make syn-ram-check``). It passed with 0
+errors.
 
 Make targets
 ============
@@ -347,8 +355,36 @@ FSM extraction on, before ``-nofsm`` was set.
      - 229
      - ``write_way_q`` to the tag macros' ``wmask_in``
      - 3
+   * - ``ntw_data_array``
+     - 75,241
+     - 9,049
+     - 384
+     - 1,094
+     - ``read_row_q`` to ``s4_rd_data`` (S4 output)
+     - 23
 
 Hold slack before placement was positive in every unit at both corners.
+``ntw_data_array`` was run later, with ``make syn-unit-ntw_large@ntw_data_array``
+and ``-nofsm``, after its macro inputs were registered.
+
+The first run of ``make syn-unit-ntw_large@ntw_bank`` (962,815 cells, 101,402
+flops, 447 macros) failed by 2,427.7 ps. Its worst paths ended at the data
+macros' address pins, each driven by one gate through a net of 96 macros, and
+came either from the S3 read valid through the sub-array choice or from the
+ALU result through the write's valid. The data array now registers every macro
+input and takes the staged write in place of the arriving one, and its own run
+meets 3.125 ns with 1,094 ps to spare. The bank has not been synthesized again
+since.
+
+The sub-array choice is made from registers only (the S2 operation's valid
+and set, the buffer and the staged write), so the tag hit reaches the data
+address flops through the way bits alone. From the per-way hit to the flop D
+pin these pass eight logic levels, read from the RTL: two for the hit way's
+encoding, four 2:1 selects of ``late_s2.way`` in the bank lookup, the read leg
+of the address select and the flop's load enable. The selects of the victim
+and walker ways in the lookup still depend on the hit through the request
+decision, and that path has not been timed. The data array's 1,094 ps above
+was measured before its sub-array choice moved to registers.
 
 ``ntw_combine`` first failed by 273 ps, on a serial segment boundary scan in
 S1 ahead of the first composition level. The scan is now a log-depth prefix
