@@ -417,6 +417,12 @@ package ntw_pkg;
     logic [LineAddrWidth-1:0] line_addr;
   } line_op_t;
 
+  // snooped line of a device-bias page, flushed ahead of other line operations
+  typedef struct packed {
+    logic [SnoopIdWidth-1:0] id;
+    logic [LineAddrWidth-1:0] line_addr;
+  } snoop_flush_t;
+
   typedef struct packed {
     logic [LineAddrWidth-1:0] start_line;
     logic [LineAddrWidth-1:0] end_line;

@@ -152,7 +152,10 @@ module ntw_top
   logic bias_host_flip_ready;
   logic [PageAddrWidth-1:0] host_bias_flip_page;
   logic [LineAddrWidth-1:0] host_bias_flip_line;
-  logic bias_host_flip_done;
+  logic [SnoopIdWidth-1:0] host_bias_flip_id;
+  logic [2**SnoopIdWidth-1:0] bias_host_flush_done;
+  logic [PageAddrWidth-1:0] bias_host_walk_page;
+  logic host_bias_walk_busy;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
   logic host_bias_snoop_done_valid;
@@ -191,6 +194,13 @@ module ntw_top
   line_op_t [Banks-1:0] bias_bank_op;
   logic [Banks-1:0] bank_bias_op_done_valid;
   logic [Banks-1:0] bank_bias_op_done_owned;
+  logic [Banks-1:0] bias_bank_snoop_valid;
+  logic [Banks-1:0] bank_bias_snoop_ready;
+  snoop_flush_t [Banks-1:0] bias_bank_snoop;
+  logic [Banks-1:0] bank_bias_snoop_done_valid;
+  logic [Banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id;
+  logic [Banks-1:0] bank_bias_snoop_written_valid;
+  logic [Banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_written_id;
 
   ntw_ctrl #(
       .Cfg(Cfg)
@@ -331,6 +341,13 @@ module ntw_top
         .bias_bank_op(bias_bank_op[bank]),
         .bank_bias_op_done_valid(bank_bias_op_done_valid[bank]),
         .bank_bias_op_done_owned(bank_bias_op_done_owned[bank]),
+        .bias_bank_snoop_valid(bias_bank_snoop_valid[bank]),
+        .bank_bias_snoop_ready(bank_bias_snoop_ready[bank]),
+        .bias_bank_snoop(bias_bank_snoop[bank]),
+        .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid[bank]),
+        .bank_bias_snoop_done_id(bank_bias_snoop_done_id[bank]),
+        .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid[bank]),
+        .bank_bias_snoop_written_id(bank_bias_snoop_written_id[bank]),
         .ctrl_bank_range_valid(ctrl_bank_range_valid[bank]),
         .bank_ctrl_range_ready(bank_ctrl_range_ready[bank]),
         .ctrl_bank_range(ctrl_bank_range),
@@ -466,7 +483,10 @@ module ntw_top
       .bias_host_flip_ready(bias_host_flip_ready),
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
-      .bias_host_flip_done(bias_host_flip_done),
+      .host_bias_flip_id(host_bias_flip_id),
+      .bias_host_flush_done(bias_host_flush_done),
+      .bias_host_walk_page(bias_host_walk_page),
+      .host_bias_walk_busy(host_bias_walk_busy),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
       .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
@@ -494,6 +514,13 @@ module ntw_top
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bias_bank_snoop_valid(bias_bank_snoop_valid),
+      .bank_bias_snoop_ready(bank_bias_snoop_ready),
+      .bias_bank_snoop(bias_bank_snoop),
+      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
+      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
+      .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid),
+      .bank_bias_snoop_written_id(bank_bias_snoop_written_id),
       .host_bias_req_valid(host_bias_req_valid),
       .bias_host_req_ready(bias_host_req_ready),
       .host_bias_req_page(host_bias_req_page),
@@ -503,7 +530,10 @@ module ntw_top
       .bias_host_flip_ready(bias_host_flip_ready),
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
-      .bias_host_flip_done(bias_host_flip_done),
+      .host_bias_flip_id(host_bias_flip_id),
+      .bias_host_flush_done(bias_host_flush_done),
+      .bias_host_walk_page(bias_host_walk_page),
+      .host_bias_walk_busy(host_bias_walk_busy),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
       .host_bias_snoop_done_valid(host_bias_snoop_done_valid),

@@ -18,6 +18,15 @@ module ntw_bank_walker
     output logic bank_bias_op_done_valid,
     output logic bank_bias_op_done_owned,
 
+    // snooped lines of device-bias pages, ahead of the line operations
+    input logic bias_bank_snoop_valid,
+    output logic bank_bias_snoop_ready,
+    input snoop_flush_t bias_bank_snoop,
+    output logic bank_bias_snoop_done_valid,
+    output logic [SnoopIdWidth-1:0] bank_bias_snoop_done_id,
+    output logic bank_bias_snoop_written_valid,
+    output logic [SnoopIdWidth-1:0] bank_bias_snoop_written_id,
+
     // range flush and invalidate
     input logic ctrl_bank_range_valid,
     output logic bank_ctrl_range_ready,
@@ -75,8 +84,13 @@ module ntw_bank_walker
     return (line_addr >= base) && (line_addr < limit);
   endfunction
 
-  // walkers: one bias line operation and one range walk at a time, each with at most one pass
-  // in the pipeline
+  // walkers: one snooped line, one bias line operation and one range walk at a time; the two
+  // line slots share one pass in the pipeline, and the range walk has its own
+  logic snoop_valid_q;
+  snoop_flush_t snoop_q;
+  logic snoop_hold_q;
+  logic line_pass_snoop_q;
+  logic walk_snoop_ready;
   logic line_op_valid_q;
   line_op_t line_op_q;
   logic line_op_busy_q;
@@ -92,15 +106,18 @@ module ntw_bank_walker
   logic walk_line_ready;
   logic walk_range_ready;
 
-  assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
+  assign walk_snoop_ready = snoop_valid_q && !line_op_busy_q && !snoop_hold_q;
+  assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q
+      && !walk_snoop_ready;
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
   assign bank_bias_op_ready = !line_op_valid_q;
+  assign bank_bias_snoop_ready = !snoop_valid_q;
   assign bank_ctrl_range_ready = !range_valid_q;
-  assign walk_issue_valid = walk_line_ready || walk_range_ready;
-  assign walk_issue_range = !walk_line_ready;
-  assign walk_issue_op = line_op_q.op;
-  assign walk_issue_line = line_op_q.line_addr;
+  assign walk_issue_valid = walk_snoop_ready || walk_line_ready || walk_range_ready;
+  assign walk_issue_range = !walk_snoop_ready && !walk_line_ready;
+  assign walk_issue_op = walk_snoop_ready ? LOP_INVALIDATE : line_op_q.op;
+  assign walk_issue_line = walk_snoop_ready ? snoop_q.line_addr : line_op_q.line_addr;
   assign walk_issue_set = SetIdxWidth'(range_set_q);
 
   // walker passes: a line operation acts on its line, a range pass on the first line of its set
@@ -233,6 +250,12 @@ module ntw_bank_walker
   logic line_op_owned_q;
   logic range_done_q;
   logic [Cfg.evict_entries-1:0] release_mask;
+  logic snoop_done_q;
+  logic [SnoopIdWidth-1:0] snoop_done_id_q;
+  logic [Cfg.evict_entries-1:0] snoop_written_q;
+  logic [SnoopIdWidth-1:0] snoop_written_id_q[Cfg.evict_entries];
+  logic snoop_release_q;
+  logic [SnoopIdWidth-1:0] snoop_release_id_q;
 
   always_comb begin
     release_mask = '0;
@@ -250,6 +273,12 @@ module ntw_bank_walker
       line_op_entry_q <= '0;
       line_op_done_q <= 1'b0;
       line_op_owned_q <= 1'b0;
+      snoop_valid_q <= 1'b0;
+      snoop_hold_q <= 1'b0;
+      line_pass_snoop_q <= 1'b0;
+      snoop_done_q <= 1'b0;
+      snoop_release_q <= 1'b0;
+      snoop_written_q <= '0;
       range_valid_q <= 1'b0;
       range_set_q <= '0;
       range_busy_q <= 1'b0;
@@ -260,6 +289,38 @@ module ntw_bank_walker
       line_op_done_q <= 1'b0;
       line_op_owned_q <= 1'b0;
       range_done_q <= 1'b0;
+      snoop_done_q <= 1'b0;
+      snoop_release_q <= 1'b0;
+
+      // snooped line; a dirty one leaves the slot at s2 and is reported when its write completes
+      if (bias_bank_snoop_valid && bank_bias_snoop_ready) begin
+        snoop_valid_q <= 1'b1;
+      end
+      if (issue_walk_take_s0 && walk_snoop_ready) begin
+        line_op_busy_q <= 1'b1;
+        line_pass_snoop_q <= 1'b1;
+      end
+      if (walk_wake) begin
+        snoop_hold_q <= 1'b0;
+      end
+      if (walk_s2 && !walk_range_s2 && line_pass_snoop_q) begin
+        line_op_busy_q <= 1'b0;
+        if (walk_retry_s2) begin
+          snoop_hold_q <= 1'b1;
+        end
+        if (walk_wait_s2) begin
+          snoop_valid_q <= 1'b0;
+          snoop_written_q[evict_alloc_entry_s2] <= 1'b1;
+        end
+        if (walk_done_s2) begin
+          snoop_valid_q <= 1'b0;
+          snoop_done_q  <= 1'b1;
+        end
+      end
+      if (evict_release_valid && snoop_written_q[evict_release_entry]) begin
+        snoop_written_q[evict_release_entry] <= 1'b0;
+        snoop_release_q <= 1'b1;
+      end
 
       // bias line operation
       if (bias_bank_op_valid && bank_bias_op_ready) begin
@@ -267,11 +328,12 @@ module ntw_bank_walker
       end
       if (issue_walk_take_s0 && walk_line_ready) begin
         line_op_busy_q <= 1'b1;
+        line_pass_snoop_q <= 1'b0;
       end
       if (walk_wake) begin
         line_op_hold_q <= 1'b0;
       end
-      if (walk_s2 && !walk_range_s2) begin
+      if (walk_s2 && !walk_range_s2 && !line_pass_snoop_q) begin
         line_op_busy_q <= 1'b0;
         if (walk_retry_s2) begin
           line_op_hold_q <= 1'b1;
@@ -298,7 +360,7 @@ module ntw_bank_walker
         range_set_q <= '0;
         range_entries_q <= '0;
       end
-      if (issue_walk_take_s0 && !walk_line_ready) begin
+      if (issue_walk_take_s0 && walk_issue_range) begin
         range_busy_q <= 1'b1;
       end
       if (walk_wake) begin
@@ -325,6 +387,18 @@ module ntw_bank_walker
   end
 
   always_ff @(posedge clk) begin
+    if (bias_bank_snoop_valid && bank_bias_snoop_ready) begin
+      snoop_q <= bias_bank_snoop;
+    end
+    if (walk_s2 && !walk_range_s2 && line_pass_snoop_q) begin
+      snoop_done_id_q <= snoop_q.id;
+      if (walk_wait_s2) begin
+        snoop_written_id_q[evict_alloc_entry_s2] <= snoop_q.id;
+      end
+    end
+    if (evict_release_valid) begin
+      snoop_release_id_q <= snoop_written_id_q[evict_release_entry];
+    end
     if (bias_bank_op_valid && bank_bias_op_ready) begin
       line_op_q <= bias_bank_op;
     end
@@ -336,5 +410,9 @@ module ntw_bank_walker
   assign bank_bias_op_done_valid = line_op_done_q;
   assign bank_bias_op_done_owned = line_op_owned_q;
   assign bank_ctrl_range_done = range_done_q;
+  assign bank_bias_snoop_done_valid = snoop_done_q;
+  assign bank_bias_snoop_done_id = snoop_done_id_q;
+  assign bank_bias_snoop_written_valid = snoop_release_q;
+  assign bank_bias_snoop_written_id = snoop_release_id_q;
 
 endmodule

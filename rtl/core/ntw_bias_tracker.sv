@@ -21,6 +21,13 @@ module ntw_bias_tracker
     output line_op_t [Cfg.num_banks-1:0] bias_bank_op,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_owned,
+    output logic [Cfg.num_banks-1:0] bias_bank_snoop_valid,
+    input logic [Cfg.num_banks-1:0] bank_bias_snoop_ready,
+    output snoop_flush_t [Cfg.num_banks-1:0] bias_bank_snoop,
+    input logic [Cfg.num_banks-1:0] bank_bias_snoop_done_valid,
+    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id,
+    input logic [Cfg.num_banks-1:0] bank_bias_snoop_written_valid,
+    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_written_id,
 
     // host agent: snoop bias lookups and snoop-started flips
     input logic host_bias_req_valid,
@@ -32,7 +39,10 @@ module ntw_bias_tracker
     output logic bias_host_flip_ready,
     input logic [PageAddrWidth-1:0] host_bias_flip_page,
     input logic [LineAddrWidth-1:0] host_bias_flip_line,
-    output logic bias_host_flip_done,
+    input logic [SnoopIdWidth-1:0] host_bias_flip_id,
+    output logic [2**SnoopIdWidth-1:0] bias_host_flush_done,
+    output logic [PageAddrWidth-1:0] bias_host_walk_page,
+    input logic host_bias_walk_busy,
     output logic [PageAddrWidth-1:0] bias_host_hold_page,
     input logic host_bias_page_busy,
     input logic host_bias_snoop_done_valid,
@@ -77,6 +87,7 @@ module ntw_bias_tracker
   localparam logic [MshrIdWidth-1:0] TableSlot = '0;
   localparam int unsigned MissDepth = 4;
   localparam int unsigned MissCountWidth = $clog2(MissDepth + 1);
+  localparam int unsigned PendingPages = 2 ** SnoopIdWidth;
 
   typedef struct packed {
     logic [EntryTagWidth-1:0] tag;
@@ -113,26 +124,42 @@ module ntw_bias_tracker
   logic command_hold;
   logic command_updating;
   logic command_lookup_hold;
+  logic command_probing;
+  logic [PendingPages-1:0] pending_valid;
+  logic [PendingPages-1:0][PageAddrWidth-1:0] pending_page;
   logic rst_n_active_q;
+
+  // pages under snoop-started flips; the compare is registered wherever a lookup can wait
+  function automatic logic snoop_pending(input logic [PageAddrWidth-1:0] page);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
+      hit |= pending_valid[slot] && (pending_page[slot] == page);
+    end
+    return hit;
+  endfunction
 
   // a page flipping to device bias is host bias for misses until its completion step, because
   // the acquire of a line waits for the line's mshr and that mshr must not wait for the flip
   function automatic logic page_flipping(input logic [PageAddrWidth-1:0] page);
-    return (command_flipping && (page == command_page)
-            && (!command_to_device || command_lookup_hold))
-        || (snoop_flipping && (page == snoop_page));
+    return command_flipping && (page == command_page)
+        && (!command_to_device || command_lookup_hold);
   endfunction
 
-  // a page flipping to device bias stays host bias for snoops until its completion step
+  // a page flipping to device bias stays host bias for snoops until its completion step, and
+  // a page flipping to host bias is held only while its table word is probed
   function automatic logic host_page_held(input logic [PageAddrWidth-1:0] page);
-    return (command_flipping && (page == command_page) && (!command_to_device || command_hold))
-        || (snoop_flipping && (page == snoop_page));
+    return command_flipping && (page == command_page)
+        && (command_to_device ? command_hold : command_probing);
   endfunction
 
-  // once every line of a page flipping to device bias is in a device state, a snoop is sent
-  // the device-bias way without waiting for the table write
+  // snoops are sent the device-bias way once every line of a page flipping to device bias is
+  // in a device state, for the rest of a flip to host bias, and for a page under a
+  // snoop-started flip
   function automatic logic host_page_forced(input logic [PageAddrWidth-1:0] page);
-    return command_updating && (page == command_page);
+    return (command_flipping && (page == command_page)
+            && (command_to_device ? command_updating : !command_probing))
+        || snoop_pending(page);
   endfunction
 
   // ----- table unit, declared ahead of the lookup pipeline -----
@@ -195,6 +222,33 @@ module ntw_bias_tracker
   logic [Banks-1:0] lookup_ready;
   logic host_lookup_ready;
 
+  // a bank lookup enters one cycle after its page was compared with the pending pages
+  logic [Banks-1:0][PageAddrWidth-1:0] bank_page_q;
+  logic [Banks-1:0] bank_pending_q;
+  logic [Banks-1:0] bank_checked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_pending_q <= '1;
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        bank_pending_q[bank] <= snoop_pending(bank_bias_req[bank].page);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_page_q[bank] <= bank_bias_req[bank].page;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_checked[bank] = !bank_pending_q[bank] && (bank_page_q[bank] == bank_bias_req[bank].page);
+    end
+  end
+
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     logic [Requesters-1:0] request;
     lookup_t candidate[Requesters];
@@ -221,8 +275,9 @@ module ntw_bias_tracker
         candidate[member].requester = RequesterWidth'(member);
         candidate[member].index = bank_bias_req[copy*GroupBanks+member].index;
         candidate[member].page = bank_bias_req[copy*GroupBanks+member].page;
-        request[member] = bank_bias_req_valid[copy*GroupBanks+member] &&
-            !page_flipping(bank_bias_req[copy*GroupBanks+member].page);
+        request[member] = bank_bias_req_valid[copy*GroupBanks+member]
+            && bank_checked[copy*GroupBanks+member]
+            && !page_flipping(bank_bias_req[copy*GroupBanks+member].page);
       end
       candidate[HostRequester].requester = RequesterWidth'(HostRequester);
       candidate[HostRequester].index = '0;
@@ -288,8 +343,9 @@ module ntw_bias_tracker
         valid_b_q <= accept_a;
         if (accept_a) begin
           entry_valid_b_q <= entry_valid_q[entry_idx_a];
-          forced_b_q <= (winner == RequesterWidth'(HostRequester))
-              && host_page_forced(lookup_a.page);
+          forced_b_q <= (winner == RequesterWidth'(HostRequester)) && host_page_forced(
+              host_bias_req_page
+          );
         end
       end
     end
@@ -392,9 +448,32 @@ module ntw_bias_tracker
 
   // a miss to a flipping page is fetched only after the flip, because a walker
   // that passed over its waiting lookup would not see a line filled with the old bias
+  logic [Copies-1:0][PageAddrWidth-1:0] miss_page_q;
+  logic [Copies-1:0] miss_pending_page_q;
+  logic table_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_pending_page_q <= '1;
+      table_pending_q <= 1'b1;
+    end else begin
+      for (int unsigned copy = 0; copy < Copies; copy++) begin
+        miss_pending_page_q[copy] <= snoop_pending(miss_head[copy].page);
+      end
+      table_pending_q <= snoop_pending(table_lookup_q.page);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      miss_page_q[copy] <= miss_head[copy].page;
+    end
+  end
+
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
-      fill_ready[copy] = miss_pending[copy] && !page_flipping(miss_head[copy].page);
+      fill_ready[copy] = miss_pending[copy] && !page_flipping(miss_head[copy].page) &&
+          !miss_pending_page_q[copy] && (miss_page_q[copy] == miss_head[copy].page);
     end
   end
 
@@ -409,7 +488,8 @@ module ntw_bias_tracker
   // a fetch that a flip of its page overtook is dropped and made again after
   // the flip, so a lookup passed over by the walker never gets the old bias
   assign fill_answer = (table_state_q == TU_ANSWER) && ((table_owner_q == TU_OWN_HOST) ?
-      !host_page_held(table_lookup_q.page) : !page_flipping(table_lookup_q.page));
+      !host_page_held(table_lookup_q.page) :
+      (!page_flipping(table_lookup_q.page) && !table_pending_q));
 
   // host lookup slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -595,11 +675,21 @@ module ntw_bias_tracker
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bias_bank_snoop_valid(bias_bank_snoop_valid),
+      .bank_bias_snoop_ready(bank_bias_snoop_ready),
+      .bias_bank_snoop(bias_bank_snoop),
+      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
+      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
+      .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid),
+      .bank_bias_snoop_written_id(bank_bias_snoop_written_id),
       .host_bias_flip_valid(host_bias_flip_valid),
       .bias_host_flip_ready(bias_host_flip_ready),
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
-      .bias_host_flip_done(bias_host_flip_done),
+      .host_bias_flip_id(host_bias_flip_id),
+      .bias_host_flush_done(bias_host_flush_done),
+      .bias_host_walk_page(bias_host_walk_page),
+      .host_bias_walk_busy(host_bias_walk_busy),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),
@@ -611,6 +701,9 @@ module ntw_bias_tracker
       .walker_command_to_device(command_to_device),
       .walker_snoop_flipping(snoop_flipping),
       .walker_snoop_page(snoop_page),
+      .walker_pending_valid(pending_valid),
+      .walker_pending_page(pending_page),
+      .walker_command_probing(command_probing),
       .walker_table_command_req(command_table_req),
       .walker_table_command_update(command_table_update),
       .walker_table_snoop_req(snoop_table_req),
@@ -633,7 +726,7 @@ module ntw_bias_tracker
   // table slot and write errors (logged by the device memory port)
   logic unused_inputs;
 
-  assign unused_inputs = ^{ctrl_bias_table_base[LineOffsetWidth-1:0],
+  assign unused_inputs = ^{snoop_flipping, ctrl_bias_table_base[LineOffsetWidth-1:0],
       ctrl_bias_devmem_base[PageOffsetWidth-LineOffsetWidth-1:0], mem_bias_rd.index, mem_bias_wr_rsp};
 
 endmodule

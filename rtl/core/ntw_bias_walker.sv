@@ -1,7 +1,8 @@
 module ntw_bias_walker
   import ntw_pkg::*;
 #(
-    parameter cfg_t Cfg = CfgLarge
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned PendingPages = 2 ** SnoopIdWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,12 +14,24 @@ module ntw_bias_walker
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_owned,
 
+    // snooped lines, flushed ahead of every line operation
+    output logic [Cfg.num_banks-1:0] bias_bank_snoop_valid,
+    input logic [Cfg.num_banks-1:0] bank_bias_snoop_ready,
+    output snoop_flush_t [Cfg.num_banks-1:0] bias_bank_snoop,
+    input logic [Cfg.num_banks-1:0] bank_bias_snoop_done_valid,
+    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id,
+    input logic [Cfg.num_banks-1:0] bank_bias_snoop_written_valid,
+    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_written_id,
+
     // snoop-started flips
     input logic host_bias_flip_valid,
     output logic bias_host_flip_ready,
     input logic [PageAddrWidth-1:0] host_bias_flip_page,
     input logic [LineAddrWidth-1:0] host_bias_flip_line,
-    output logic bias_host_flip_done,
+    input logic [SnoopIdWidth-1:0] host_bias_flip_id,
+    output logic [2**SnoopIdWidth-1:0] bias_host_flush_done,
+    output logic [PageAddrWidth-1:0] bias_host_walk_page,
+    input logic host_bias_walk_busy,
 
     // flip commands from control
     input logic ctrl_bias_cmd_valid,
@@ -32,8 +45,11 @@ module ntw_bias_walker
     output logic walker_command_flipping,
     output logic [PageAddrWidth-1:0] walker_command_page,
     output logic walker_command_to_device,
+    output logic walker_command_probing,
     output logic walker_snoop_flipping,
     output logic [PageAddrWidth-1:0] walker_snoop_page,
+    output logic [PendingPages-1:0] walker_pending_valid,
+    output logic [PendingPages-1:0][PageAddrWidth-1:0] walker_pending_page,
     output logic walker_table_command_req,
     output logic walker_table_command_update,
     output logic walker_table_snoop_req,
@@ -66,7 +82,6 @@ module ntw_bias_walker
   typedef struct packed {
     context_e owner;
     logic [LineIdxWidth-1:0] line;
-    logic notify;
   } op_tag_t;
 
   function automatic logic [LineAddrWidth-1:0] line_of_page(input logic [PageAddrWidth-1:0] page,
@@ -90,14 +105,18 @@ module ntw_bias_walker
 
   typedef enum logic [2:0] {
     SNP_IDLE,
-    SNP_FIRST,
     SNP_WALK,
     SNP_DRAIN,
-    SNP_UPDATE
+    SNP_UPDATE,
+    SNP_FOLLOW,
+    SNP_RETIRE
   } snoop_state_e;
 
   command_state_e command_state_q;
   logic [PageAddrWidth-1:0] command_page_q;
+  logic [PendingPages-1:0] pending_valid_q;
+  logic [PendingPages-1:0] pending_follow_q;
+  logic [PendingPages-1:0][PageAddrWidth-1:0] pending_page_q;
   logic command_to_device_q;
   snoop_state_e snoop_state_q;
   logic [PageAddrWidth-1:0] snoop_page_q;
@@ -216,7 +235,6 @@ module ntw_bias_walker
   logic [OutstandingWidth-1:0] snoop_done_count;
   logic [LinesPerPage-1:0] command_owned_set;
   logic [LinesPerPage-1:0] command_owned_clear;
-  logic snoop_notify_done;
   logic [LinesPerPage-1:0] command_owned_q;
   logic [LinesPerPage-1:0] command_owned_next;
 
@@ -225,12 +243,10 @@ module ntw_bias_walker
     snoop_done_count = '0;
     command_owned_set = '0;
     command_owned_clear = '0;
-    snoop_notify_done = 1'b0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (bank_bias_op_done_valid[bank] && op_tag_pending[bank]) begin
         if (op_tag_out[bank].owner == CTX_SNOOP) begin
           snoop_done_count = snoop_done_count + 1'b1;
-          snoop_notify_done |= op_tag_out[bank].notify;
         end else begin
           command_done_count = command_done_count + 1'b1;
           if (bank_bias_op_done_owned[bank]) begin
@@ -272,20 +288,26 @@ module ntw_bias_walker
   assign command_walk_end = command_line_q[LineIdxWidth];
   assign command_issue = (command_state_q inside {CMD_INVALIDATE, CMD_ACQUIRE, CMD_TO_DEVICE})
       && !command_walk_end;
-  // a snoop-started flip suspends the command walk until it is done, except in the completion
-  // step, whose length the snoops held for it must wait out
-  assign command_op_want = command_issue && !command_line_skip
-      && (!snoop_flipping || command_completing_q);
+  assign command_op_want = command_issue && !command_line_skip;
   assign command_op.op = command_phase_op;
   assign command_op.line_addr = line_of_page(command_page_q, command_line_q[LineIdxWidth-1:0]);
   assign command_op_bank = bank_of(command_op.line_addr, BankBits);
-  assign command_op_tag = '{
-          owner: CTX_COMMAND,
-          line: command_line_q[LineIdxWidth-1:0],
-          notify: 1'b0
-      };
+  assign command_op_tag = '{owner: CTX_COMMAND, line: command_line_q[LineIdxWidth-1:0]};
 
-  assign command_table_req = (command_state_q == CMD_PROBE) || (command_state_q == CMD_UPDATE);
+  // a command waits for a snoop-started flip of its page, so flips of one page keep their order
+  logic command_page_pending;
+
+  always_comb begin
+    command_page_pending = 1'b0;
+    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
+      if (pending_valid_q[slot] && (pending_page_q[slot] == command_page_q)) begin
+        command_page_pending = 1'b1;
+      end
+    end
+  end
+
+  assign command_table_req = ((command_state_q == CMD_PROBE) && !command_page_pending)
+      || (command_state_q == CMD_UPDATE);
   assign command_table_update = (command_state_q == CMD_UPDATE);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -403,111 +425,197 @@ module ntw_bias_walker
   assign bias_ctrl_busy = command_flipping;
   assign bias_ctrl_done = (command_state_q == CMD_DONE);
 
-  // snoop context, device to host only with the snooped line first
-  logic [LineIdxWidth-1:0] snoop_first_q;
-  logic [LineIdxWidth:0] snoop_line_q;
-  logic [OutstandingWidth-1:0] snoop_outstanding_q;
-  logic snoop_extra_q;
-  logic [LineIdxWidth-1:0] snoop_extra_line_q;
-  logic snoop_first_sent_q;
+  // snooped lines, one per open device-bias snoop, each sent to its bank's snoop slot
+  logic line_queue_room;
+  logic line_queue_valid;
+  snoop_flush_t line_queue_head;
+  logic [BankIdWidth-1:0] line_queue_bank;
+  logic line_queue_pop;
+  logic [Banks-1:0] snoop_line_valid_q;
+  snoop_flush_t snoop_line_q[Banks];
+  logic [Banks-1:0] snoop_line_load;
+  logic [$clog2(PendingPages + 1)-1:0] unused_line_queue_count;
   logic snoop_accept;
-  logic snoop_accept_extra;
-  logic snoop_walk_skip;
-  logic snoop_walk_want;
-  logic snoop_walk_end;
-  logic snoop_first_want;
+  snoop_flush_t snoop_accept_line;
 
-  assign snoop_accept = (snoop_state_q == SNP_IDLE) && !snoop_extra_q && host_bias_flip_valid
-      && rst_n_active_q;
+  assign snoop_accept_line.id = host_bias_flip_id;
+  assign snoop_accept_line.line_addr = host_bias_flip_line;
 
-  // a second snoop to the page in flight has its line flushed next
-  assign snoop_accept_extra = (snoop_state_q inside {SNP_WALK, SNP_DRAIN, SNP_UPDATE})
-      && host_bias_flip_valid && (host_bias_flip_page == snoop_page_q) && !snoop_extra_q;
-  assign bias_host_flip_ready = snoop_accept || snoop_accept_extra;
+  ntw_fifo #(
+      .T(snoop_flush_t),
+      .Depth(PendingPages)
+  ) u_line_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(snoop_accept),
+      .push_ready(line_queue_room),
+      .push_data(snoop_accept_line),
+      .pop_valid(line_queue_valid),
+      .pop_ready(line_queue_pop),
+      .pop_data(line_queue_head),
+      .count(unused_line_queue_count)
+  );
 
-  assign snoop_first_want = (snoop_state_q == SNP_FIRST) && !snoop_first_sent_q;
-  assign snoop_walk_end = snoop_line_q[LineIdxWidth];
-  assign snoop_walk_skip = (snoop_state_q == SNP_WALK) && !snoop_walk_end && !snoop_extra_q
-      && (snoop_line_q[LineIdxWidth-1:0] == snoop_first_q);
-  assign snoop_walk_want = (snoop_state_q == SNP_WALK) && !snoop_walk_end && !snoop_walk_skip;
-  assign snoop_op_want = snoop_first_want || snoop_extra_q || snoop_walk_want;
+  assign line_queue_bank = bank_of(line_queue_head.line_addr, BankBits);
 
   always_comb begin
-    snoop_op.op = LOP_INVALIDATE;
-    snoop_op_tag.owner = CTX_SNOOP;
-    if (snoop_first_want) begin
-      snoop_op.line_addr  = line_of_page(snoop_page_q, snoop_first_q);
-      snoop_op_tag.line   = snoop_first_q;
-      snoop_op_tag.notify = 1'b1;
-    end else if (snoop_extra_q) begin
-      snoop_op.line_addr  = line_of_page(snoop_page_q, snoop_extra_line_q);
-      snoop_op_tag.line   = snoop_extra_line_q;
-      snoop_op_tag.notify = 1'b1;
-    end else begin
-      snoop_op.line_addr  = line_of_page(snoop_page_q, snoop_line_q[LineIdxWidth-1:0]);
-      snoop_op_tag.line   = snoop_line_q[LineIdxWidth-1:0];
-      snoop_op_tag.notify = 1'b0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      snoop_line_load[bank] = line_queue_valid && (line_queue_bank == BankIdWidth'(bank))
+          && (!snoop_line_valid_q[bank] || bank_bias_snoop_ready[bank]);
+    end
+    line_queue_pop = (snoop_line_load != '0);
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_snoop_line
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        snoop_line_valid_q[bank] <= 1'b0;
+      end else if (snoop_line_load[bank]) begin
+        snoop_line_valid_q[bank] <= 1'b1;
+      end else if (bank_bias_snoop_ready[bank]) begin
+        snoop_line_valid_q[bank] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (snoop_line_load[bank]) begin
+        snoop_line_q[bank] <= line_queue_head;
+      end
+    end
+
+    assign bias_bank_snoop_valid[bank] = snoop_line_valid_q[bank];
+    assign bias_bank_snoop[bank] = snoop_line_q[bank];
+  end
+
+  // flushed lines by snoop id, clean ones at their pass and dirty ones at their write response
+  always_comb begin
+    bias_host_flush_done = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (bank_bias_snoop_done_valid[bank]) begin
+        bias_host_flush_done[bank_bias_snoop_done_id[bank]] = 1'b1;
+      end
+      if (bank_bias_snoop_written_valid[bank]) begin
+        bias_host_flush_done[bank_bias_snoop_written_id[bank]] = 1'b1;
+      end
     end
   end
 
-  assign snoop_op_bank   = bank_of(snoop_op.line_addr, BankBits);
-  assign snoop_table_req = (snoop_state_q == SNP_UPDATE);
+  // pages under snoop-started flips, in order of their first snoop; every entry is compared
+  // with the lookups, so the rest of each page and its table word follow the snooped lines
+  logic [SnoopIdWidth-1:0] pending_head_q;
+  logic [SnoopIdWidth-1:0] pending_tail_q;
+  logic pending_hit;
+  logic pending_push;
+  logic pending_pop;
+
+  always_comb begin
+    pending_hit = 1'b0;
+    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
+      if (pending_valid_q[slot] && (pending_page_q[slot] == host_bias_flip_page)) begin
+        pending_hit = 1'b1;
+      end
+    end
+  end
+
+  assign snoop_accept = host_bias_flip_valid && rst_n_active_q && line_queue_room
+      && (pending_hit || !pending_valid_q[pending_tail_q]);
+  assign bias_host_flip_ready = snoop_accept;
+  assign pending_push = snoop_accept && !pending_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q  <= '0;
+      pending_follow_q <= '0;
+      pending_head_q   <= '0;
+      pending_tail_q   <= '0;
+    end else begin
+      if (pending_pop) begin
+        pending_valid_q[pending_head_q] <= 1'b0;
+        pending_head_q <= pending_head_q + 1'b1;
+      end
+      // a snoop to a page that a command is flipping to host bias only waits for that flip
+      if (pending_push) begin
+        pending_valid_q[pending_tail_q] <= 1'b1;
+        pending_follow_q[pending_tail_q] <= command_flipping && !command_to_device_q
+            && (command_state_q != CMD_PROBE) && (command_page_q == host_bias_flip_page);
+        pending_tail_q <= pending_tail_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_push) begin
+      pending_page_q[pending_tail_q] <= host_bias_flip_page;
+    end
+  end
+
+  // page walk of the oldest pending page, behind the snooped lines and the completion step
+  logic [LineIdxWidth:0] snoop_line_count_q;
+  logic [OutstandingWidth-1:0] snoop_outstanding_q;
+  logic snoop_walk_want;
+  logic snoop_walk_end;
+  logic snoop_command_order;
+
+  assign snoop_walk_end = snoop_line_count_q[LineIdxWidth];
+  assign snoop_walk_want = (snoop_state_q == SNP_WALK) && !snoop_walk_end && !command_completing_q;
+  assign snoop_op_want = snoop_walk_want;
+  assign snoop_op.op = LOP_INVALIDATE;
+  assign snoop_op.line_addr = line_of_page(snoop_page_q, snoop_line_count_q[LineIdxWidth-1:0]);
+  assign snoop_op_tag = '{owner: CTX_SNOOP, line: snoop_line_count_q[LineIdxWidth-1:0]};
+  assign snoop_op_bank = bank_of(snoop_op.line_addr, BankBits);
+
+  // the table word of a page that a command is flipping to device is written after the command
+  assign snoop_command_order = command_to_device_q
+      && (command_state_q inside {CMD_UPDATE, CMD_DONE}) && (command_page_q == snoop_page_q);
+  assign snoop_table_req = (snoop_state_q == SNP_UPDATE) && !snoop_command_order;
+  assign pending_pop = (snoop_state_q == SNP_RETIRE) && !host_bias_walk_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_state_q <= SNP_IDLE;
       snoop_page_q <= '0;
-      snoop_first_q <= '0;
-      snoop_line_q <= '0;
+      snoop_line_count_q <= '0;
       snoop_outstanding_q <= '0;
-      snoop_extra_q <= 1'b0;
-      snoop_extra_line_q <= '0;
-      snoop_first_sent_q <= 1'b0;
     end else begin
       snoop_outstanding_q <= snoop_outstanding_q + OutstandingWidth'(snoop_op_taken)
           - snoop_done_count;
 
-      if (snoop_accept_extra) begin
-        snoop_extra_q <= 1'b1;
-        snoop_extra_line_q <= host_bias_flip_line[LineIdxWidth-1:0];
-      end else if (snoop_extra_q && snoop_op_taken) begin
-        snoop_extra_q <= 1'b0;
-      end
-
-      if ((snoop_walk_want && !snoop_extra_q && snoop_op_taken) || snoop_walk_skip) begin
-        snoop_line_q <= snoop_line_q + 1'b1;
+      if (snoop_walk_want && snoop_op_taken) begin
+        snoop_line_count_q <= snoop_line_count_q + 1'b1;
       end
 
       case (snoop_state_q)
         SNP_IDLE: begin
-          if (snoop_accept) begin
-            snoop_state_q <= SNP_FIRST;
-            snoop_page_q <= host_bias_flip_page;
-            snoop_first_q <= host_bias_flip_line[LineIdxWidth-1:0];
-            snoop_first_sent_q <= 1'b0;
-            snoop_line_q <= '0;
+          if (pending_valid_q[pending_head_q]) begin
+            snoop_state_q <= pending_follow_q[pending_head_q] ? SNP_FOLLOW : SNP_WALK;
+            snoop_page_q <= pending_page_q[pending_head_q];
+            snoop_line_count_q <= '0;
           end
         end
-        SNP_FIRST: begin
-          if (snoop_first_want && snoop_op_taken) begin
-            snoop_first_sent_q <= 1'b1;
-          end
-          if (snoop_notify_done) begin
-            snoop_state_q <= SNP_WALK;
+        SNP_FOLLOW: begin
+          if (!(command_flipping && !command_to_device_q && (command_state_q != CMD_PROBE)
+                && (command_page_q == snoop_page_q))) begin
+            snoop_state_q <= SNP_RETIRE;
           end
         end
         SNP_WALK: begin
-          if (snoop_walk_end && !snoop_extra_q) begin
+          if (snoop_walk_end) begin
             snoop_state_q <= SNP_DRAIN;
           end
         end
         SNP_DRAIN: begin
-          if ((snoop_outstanding_q == '0) && !snoop_extra_q) begin
+          if (snoop_outstanding_q == '0) begin
             snoop_state_q <= SNP_UPDATE;
           end
         end
         SNP_UPDATE: begin
           if (table_done_snoop) begin
+            snoop_state_q <= SNP_RETIRE;
+          end
+        end
+        // a snoop of the page still open keeps its misses waiting after the table write
+        SNP_RETIRE: begin
+          if (!host_bias_walk_busy) begin
             snoop_state_q <= SNP_IDLE;
           end
         end
@@ -518,12 +626,15 @@ module ntw_bias_walker
     end
   end
 
-  assign bias_host_flip_done = snoop_notify_done;
+  assign bias_host_walk_page = snoop_page_q;
+  assign walker_pending_valid = pending_valid_q;
+  assign walker_pending_page = pending_page_q;
 
   // pages in flight and table requests
   assign walker_command_flipping = command_flipping;
   assign walker_command_page = command_page_q;
   assign walker_command_to_device = command_to_device_q;
+  assign walker_command_probing = (command_state_q == CMD_PROBE);
   assign walker_snoop_flipping = snoop_flipping;
   assign walker_snoop_page = snoop_page_q;
   assign walker_table_command_req = command_table_req;
@@ -539,9 +650,8 @@ module ntw_bias_walker
           || (command_completing_q && (command_state_q == CMD_DRAIN)
               && (command_phase_done_q == LOP_TO_DEVICE)));
 
-  // only the line within the page is taken from the snooped line
-  logic unused_flip_line;
+  logic unused_line_queue;
 
-  assign unused_flip_line = ^host_bias_flip_line[LineAddrWidth-1:LineIdxWidth];
+  assign unused_line_queue = ^unused_line_queue_count;
 
 endmodule

@@ -46,7 +46,10 @@ module ntw_host_agent
     input logic bias_host_flip_ready,
     output logic [PageAddrWidth-1:0] host_bias_flip_page,
     output logic [LineAddrWidth-1:0] host_bias_flip_line,
-    input logic bias_host_flip_done,
+    output logic [SnoopIdWidth-1:0] host_bias_flip_id,
+    input logic [2**SnoopIdWidth-1:0] bias_host_flush_done,
+    input logic [PageAddrWidth-1:0] bias_host_walk_page,
+    output logic host_bias_walk_busy,
     input logic [PageAddrWidth-1:0] bias_host_hold_page,
     output logic host_bias_page_busy,
     output logic host_bias_snoop_done_valid,
@@ -226,7 +229,6 @@ module ntw_host_agent
     BIAS_LOOKUP,
     BIAS_ANSWER,
     BIAS_FLIP,
-    BIAS_FLUSH,
     BIAS_FORWARD
   } bias_state_e;
 
@@ -347,7 +349,8 @@ module ntw_host_agent
   end
 
   // device memory snoops wait in a queue for the bias check, one at a time, so
-  // snoops to host memory lines are not held up behind them
+  // snoops to host memory lines are not held up behind them; a device-bias snoop
+  // leaves the check once its line is queued for the flush
   logic bias_queue_valid;
   logic bias_take;
   host_snp_t bias_queue_head;
@@ -395,12 +398,7 @@ module ntw_host_agent
         end
         BIAS_FLIP: begin
           if (bias_host_flip_ready) begin
-            bias_state_q <= BIAS_FLUSH;
-          end
-        end
-        BIAS_FLUSH: begin
-          if (bias_host_flip_done) begin
-            bias_state_q <= BIAS_FORWARD;
+            bias_state_q <= BIAS_IDLE;
           end
         end
         default: begin
@@ -423,6 +421,57 @@ module ntw_host_agent
   assign host_bias_flip_valid = (bias_state_q == BIAS_FLIP);
   assign host_bias_flip_page  = bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits];
   assign host_bias_flip_line  = bias_snp_q.line_addr;
+  assign host_bias_flip_id    = bias_snp_q.id;
+
+  // device-bias snoops from their flush request until their answer leaves, and
+  // those whose line is written back and that wait for the response register
+  logic [SnoopSlots-1:0] flush_open_q;
+  logic [SnoopSlots-1:0] flushed_q;
+  logic [SnoopSlots-1:0] flushed_pick;
+  logic flushed_valid;
+  logic [SnoopIdWidth-1:0] flushed_id;
+  logic flushed_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_open_q <= '0;
+      flushed_q <= '0;
+    end else begin
+      if (open_close) begin
+        flush_open_q[open_close_id] <= 1'b0;
+      end
+      if (host_bias_flip_valid && bias_host_flip_ready) begin
+        flush_open_q[bias_snp_q.id] <= 1'b1;
+      end
+      flushed_q <= (flushed_q & ~(flushed_load ? flushed_pick : '0)) | (bias_host_flush_done
+                                                                         & flush_open_q);
+    end
+  end
+
+  // lowest id first; every flushed snoop is taken within the number of open snoops
+  always_comb begin
+    flushed_pick = flushed_q & ~(flushed_q - 1'b1);
+    flushed_id   = '0;
+    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+      if (flushed_pick[slot]) begin
+        flushed_id |= SnoopIdWidth'(slot);
+      end
+    end
+  end
+
+  assign flushed_valid = (flushed_q != '0);
+
+  // a page under a snoop-started flip keeps its misses waiting while any of its snoops is open
+  always_comb begin
+    host_bias_walk_busy = (bias_state_q == BIAS_FLIP)
+        && (bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits] == bias_host_walk_page);
+    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+      if (flush_open_q[slot]
+          && (open_line_q[slot][LineAddrWidth-1:PageLineBits] == bias_host_walk_page)) begin
+        host_bias_walk_busy = 1'b1;
+      end
+    end
+  end
 
   // snoops of the page that a host-to-device flip is about to complete
   always_comb begin
@@ -478,7 +527,14 @@ module ntw_host_agent
   logic snp_rsp_load;
   logic [Banks-1:0] snp_rsp_grant;
 
-  assign snp_rsp_load = (!snp_rsp_valid_q || host_snp_rsp_ready) && (bank_host_snp_rsp_valid != '0);
+  // bank answers go first, and the agent answers a flushed device-bias snoop itself
+  logic snp_rsp_room;
+  logic bank_rsp_load;
+
+  assign snp_rsp_room  = !snp_rsp_valid_q || host_snp_rsp_ready;
+  assign bank_rsp_load = snp_rsp_room && (bank_host_snp_rsp_valid != '0);
+  assign flushed_load  = snp_rsp_room && (bank_host_snp_rsp_valid == '0) && flushed_valid;
+  assign snp_rsp_load  = bank_rsp_load || flushed_load;
 
   ntw_rr_arb #(
       .Width(Banks)
@@ -486,13 +542,13 @@ module ntw_host_agent
       .clk(clk),
       .rst_n(rst_n),
       .request(bank_host_snp_rsp_valid),
-      .advance(snp_rsp_load),
+      .advance(bank_rsp_load),
       .grant(snp_rsp_grant)
   );
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      host_bank_snp_rsp_ready[bank] = snp_rsp_load && snp_rsp_grant[bank];
+      host_bank_snp_rsp_ready[bank] = bank_rsp_load && snp_rsp_grant[bank];
     end
   end
 
@@ -507,8 +563,12 @@ module ntw_host_agent
   end
 
   always_ff @(posedge clk) begin
-    if (snp_rsp_load) begin
+    if (bank_rsp_load) begin
       snp_rsp_q <= bank_host_snp_rsp[bank_index(snp_rsp_grant)];
+    end else if (flushed_load) begin
+      snp_rsp_q <= '0;
+      snp_rsp_q.op <= SRSP_I;
+      snp_rsp_q.id <= flushed_id;
     end
   end
 

@@ -23,6 +23,11 @@ module tb_bias_tracker;
   line_op_t [Banks-1:0] bias_bank_op;
   logic [Banks-1:0] bank_bias_op_done_valid;
   logic [Banks-1:0] bank_bias_op_done_owned;
+  logic [Banks-1:0] bias_bank_snoop_valid;
+  logic [Banks-1:0] bank_bias_snoop_ready;
+  snoop_flush_t [Banks-1:0] bias_bank_snoop;
+  logic [Banks-1:0] bank_bias_snoop_done_valid;
+  logic [Banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id;
   logic host_bias_req_valid;
   logic bias_host_req_ready;
   logic [PageAddrWidth-1:0] host_bias_req_page;
@@ -32,7 +37,12 @@ module tb_bias_tracker;
   logic bias_host_flip_ready;
   logic [PageAddrWidth-1:0] host_bias_flip_page;
   logic [LineAddrWidth-1:0] host_bias_flip_line;
-  logic bias_host_flip_done;
+  logic [SnoopIdWidth-1:0] host_bias_flip_id;
+  logic [63:0] bias_host_flush_done;
+  // the walk waits only for the snoops of its page that the host agent reports open
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PageAddrWidth-1:0] bias_host_walk_page;
+  /* verilator lint_on UNUSEDSIGNAL */
   // snoops answered during a flip are modelled as lost lines, reported by the flip's own checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PageAddrWidth-1:0] bias_host_hold_page;
@@ -72,6 +82,13 @@ module tb_bias_tracker;
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bias_bank_snoop_valid(bias_bank_snoop_valid),
+      .bank_bias_snoop_ready(bank_bias_snoop_ready),
+      .bias_bank_snoop(bias_bank_snoop),
+      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
+      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
+      .bank_bias_snoop_written_valid('0),
+      .bank_bias_snoop_written_id('0),
       .host_bias_req_valid(host_bias_req_valid),
       .bias_host_req_ready(bias_host_req_ready),
       .host_bias_req_page(host_bias_req_page),
@@ -81,7 +98,10 @@ module tb_bias_tracker;
       .bias_host_flip_ready(bias_host_flip_ready),
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
-      .bias_host_flip_done(bias_host_flip_done),
+      .host_bias_flip_id(host_bias_flip_id),
+      .bias_host_flush_done(bias_host_flush_done),
+      .bias_host_walk_page(bias_host_walk_page),
+      .host_bias_walk_busy(1'b0),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(1'b0),
       .host_bias_snoop_done_valid(1'b0),
@@ -165,7 +185,6 @@ module tb_bias_tracker;
     longint start;
     longint snoop_line;
     bit snoop_line_done;
-    bit first_op_seen;
     bit table_written;
     bit [63:0] invalidated;
     bit [63:0] acquired;
@@ -195,6 +214,13 @@ module tb_bias_tracker;
   } bank_op_t;
 
   bank_op_t bank_queue[Banks][$];
+
+  typedef struct {
+    snoop_flush_t line;
+    longint due;
+  } bank_snoop_t;
+
+  bank_snoop_t snoop_queue[Banks][$];
   bit line_owned[logic [LineAddrWidth-1:0]];
   bit line_device[logic [LineAddrWidth-1:0]];
   longint grant_due[logic [LineAddrWidth-1:0]];
@@ -236,9 +262,11 @@ module tb_bias_tracker;
   int unsigned table_updates;
   bit clear_command;
   bit clear_snoop_flip;
+  logic [SnoopIdWidth-1:0] snoop_flip_id;
 
   task automatic reset_models();
     foreach (bank_queue[bank]) bank_queue[bank].delete();
+    foreach (snoop_queue[bank]) snoop_queue[bank].delete();
     line_owned.delete();
     line_device.delete();
     grant_due.delete();
@@ -315,6 +343,28 @@ module tb_bias_tracker;
       end
     end
 
+    // snooped-line slots of the banks, each reported by snoop id
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_bias_snoop_ready[bank] = ($urandom_range(99) < op_ready_pct);
+      bank_bias_snoop_done_valid[bank] = 0;
+      bank_bias_snoop_done_id[bank] = '0;
+      if (snoop_queue[bank].size() > 0 && snoop_queue[bank][0].due <= cycle_count) begin
+        snoop_flush_t line;
+        line = snoop_queue[bank][0].line;
+        snoop_queue[bank].pop_front();
+        bank_bias_snoop_done_valid[bank] = 1;
+        bank_bias_snoop_done_id[bank] = line.id;
+        line_owned[line.line_addr] = 0;
+        line_device[line.line_addr] = 0;
+        if (in_flip(snoop_flip, line.line_addr[LineAddrWidth-1:6])) begin
+          snoop_flip.invalidated[line.line_addr[5:0]] = 1;
+          if (int'(line.line_addr[5:0]) == snoop_flip.snoop_line) begin
+            snoop_flip.snoop_line_done = 1;
+          end
+        end
+      end
+    end
+
     // bank op responders
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bank_bias_op_ready[bank] = ($urandom_range(99) < op_ready_pct);
@@ -355,9 +405,6 @@ module tb_bias_tracker;
           line = int'(op.line_addr[5:0]);
           if (in_flip(snoop_flip, page) && op.op == LOP_INVALIDATE) begin
             snoop_flip.invalidated[line] = 1;
-            if (line == snoop_flip.snoop_line) begin
-              snoop_flip.snoop_line_done = 1;
-            end
           end
           if (in_flip(command_flip, page)) begin
             if (op.op == LOP_INVALIDATE) command_flip.invalidated[line] = 1;
@@ -425,9 +472,10 @@ module tb_bias_tracker;
         check(presented[requester].presented, "lookup taken while none presented");
         // lookups of a page flipping to device bias go on as host bias, except while the
         // completion step moves its lines to device states, which this bench does not time
+        // a bank lookup is compared with the pages under snoop-started flips one cycle ahead
         check(!(in_flip(command_flip, page) && command_flip.start < cycle_count
                 && !command_flip.to_device)
-              && !(in_flip(snoop_flip, page) && snoop_flip.start < cycle_count), $sformatf(
+              && !(in_flip(snoop_flip, page) && snoop_flip.start + 1 < cycle_count), $sformatf(
               "lookup of page %h taken while it flips", page));
         slots[requester][presented[requester].index] = '{
             busy: 1'b1,
@@ -462,7 +510,7 @@ module tb_bias_tracker;
           page = slots[requester][slot].page;
           check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1
                   && !command_flip.to_device)
-                && !(in_flip(snoop_flip, page) && cycle_count > snoop_flip.start + 1), $sformatf(
+                && !(in_flip(snoop_flip, page) && cycle_count > snoop_flip.start + 2), $sformatf(
                 "lookup of page %h answered while the page flips (taken %0d, flips from %0d and %0d, requester %0d)",
                 page,
                 slots[requester][slot].accepted,
@@ -508,11 +556,6 @@ module tb_bias_tracker;
               ));
         if (in_flip(snoop_flip, page)) begin
           check(bias_bank_op[bank].op == LOP_INVALIDATE, "snoop flip sends other than invalidate");
-          if (!snoop_flip.first_op_seen) begin
-            check(int'(bias_bank_op[bank].line_addr[5:0]) == snoop_flip.snoop_line,
-                  "snoop flip does not flush the snooped line first");
-            snoop_flip.first_op_seen = 1;
-          end
         end
         if (in_flip(command_flip, page)) begin
           command_flip.ops++;
@@ -527,6 +570,20 @@ module tb_bias_tracker;
         end
         bank_queue[bank].push_back('{op: bias_bank_op[bank],
                                    due: cycle_count + longint'($urandom_range(20, 2))});
+      end
+    end
+
+    // snooped lines go to their banks ahead of the page walk
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (bias_bank_snoop_valid[bank] && bank_bias_snoop_ready[bank]) begin
+        snoop_flush_t line;
+        line = bias_bank_snoop[bank];
+        check(int'(bank_of(line.line_addr, BankBits)) == int'(bank), "snooped line sent to the wrong bank");
+        check(in_flip(snoop_flip, line.line_addr[LineAddrWidth-1:6])
+              && int'(line.line_addr[5:0]) == snoop_flip.snoop_line && line.id == snoop_flip_id,
+              "snooped line other than the snoop's own");
+        check(snoop_flip.invalidated == '0, "page walk ahead of the snooped line");
+        snoop_queue[bank].push_back('{line: line, due: cycle_count + longint'($urandom_range(20, 2))});
       end
     end
 
@@ -566,7 +623,8 @@ module tb_bias_tracker;
 
     // completions
     flip_done_seen = 0;
-    if (bias_host_flip_done) begin
+    if (bias_host_flush_done != '0) begin
+      check(bias_host_flush_done == (64'(1) << snoop_flip_id), "flush reported for another snoop");
       check(snoop_flip.active && snoop_flip.snoop_line_done,
             "snoop flip reported before its line was flushed");
       check(cycle_count - snoop_flip.start <= SnoopBound, $sformatf(
@@ -714,6 +772,8 @@ module tb_bias_tracker;
     lookup_pct = 30;
     host_bias_flip_line = '0;
     host_bias_flip_page = '0;
+    host_bias_flip_id = '0;
+    snoop_flip_id = '0;
     ctrl_bias_cmd_page = '0;
     ctrl_bias_cmd_to_device = 0;
     for (int unsigned offset = 0; offset < 256; offset++) begin
@@ -793,6 +853,8 @@ module tb_bias_tracker;
     host_bias_flip_valid = 1;
     host_bias_flip_page = snoop_page;
     host_bias_flip_line = {snoop_page, 6'd37};
+    host_bias_flip_id = SnoopIdWidth'(21);
+    snoop_flip_id = SnoopIdWidth'(21);
     snoop_done_cycle = -1;
     waited = 0;
     while ((snoop_flip.active || host_bias_flip_valid) && waited < 3000) begin

@@ -45,7 +45,9 @@ module tb_host_agent;
   logic bias_host_flip_ready;
   logic [PageAddrWidth-1:0] host_bias_flip_page;
   logic [LineAddrWidth-1:0] host_bias_flip_line;
-  logic bias_host_flip_done;
+  logic [SnoopIdWidth-1:0] host_bias_flip_id;
+  logic [63:0] bias_host_flush_done;
+  logic host_bias_walk_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   logic host_bias_page_busy;
   logic host_bias_snoop_done_valid;
@@ -96,7 +98,10 @@ module tb_host_agent;
       .bias_host_flip_ready(bias_host_flip_ready),
       .host_bias_flip_page(host_bias_flip_page),
       .host_bias_flip_line(host_bias_flip_line),
-      .bias_host_flip_done(bias_host_flip_done),
+      .host_bias_flip_id(host_bias_flip_id),
+      .bias_host_flush_done(bias_host_flush_done),
+      .bias_host_walk_page('0),
+      .host_bias_walk_busy(host_bias_walk_busy),
       .bias_host_hold_page('0),
       .host_bias_page_busy(host_bias_page_busy),
       .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
@@ -196,8 +201,8 @@ module tb_host_agent;
   // ----- bias tracker model -----
   int bias_answer_due;
   bit bias_answer_device;
-  int flip_done_due;
-  logic [PageAddrWidth-1:0] flip_page;
+  // flush of each snooped device-bias line, by snoop id
+  longint flush_due[64];
 
   function automatic int page_index(input logic [LineAddrWidth-1:0] line_addr);
     return int'((line_addr - DevBase) >> 6);
@@ -290,7 +295,7 @@ module tb_host_agent;
     host_answer_expect.delete();
     snp_presented   = 0;
     bias_answer_due = -1;
-    flip_done_due   = -1;
+    foreach (flush_due[slot]) flush_due[slot] = -1;
   endtask
 
   task automatic cycle();
@@ -415,7 +420,9 @@ module tb_host_agent;
     bias_host_rsp_valid  = (bias_answer_due >= 0 && bias_answer_due <= cycle_count);
     bias_host_rsp_device = bias_answer_device;
     bias_host_flip_ready = ($urandom_range(99) < 70);
-    bias_host_flip_done  = (flip_done_due >= 0 && flip_done_due <= cycle_count);
+    for (int unsigned slot = 0; slot < 64; slot++) begin
+      bias_host_flush_done[slot] = (flush_due[slot] >= 0 && flush_due[slot] <= cycle_count);
+    end
     #1;
 
     // events
@@ -507,28 +514,22 @@ module tb_host_agent;
       bias_answer_due = -1;
     end
     if (host_bias_flip_valid && bias_host_flip_ready) begin
-      bit known;
-      known = 0;
-      foreach (snoops[slot]) begin
-        if (snoops[slot].open && snoops[slot].needs_flip
-            && snoops[slot].snp.line_addr == host_bias_flip_line
-            && host_bias_flip_page == host_bias_flip_line[LineAddrWidth-1:6]) begin
-          known = 1;
-        end
-      end
-      check(known, "flip for a line without a snoop to a device-bias page");
-      check(flip_done_due < 0, "second flip while one is open");
-      flip_done_due = int'(cycle_count) + $urandom_range(40, 5);
-      flip_page = host_bias_flip_page;
+      check(snoops[host_bias_flip_id].open && snoops[host_bias_flip_id].needs_flip
+            && snoops[host_bias_flip_id].snp.line_addr == host_bias_flip_line
+            && host_bias_flip_page == host_bias_flip_line[LineAddrWidth-1:6],
+            "flush for a line without a snoop to a device-bias page");
+      check(flush_due[host_bias_flip_id] < 0, "second flush for one snoop");
+      flush_due[host_bias_flip_id] = longint'(cycle_count) + longint'($urandom_range(40, 5));
       flips++;
     end
-    if (bias_host_flip_done) begin
-      flip_done_due = -1;
-      page_device[page_index({flip_page, 6'd0})] = 0;
-      foreach (snoops[slot]) begin
-        if (snoops[slot].open && snoops[slot].snp.line_addr[LineAddrWidth-1:6] == flip_page) begin
-          snoops[slot].flip_done = 1;
-        end
+    // a flushed device-bias snoop is answered by the agent itself, without data
+    for (int unsigned slot = 0; slot < 64; slot++) begin
+      if (bias_host_flush_done[slot]) begin
+        flush_due[slot] = -1;
+        snoops[slot].flip_done = 1;
+        snoops[slot].delivered = 1;
+        host_answer_expect.push_back('{op: SRSP_I, id: SnoopIdWidth'(slot), has_data: 1'b0,
+                                       poison: 1'b0, data: '0});
       end
     end
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -538,8 +539,7 @@ module tb_host_agent;
         check(snoops[snp.id].open && !snoops[snp.id].delivered && snoops[snp.id].snp == snp,
               "snoop delivered that the host did not send, or twice");
         check(int'(bank_of(snp.line_addr, BankBits)) == int'(bank), "snoop sent to the wrong bank");
-        check(!snoops[snp.id].needs_flip || snoops[snp.id].flip_done,
-              "snoop to a device-bias page delivered before its flip");
+        check(!snoops[snp.id].needs_flip, "snoop to a device-bias page delivered to its bank");
         snoops[snp.id].delivered = 1;
         bank_answers[bank].push_back('{
                                      rsp: '{
@@ -623,7 +623,7 @@ module tb_host_agent;
     host_snp_valid = 0;
     bank_host_snp_rsp_valid = '0;
     bias_host_rsp_valid = 0;
-    bias_host_flip_done = 0;
+    bias_host_flush_done = '0;
     reset_models();
     repeat (3) begin
       @(negedge clk);
