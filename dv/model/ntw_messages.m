@@ -79,6 +79,7 @@ var
   bias : bias_t;
   flip : flip_t;
   flushed : array [line_t] of boolean;
+  snoop_flush : array [line_t] of boolean;
   owned : array [line_t] of boolean;
   completing : boolean;
   checked : array [line_t] of boolean;
@@ -275,6 +276,7 @@ begin
     mem[l] := 0;
     undefine owned[l];
     undefine flushed[l];
+    snoop_flush[l] := false;
     undefine checked[l];
   endfor;
   bias := BIAS_HOST;
@@ -471,19 +473,25 @@ ruleset l : line_t do
     mshr_issue(l);
   end;
 
-  -- snoops at the device
-  rule "snoop starts flip to host"
+  -- snoops at the device; a snoop to a device-bias page, or to a page already flipping to
+  -- host bias, has its own line flushed ahead of the rest of the page, and the page stays
+  -- flipping until that snoop is answered
+  rule "snoop takes the device-bias way"
     is_used(l) & host_dev_snp[l].valid & !host_dev_snp[l].after_grant
-    & device_bias(l) & flip = FLIP_NONE
+    & device_bias(l) & !snoop_flush[l]
   ==>
   begin
-    start_flip_to_host();
+    if flip = FLIP_NONE then
+      start_flip_to_host();
+    endif;
+    snoop_flush[l] := true;
   end;
 
   rule "device answers snoop"
     is_used(l) & host_dev_snp[l].valid & !host_dev_snp[l].after_grant & !page_held(l)
-    & (device_bias(l) -> line_flushed(l))
-    & (!device_bias(l) & !evict[l].valid -> mshr[l].phase != MSHR_FILL)
+    & (device_bias(l) -> snoop_flush[l])
+    & (snoop_flush[l] -> line_flushed(l))
+    & (!snoop_flush[l] & !evict[l].valid -> mshr[l].phase != MSHR_FILL)
   ==>
   var
     op : snp_op_t;
@@ -493,9 +501,10 @@ ruleset l : line_t do
     undefine host_dev_snp[l];
     host_dev_snp[l].valid := false;
 
-    if device_bias(l) then
+    if snoop_flush[l] then
       assert dev_state[l] = DEV_I "device-bias line kept after its flush";
       send_snp_rsp(l, RSP_I, false, 0);
+      snoop_flush[l] := false;
     elsif evict[l].valid then
       -- the cached copy is newer than the buffer after a write to a kept line
       if dev_valid(dev_state[l]) then
@@ -749,7 +758,7 @@ begin
   start_flip_to_host();
 end;
 
--- the snooped line goes first, so the walker order is left free
+-- snooped lines are flushed ahead of the walk, so the walker order is left free
 -- an mshr waiting on this flip's lookup has sent nothing, so the walker passes it
 ruleset l : line_t do
   rule "walker flushes line"
@@ -767,7 +776,8 @@ ruleset l : line_t do
 endruleset;
 
 rule "flip to host completes"
-  flip = FLIP_TO_HOST & forall l : line_t do is_devmem(l) -> flushed[l] endforall
+  flip = FLIP_TO_HOST
+  & forall l : line_t do (is_devmem(l) -> flushed[l]) & !snoop_flush[l] endforall
 ==>
 begin
   for l : line_t do
@@ -840,6 +850,18 @@ cover "writeback reaches the host after a snoop took the line"
 cover "snoop to a device-bias page flips it"
   exists l : line_t do
     flip = FLIP_TO_HOST & host_dev_snp[l].valid & device_bias(l)
+  endexists;
+
+cover "snoop answered before the rest of its page is flushed"
+  exists l : line_t do
+    flip = FLIP_TO_HOST & dev_host_snp_rsp[l].valid
+    & exists m : line_t do is_devmem(m) & !flushed[m] endexists
+  endexists;
+
+cover "miss waits between a device-bias snoop answer and the table write"
+  exists l : line_t do
+    flip = FLIP_TO_HOST & line_flushed(l) & mshr[l].phase = MSHR_LOOKUP
+    & !host_snoop[l].active
   endexists;
 
 cover "walker passes an MSHR waiting on the lookup"
