@@ -181,6 +181,35 @@ commands and one for flips started by snoops to device-bias pages. Each sends
 one line operation at a time to a line's bank, and every bank answers its line
 operations in order.
 
+Snooped lines take a separate path. The host agent hands each snoop whose
+bias check finds device bias to the walker with its snoop ID and goes on to
+the next check. The walker queues the line (64 entries, one per snoop ID) and
+moves the queue head into a per-bank register, from which the bank walker
+takes it into a snooped-line slot beside its line-operation slot. The two
+slots share one pass in the pipeline, and the snooped line goes first. The
+pass invalidates the line like ``LOP_INVALIDATE``. A clean or absent line is
+reported at S2, and a dirty one frees the slot at S2 and is reported when its
+eviction entry is released after the write response, so the slot never waits
+for device memory. The walker turns these reports into a vector of finished
+snoop IDs, and the host agent answers each such snoop RSP_I itself, after any
+bank answer in the same cycle, without sending it to the bank.
+
+The snoop context keeps the pages of these snoops in a 64-entry circular
+buffer, in the order of their first snoops. Every entry is compared with the
+page of each snoop handed over, with the command's page before its table
+probe, and with bank lookups, table fills and the host's lookup in the
+tracker. The tracker registers the compare for bank lookups and fills, so a
+bank lookup enters one cycle after its page was compared. A lookup taken in
+the cycle the page enters the buffer is answered before the snooped line's
+pass reaches S2, at least five cycles later, and the pass then waits for the
+miss's MSHR. The context walks the oldest page with ``LOP_INVALIDATE`` through
+the line-operation slots, writes its table word and frees the entry once the
+host agent reports no snoop to the page open (``host_bias_walk_busy``). An
+entry made for a page that a command is already flipping to host bias only
+waits for that command (``SNP_FOLLOW``). The walk pauses while a completion
+step runs, and the command walk is no longer suspended by snoop-started
+flips.
+
 A host-to-device command flip acquires the page's lines, then completes in one
 step. The walker keeps a bitmap of owned lines, set by acquire operations that
 find a line in E or M and cleared by the host agent whenever it answers a
@@ -190,10 +219,8 @@ the bitmap full and no snoop to the page between its bias check and its answer
 checks of the page, the walker moves every line to DC or DD, and then writes
 the table word. Snoop bias checks of the page made during that write are
 answered device bias without a table read, so the snoop starts a
-device-to-host flip in the snoop context. Either order of the two table writes
-leaves the page consistent, because the snoop context has flushed and dropped
-every line first. The snoop context shares the banks with the completion step
-instead of suspending it, so the held snoops never wait for a page flush.
+device-to-host flip in the snoop context. That flip's table write waits until
+the command has written the table word, so the page ends in host bias.
 
 The completion step holds snoops, so its line operation (``LOP_TO_DEVICE``)
 never retries. A line that is not in E or M, or that has an MSHR or an
@@ -201,8 +228,8 @@ eviction entry, is reported lost, and the walker gives the step up after its
 drain. It clears ``command_completing_q``, which releases the snoop and lookup
 holds, and goes back to acquisition through ``CMD_BACKOFF``. Lines already
 moved stay in DC or DD, and the bank answers a snoop to such a line as for E or
-M (S2 in ``ntw_bank_lookup``). A snoop to a device-bias page reaches its bank
-only after its line has been flushed, so the rule never applies there.
+M (S2 in ``ntw_bank_lookup``). A snoop to a device-bias page never reaches its
+bank, so the rule never applies there.
 
 Bank lookups of a page flipping to host bias wait for the end of the flip. A
 page flipping to device bias keeps its host bias for bank lookups until the

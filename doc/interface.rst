@@ -1200,9 +1200,10 @@ after it.
 
 A snoop to a device memory line in a device-bias page starts a device-to-host
 flip of the page (see `Bias flips and the host`_). The snooped line is written
-back to device memory and dropped first, and the snoop is answered RSP_I
-without data once that write has completed. Every snoop is answered within the
-bound given in `Snoop bound`_.
+back to device memory and dropped ahead of the line operations of every flip,
+and the snoop is answered RSP_I without data once that write has completed,
+while the rest of the page is flushed later. Every snoop is answered within
+the bound given in `Snoop bound`_.
 
 Rules for the host
 ------------------
@@ -1433,13 +1434,42 @@ has to start over its waiting miss is sent to the host as before. Requests
 that hit lines of the page before the flip reaches them complete normally.
 Flips of one page take place in the order they start.
 
-A snoop to a device-bias page starts a device-to-host flip of that page in a
-context kept for snoops. This flip never waits for host grants or for a
-host-to-device flip in progress. It suspends that flip's walk until it is done,
-except in the completion step, whose line operations it shares. The
-snooped line is flushed ahead of every other line of the flip, so the snoop is
-answered within its bound while the rest of the page completes later. Flips
-started by snoops count in ``CNT_FLIP`` but do not change ``FLIP_STATUS``.
+A snoop whose bias check finds a device-bias page starts a device-to-host flip
+of that page. The snooped line is queued for a flush, and the snooped lines of
+all pages are flushed in the order of their bias checks, ahead of every other
+line operation and each in a slot of its own bank. A dirty line is written to
+device memory, and the snoop is answered RSP_I without data as soon as its own
+line is written back, or at once when the line is clean or not held. The rest
+of each page is flushed afterwards, one page at a time in the order of their
+first snoops, and each page then gets one table update. Up to 64 pages can
+wait in this way, one for each snoop the host may have outstanding. A further
+snoop to a page that is already waiting flushes its own line in the same way
+and starts nothing else.
+
+From its snoop's bias check until its table word says host bias and every
+snoop to it has been answered, such a page flips to host bias for misses. A
+miss to it waits and then uses host bias, so no line of the page is read from
+device memory in a device-bias state after its snooped line has been answered.
+A miss whose bias lookup was taken before the page started waiting has its
+answer before the snooped line's flush reaches the line, and the flush then
+waits for that miss to complete.
+
+The same holds for a snoop to a page that a command is flipping to host bias,
+once the command has read the page's table word. The snoop's line is flushed
+ahead of the command's walk and the snoop is answered, and the page stays
+flipping until the command has written the table word and every such snoop has
+been answered. The page is not walked twice and the command flip is counted
+once. A snoop checked while the command reads the table word waits for that
+read. A command flip of a page that is waiting for a snoop-started flip waits
+before reading the table word until that flip has ended, so flips of one page
+take place in the order they start.
+
+The walk of a snoop-started flip and a command flip's walk share the banks'
+line operations. The walk of a snoop-started flip waits while a completion step
+runs, so a completion step shares the banks only with snooped lines. Its table
+update waits for a completion step of the same page that has reached its table
+write. These flips never wait for host grants. Flips started by snoops count
+in ``CNT_FLIP`` but do not change ``FLIP_STATUS``.
 
 Flow control
 ============
@@ -1495,11 +1525,19 @@ on the snoop channel. The bound assumes that the host keeps the rules above,
 that ``host_snp_rsp_ready`` is high, and that device memory returns every
 response within 64 cycles of the cycle the block presents the request. It
 holds whatever the request ports, ``host_req_ready`` and the host's grant
-latency do. The worst case is a snoop to a device-bias line whose bias entry
-misses, whose MSHR holds a fill waiting for device memory with a full replay
-buffer, and whose line is dirty with an earlier write to it still outstanding.
-The small build differs only in its four ports, which take twice as long to
-return the 32 replies of a combining buffer.
+latency do. The worst case is a snoop to a device-bias line that finds 63
+other snoops to device memory ahead of its bias check, whose own bias entry
+misses, and whose line is dirty with an earlier write to it still outstanding.
+
+The host agent checks the bias of snoops to device memory one at a time. A
+snoop whose check finds device bias leaves the check as soon as its line is
+queued for the flush, so the next check does not wait for the flush. The
+snooped line's MSHR, if it has one, was allocated before the snoop's page
+started to wait, and its fill, chain and parked requests take at most 540
+cycles (544 on the small build) from the MSHR's device memory read. That time
+runs while the checks are made and is covered by the first three rows below.
+The flush pass goes through the bank's S0 behind snoops and fills, which the
+row for other work at S0 counts.
 
 .. list-table:: Snoop to a device-bias line
    :header-rows: 1
@@ -1513,38 +1551,32 @@ return the 32 replies of a combining buffer.
      - 2
      - 2
      -
-   * - Bias lookup of a device memory line
+   * - Bias checks of other snoops ahead
+     - 504
+     - 504
+     - 63 snoops to device memory lines, 8 cycles each with a cached table
+       word (the host's turn among the four banks of its bias cache copy, the
+       answer and the hand-over to the flush queue or to the bank)
+   * - Bias check of its own line
      - 276
      - 276
      - 4 for the lookup and 272 for a table read on a bias cache miss
-   * - Device memory read of the MSHR's fill
-     - 272
-     - 272
-     - At most 119 reads of the manager group are ahead of it (23 of its own
-       bank and, in round robin, 24 of each other source). With 48 in flight it
-       issues in the fourth round at worst, and a round takes 68 cycles (64 in
-       memory and the 4-cycle loop).
-   * - Other fills of the bank at S0
-     - 27
-     - 31
-     - 23 other MSHRs and the combining-buffer replies (32 replies at one per
-       port per cycle)
-   * - Fill pass and chain replies
-     - 12
-     - 16
-     - S0 to S7, then 32 replies at one per port per cycle
-   * - Requests parked before the snoop
-     - 256
-     - 256
-     - 32 replay entries, each issued within 8 cycles of the one before
-   * - Other snoops at S0
-     - 126
-     - 126
-     - 63 other outstanding snoops, each issued at most twice
-   * - Snoop pass
-     - 8
-     - 8
-     - S0 to S7
+   * - Snooped line ahead in its bank
+     - 5
+     - 5
+     - Lines enter the flush queue at most once every 8 cycles and each bank
+       takes one every 5 cycles, so at most one is ahead in the bank's slot
+   * - Flush dispatch and pass
+     - 5
+     - 5
+     - Flush queue, the walker's register for the bank, the bank's snooped-line
+       slot, then S0 to S2
+   * - Other work of the bank at S0
+     - 153
+     - 157
+     - 63 other snoops issued at most twice each (126), and the other fills
+       of the bank (27, or 31 on the small build, whose four ports take twice
+       as long to return the 32 replies of a combining buffer)
    * - Writeback of the dirty device-bias line
      - 256
      - 256
@@ -1560,15 +1592,33 @@ return the 32 replies of a combining buffer.
      - 1
      -
    * - Total
-     - 1,299
-     - 1,307
+     - 1,265
+     - 1,269
      -
 
-A snoop to a host-bias line takes the same steps without the writeback of a
-device-bias line, so it is answered at least 256 cycles inside the bound. This
-includes a snoop to a page whose host-to-device flip is acquiring its lines,
-since a line with an MSHR still waiting for the flip's RD_OWN grant is answered
-at once from its state.
+The bank's snooped-line slot takes the next line at the S2 pass of a dirty line
+and reports the line when its write response arrives, so the eviction entries
+(12 per bank) bound the dirty snooped lines in flight in one bank. The figure
+above holds while no line ahead of the snoop in the flush queue waits in its
+slot for a free eviction entry or for an MSHR of its own. Two cases are not
+covered. More than 12 dirty snooped lines in one bank wait for eviction
+entries, 128 cycles for each further 12. A miss made to a line ahead in the
+queue, or to the snooped line itself, after the snoop's transfer and before
+the bias check of that line's snoop gets an MSHR whose fill the flush waits
+for.
+
+A snoop to a host-bias line takes the bias check rows and is then routed to
+its bank, where it waits as any snoop for the line's MSHR (the fill, the other
+fills, the fill pass and the parked requests, 567 cycles on the large build
+and 575 on the small) and for 63 other snoops at S0 (126), then takes the
+8-cycle snoop pass, the responses ahead and the output register. With no
+check ahead it is answered within 1,043 cycles on the large build and 1,051 on
+the small. With 63 checks ahead it can take 1,547 and 1,555 cycles, which the
+bound does not cover, because that MSHR may be allocated after the snoop's
+transfer. This includes a snoop
+to a page whose host-to-device flip is acquiring its lines, since a line with
+an MSHR still waiting for the flip's RD_OWN grant is answered at once from its
+state.
 
 A snoop whose bias check is held by the completion step of a host-to-device
 flip waits for that step, but then needs no table read, because the step leaves
@@ -1594,32 +1644,40 @@ case is counted below.
      - 240
      - One cycle to start, 5 cycles per line operation of the busiest bank (4
        on the large build, 16 on the small), 2 cycles of drain, and at most
-       153 cycles (157 on the small build) in which the bank's S0 goes to
-       fills and snoops (the two rows of those in the table above)
+       153 cycles (157 on the small build) of other work at S0 (the row of
+       the table above)
+   * - Snooped line ahead of the step in its bank
+     - 5
+     - 5
+     - The held check stops further checks, so only a line queued before it
+       can take the bank's line pass ahead of the step, and the walk of every
+       snoop-started flip waits for the step
    * - Bias lookup
      - 4
      - 4
      - The table word is cached, or the page is being written
-   * - Snoop-started flip and the line's own flush
-     - 831
-     - 839
-     - The fill, other fills, fill pass, parked requests and writeback rows
-       of the table above, and the 8-cycle pass of the flush
-   * - Other snoops, snoop pass, responses ahead and output register
-     - 198
-     - 198
-     - As in the table above
+   * - The line's MSHR and its own flush
+     - 833
+     - 841
+     - The fill (272), other fills (27, or 31), fill pass (12, or 16), parked
+       requests (256) and writeback (256) of the tables above, and the 10
+       cycles of the flush dispatch and pass
+   * - Other snoops at S0, responses ahead and output register
+     - 190
+     - 190
+     - 126, 63 and 1, as in the table above
    * - Total
-     - 1,211
-     - 1,283
+     - 1,210
+     - 1,282
      -
 
 A completion step that finds a line lost is given up after its drain and never
 waits for a grant, so the held snoops wait for no more than the row above. They
 then go on as host-bias snoops, which takes at most 1,219 cycles in all on the
-large build and 1,291 on the small. One
-case is not covered by the bound. The step shares the banks' walkers with a
-snoop-started flip of another page, whose line flushes can come first.
+large build and 1,291 on the small. A held check also holds the checks of the
+snoops behind it, so a snoop that finds a held check among the 63 ahead of it
+can wait up to 172 cycles (236 on the small build) beyond the first table,
+which the bound does not cover.
 
 Meeting points
 ==============
@@ -1663,8 +1721,16 @@ the line's serial order.
    * - Snoop against a range flush
      - A line with a flush WRITEBACK awaiting WB_ACK is answered with data
    * - Snoop against a device-bias page
-     - Starts a device-to-host flip. The snooped line is flushed first and the
-       snoop is answered RSP_I after its write completes.
+     - Starts a device-to-host flip, unless the page already waits for one.
+       The snooped line is flushed ahead of the walk of every flip and the
+       snoop is answered RSP_I after its write completes. Misses to the page
+       wait until its table word says host bias and every snoop to it has been
+       answered.
+   * - Snoops to several device-bias pages
+     - Their lines are flushed in the order of their bias checks and each
+       snoop is answered after its own line's write. The rest of each page
+       and its table word follow, page by page in the order of their first
+       snoops.
    * - Eviction against a group in the ALU
      - The victim's written-back data includes every update that was answered
        before or is being applied in the same pass.
