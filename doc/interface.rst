@@ -1533,11 +1533,38 @@ The host agent checks the bias of snoops to device memory one at a time. A
 snoop whose check finds device bias leaves the check as soon as its line is
 queued for the flush, so the next check does not wait for the flush. The
 snooped line's MSHR, if it has one, was allocated before the snoop's page
-started to wait, and its fill, chain and parked requests take at most 540
-cycles (544 on the small build) from the MSHR's device memory read. That time
-runs while the checks are made and is covered by the first three rows below.
-The flush pass goes through the bank's S0 behind snoops and fills, which the
-row for other work at S0 counts.
+started to wait. Its fill, chain and parked requests take at most the time in
+the table below, which runs while the checks are made and is covered by the
+first three rows of the table after it. The flush pass goes through the
+bank's S0 behind snoops and fills, which the row for other work at S0 counts.
+
+.. list-table:: Wait for the snooped line's MSHR
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Step
+     - Large
+     - Small
+     - Basis
+   * - Device memory read of the MSHR's fill
+     - 272
+     - 272
+     - At most 119 reads of the manager group are ahead of it (23 of its own
+       bank and, in round robin, 24 of each other source). With 48 in flight it
+       issues in the fourth round at worst, and a round takes 68 cycles (64 in
+       memory and the 4-cycle loop).
+   * - Fill pass and chain replies
+     - 12
+     - 16
+     - S0 to S7, then 32 replies at one per port per cycle
+   * - Requests parked before the snoop
+     - 256
+     - 256
+     - 32 replay entries, each issued within 8 cycles of the one before
+   * - Total
+     - 540
+     - 544
+     -
 
 .. list-table:: Snoop to a device-bias line
    :header-rows: 1
@@ -1575,8 +1602,8 @@ row for other work at S0 counts.
      - 153
      - 157
      - 63 other snoops issued at most twice each (126), and the other fills
-       of the bank (27, or 31 on the small build, whose four ports take twice
-       as long to return the 32 replies of a combining buffer)
+       of the bank (27, or 31 on the small build): 23 other MSHRs and the
+       combining-buffer replies, 32 at one per port per cycle
    * - Writeback of the dirty device-bias line
      - 256
      - 256
