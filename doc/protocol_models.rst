@@ -32,9 +32,9 @@ verifier only, not the translation and the C compile.
      - Run time
      - Result
    * - ``ntw_messages``
-     - 341,993
-     - 2,095,852
-     - 21 s
+     - 372,823
+     - 2,269,880
+     - 73 s
      - Pass
    * - ``ntw_pipeline``
      - 2,241,276
@@ -77,7 +77,8 @@ Each line has the following state.
      - The line's data in host memory or device memory
    * - Page
      - Bias, the flip in progress, and per line the ownership bit of a flip to
-       device bias or the flushed bit of a flip to host bias
+       device bias or the flushed bit of a flip to host bias, and whether a
+       snoop to the line has taken the device-bias way and is not yet answered
 
 Every data value is held as its age, the number of writes it is behind the
 latest write, saturating at 2. A write by the device or the host CPU ages
@@ -140,9 +141,11 @@ Cover points make the run fail unless it reaches these cases: a snoop waiting
 for a GRANT_S fill, a snoop meeting an outstanding UPGRADE, an UPGRADE granted
 with data, a kept line written before its WB_ACK, a snoop answered from the
 eviction buffer, a WRITEBACK reaching the host after a snoop took the line, a
-snoop to a device-bias page starting a flip, the walker passing an MSHR that
-waits on the bias lookup, the host taking a line during a flip to device bias,
-and an owned line written during that flip.
+snoop to a device-bias page starting a flip, a snoop answered before the rest
+of its page is flushed, a miss waiting between a device-bias snoop's answer
+and the end of the flip, the walker passing an MSHR that waits on the bias
+lookup, the host taking a line during a flip to device bias, and an owned line
+written during that flip.
 
 Rules the model follows
 -----------------------
@@ -187,8 +190,10 @@ listed under Counterexamples.
 * A flip to host bias flushes the page's lines in any order, so the snooped
   line can go first. The walker waits for an MSHR reading device memory and
   passes over an MSHR waiting for the flip's lookup. A snoop to a device-bias
-  line is answered RSP_I without data once its line is flushed. No step of
-  this flip waits for the host.
+  line, including one that arrives while the page flips to host bias, is
+  answered RSP_I without data once its line is flushed, and the flip ends only
+  when every such snoop has been answered. No step of this flip waits for the
+  host.
 * A miss to a page in either flip waits for the flip to end and then uses the
   new bias.
 
@@ -202,7 +207,10 @@ What it leaves out
   fill.
 * A second page, other banks, more than one host agent and the host link's
   own flow control. Channels are per line, so messages of different lines are
-  never ordered against each other.
+  never ordered against each other. With one page, the queue of snooped lines
+  across pages and the order of page walks are not modelled, and the model
+  checks only that each snooped line is answered after its own flush while the
+  page keeps its misses waiting.
 * Poison, ECC, errors and reset.
 * The bias cache. A bias lookup is either immediate or waits for the page's
   flip.
