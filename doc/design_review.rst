@@ -11,9 +11,10 @@ interface specification already contain. Cases found after that review were
 fixed in the same way and are listed after the first fourteen. The change to
 page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
 given only the requirements and the changed specification. Its findings are
-rows D1 to D7. D1 is fixed (row C9) and the others are open. The fix of row
-C9 was reviewed the same way, and its findings are rows E1 to E11. E5, E9 and
-E10 are fixed in the text, E8 in part, and the others are open.
+rows D1 to D7. D1 is fixed (row C9), D2 is fixed, and the others are open. The
+fix of row C9 was reviewed the same way, and its findings are rows E1 to E11.
+E3 and E7 are fixed with D2, E5, E9 and E10 are fixed in the text, E8 in part,
+and the others are open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -288,12 +289,24 @@ or fail only in a narrower case.
        at least 32,256 cycles against the bound. A snoop to a page under an
        APB device-to-host flip waits for that whole flip the same way.
      - Medium
-     - Open. Proposed: a queue of snooped lines served across pages ahead of
-       other line operations, one table update per page afterwards, and a
-       term for it in the bound.
-     - ``top_*_flip_snoop_pages`` fails (slowest snoop 1,490 cycles large,
-       3,079 small), listed as a known issue. ``top_*_flip_snoop_walk``
-       passes.
+     - Fixed. Snooped lines of all pages wait in one queue, one entry per
+       snoop ID, and each is flushed in a slot of its bank beside the line
+       operations, ahead of them. The snoop is answered once its own line is
+       written back, and the host agent goes on to the next bias check
+       without waiting. Each page then gets the rest of its walk and one table
+       update, in the order of first snoops, and keeps its misses waiting
+       until then. A snoop to a page under a command flip to host bias is
+       served the same way. The bound's device-bias table counts the checks
+       ahead, the slot and the flush pass. Two cases it does not cover are
+       listed as known issues.
+     - ``top_small_flip_snoop_pages`` passes (slowest of the 16 snoops 72
+       cycles). ``top_small_flip_snoop_one_at_a_time``,
+       ``top_small_flip_snoop_during_to_host`` and
+       ``top_small_flip_snoop_behind_acquire`` pass, and so do the other
+       ``top_small_flip`` tests except the known issues of rows D3 and D4.
+       The message model ends a flip to host bias only after the page's
+       device-bias snoops are answered and passes (``make model``). The large
+       build was not run.
    * - D3
      - The bound's bias lookup term assumes 24 table reads ahead of a snoop's
        read, but the tracker's read queue has no stated limit. 63 snoops to
@@ -366,11 +379,11 @@ or fail only in a narrower case.
        started flip takes the walkers, and a chain of such pages makes the
        wait unbounded. The specification says this case is outside the bound.
      - High
-     - Open. Proposed: flush only the snooped line of the other page ahead of
-       the step, or give the step up when another snoop-started flip claims
-       the walkers.
-     - ``top_*_flip_completion_bound`` fails (4,588 cycles against 1,307 on
-       the small build).
+     - Fixed with row D2. Only the snooped line of the other page is flushed
+       ahead of the step, in the bank's snooped-line slot, and the walk of a
+       snoop-started flip waits while a completion step runs.
+     - ``top_small_flip_completion_bound`` passes (slowest snoop 78 cycles,
+       4,588 before). The large build was not run.
    * - E4
      - A DC or DD line left in a host-bias page after a give-up is evicted,
        refilled from the eviction buffer or met by a range operation, and the
@@ -403,8 +416,9 @@ or fail only in a narrower case.
        snoop to another device-bias page can wait for the first page's whole
        flush.
      - Medium
-     - Open. The same fault as row D2.
-     - ``top_*_flip_snoop_pages`` fails (row D2).
+     - Fixed with row D2. There is one queue of snooped lines for all pages
+       and one walk of snoop-started flips at a time.
+     - ``top_small_flip_snoop_pages`` passes (row D2).
    * - E8
      - DC and DD are not defined in the specification, nor which of E and M
        maps to which, nor where DD data goes on SNP_SHARED.
