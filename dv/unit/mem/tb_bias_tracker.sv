@@ -472,9 +472,10 @@ module tb_bias_tracker;
         check(presented[requester].presented, "lookup taken while none presented");
         // lookups of a page flipping to device bias go on as host bias, except while the
         // completion step moves its lines to device states, which this bench does not time
-        // a bank lookup is compared with the pages under snoop-started flips one cycle ahead
+        // a bank lookup is compared with the pages under snoop-started flips one cycle ahead, and
+        // the host's lookup of a page flipping to host bias is answered device bias after the probe
         check(!(in_flip(command_flip, page) && command_flip.start < cycle_count
-                && !command_flip.to_device)
+                && !command_flip.to_device && requester != Banks)
               && !(in_flip(snoop_flip, page) && snoop_flip.start + 1 < cycle_count), $sformatf(
               "lookup of page %h taken while it flips", page));
         slots[requester][presented[requester].index] = '{
@@ -509,7 +510,7 @@ module tb_bias_tracker;
           bit expected;
           page = slots[requester][slot].page;
           check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1
-                  && !command_flip.to_device)
+                  && !command_flip.to_device && requester != Banks)
                 && !(in_flip(snoop_flip, page) && cycle_count > snoop_flip.start + 2), $sformatf(
                 "lookup of page %h answered while the page flips (taken %0d, flips from %0d and %0d, requester %0d)",
                 page,
@@ -528,6 +529,10 @@ module tb_bias_tracker;
                   "lookup of page %h answered %0b, table holds %0b", page, device, expected));
           end
           // the snoop bound allows a snooped page's lookup 276 cycles, miss included
+          if (requester == Banks && in_flip(command_flip, page) && !command_flip.to_device) begin
+            check(device, $sformatf("host lookup of page %h flipping to host answered host bias",
+                                    page));
+          end
           if (requester == Banks) begin
             check(cycle_count - slots[requester][slot].accepted <= HostLookupBound, $sformatf(
                   "host lookup answered after %0d cycles",
