@@ -72,7 +72,8 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   check for device-memory lines.
 * Bias tracker (`ntw_bias_tracker`, `ntw_bias_walker`): one cache copy of the
   page bias table per manager group, flips in both directions, and
-  snoop-started flips in their own walker.
+  snoop-started flips whose snooped lines are flushed from one queue, in a
+  slot of their own in each bank, ahead of the page walks.
 * Device memory ports (`ntw_devmem_port`): four 512-bit AXI4 managers in the
   large build and one in the small build, 48 reads in flight each.
 * Control (`ntw_ctrl`, `ntw_ctrl_log`, `ntw_ctrl_counters`): APB4 registers for
