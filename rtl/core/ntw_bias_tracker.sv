@@ -264,6 +264,8 @@ module ntw_bias_tracker
     logic valid_b_q;
     logic forced_b_q;
     lookup_t lookup_b_q;
+    logic [EntryTagWidth-1:0] tag_b_q;
+    logic [PageBitWidth-1:0] bit_b_q;
     logic entry_valid_b_q;
     bias_entry_t entry_b;
     logic [EntryTagWidth-1:0] tag_b;
@@ -355,14 +357,17 @@ module ntw_bias_tracker
     always_ff @(posedge clk) begin
       if (accept_a) begin
         lookup_b_q <= lookup_a;
+        tag_b_q <= word_of(lookup_a.page) [TableWordWidth-1:EntryIdxWidth];
+        bit_b_q <= bit_of(lookup_a.page);
       end
     end
 
-    // tag compare and answer
-    assign tag_b = word_of(lookup_b_q.page) [TableWordWidth-1:EntryIdxWidth];
+    // tag compare and answer, from the table coordinates registered in stage
+    // a, so the window base does not reach the answer ports
+    assign tag_b = tag_b_q;
     assign hit_b = valid_b_q && (forced_b_q || (entry_valid_b_q && (entry_b.tag == tag_b)));
     assign miss_b = valid_b_q && !hit_b;
-    assign device_b = forced_b_q || entry_b.word[bit_of(lookup_b_q.page)];
+    assign device_b = forced_b_q || entry_b.word[bit_b_q];
 
     always_comb begin
       for (int unsigned member = 0; member < GroupBanks; member++) begin
@@ -548,8 +553,11 @@ module ntw_bias_tracker
   // a fetch that a flip of its page overtook is dropped and made again after
   // the flip, so a lookup passed over by the walker never gets the old bias
   assign fill_answer = (table_state_q == TU_ANSWER) && ((table_owner_q == TU_OWN_HOST) ?
-      !host_page_held(table_lookup_q.page) :
-      (!page_flipping(table_lookup_q.page) && !table_pending_q));
+      !host_page_held(
+      table_lookup_q.page
+  ) : (!page_flipping(
+      table_lookup_q.page
+  ) && !table_pending_q));
 
   // host lookup slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -705,9 +713,17 @@ module ntw_bias_tracker
   assign bias_mem_wr.poison = table_poison_q;
 
   // results; a bad table read answers host bias and is not cached
-  assign table_result_bit = !table_bad_q && table_word[bit_of(table_lookup_q.page)];
+  logic table_result_q;
+
+  always_ff @(posedge clk) begin
+    if (table_state_q == TU_FINISH) begin
+      table_result_q <= !table_bad_q && table_word[bit_of(table_lookup_q.page)];
+    end
+  end
+
+  assign table_result_bit   = table_result_q;
   assign table_done_command = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_COMMAND);
-  assign table_done_snoop = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
+  assign table_done_snoop   = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
 
   always_comb begin
     miss_pop = '0;
