@@ -487,6 +487,8 @@
   string link_events[line_addr_t][$];
   int unsigned link_surprises;
   int unsigned link_before_grant;
+  int unsigned link_taken;
+  int unsigned link_acquires;
 
   function automatic bit link_watched(line_addr_t line_addr);
     return link_watch_on && (line_addr >> 6) == (link_watch_page >> PageOffsetWidth);
@@ -501,6 +503,7 @@
     if (rst_n && link_watch_on) begin
       if (host_req_valid && host_req_ready && link_watched(host_req.line_addr)) begin
         link_note(host_req.line_addr, $sformatf("%s id %h", host_req.op.name(), host_req.id));
+        if (host_req.op inside {HREQ_RD_OWN, HREQ_UPGRADE}) link_acquires++;
       end
       if (host_rsp_valid && host_rsp_ready && u_host.send_line.size() != 0
           && link_watched(u_host.send_line[0])) begin
@@ -524,6 +527,7 @@
         busy = u_host.line_busy.exists(line_addr);
         if (link_watched(line_addr)) begin
           if (u_host.snoop_out[host_snp_rsp.id].modified_after && !host_snp_rsp.has_data) link_before_grant++;
+          if (state == 2) link_taken++;
           link_note(line_addr, $sformatf("%s id %0d data %0d, state at snoop %0d", host_snp_rsp.op.name(),
                                          host_snp_rsp.id, host_snp_rsp.has_data, state));
           if ((host_snp_rsp.has_data && state != 2) || (host_snp_rsp.op == SRSP_S && state == 0 && !busy)) begin
@@ -583,12 +587,16 @@
     snoop_busy_cycles = 0;
     snoop_idle_cycles = 0;
     snoop_gap_count = 1'b1;
+    link_taken = 0;
+    link_acquires = 0;
     flip_go(page, 1'b1);
     flip_poll(FlipLimit, status);
     snoop_gap_count = 1'b0;
     snoop_stream_on = 1'b0;
     $display("snoop to the page outstanding in %0d of %0d cycles of the flip", snoop_busy_cycles,
              snoop_busy_cycles + snoop_idle_cycles);
+    $display("snoops took %0d lines the host recorded as held by the device, and %0d RD_OWN or UPGRADE were sent for the page",
+             link_taken, link_acquires);
     check(snoop_idle_cycles * 50 < snoop_busy_cycles,
           "the host model left the page without a snoop in flight too often");
     check(!status[0] && status[1] && !status[2],
