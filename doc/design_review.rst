@@ -310,10 +310,20 @@ or fail only in a narrower case.
        always has one SNP_SHARED to the page between its bias check and its
        answer, so the completion step never starts and BUSY never falls.
      - Medium
-     - Open. Proposed: after a number of retries, hold new checks while the
-       snoops in flight drain, which needs nothing from the host.
-     - ``top_*_flip_snoop_starve`` fails (the flip stays BUSY while the
-       snoops go on), listed as a known issue.
+     - Open. The first proposal, a hold of new checks while the snoops past
+       their check are answered, does not help. When every line is owned, a
+       snoop past its check takes a line when it is answered, so a start that
+       waits for it finds that line lost and goes back to acquisition, as the
+       one-cycle start does. The case is the snoop half of row E1, and no
+       start rule fixes it while every snoop must be answered without
+       waiting for a grant. Proposed now: after a number of give-ups, hold
+       for a stated time only the checks of snoops to owned lines while the
+       lost lines are acquired, with the term added to the bound, or a rule
+       that the host keeps off the page during the flip.
+     - ``top_*_flip_snoop_starve`` fails. On the small build the host's
+       snoops took 1,283 lines held by the device, and the flip sent
+       1,255 RD_OWN or UPGRADE, in 60,000 cycles. A trial of the first
+       proposal on the small build left the outcome unchanged.
    * - D5
      - The main bound table counts only the snoop pass for a device-bias
        page, while the held-snoop table counts the flush pass and the
@@ -348,7 +358,8 @@ or fail only in a narrower case.
      - High
      - Open. Proposed: keep ownership per line in the flip context, cleared
        only by a snoop answer or a WRITEBACK, so a clean drop or a dirty
-       victim written to device memory does not lose the line.
+       victim written to device memory does not lose the line. This does not
+       cover the snooping host, which row D4 discusses.
      - ``top_*_flip_snoop_starve`` fails with the flip BUSY under constant
        snoops (row D4).
    * - E2
