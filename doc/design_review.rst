@@ -320,10 +320,11 @@ or fail only in a narrower case.
        for a stated time only the checks of snoops to owned lines while the
        lost lines are acquired, with the term added to the bound, or a rule
        that the host keeps off the page during the flip.
-     - ``top_*_flip_snoop_starve`` fails. On the small build the host's
-       snoops took 1,283 lines held by the device, and the flip sent
-       1,255 RD_OWN or UPGRADE, in 60,000 cycles. A trial of the first
-       proposal on the small build left the outcome unchanged.
+     - ``top_*_flip_snoop_starve`` fails. In 60,000 cycles the host's
+       snoops took 1,283 lines held by the device and the flip sent 1,255
+       RD_OWN or UPGRADE on the small build (4,242 and 4,183 on the large).
+       A trial of the first proposal on the small build left the outcome
+       unchanged.
    * - D5
      - The main bound table counts only the snoop pass for a device-bias
        page, while the held-snoop table counts the flush pass and the
