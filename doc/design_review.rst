@@ -14,7 +14,9 @@ given only the requirements and the changed specification. Its findings are
 rows D1 to D7. D1 is fixed (row C9), D2 is fixed, and the others are open. The
 fix of row C9 was reviewed the same way, and its findings are rows E1 to E11.
 E3 and E7 are fixed with D2, E5, E9 and E10 are fixed in the text, E8 in part,
-and the others are open.
+and the others are open. The fix of row D2 (snooped lines of every device-bias
+page flushed from one queue ahead of page walks) was reviewed the same way,
+and its findings are rows F1 to F12, all open.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -461,3 +463,118 @@ or fail only in a narrower case.
      - Low
      - Open. Proposed: a give-up counter and a bound on give-ups.
      - None.
+   * - F1
+     - The host agent checks the bias of device memory snoops one at a time,
+       and the bound counts 8 cycles for each check ahead. After a reset the
+       bias cache is empty, so 63 snoops to pages in different table lines
+       put 63 table reads of up to 276 cycles ahead of the 64th snoop's
+       check, about 18,149 cycles in all. A check waiting for a command
+       flip's table read stalls the checks behind it the same way.
+     - High
+     - Open. Proposed: park a check that misses or must wait, let later
+       checks go on, share one table read per table line, and keep order
+       only among checks of one page.
+     - None yet.
+   * - F2
+     - A snoop's line is open to new misses until its bias check ends, up to
+       782 cycles after its transfer. A miss to a host-bias line granted
+       just before the check completes makes the snoop wait for the fill,
+       the chain and the parked requests: 1,547 cycles (1,555 small), which
+       the specification lists as not covered. A device-bias line missed
+       the same way takes about 1,675 (1,683 small).
+     - High
+     - Open. Proposed: register each snoop's line (or set) in its bank at
+       the snoop's transfer so that a new miss to it parks until the snoop
+       is answered, or a host rule that no grant is sent for a line while a
+       snoop to it is outstanding.
+     - None yet.
+   * - F3
+     - A snoop to a device-bias line that a page walk dropped while its write
+       to device memory is outstanding is answered RSP_I at once because the
+       line is not held, so the host can read stale device memory. A DC
+       line refilled from the eviction buffer with its write outstanding has
+       the same hole.
+     - High
+     - Open. Proposed: a snoop to a device-bias line is answered only once
+       no write of that line to device memory is outstanding, with a
+       meeting-point row for a snoop against a flip or eviction write.
+     - None yet.
+   * - F4
+     - The flush of a dirty snooped line needs an eviction entry. A bank's
+       12 entries can all hold host memory victims that wait for WB_ACK, so
+       a host that holds ``host_req_ready`` low until its snoops are answered
+       deadlocks the block, and the bound depends on the host.
+     - High
+     - Open. Proposed: write buffers reserved for flush and flip writes,
+       released by device memory alone, and priority for the snooped-line
+       slot on a freed entry.
+     - None yet.
+   * - F5
+     - A page keeps waiting after its snoop is answered until its walk and
+       table update end, so a host that reuses its 64 snoop IDs can have
+       about 128 pages waiting against a stated capacity of 64. The 65th
+       page's outcome is undefined and misses to waiting pages have no
+       stated bound.
+     - High
+     - Open. Proposed: a waiting bit per page beside the bias cache, one
+       table update per table line for all its waiting pages, and stated
+       behaviour and bounds when the structure is full.
+     - None yet.
+   * - F6
+     - A check held by a completion step holds every later check. With a
+       flip command under snoop traffic the last of 62 snoops behind it
+       takes 1,437 cycles (1,505 small), and the held snoop itself, with 63
+       checks ahead, up to 1,714 (1,786 small) or 1,723 on the give-up path.
+     - High
+     - Open. Proposed: park held checks aside, so a completion step holds
+       only snoops to its own page, and add the checks ahead to the held
+       table.
+     - None yet.
+   * - F7
+     - A miss held by a completion step and a held snoop to the same page are
+       released together. One rule says the miss uses device bias, the other
+       that it waits for the snoop-started flip and uses host bias, and the
+       two give different port outcomes.
+     - Medium
+     - Open. Proposed: state which rule wins.
+     - None yet.
+   * - F8
+     - A snoop's bias check can wait behind a table update of the same table
+       line (1,393 cycles, 1,397 small), and nothing orders a bias cache
+       fill against that update, so a page can read as device bias again.
+     - Medium
+     - Open. Proposed: order fills of a table line behind its update and
+       count the wait.
+     - None yet.
+   * - F9
+     - The outcome of a flush of a clean snooped line while an atomic group
+       to it is still in the ALU is not stated. Evictions have a meeting-point
+       rule, snoop and flip flushes do not.
+     - Medium
+     - Open. Proposed: a meeting-point row.
+     - None yet.
+   * - F10
+     - A page's wait ends only when every snoop to it has been answered, so a
+       host that always keeps one snoop to the page outstanding keeps misses
+       to it waiting and ``FLIP_STATUS.BUSY`` high for ever.
+     - Medium
+     - Open. Proposed: end the wait at the page's table write and treat later
+       snoops as host-bias snoops.
+     - None yet (``snoop_walk_retire_starve``).
+   * - F11
+     - The headline bound still gives 1,299 and 1,307, which match none of
+       the restated totals, the worst case named for the small build is not
+       the worst, and the flush dispatch row is counted as 10 cycles in one
+       table and 15 in the other.
+     - Low
+     - Open: text and arithmetic.
+     - None needed.
+   * - F12
+     - The text says no line of a page is read from device memory after its
+       snooped line is answered, which misses can contradict. The snoop
+       against eviction row answers with data where the flush answers
+       without. Three passages give different scopes for what the snooped
+       line goes ahead of, and two give different points of the answer.
+     - Low
+     - Open: text.
+     - None needed.
