@@ -492,6 +492,8 @@ module ntw_bias_tracker
   logic table_result_bit;
   logic [PageAddrWidth-1:0] table_request_page;
   logic [LineAddrWidth-1:0] table_line_addr;
+  logic [PageAddrWidth-1:0] take_page;
+  logic [LineAddrWidth-1:0] table_line_addr_q;
   logic [Copies-1:0] fill_recent;
   logic [TableWordBits-1:0] fill_recent_bits[Copies];
   logic take_recent;
@@ -604,8 +606,26 @@ module ntw_bias_tracker
   assign take_recent = table_take_fill && fill_recent[fill_copy];
   assign take_recent_bits = fill_recent_bits[fill_copy];
 
-  assign table_line_addr = ctrl_bias_table_base[AddrWidth-1:LineOffsetWidth]
-      + LineAddrWidth'(table_word_idx[TableWordWidth-1:LineWordBits]);
+  // the table line is found when a request is taken, so the base registers
+  // reach no device memory port in the same cycle
+  always_comb begin
+    if (table_take_snoop || table_take_command) begin
+      take_page = table_request_page;
+    end else if (table_take_host) begin
+      take_page = host_miss_q.page;
+    end else begin
+      take_page = miss_head[fill_copy].page;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_state_q == TU_IDLE) begin
+      table_line_addr_q <= ctrl_bias_table_base[AddrWidth-1:LineOffsetWidth]
+          + LineAddrWidth'(word_of(take_page) [TableWordWidth-1:LineWordBits]);
+    end
+  end
+
+  assign table_line_addr = table_line_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -686,12 +706,12 @@ module ntw_bias_tracker
       table_lookup_q.page <= table_request_page;
     end else if (table_take_fill) begin
       table_lookup_q <= miss_head[fill_copy];
+    end else if (table_take_host) begin
+      table_lookup_q <= host_miss_q;
     end
     if (take_recent) begin
       table_line_q[word_of(miss_head[fill_copy].page) [LineWordBits-1:0]*
                    TableWordBits+:TableWordBits] <= take_recent_bits;
-    end else if (table_take_host) begin
-      table_lookup_q <= host_miss_q;
     end
     if ((table_state_q == TU_READ_WAIT) && mem_bias_rd_valid) begin
       table_line_q <= mem_bias_rd.data;
