@@ -431,6 +431,101 @@ Figures from ``make syn-unit-<build>@<run>``, with drivers sized before timing.
      - -220.7 (-2,427.7 as mapped)
      - 56.7 (as mapped)
      - 613.5 / 1.3 (as mapped)
+   * - ``ntw_large@ntw_req_port``
+     - 19,297
+     - 1,856
+     - 0
+     - 805.6
+     - 86.4
+     - 1,032.5 / 40.5
+   * - ``ntw_small@ntw_req_port``
+     - 9,559
+     - 1,840
+     - 0
+     - 961.2
+     - 84.8
+     - 1,110.7 / 39.4
+   * - ``ntw_large@ntw_devmem_port``
+     - 9,680
+     - 1,168
+     - 0
+     - 929.4
+     - 80.5
+     - 1,098.1 / 37.3
+   * - ``ntw_large@ntw_devmem_port.ManagerId.1``
+     - 9,639
+     - 1,164
+     - 0
+     - 933.9
+     - 83.5
+     - 1,101.0 / 38.7
+   * - ``ntw_small@ntw_devmem_port``
+     - 9,680
+     - 1,168
+     - 0
+     - 929.4
+     - 80.5
+     - 1,098.1 / 37.3
+   * - ``ntw_large@ntw_ctrl``
+     - 40,919
+     - 5,095
+     - 0
+     - 627.3
+     - 79.8
+     - 951.0 / 37.6
+   * - ``ntw_small@ntw_ctrl``
+     - 20,642
+     - 3,035
+     - 0
+     - 592.3
+     - 79.5
+     - 933.2 / 37.5
+   * - ``ntw_large@ntw_bias_tracker`` (earlier source)
+     - 59,802
+     - 5,267
+     - 128
+     - -2,877.7 (-4,763.9 as mapped)
+     - 80.7
+     - -347.7 / 37.9
+   * - ``ntw_small@ntw_bias_tracker`` (earlier source)
+     - 95,674
+     - 9,726
+     - 32
+     - -478.4
+     - 79.8
+     - 494.1 / 37.0
+
+The small build's device memory port is the same netlist as the large build's
+manager 0, because each manager serves four banks in both builds. The two bias
+tracker runs are of different sources: the small one includes the page
+buffer of the snooped-line flush (64 pages), which the large one predates.
+
+Paths fixed at synthesis
+------------------------
+
+The runs above found three kinds of failing path outside the bank, each now
+changed in the RTL.
+
+* ``ntw_ctrl`` failed by 2,819.1 ps in the large build. The error log gave
+  each of its 37 sources a slot by a serial count over the sources, each step
+  compared with the free slot count (116 cells deep). The log now registers the
+  rank of each record among the records of its cycle, computed by a log-depth
+  prefix count, and each slot takes its record through a one-hot select. With
+  that change the unit meets 3.125 ns by 627.3 ps (large) and 592.3 ps
+  (small), and the unit test of the control block passes. A copy with an
+  incomplete prefix fails it.
+* ``ntw_bias_tracker`` failed by 2,877.7 ps (large) and 478.4 ps (small) from
+  the device memory window base, an input, to the lookup answers, an output:
+  the window offset, the table word's bit select and a 65-load decode lay
+  between them in one cycle. Each lookup now registers its table coordinates
+  in stage A, and the table unit registers its result bit. The next path,
+  from the table base to the table read address (-201.3 ps, small), is closed
+  by finding the table line when a request is taken. Both builds of the unit
+  were being synthesized again on that source when this was written.
+* In the bank, a host grant reached the counter events (``bank_ctrl_events``)
+  in the same cycle through the ECC check of the fill, an input to output
+  path of 35 cells that failed by 58.5 ps. The events are now registered.
+
 
 The router's area is 114,958 um\ :sup:`2`, a third of it in flops. Its
 103,264 flops are almost all the bank queues, 97,408 bits of whole bank
@@ -472,8 +567,18 @@ data array macro. The address of a sub-array is chosen in the cycle it is
 used, by a select that depends on the atomic ALU's S6 result (through the
 write buffer's merge check) and on ``s3_valid_q``, and the chosen address then
 drives the 96 macros of the sub-array from one gate. That gate alone takes
-1.5 ns after sizing. Until the data array drives its macros from registers,
-the bank fails 3.125 ns, and paths behind this one are hidden by it.
+1.5 ns after sizing. The data array now drives every macro input from a
+register, and chooses each sub-array's operation in S2 from registered
+signals (see the architecture).
+
+The sized netlist of that run was timed again with the data array macros set
+aside as endpoints. Two other endpoints failed: ``bank_router_pop`` by 85.4 ps
+against its 30% output budget, from the MSHR states through the free count and
+the S0 take order (48 cells), and the counter events above. Whether the
+whole pop path, with the router's queue pointer logic behind it, fits the
+clock is shown only by the block timing, which has not been run, and the
+bank's own run fails on it until the pop is decided earlier (known issue
+``synth_bank_router_pop``).
 
 Flops by unit, counted from the instance names of the bank netlist:
 
@@ -591,11 +696,15 @@ stage reports, at WC with placement or global routing parasitics.
 Not run
 -------
 
-Of the large build, only the bank (above, earlier source) and
-``ntw_bank_router`` have been synthesized. The other units, the small build
-and both whole blocks have not been run, so the whole-block flow from timing
-models has been tried only on a one-unit glue. The machine's memory, shared
-with simulation builds, was the limit: the bank needs 4.3 GB and over an
-hour and a half of abc, and was killed twice. ``make pnr`` of
+The bank has not been synthesized on the current source. A run of the large
+bank on the merged data array change was started and had not finished when
+this was written, and the small bank was not started. ``ntw_host_agent``
+(both builds), the small ``ntw_bank_router`` and both bias tracker runs on
+the current source had not finished either. A first timing run of the large
+host agent spent over an hour in OpenSTA after sizing without writing its
+figures and was stopped. The large router's timing models were written with
+the earlier two-corner method and have to be written again with ``make
+syn-time-ntw_large@ntw_bank_router``, whose first attempt was stopped by the
+out-of-memory killer. So neither whole block has been timed. ``make pnr`` of
 ``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
 been run.
