@@ -593,7 +593,12 @@
     wait_cycles(300);
     flip(class_addr(CLASS_HOST_BIAS, 64 * 19), 1'b1, 1'b0);
     range_start(class_addr(CLASS_DEV_BIAS, 0), class_addr(CLASS_DEV_BIAS, 2048), 1'b1);
-    wait_cycles(50 + $urandom % 400);
+    // the ports are kept busy up to the reset, since the first requests can
+    // all complete before it
+    repeat (5 + $urandom % 40) begin
+      if (queued() < 4 * Ports) random_traffic(20, 1'b0);
+      wait_cycles(10);
+    end
     check(flight_total != 0, "no traffic in flight at the reset");
     do_reset(3);
     for (int p = 0; p < Ports; p++) begin
