@@ -138,15 +138,15 @@ in its row.
 | Hot word, mixed families and 32-bit two-lane streams (`top_*_hot_mixed_lanes`) | printed | mixed 1.33, two-lane ADD32 8.00, two-lane mixed 1.31 | 1.28, 4.00, 1.27 |
 | Old values and final value fit one serial order per word | every run | passes | passes |
 | 64 atomics to one word across a miss (`top_*_chain_classes`): cold host line / host line held S / cold host-bias line / device-bias line | printed | 0.23 / 0.29 / 0.18 / 0.53 | 0.19 / 0.22 / 0.15 / 0.51 |
-| Uniform random hits (`top_*_perf_hits`) | at least 90% of port bandwidth | 97.5% | 91.6% |
-| Device memory reads at 100 ns, four streams on four managers (`top_*_perf_devmem`) | at least 90% of the AXI4 ports | 76.4% (missed) | 100% |
+| Uniform random hits (`top_*_perf_hits`) | at least 90% of port bandwidth | 97.8% | 92.1% |
+| Device memory reads at 100 ns, four streams on four managers (`top_*_perf_devmem`) | at least 90% of the AXI4 ports | 96.4% | 100% |
 | Host reads at 500 ns (`top_*_perf_host`) | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
-| Device reads over a dirty cache (`top_*_perf_dirty_device`) | at least 90% | 79.3% (missed) | 100% |
+| Device reads over a dirty cache (`top_*_perf_dirty_device`) | at least 90% | 96.7% | 100% |
 | Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 60.7% (missed) | 35.3% (no target) |
-| Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`) | 1,299 cycles (large), 1,307 (small) | 62 | 62 |
+| Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`) | 1,299 cycles (large), 1,307 (small) | 53 | 53 |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
-| Protocol models, `make model` | pass | the message model passes at 369,963 states with the completion step that gives up a lost line; the pipeline model passed at 2.2 M states and was not rerun since | |
-| Clock, `make syn-unit-ntw_large@ntw_bank` before placement, drivers sized | 320 MHz at the slow corner | -220.7 ps on the data array's macro address (missed; earlier source, see `doc/implementation.rst`) | |
+| Protocol models, `make model` | pass | the message model passes at 372,823 states with the snooped line flushed ahead of its page; the pipeline model passes at 2,241,276 states | |
+| Clock, `make syn-unit-<build>@<run>` before placement, drivers sized | 320 MHz at the slow corner | request ports, device memory ports, control block and router meet it; the bank (-220.7 ps, earlier source) and the bias tracker (earlier source) missed it and were changed, their runs on the current source and the host agent's had not finished (see `doc/implementation.rst`) | request ports, device memory port and control block meet it; the rest as for the large build |
 
 The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
