@@ -494,11 +494,19 @@ Figures from ``make syn-unit-<build>@<run>``, with drivers sized before timing.
      - -478.4
      - 79.8
      - 494.1 / 37.0
+   * - ``ntw_small@ntw_bias_tracker``
+     - 96,114
+     - 9,794
+     - 32
+     - 215.2 (36.7 as mapped)
+     - 80.0
+     - 932.6 / 37.1
 
 The small build's device memory port is the same netlist as the large build's
-manager 0, because each manager serves four banks in both builds. The two bias
+manager 0, because each manager serves four banks in both builds. The first two bias
 tracker runs are of different sources: the small one includes the page
 buffer of the snooped-line flush (64 pages), which the large one predates.
+The third is of the current source.
 
 Paths fixed at synthesis
 ------------------------
@@ -520,8 +528,10 @@ changed in the RTL.
   between them in one cycle. Each lookup now registers its table coordinates
   in stage A, and the table unit registers its result bit. The next path,
   from the table base to the table read address (-201.3 ps, small), is closed
-  by finding the table line when a request is taken. Both builds of the unit
-  were being synthesized again on that source when this was written.
+  by finding the table line when a request is taken. The small build's unit
+  then meets 3.125 ns by 215.2 ps, its worst path running from the window
+  base to the registers of the last installed table words. The large build's
+  run on that source had not finished when this was written.
 * In the bank, a host grant reached the counter events (``bank_ctrl_events``)
   in the same cycle through the ECC check of the fill, an input to output
   path of 35 cells that failed by 58.5 ps. The events are now registered.
@@ -699,8 +709,8 @@ Not run
 The bank has not been synthesized on the current source. A run of the large
 bank on the merged data array change was started and had not finished when
 this was written, and the small bank was not started. ``ntw_host_agent``
-(both builds), the small ``ntw_bank_router`` and both bias tracker runs on
-the current source had not finished either. A first timing run of the large
+(both builds), the small ``ntw_bank_router`` and the large bias tracker run
+on the current source had not finished either. A first timing run of the large
 host agent spent over an hour in OpenSTA after sizing without writing its
 figures and was stopped. The large router's timing models were written with
 the earlier two-corner method and have to be written again with ``make
