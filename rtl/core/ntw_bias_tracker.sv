@@ -554,12 +554,17 @@ module ntw_bias_tracker
 
   // a fetch that a flip of its page overtook is dropped and made again after
   // the flip, so a lookup passed over by the walker never gets the old bias
-  assign fill_answer = (table_state_q == TU_ANSWER) && ((table_owner_q == TU_OWN_HOST) ?
-      !host_page_held(
-      table_lookup_q.page
-  ) : (!page_flipping(
-      table_lookup_q.page
-  ) && !table_pending_q));
+  logic fill_page_open;
+
+  always_comb begin
+    if (table_owner_q == TU_OWN_HOST) begin
+      fill_page_open = !host_page_held(table_lookup_q.page);
+    end else begin
+      fill_page_open = !page_flipping(table_lookup_q.page) && !table_pending_q;
+    end
+  end
+
+  assign fill_answer = (table_state_q == TU_ANSWER) && fill_page_open;
 
   // host lookup slot
   always_ff @(posedge clk or negedge rst_n) begin

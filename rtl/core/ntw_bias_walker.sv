@@ -121,6 +121,16 @@ module ntw_bias_walker
   snoop_state_e snoop_state_q;
   logic [PageAddrWidth-1:0] snoop_page_q;
 
+  // pages under snoop-started flips
+  function automatic logic page_pending(input logic [PageAddrWidth-1:0] page);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
+      hit |= pending_valid_q[slot] && (pending_page_q[slot] == page);
+    end
+    return hit;
+  endfunction
+
   logic command_flipping;
   logic snoop_flipping;
   logic rst_n_active_q;
@@ -297,14 +307,7 @@ module ntw_bias_walker
   // a command waits for a snoop-started flip of its page, so flips of one page keep their order
   logic command_page_pending;
 
-  always_comb begin
-    command_page_pending = 1'b0;
-    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
-      if (pending_valid_q[slot] && (pending_page_q[slot] == command_page_q)) begin
-        command_page_pending = 1'b1;
-      end
-    end
-  end
+  assign command_page_pending = page_pending(command_page_q);
 
   assign command_table_req = ((command_state_q == CMD_PROBE) && !command_page_pending)
       || (command_state_q == CMD_UPDATE);
@@ -508,14 +511,7 @@ module ntw_bias_walker
   logic pending_push;
   logic pending_pop;
 
-  always_comb begin
-    pending_hit = 1'b0;
-    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
-      if (pending_valid_q[slot] && (pending_page_q[slot] == host_bias_flip_page)) begin
-        pending_hit = 1'b1;
-      end
-    end
-  end
+  assign pending_hit = page_pending(host_bias_flip_page);
 
   assign snoop_accept = host_bias_flip_valid && rst_n_active_q && line_queue_room
       && (pending_hit || !pending_valid_q[pending_tail_q]);
