@@ -1,6 +1,6 @@
 const
   NUM_LINES : 2;
-  MAX_AGE : 2;
+  MAX_AGE : 1;
 
 type
   line_t : 0..NUM_LINES-1;
@@ -14,15 +14,20 @@ type
   bias_t : enum { BIAS_HOST, BIAS_DEVICE };
   flip_t : enum { FLIP_NONE, FLIP_TO_HOST, FLIP_TO_DEVICE };
 
-  req_op_t : enum { RD_SHARED, RD_OWN, UPGRADE, WRITEBACK };
-  rsp_op_t : enum { GRANT_S, GRANT_E, GRANT_M, WB_ACK };
+  req_op_t : enum { RD_SHARED, RD_OWN, UPGRADE };
+  rsp_op_t : enum { GRANT_S, GRANT_E, GRANT_M };
   snp_op_t : enum { SNP_INV, SNP_SHARED };
+  snp_way_t : enum { WAY_UNCHECKED, WAY_HOST, WAY_DEVICE };
   snp_rsp_op_t : enum { RSP_I, RSP_S };
   mshr_phase_t : enum { MSHR_IDLE, MSHR_LOOKUP, MSHR_WAIT, MSHR_FILL, MSHR_DEVREAD };
 
   req_t : record
     valid : boolean;
     op : req_op_t;
+  end;
+
+  wb_t : record
+    valid : boolean;
     has_data : boolean;
     keep : boolean;
     data : value_t;
@@ -39,6 +44,7 @@ type
     valid : boolean;
     op : snp_op_t;
     after_grant : boolean;
+    way : snp_way_t;
   end;
 
   snp_rsp_t : record
@@ -58,7 +64,14 @@ type
     grant_data : value_t;
   end;
 
+  -- a WRITEBACK waiting for its device memory write is not yet sent
   evict_t : record
+    valid : boolean;
+    sent : boolean;
+    data : value_t;
+  end;
+
+  dev_write_t : record
     valid : boolean;
     data : value_t;
   end;
@@ -75,17 +88,18 @@ var
   dev_data : array [line_t] of value_t;
   mshr : array [line_t] of mshr_t;
   evict : array [line_t] of evict_t;
+  dev_write : array [line_t] of dev_write_t;
 
   bias : bias_t;
   flip : flip_t;
+  aborted : boolean;
+  acquired : array [line_t] of boolean;
   flushed : array [line_t] of boolean;
-  snoop_flush : array [line_t] of boolean;
-  owned : array [line_t] of boolean;
-  completing : boolean;
-  checked : array [line_t] of boolean;
 
   dev_host_req : array [line_t] of req_t;
+  dev_host_wb : array [line_t] of wb_t;
   host_dev_rsp : array [line_t] of rsp_t;
+  host_dev_ack : array [line_t] of boolean;
   host_dev_snp : array [line_t] of snp_t;
   dev_host_snp_rsp : array [line_t] of snp_rsp_t;
 
@@ -106,20 +120,14 @@ begin
   return line_class[l] != CLASS_UNUSED;
 end;
 
-function line_flushed(l : line_t) : boolean;
-begin
-  return flip = FLIP_TO_HOST & flushed[l];
-end;
-
 function device_bias(l : line_t) : boolean;
 begin
   return is_devmem(l) & bias = BIAS_DEVICE;
 end;
 
--- snoops and misses to the page wait while the completion step holds it
-function page_held(l : line_t) : boolean;
+function flip_to_device(l : line_t) : boolean;
 begin
-  return is_devmem(l) & completing;
+  return is_devmem(l) & flip = FLIP_TO_DEVICE;
 end;
 
 function dev_valid(s : dev_state_t) : boolean;
@@ -130,6 +138,29 @@ end;
 function dev_writable(s : dev_state_t) : boolean;
 begin
   return s = DEV_E | s = DEV_M | s = DEV_DC | s = DEV_DD;
+end;
+
+function dev_dirty(s : dev_state_t) : boolean;
+begin
+  return s = DEV_M | s = DEV_DD;
+end;
+
+-- E and M left on a device-bias page until the conversion walk reaches them
+function unconverted(l : line_t) : boolean;
+begin
+  return device_bias(l) & (dev_state[l] = DEV_E | dev_state[l] = DEV_M);
+end;
+
+function line_busy(l : line_t) : boolean;
+begin
+  return evict[l].valid | dev_write[l].valid;
+end;
+
+function page_snoop_checked() : boolean;
+begin
+  return exists m : line_t do
+    is_devmem(m) & host_dev_snp[m].valid & host_dev_snp[m].way != WAY_UNCHECKED
+  endexists;
 end;
 
 -- data is held as its age in writes, so a copy of age 0 holds the latest write
@@ -146,24 +177,32 @@ begin
   age(cpu_data[l]);
   age(mem[l]);
   age(evict[l].data);
+  age(dev_write[l].data);
   age(mshr[l].grant_data);
-  age(dev_host_req[l].data);
+  age(dev_host_wb[l].data);
   age(host_dev_rsp[l].data);
   age(dev_host_snp_rsp[l].data);
 end;
 
 -- channel helpers
-procedure send_req(l : line_t; op : req_op_t; has_data : boolean; keep : boolean; data : value_t);
+procedure send_req(l : line_t; op : req_op_t);
 begin
   assert !dev_host_req[l].valid "request slot already full";
   dev_host_req[l].valid := true;
   dev_host_req[l].op := op;
-  dev_host_req[l].has_data := has_data;
-  dev_host_req[l].keep := keep;
+end;
+
+procedure send_wb(l : line_t; has_data : boolean; keep : boolean; data : value_t);
+begin
+  assert !dev_host_wb[l].valid "writeback slot already full";
+  assert !device_bias(l) "WRITEBACK for a line of a device-bias page";
+  dev_host_wb[l].valid := true;
+  dev_host_wb[l].has_data := has_data;
+  dev_host_wb[l].keep := keep;
   if has_data then
-    dev_host_req[l].data := data;
+    dev_host_wb[l].data := data;
   else
-    undefine dev_host_req[l].data;
+    undefine dev_host_wb[l].data;
   endif;
 end;
 
@@ -185,7 +224,12 @@ begin
   assert !host_dev_snp[l].valid & !host_snoop[l].active "second snoop to one line";
   host_dev_snp[l].valid := true;
   host_dev_snp[l].op := op;
-  host_dev_snp[l].after_grant := host_dev_rsp[l].valid & host_dev_rsp[l].op != WB_ACK;
+  host_dev_snp[l].after_grant := host_dev_rsp[l].valid;
+  if is_devmem(l) then
+    host_dev_snp[l].way := WAY_UNCHECKED;
+  else
+    host_dev_snp[l].way := WAY_HOST;
+  endif;
   host_snoop[l].active := true;
   host_snoop[l].op := op;
 end;
@@ -215,6 +259,13 @@ begin
   undefine dev_data[l];
 end;
 
+procedure start_dev_write(l : line_t; data : value_t);
+begin
+  assert !dev_write[l].valid "second device memory write of one line";
+  dev_write[l].valid := true;
+  dev_write[l].data := data;
+end;
+
 procedure clear_mshr(l : line_t);
 begin
   undefine mshr[l];
@@ -224,6 +275,7 @@ end;
 -- send the request the mshr needs, or read device memory on a device-bias line
 procedure mshr_issue(l : line_t);
 begin
+  assert !line_busy(l) "miss sent while its line is in the eviction buffer";
   if device_bias(l) then
     mshr[l].phase := MSHR_DEVREAD;
     undefine mshr[l].asked;
@@ -237,7 +289,7 @@ begin
     else
       mshr[l].asked := RD_OWN;
     endif;
-    send_req(l, mshr[l].asked, false, false, 0);
+    send_req(l, mshr[l].asked);
   endif;
 end;
 
@@ -246,11 +298,39 @@ begin
   undefine mshr[l];
   mshr[l].want_write := write;
   mshr[l].want_own := false;
-  if is_devmem(l) & (flip = FLIP_TO_HOST | completing) then
+  if is_devmem(l) & flip = FLIP_TO_HOST then
     mshr[l].phase := MSHR_LOOKUP;
   else
     mshr_issue(l);
   endif;
+end;
+
+procedure end_flip();
+begin
+  flip := FLIP_NONE;
+  for l : line_t do
+    undefine acquired[l];
+    undefine flushed[l];
+  endfor;
+end;
+
+-- the page stays host bias and the lines already acquired stay E or M
+procedure abort_flip();
+begin
+  assert flip = FLIP_TO_DEVICE "abort outside a flip to device bias";
+  aborted := true;
+  end_flip();
+end;
+
+procedure start_flip_to_host();
+begin
+  flip := FLIP_TO_HOST;
+  aborted := false;
+  for l : line_t do
+    if is_devmem(l) then
+      flushed[l] := false;
+    endif;
+  endfor;
 end;
 
 procedure init_state();
@@ -260,10 +340,15 @@ begin
     clear_mshr(l);
     undefine evict[l];
     evict[l].valid := false;
+    undefine dev_write[l];
+    dev_write[l].valid := false;
     undefine dev_host_req[l];
     dev_host_req[l].valid := false;
+    undefine dev_host_wb[l];
+    dev_host_wb[l].valid := false;
     undefine host_dev_rsp[l];
     host_dev_rsp[l].valid := false;
+    host_dev_ack[l] := false;
     undefine host_dev_snp[l];
     host_dev_snp[l].valid := false;
     undefine dev_host_snp_rsp[l];
@@ -274,24 +359,10 @@ begin
     cpu_state[l] := CPU_I;
     undefine cpu_data[l];
     mem[l] := 0;
-    undefine owned[l];
-    undefine flushed[l];
-    snoop_flush[l] := false;
-    undefine checked[l];
   endfor;
   bias := BIAS_HOST;
-  flip := FLIP_NONE;
-  completing := false;
-end;
-
-procedure start_flip_to_host();
-begin
-  flip := FLIP_TO_HOST;
-  for l : line_t do
-    if is_devmem(l) then
-      flushed[l] := false;
-    endif;
-  endfor;
+  aborted := false;
+  end_flip();
 end;
 
 startstate "device memory page"
@@ -325,15 +396,16 @@ ruleset l : line_t do
     endif;
   end;
 
+  -- a miss to a line in the eviction buffer waits for its write and WB_ACK
   rule "device read miss"
-    is_used(l) & mshr[l].phase = MSHR_IDLE & !evict[l].valid & dev_state[l] = DEV_I
+    is_used(l) & mshr[l].phase = MSHR_IDLE & !line_busy(l) & dev_state[l] = DEV_I
   ==>
   begin
     mshr_allocate(l, false);
   end;
 
   rule "device write miss"
-    is_used(l) & mshr[l].phase = MSHR_IDLE & !evict[l].valid & !dev_writable(dev_state[l])
+    is_used(l) & mshr[l].phase = MSHR_IDLE & !line_busy(l) & !dev_writable(dev_state[l])
   ==>
   begin
     mshr_allocate(l, true);
@@ -347,32 +419,36 @@ ruleset l : line_t do
     mshr[l].want_write := true;
   end;
 
-  -- victims and range maintenance
-  rule "device evict"
-    is_used(l) & mshr[l].phase = MSHR_IDLE & !evict[l].valid & dev_valid(dev_state[l])
+  -- victims, range invalidates and tag losses; victim choice skips the page during a
+  -- flip to device bias, so a drop there is a range invalidate or a tag loss
+  rule "device drops line"
+    is_used(l) & mshr[l].phase = MSHR_IDLE & !line_busy(l) & dev_valid(dev_state[l])
+    & !unconverted(l)
   ==>
   begin
-    if dev_state[l] = DEV_M then
+    if dev_state[l] = DEV_M & is_devmem(l) then
       evict[l].valid := true;
+      evict[l].sent := false;
       evict[l].data := dev_data[l];
-      if is_devmem(l) then
-        mem[l] := dev_data[l];
-        send_req(l, WRITEBACK, false, false, 0);
-      else
-        send_req(l, WRITEBACK, true, false, dev_data[l]);
-      endif;
-      if flip = FLIP_TO_DEVICE & is_devmem(l) then
-        owned[l] := false;
-      endif;
+      start_dev_write(l, dev_data[l]);
+    elsif dev_state[l] = DEV_M then
+      evict[l].valid := true;
+      evict[l].sent := true;
+      evict[l].data := dev_data[l];
+      send_wb(l, true, false, dev_data[l]);
     elsif dev_state[l] = DEV_DD then
-      mem[l] := dev_data[l];
+      start_dev_write(l, dev_data[l]);
     endif;
     drop_line(l);
+    if flip_to_device(l) then
+      abort_flip();
+    endif;
   end;
 
+  -- the device memory write of a range flush completes in this step
   rule "device range flush"
-    is_used(l) & mshr[l].phase = MSHR_IDLE & !evict[l].valid
-    & (dev_state[l] = DEV_M | dev_state[l] = DEV_DD)
+    is_used(l) & mshr[l].phase = MSHR_IDLE & !line_busy(l) & dev_dirty(dev_state[l])
+    & !unconverted(l)
   ==>
   begin
     if dev_state[l] = DEV_DD then
@@ -383,34 +459,53 @@ ruleset l : line_t do
       dev_state[l] := DEV_E;
     else
       evict[l].valid := true;
+      evict[l].sent := true;
       evict[l].data := dev_data[l];
-      send_req(l, WRITEBACK, true, true, dev_data[l]);
+      send_wb(l, true, true, dev_data[l]);
       dev_state[l] := DEV_E;
     endif;
   end;
 
-  -- host responses at the device
-  rule "device takes response"
+  -- a host-bias victim of device memory sends its dataless WRITEBACK after the write response
+  rule "device memory write completes"
+    is_used(l) & dev_write[l].valid
+  ==>
+  begin
+    mem[l] := dev_write[l].data;
+    undefine dev_write[l];
+    dev_write[l].valid := false;
+    if evict[l].valid & !evict[l].sent then
+      evict[l].sent := true;
+      send_wb(l, false, false, 0);
+    endif;
+  end;
+
+  -- host messages at the device
+  rule "device takes grant"
     is_used(l) & host_dev_rsp[l].valid
   ==>
   begin
-    if host_dev_rsp[l].op = WB_ACK then
-      assert evict[l].valid "WB_ACK without an eviction entry";
-      undefine evict[l];
-      evict[l].valid := false;
-    else
-      assert mshr[l].phase = MSHR_WAIT "grant without a waiting MSHR";
-      assert mshr[l].asked = RD_SHARED | host_dev_rsp[l].op != GRANT_S "GRANT_S for an ownership request";
-      mshr[l].phase := MSHR_FILL;
-      mshr[l].grant := host_dev_rsp[l].op;
-      mshr[l].grant_has_data := host_dev_rsp[l].has_data;
-      if host_dev_rsp[l].has_data then
-        mshr[l].grant_data := host_dev_rsp[l].data;
-      endif;
-      host_dev_snp[l].after_grant := false;
+    assert mshr[l].phase = MSHR_WAIT "grant without a waiting MSHR";
+    assert mshr[l].asked = RD_SHARED | host_dev_rsp[l].op != GRANT_S "GRANT_S for an ownership request";
+    mshr[l].phase := MSHR_FILL;
+    mshr[l].grant := host_dev_rsp[l].op;
+    mshr[l].grant_has_data := host_dev_rsp[l].has_data;
+    if host_dev_rsp[l].has_data then
+      mshr[l].grant_data := host_dev_rsp[l].data;
     endif;
+    host_dev_snp[l].after_grant := false;
     undefine host_dev_rsp[l];
     host_dev_rsp[l].valid := false;
+  end;
+
+  rule "device takes WB_ACK"
+    is_used(l) & host_dev_ack[l]
+  ==>
+  begin
+    assert evict[l].valid & evict[l].sent "WB_ACK without a sent WRITEBACK";
+    undefine evict[l];
+    evict[l].valid := false;
+    host_dev_ack[l] := false;
   end;
 
   -- fill, chain apply and re-arm
@@ -446,9 +541,6 @@ ruleset l : line_t do
         write_line(l);
         set_line(l, DEV_M, 0);
       endif;
-      if flip = FLIP_TO_DEVICE & !completing & is_devmem(l) & dev_writable(dev_state[l]) then
-        owned[l] := true;
-      endif;
       clear_mshr(l);
     endif;
   end;
@@ -465,47 +557,48 @@ ruleset l : line_t do
     clear_mshr(l);
   end;
 
-  -- a page flipping to device bias stays host bias for misses until the completion step
+  -- misses to a page flipping to host bias wait for the table write
   rule "device bias lookup resolves"
-    is_used(l) & mshr[l].phase = MSHR_LOOKUP & flip != FLIP_TO_HOST & !completing
+    is_used(l) & mshr[l].phase = MSHR_LOOKUP & flip != FLIP_TO_HOST
   ==>
   begin
     mshr_issue(l);
   end;
 
-  -- snoops at the device; a snoop to a device-bias page, or to a page already flipping to
-  -- host bias, has its own line flushed ahead of the rest of the page, and the page stays
-  -- flipping until that snoop is answered
-  rule "snoop takes the device-bias way"
-    is_used(l) & host_dev_snp[l].valid & !host_dev_snp[l].after_grant
-    & device_bias(l) & !snoop_flush[l]
+  -- snoop bias check; any snoop checked before the commit aborts a flip to device bias
+  rule "snoop bias check"
+    is_used(l) & host_dev_snp[l].valid & host_dev_snp[l].way = WAY_UNCHECKED
   ==>
   begin
-    if flip = FLIP_NONE then
-      start_flip_to_host();
+    if device_bias(l) then
+      host_dev_snp[l].way := WAY_DEVICE;
+      if flip = FLIP_NONE then
+        start_flip_to_host();
+      endif;
+    else
+      host_dev_snp[l].way := WAY_HOST;
+      if flip_to_device(l) then
+        abort_flip();
+      endif;
     endif;
-    snoop_flush[l] := true;
   end;
 
-  rule "device answers snoop"
-    is_used(l) & host_dev_snp[l].valid & !host_dev_snp[l].after_grant & !page_held(l)
-    & (device_bias(l) -> snoop_flush[l])
-    & (snoop_flush[l] -> line_flushed(l))
-    & (!snoop_flush[l] & !evict[l].valid -> mshr[l].phase != MSHR_FILL)
+  -- a host-bias snoop waits for any grant's fill and for a device memory write of its line
+  rule "device answers host-bias snoop"
+    is_used(l) & host_dev_snp[l].valid & host_dev_snp[l].way = WAY_HOST
+    & !host_dev_snp[l].after_grant & !dev_write[l].valid
+    & mshr[l].phase != MSHR_FILL
   ==>
   var
     op : snp_op_t;
     data : value_t;
   begin
+    assert dev_state[l] != DEV_DC & dev_state[l] != DEV_DD "device-bias state on a host-bias snoop";
     op := host_dev_snp[l].op;
     undefine host_dev_snp[l];
     host_dev_snp[l].valid := false;
 
-    if snoop_flush[l] then
-      assert dev_state[l] = DEV_I "device-bias line kept after its flush";
-      send_snp_rsp(l, RSP_I, false, 0);
-      snoop_flush[l] := false;
-    elsif evict[l].valid then
+    if evict[l].valid then
       -- the cached copy is newer than the buffer after a write to a kept line
       if dev_valid(dev_state[l]) then
         data := dev_data[l];
@@ -519,26 +612,36 @@ ruleset l : line_t do
         drop_line(l);
         send_snp_rsp(l, RSP_I, true, data);
       endif;
+    elsif dev_state[l] = DEV_I then
+      send_snp_rsp(l, RSP_I, false, 0);
+    elsif op = SNP_INV then
+      data := dev_data[l];
+      send_snp_rsp(l, RSP_I, dev_state[l] = DEV_M, data);
+      drop_line(l);
     else
-      -- DC and DD left by a completion step that was given up stand for E and M
-      assert (dev_state[l] != DEV_DC & dev_state[l] != DEV_DD) | flip = FLIP_TO_DEVICE
-        "device-bias state on a host-bias line";
-      if dev_state[l] = DEV_I then
-        send_snp_rsp(l, RSP_I, false, 0);
-      elsif op = SNP_INV then
-        data := dev_data[l];
-        send_snp_rsp(l, RSP_I, dev_state[l] = DEV_M | dev_state[l] = DEV_DD, data);
-        drop_line(l);
-      else
-        data := dev_data[l];
-        send_snp_rsp(l, RSP_S, dev_state[l] = DEV_M | dev_state[l] = DEV_DD, data);
-        set_line(l, DEV_S, data);
-      endif;
+      data := dev_data[l];
+      send_snp_rsp(l, RSP_S, dev_state[l] = DEV_M, data);
+      set_line(l, DEV_S, data);
     endif;
+  end;
 
-    if flip = FLIP_TO_DEVICE & is_devmem(l) then
-      owned[l] := false;
+  -- a device-bias snoop is answered from the line as for E or M and drops it; it waits for
+  -- a device memory read or write of its line, and never for a walk
+  rule "device answers device-bias snoop"
+    is_used(l) & host_dev_snp[l].valid & host_dev_snp[l].way = WAY_DEVICE
+    & !dev_write[l].valid & mshr[l].phase != MSHR_DEVREAD
+  ==>
+  begin
+    assert !evict[l].valid "WRITEBACK entry for a device-bias line";
+    assert mshr[l].phase != MSHR_FILL "grant fill beside a device-bias snoop";
+    undefine host_dev_snp[l];
+    host_dev_snp[l].valid := false;
+    if dev_dirty(dev_state[l]) then
+      send_snp_rsp(l, RSP_I, true, dev_data[l]);
+    else
+      send_snp_rsp(l, RSP_I, false, 0);
     endif;
+    drop_line(l);
   end;
 
   -- host cpu
@@ -581,32 +684,40 @@ ruleset l : line_t do
     undefine cpu_data[l];
   end;
 
-  -- host home agent
-  rule "host takes snoop response"
-    is_used(l) & dev_host_snp_rsp[l].valid
-  ==>
-  begin
-    assert host_snoop[l].active "snoop response without a snoop";
-    assert host_snoop[l].op = SNP_SHARED | dev_host_snp_rsp[l].op = RSP_I "RSP_S to SNP_INV";
-    if dev_host_snp_rsp[l].has_data then
-      mem[l] := dev_host_snp_rsp[l].data;
-    endif;
-    if dev_host_snp_rsp[l].op = RSP_S then
-      dir[l] := DIR_S;
-    else
-      dir[l] := DIR_I;
-    endif;
-    if host_snoop[l].op = SNP_INV then
-      cpu_state[l] := CPU_M;
-    else
-      cpu_state[l] := CPU_S;
-    endif;
-    cpu_data[l] := mem[l];
-    undefine host_snoop[l];
-    host_snoop[l].active := false;
-    undefine dev_host_snp_rsp[l];
-    dev_host_snp_rsp[l].valid := false;
-  end;
+  -- host home agent; the data of an RSP_I answer is kept dirty in the cpu or written to memory
+  ruleset keep_dirty : boolean do
+    rule "host takes snoop response"
+      is_used(l) & dev_host_snp_rsp[l].valid
+      & (keep_dirty -> dev_host_snp_rsp[l].has_data & dev_host_snp_rsp[l].op = RSP_I)
+    ==>
+    begin
+      assert host_snoop[l].active "snoop response without a snoop";
+      assert host_snoop[l].op = SNP_SHARED | dev_host_snp_rsp[l].op = RSP_I "RSP_S to SNP_INV";
+      if dev_host_snp_rsp[l].op = RSP_S then
+        dir[l] := DIR_S;
+      else
+        dir[l] := DIR_I;
+      endif;
+      if keep_dirty then
+        cpu_state[l] := CPU_M;
+        cpu_data[l] := dev_host_snp_rsp[l].data;
+      else
+        if dev_host_snp_rsp[l].has_data then
+          mem[l] := dev_host_snp_rsp[l].data;
+        endif;
+        if host_snoop[l].op = SNP_INV then
+          cpu_state[l] := CPU_M;
+        else
+          cpu_state[l] := CPU_S;
+        endif;
+        cpu_data[l] := mem[l];
+      endif;
+      undefine host_snoop[l];
+      host_snoop[l].active := false;
+      undefine dev_host_snp_rsp[l];
+      dev_host_snp_rsp[l].valid := false;
+    end;
+  endruleset;
 
   rule "host takes request"
     is_used(l) & dev_host_req[l].valid & !host_snoop[l].active
@@ -649,35 +760,39 @@ ruleset l : line_t do
         dir[l] := DIR_OWNER;
         cpu_state[l] := CPU_I;
         undefine cpu_data[l];
-
-      case WRITEBACK:
-        assert dev_host_req[l].has_data = !is_devmem(l) "writeback data does not match the line class";
-        -- a snoop answered from the eviction buffer already took the data
-        if dir[l] = DIR_OWNER then
-          if dev_host_req[l].has_data then
-            mem[l] := dev_host_req[l].data;
-          endif;
-          if !dev_host_req[l].keep then
-            dir[l] := DIR_I;
-          endif;
-        endif;
-        send_rsp(l, WB_ACK, false, 0);
     endswitch;
 
     undefine dev_host_req[l];
     dev_host_req[l].valid := false;
   end;
 
-  -- host-to-device flip acquires each line of the page
-  rule "flip acquires line"
-    is_used(l) & is_devmem(l) & flip = FLIP_TO_DEVICE & !completing & !owned[l] & !evict[l].valid
-    & mshr[l].phase != MSHR_LOOKUP
-    & (mshr[l].phase = MSHR_IDLE | !mshr[l].want_own)
+  -- a snoop answered from the eviction buffer may already have taken the data
+  rule "host takes writeback"
+    is_used(l) & dev_host_wb[l].valid & !host_dev_ack[l]
   ==>
   begin
-    if mshr[l].phase = MSHR_IDLE & dev_writable(dev_state[l]) then
-      owned[l] := true;
-    elsif mshr[l].phase = MSHR_IDLE then
+    assert dev_host_wb[l].has_data = !is_devmem(l) "writeback data does not match the line class";
+    if dir[l] = DIR_OWNER then
+      if dev_host_wb[l].has_data then
+        mem[l] := dev_host_wb[l].data;
+      endif;
+      if !dev_host_wb[l].keep then
+        dir[l] := DIR_I;
+      endif;
+    endif;
+    host_dev_ack[l] := true;
+    undefine dev_host_wb[l];
+    dev_host_wb[l].valid := false;
+  end;
+
+  -- host-to-device flip acquires each line it does not own, once
+  rule "flip acquires line"
+    flip_to_device(l) & !acquired[l] & !dev_writable(dev_state[l]) & !line_busy(l)
+    & (mshr[l].phase = MSHR_IDLE | (mshr[l].phase = MSHR_WAIT & !mshr[l].want_own))
+  ==>
+  begin
+    acquired[l] := true;
+    if mshr[l].phase = MSHR_IDLE then
       undefine mshr[l];
       mshr[l].want_write := false;
       mshr[l].want_own := true;
@@ -685,6 +800,32 @@ ruleset l : line_t do
     else
       mshr[l].want_own := true;
     endif;
+  end;
+
+  -- conversion walk after the commit
+  rule "flip converts line"
+    unconverted(l) & mshr[l].phase = MSHR_IDLE
+  ==>
+  begin
+    if dev_state[l] = DEV_E then
+      dev_state[l] := DEV_DC;
+    else
+      dev_state[l] := DEV_DD;
+    endif;
+  end;
+
+  -- the walker passes over an mshr that waits for this flip's lookup
+  rule "walker flushes line"
+    is_devmem(l) & flip = FLIP_TO_HOST & !flushed[l]
+    & (mshr[l].phase = MSHR_IDLE | mshr[l].phase = MSHR_LOOKUP)
+  ==>
+  begin
+    assert dev_state[l] != DEV_S "host state on a device-bias line";
+    if dev_dirty(dev_state[l]) then
+      start_dev_write(l, dev_data[l]);
+    endif;
+    drop_line(l);
+    flushed[l] := true;
   end;
 
 endruleset;
@@ -695,60 +836,27 @@ rule "flip to device starts"
 ==>
 begin
   flip := FLIP_TO_DEVICE;
+  aborted := false;
   for l : line_t do
     if is_devmem(l) then
-      owned[l] := false;
+      acquired[l] := false;
     endif;
   endfor;
-end;
-
--- the completion step holds the page's snoops and misses while it checks every line
-rule "flip completion starts"
-  is_devmem(0) & flip = FLIP_TO_DEVICE & !completing
-  & forall l : line_t do is_devmem(l) -> owned[l] endforall
-==>
-begin
-  completing := true;
-  for l : line_t do
-    if is_devmem(l) then
-      checked[l] := false;
-    endif;
-  endfor;
-end;
-
--- the step never waits: a line with a request or a victim in flight, or without an owned
--- state, is lost
-ruleset l : line_t do
-  rule "flip completion checks line"
-    is_used(l) & is_devmem(l) & completing & !checked[l]
-  ==>
-  begin
-    checked[l] := true;
-    if mshr[l].phase != MSHR_IDLE | evict[l].valid | !dev_writable(dev_state[l]) then
-      owned[l] := false;
-    elsif dev_state[l] = DEV_E then
-      dev_state[l] := DEV_DC;
-    elsif dev_state[l] = DEV_M then
-      dev_state[l] := DEV_DD;
-    endif;
-  end;
-endruleset;
-
-rule "flip completion ends"
-  is_devmem(0) & completing & forall l : line_t do is_devmem(l) -> checked[l] endforall
-==>
-begin
-  completing := false;
-  for l : line_t do
-    undefine checked[l];
-  endfor;
-  if forall l : line_t do is_devmem(l) -> owned[l] endforall then
-    for l : line_t do
-      undefine owned[l];
-    endfor;
-    bias := BIAS_DEVICE;
-    flip := FLIP_NONE;
+  if page_snoop_checked() then
+    abort_flip();
   endif;
+end;
+
+-- one step once every line is owned with nothing in flight
+rule "flip to device commits"
+  is_devmem(0) & flip = FLIP_TO_DEVICE
+  & forall l : line_t do
+      is_devmem(l) -> dev_writable(dev_state[l]) & mshr[l].phase = MSHR_IDLE & !line_busy(l)
+    endforall
+==>
+begin
+  bias := BIAS_DEVICE;
+  end_flip();
 end;
 
 rule "flip to host starts"
@@ -758,33 +866,13 @@ begin
   start_flip_to_host();
 end;
 
--- snooped lines are flushed ahead of the walk, so the walker order is left free
--- an mshr waiting on this flip's lookup has sent nothing, so the walker passes it
-ruleset l : line_t do
-  rule "walker flushes line"
-    flip = FLIP_TO_HOST & is_devmem(l) & !flushed[l]
-    & (mshr[l].phase = MSHR_IDLE | mshr[l].phase = MSHR_LOOKUP)
-  ==>
-  begin
-    assert dev_state[l] = DEV_I | dev_state[l] = DEV_DC | dev_state[l] = DEV_DD "host state on a device-bias line";
-    if dev_state[l] = DEV_DD then
-      mem[l] := dev_data[l];
-    endif;
-    drop_line(l);
-    flushed[l] := true;
-  end;
-endruleset;
-
-rule "flip to host completes"
+rule "flip to host writes the table"
   flip = FLIP_TO_HOST
-  & forall l : line_t do (is_devmem(l) -> flushed[l]) & !snoop_flush[l] endforall
+  & forall l : line_t do is_devmem(l) -> flushed[l] & !dev_write[l].valid endforall
 ==>
 begin
-  for l : line_t do
-    undefine flushed[l];
-  endfor;
   bias := BIAS_HOST;
-  flip := FLIP_NONE;
+  end_flip();
 end;
 
 -- properties
@@ -808,10 +896,14 @@ invariant "host records device ownership"
 
 invariant "line state matches page bias"
   forall l : line_t do
-    (device_bias(l) -> dev_state[l] = DEV_I | dev_state[l] = DEV_DC | dev_state[l] = DEV_DD)
-    & (device_bias(l) & line_flushed(l) -> dev_state[l] = DEV_I)
-    & (device_bias(l) & !line_flushed(l) -> cpu_state[l] = CPU_I)
-    & (!device_bias(l) & flip != FLIP_TO_DEVICE -> dev_state[l] != DEV_DC & dev_state[l] != DEV_DD)
+    (device_bias(l) -> dev_state[l] != DEV_S)
+    & (device_bias(l) & flip != FLIP_TO_HOST -> cpu_state[l] = CPU_I & dir[l] = DIR_OWNER)
+    & (!device_bias(l) -> dev_state[l] != DEV_DC & dev_state[l] != DEV_DD)
+  endforall;
+
+invariant "a flip to device bias acquires each line once"
+  forall l : line_t do
+    flip_to_device(l) & acquired[l] & mshr[l].phase = MSHR_IDLE -> dev_writable(dev_state[l])
   endforall;
 
 -- scenarios the run must reach
@@ -844,51 +936,86 @@ cover "snoop answered from the eviction buffer"
 
 cover "writeback reaches the host after a snoop took the line"
   exists l : line_t do
-    dev_host_req[l].valid & dev_host_req[l].op = WRITEBACK & dir[l] != DIR_OWNER
+    dev_host_wb[l].valid & dir[l] != DIR_OWNER
   endexists;
 
-cover "snoop to a device-bias page flips it"
+cover "WRITEBACK taken while a snoop to its line is outstanding"
   exists l : line_t do
-    flip = FLIP_TO_HOST & host_dev_snp[l].valid & device_bias(l)
+    host_dev_ack[l] & host_snoop[l].active
   endexists;
 
-cover "snoop answered before the rest of its page is flushed"
+cover "host-bias snoop waits for the device memory write of a victim"
   exists l : line_t do
-    flip = FLIP_TO_HOST & dev_host_snp_rsp[l].valid
-    & exists m : line_t do is_devmem(m) & !flushed[m] endexists
+    host_dev_snp[l].valid & host_dev_snp[l].way = WAY_HOST & dev_write[l].valid
+    & evict[l].valid & !evict[l].sent
   endexists;
 
-cover "miss waits between a device-bias snoop answer and the table write"
+cover "device-bias snoop waits for a device memory write"
   exists l : line_t do
-    flip = FLIP_TO_HOST & line_flushed(l) & mshr[l].phase = MSHR_LOOKUP
-    & !host_snoop[l].active
+    host_dev_snp[l].valid & host_dev_snp[l].way = WAY_DEVICE & dev_write[l].valid
+  endexists;
+
+cover "device-bias snoop answered with data"
+  exists l : line_t do
+    dev_host_snp_rsp[l].valid & dev_host_snp_rsp[l].has_data & device_bias(l)
+  endexists;
+
+cover "host keeps the data of a device-bias snoop answer"
+  exists l : line_t do
+    device_bias(l) & cpu_state[l] = CPU_M & mem[l] != 0
+  endexists;
+
+cover "snoop answered while its line's MSHR waits for the lookup"
+  exists l : line_t do
+    dev_host_snp_rsp[l].valid & mshr[l].phase = MSHR_LOOKUP
+  endexists;
+
+cover "miss waits for the table write with the host holding its line"
+  exists l : line_t do
+    flip = FLIP_TO_HOST & mshr[l].phase = MSHR_LOOKUP & cpu_state[l] = CPU_M
   endexists;
 
 cover "walker passes an MSHR waiting on the lookup"
   exists l : line_t do
-    line_flushed(l) & mshr[l].phase = MSHR_LOOKUP
+    flip = FLIP_TO_HOST & flushed[l] & mshr[l].phase = MSHR_LOOKUP
   endexists;
 
-cover "host takes a line during a flip to device"
+cover "device-bias snoop answered after the table write"
   exists l : line_t do
-    flip = FLIP_TO_DEVICE & is_devmem(l) & cpu_state[l] = CPU_M
+    host_dev_snp[l].valid & host_dev_snp[l].way = WAY_DEVICE & !device_bias(l)
   endexists;
 
-cover "completion step given up with a line moved"
-  exists l : line_t do
-    flip = FLIP_TO_DEVICE & !completing & is_devmem(l) & dev_state[l] = DEV_DD
-  endexists;
+cover "snoop checked before the flip to device bias starts"
+  aborted & flip = FLIP_NONE & bias = BIAS_HOST
+  & exists l : line_t do
+      host_dev_snp[l].valid & host_dev_snp[l].way = WAY_HOST
+      & (mshr[l].phase = MSHR_FILL | host_dev_snp[l].after_grant)
+    endexists;
+
+cover "flip to device bias aborted with every line owned"
+  aborted & flip = FLIP_NONE & bias = BIAS_HOST
+  & forall l : line_t do is_devmem(l) -> dev_writable(dev_state[l]) | host_dev_snp[l].valid endforall;
 
 cover "owned line written while the flip to device runs"
   exists l : line_t do
-    flip = FLIP_TO_DEVICE & is_devmem(l) & owned[l] & mshr[l].phase = MSHR_IDLE
-    & dev_state[l] = DEV_M
+    flip_to_device(l) & mshr[l].phase = MSHR_IDLE & dev_state[l] = DEV_M
+  endexists;
+
+cover "unconverted M line after the commit"
+  exists l : line_t do
+    unconverted(l) & dev_state[l] = DEV_M & flip = FLIP_NONE
+  endexists;
+
+cover "snoop to an unconverted line"
+  exists l : line_t do
+    host_dev_snp[l].valid & host_dev_snp[l].way = WAY_DEVICE & unconverted(l)
   endexists;
 
 liveness "every request, snoop and flip completes"
   flip = FLIP_NONE
   & forall l : line_t do
-      mshr[l].phase = MSHR_IDLE & !evict[l].valid
-      & !dev_host_req[l].valid & !host_dev_rsp[l].valid
+      mshr[l].phase = MSHR_IDLE & !line_busy(l)
+      & !dev_host_req[l].valid & !dev_host_wb[l].valid
+      & !host_dev_rsp[l].valid & !host_dev_ack[l]
       & !host_snoop[l].active
     endforall;
