@@ -3,24 +3,25 @@ Protocol models
 ===============
 
 Two Murphi models check the ownership protocol with Rumur. The message model
-(``dv/model/ntw_messages.m``) covers the host link, the MSHR's view of it, the
-eviction buffer and page flips. The pipeline model (``dv/model/ntw_pipeline.m``)
-covers one bank cycle by cycle where it reads line state and writes it later.
-Both are checked exhaustively at the smallest size where requests collide.
-``make model`` translates each model with Rumur, compiles the verifier with
-``cc -O2 -mcx16 -pthread``, runs it with a five-minute limit and prints the
-result. The target installs nothing and is not part of CI. It fails when
-rumur is missing, when a model does not translate, compile or finish, when the
-verifier output cannot be parsed, and when any property fails or any cover
-point is not reached.
+(``dv/model/ntw_messages.m``) covers the six host link channels, the MSHR's
+view of them, the eviction buffer, device memory writes and page flips. The
+pipeline model (``dv/model/ntw_pipeline.m``) covers one bank cycle by cycle
+where it reads line state and writes it later. Both are checked exhaustively
+at the smallest size where requests collide. ``make model`` translates each
+model with Rumur, compiles the verifier with ``cc -O2 -mcx16 -pthread``, runs
+it with a five-minute limit and prints the result. The target installs nothing
+and is not part of CI. It fails when rumur is missing, when a model does not
+translate, compile or finish, when the verifier output cannot be parsed, and
+when any property fails or any cover point is not reached.
 
 Results
 =======
 
 The figures below were measured with ``make model`` on an 8-thread machine
-whose load average from other jobs was between 14 and 19, so the run times
-are upper figures. Each verifier uses every hardware thread. The run time covers the
-verifier only, not the translation and the C compile.
+whose load average from other jobs was between 13 and 20, so the run times
+are upper figures. Each verifier uses every hardware thread. The run time
+covers the verifier only, not the translation and the C compile. The whole
+target took 3 minutes 3 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -32,14 +33,14 @@ verifier only, not the translation and the C compile.
      - Run time
      - Result
    * - ``ntw_messages``
-     - 372,823
-     - 2,269,880
-     - 73 s
+     - 962,517
+     - 5,702,466
+     - 69.5 s
      - Pass
    * - ``ntw_pipeline``
      - 2,241,276
      - 5,291,474
-     - 87 s
+     - 96.2 s
      - Pass
 
 Message model
@@ -59,16 +60,27 @@ Each line has the following state.
      - State
    * - Device line
      - I, S, E, M for host memory and host-bias lines, DC and DD for
-       device-bias lines, and the data
+       device-bias lines, and the data. E and M remain on a device-bias line
+       from the commit until the conversion walk reaches it.
    * - MSHR
-     - Phase (idle, waiting for the bias lookup, waiting for a grant, grant
-       received and fill pending, device memory read), the request sent, a
-       chained write, a flip's need for ownership, and the grant received
+     - Phase (idle, waiting for the bias lookup of a page flipping to host
+       bias, waiting for a grant, grant received and fill pending, device
+       memory read), the request sent, a chained write, a flip's need for
+       ownership, and the grant received
    * - Eviction entry
-     - The line's data while a WRITEBACK awaits WB_ACK
+     - The data of a dirty host-bias victim until WB_ACK, and whether its
+       WRITEBACK has been sent
+   * - Device memory write
+     - At most one per line, with its data, from a DD victim, a host-bias
+       victim of device memory or a walker flush, until its write response
    * - Channels
-     - One slot per line on each of the request, response, snoop and snoop
-       response channels, with op, data flag, data and ``keep``
+     - One slot per line on each of the request, writeback, response,
+       writeback acknowledge, snoop and snoop response channels. The slots of
+       a line are taken in any order, so the two channels of each direction
+       are not ordered against each other.
+   * - Snoop
+     - Op, whether a grant to the line was in flight when it was sent, and the
+       bias found at its bias check
    * - Host directory
      - Device not holding, sharer or owner, and the snoop outstanding
    * - Host CPU cache
@@ -76,32 +88,37 @@ Each line has the following state.
    * - Memory
      - The line's data in host memory or device memory
    * - Page
-     - Bias, the flip in progress, and per line the ownership bit of a flip to
-       device bias or the flushed bit of a flip to host bias, and whether a
-       snoop to the line has taken the device-bias way and is not yet answered
+     - Bias, the flip in progress, the ABORTED status bit, and per line the
+       acquired bit of a flip to device bias or the flushed bit of a flip to
+       host bias
 
 Every data value is held as its age, the number of writes it is behind the
-latest write, saturating at 2. A write by the device or the host CPU ages
-every other copy of the line, including copies held in messages, memory and
-the eviction entry. Payload fields of an empty slot are undefined, so reading
-one is an error and idle slots do not multiply states.
+latest write, saturating at 1, so each copy is either current or stale. A
+write by the device or the host CPU ages every other copy of the line,
+including copies held in messages, memory, the eviction entry and a device
+memory write. Payload fields of an empty slot are undefined, so reading one is
+an error and idle slots do not multiply states.
 
 Size
 ----
 
 There are two start states, checked in one run. In the first, both lines are
 device memory lines of one 4 KiB page, so the two lines collide in flips, in
-the walker and in the completion check. In the second, one host memory line
-is checked alone. A host memory line shares no resource with the page in this
-model, so checking it alongside the page would only multiply the two state
-spaces.
+the walkers and in the commit. In the second, one host memory line is checked
+alone. A host memory line shares no resource with the page in this model, so
+checking it alongside the page would only multiply the two state spaces.
 
 Device requests are reads and writes to either line. A write hit on E, M, DC
 or DD writes the line. A miss allocates the line's MSHR, and a write can join
-an MSHR whose chain is still open. The device can also evict a line or range
-flush it at any time when the line has no MSHR. The host CPU can read, write
-and evict at any time, and it snoops the device when its directory requires.
-Flips to either bias can start at any time when none is in progress.
+an MSHR whose chain is still open. The device can drop a line or range flush
+it at any time when the line has no MSHR and no write in flight. A drop stands
+for a victim, a range invalidate and an uncorrectable tag error. Victim choice
+skips the page during a flip to device bias, but range invalidates and tag
+errors do not, so the model lets the page's lines be dropped during the flip.
+The host CPU can read, write and evict at any time, and it snoops the device
+when its directory requires. A flip to device bias can start whenever the
+page is host bias and no flip runs, and a flip to host bias whenever the page
+is device bias and no flip runs.
 
 Properties
 ----------
@@ -122,30 +139,44 @@ Properties
      - A device line in E, M, DC or DD is recorded as owned by the device, and
        one in S is recorded as at least shared.
    * - Line state matches page bias
-     - DC and DD appear only on device-bias lines, and a device-bias line has
-       no host CPU copy unless a running flip to host bias has already flushed
-       it.
+     - A device-bias line is never in S, and DC and DD appear only on
+       device-bias lines. Outside a flip to host bias, a device-bias line has
+       no host CPU copy and is recorded as owned by the device.
+   * - A flip to device bias acquires each line once
+     - While the flip runs, a line whose acquisition was sent and whose MSHR
+       is idle is held in E or M, so no line ever needs a second acquisition.
    * - Expected messages
      - An assertion fires for a grant without a waiting MSHR, GRANT_S for an
-       ownership request, a WB_ACK without an eviction entry, a dataless grant
+       ownership request, a WB_ACK without a sent WRITEBACK, a dataless grant
        where the device has no data to use, a snoop response without a snoop,
        RSP_S to SNP_INV, a WRITEBACK whose data flag does not match the line
-       class, and a second snoop or request to a line with one outstanding.
+       class, a WRITEBACK for a line of a device-bias page, a request sent for
+       a line in the eviction buffer, a second device memory write of one
+       line, and a second message in an occupied slot.
    * - Progress
      - From every reachable state a state is reachable with no MSHR active, no
-       message or snoop outstanding, no eviction entry and no flip in
-       progress (Rumur ``liveness``). A state with no enabled rule is also an
-       error.
+       message or snoop outstanding, no eviction entry or device memory write
+       and no flip in progress (Rumur ``liveness``). A state with no enabled
+       rule is also an error.
+
+Every flip ends because the commit needs only the page's own acquisitions, and
+the acquisition property shows that none is repeated. Progress then shows that
+the host cannot hold a flip or a snoop for ever.
 
 Cover points make the run fail unless it reaches these cases: a snoop waiting
 for a GRANT_S fill, a snoop meeting an outstanding UPGRADE, an UPGRADE granted
 with data, a kept line written before its WB_ACK, a snoop answered from the
 eviction buffer, a WRITEBACK reaching the host after a snoop took the line, a
-snoop to a device-bias page starting a flip, a snoop answered before the rest
-of its page is flushed, a miss waiting between a device-bias snoop's answer
-and the end of the flip, the walker passing an MSHR that waits on the bias
-lookup, the host taking a line during a flip to device bias, and an owned line
-written during that flip.
+WRITEBACK taken while a snoop to its line is outstanding, a host-bias snoop
+and a device-bias snoop each waiting for a device memory write of their line,
+a device-bias snoop answered with data, the host keeping that data dirty in
+its cache, a snoop answered while its line's MSHR waits for the bias lookup, a
+miss waiting for the table write while the host holds its line in M, the
+walker passing an MSHR that waits for the lookup, a device-bias snoop answered
+after the table write, a flip to device bias aborted by a snoop checked before
+it started, one aborted with every line owned, an owned line written during
+the flip, an unconverted M line after the commit and a snoop to an unconverted
+line.
 
 Rules the model follows
 -----------------------
@@ -164,38 +195,54 @@ listed under Counterexamples.
   the grant, and sends at most one snoop per line at a time. A snoop issued
   before a grant may arrive on either side of it.
 * The host takes a request for a line only when no snoop to that line is
-  outstanding.
+  outstanding. It takes a WRITEBACK at any time and returns WB_ACK on its own
+  channel.
+* A miss and a flip acquisition wait until their line has no eviction entry and
+  no device memory write, so no request overtakes the line's WRITEBACK on the
+  other channel. A host-bias victim of device memory writes device memory
+  first and sends its dataless WRITEBACK after the write response.
 * A range flush of a host memory line in M sends WRITEBACK with data and
   ``keep`` = 1 and leaves the line in E. The host writes memory and still
   records the device as owner.
-* A snoop to a line that has an eviction entry is answered with data. The data
-  comes from the cached copy when the line is still held (after a range flush
-  it may have been written again), and from the entry otherwise.
-* When the host receives a WRITEBACK for a line whose ownership it no longer
-  records, because a snoop response with data has already taken it, the host
-  returns WB_ACK and discards the WRITEBACK's data.
-* A clean line dropped silently during a flip to device bias stays owned,
-  because the host still records the device as owner and memory is current. A
-  WRITEBACK or a snoop response gives the ownership up.
-* A flip to device bias acquires a line through the line's MSHR. An MSHR
-  waiting for the flip's own bias lookup is taken over by the flip and sends
-  RD_OWN (or UPGRADE from S) at once. An MSHR already waiting for a grant is
-  marked to end with ownership and re-arms with UPGRADE if it fills in S. A
-  line with no MSHR gets a flip acquisition that behaves like an MSHR with no
-  requests. The interface specification gives flip acquisitions their own
-  host IDs. If the RTL acquires a line with such an ID while the line's MSHR
-  waits for the flip's lookup, that MSHR must look up the tags again when the
-  flip ends, because the line may by then be held in DC or DD. That variant
-  is not modelled.
-* A flip to host bias flushes the page's lines in any order, so the snooped
-  line can go first. The walker waits for an MSHR reading device memory and
-  passes over an MSHR waiting for the flip's lookup. A snoop to a device-bias
-  line, including one that arrives while the page flips to host bias, is
-  answered RSP_I without data once its line is flushed, and the flip ends only
-  when every such snoop has been answered. No step of this flip waits for the
-  host.
-* A miss to a page in either flip waits for the flip to end and then uses the
-  new bias.
+* A host-bias snoop to a line that has an eviction entry is answered with
+  data. The data comes from the cached copy when the line is still held
+  (after a range flush it may have been written again), and from the entry
+  otherwise. When the host receives a WRITEBACK for a line whose ownership it
+  no longer records, it returns WB_ACK and discards the WRITEBACK's data.
+* Every snoop waits for a device memory write of its line, whichever bias its
+  check found.
+* A snoop to a device memory line checks the page's bias once, and that result
+  decides its answer. A host-bias snoop checked while a flip to device bias
+  runs aborts the flip, and a flip to device bias that starts while any snoop
+  to the page is between its check and its answer aborts at once.
+* A flip to device bias acquires a line that is not in E or M through the
+  line's MSHR. An MSHR already waiting for a grant is marked to end with
+  ownership and re-arms with UPGRADE if it fills in S. A line with no MSHR gets
+  one that asks for UPGRADE from S and RD_OWN otherwise. Misses to the page go
+  to the host as host-bias misses while the flip runs. A drop of any line of
+  the page aborts the flip, and the page stays host bias with its acquired
+  lines in E or M.
+* The commit is one step, taken when every line of the page is in E or M with
+  no MSHR, eviction entry or device memory write. A conversion step per line
+  then turns E into DC and M into DD, and until it has, the line is neither
+  dropped nor range flushed. A flip to host bias may start before every line
+  is converted, and its walker then treats E as DC and M as DD.
+* A device-bias snoop is answered RSP_I from the line's own state, with data
+  for DD and for an M line not yet converted, and the line is dropped. It
+  waits only for a device memory read or write of its line. A snoop to a line
+  whose MSHR waits for the bias lookup is answered at once. The first
+  device-bias snoop to a page starts a flip to host bias.
+* A device-bias snoop checked before the table write may be answered after it.
+  It is still answered from the line's state, while a new miss to the line
+  waits for its first grant, which the host sends after the answer.
+* A flip to host bias keeps misses to the page waiting for the table write.
+  Its walker flushes the page's lines in any order, writing DD to device
+  memory and dropping DC, waits for an MSHR reading device memory, and passes
+  over an MSHR waiting for the lookup. The table is written once every line
+  is flushed and every device memory write of the page has its response. No
+  step of this flip waits for the host, and no snoop waits for it.
+* The host either writes the data of an RSP_I answer to memory or keeps it
+  dirty in its CPU cache. The data of an RSP_S answer is written to memory.
 
 What it leaves out
 ------------------
@@ -207,21 +254,24 @@ What it leaves out
   fill.
 * A second page, other banks, more than one host agent and the host link's
   own flow control. Channels are per line, so messages of different lines are
-  never ordered against each other. With one page, the queue of snooped lines
-  across pages and the order of page walks are not modelled, and the model
-  checks only that each snooped line is answered after its own flush while the
-  page keeps its misses waiting.
-* Poison, ECC, errors and reset.
-* The bias cache. A bias lookup is either immediate or waits for the page's
-  flip.
-* The AXI4 write of a host-bias victim completes in the step that evicts the
-  line, and a victim's WRITEBACK is always presented, so the case where a snoop
-  cancels an unpresented writeback is not explored.
+  never ordered against each other. With one page, the record of pages
+  started by snoops and the order of page walks are not modelled.
+* The bias cache, table reads and the snoop check pipeline. A bias check is
+  one step.
+* Time. The model shows that every snoop and every flip can end, not within
+  what bound. That a snoop never waits for a host message follows from the
+  rules above, not from a property.
+* The banks' loss-report delay. A loss and a snoop check take effect in the
+  step that makes them, so the model's commit never meets a loss still on its
+  way to the tracker. The RTL's delay before the commit must make this true.
+* Poison, ECC, errors other than the tag loss, and reset.
+* The device memory write of a range flush completes in the step that flushes
+  the line.
+* A victim's WRITEBACK is always presented, so the case where a snoop cancels
+  an unpresented writeback is not explored.
 * A flip's grant data written to device memory instead of the cache. Grants
-  are always installed in the cache.
-* A flip acquisition with its own host ID beside an MSHR that waits for the
-  flip's lookup (see the rules above).
-* Suspension of a flip to device bias of another page by a snoop-started flip.
+  are always installed in the cache, and flip acquisitions use the line's
+  MSHR rather than host IDs of their own.
 
 Pipeline model
 ==============
@@ -432,9 +482,9 @@ must become a directed RTL test.
        snoops, writes and evicts. Expect memory to keep the host's write.
    * - M6
      - A page in host bias with the host CPU holding a line in S. A flip to
-       device bias that completes without checking ownership moves the page
-       to device bias while the host still holds a copy.
-     - The completion step checks that every line is owned.
+       device bias that commits without checking ownership moves the page to
+       device bias while the host still holds a copy.
+     - The commit waits until every line of the page is held in E or M.
      - Design review case L1.
    * - M7
      - A device-bias page. A write misses on line 0 during a flip to host bias
@@ -443,16 +493,6 @@ must become a directed RTL test.
      - The walker passes over an MSHR waiting for the flip's lookup.
      - Design review case L3.
    * - M8
-     - A page in host bias with line 0 invalid. A flip to device bias starts,
-       and a request misses on line 0, so its MSHR waits for the flip's lookup.
-       If the flip waits for that MSHR to finish before it acquires the line,
-       the flip and the MSHR wait on each other.
-     - A flip to device bias takes over an MSHR waiting for its lookup and
-       sends RD_OWN through it.
-     - Start a flip to device bias and, in the next cycle, miss on a line of
-       the page that is not held. Expect one RD_OWN for the line and the flip
-       to complete with the line in DD after the write.
-   * - M9
      - Host memory line, host CPU in M. The device misses (RD_OWN) and the
        host answers GRANT_M with the CPU's dirty data, leaving memory stale.
        The host CPU then reads and sends SNP_SHARED. If the snoop overtakes the
@@ -461,16 +501,83 @@ must become a directed RTL test.
      - The host delivers a grant before a later snoop to the line.
      - Host model ordering check. Grant and snoop in the same cycle are taken
        as grant first.
+   * - M9
+     - A device-bias page. A snoop to line 1 is checked as device bias and
+       starts a flip to host bias. The walker flushes both lines and the table
+       is written before the snoop is answered. A read miss to line 1 then
+       sends RD_SHARED as a host-bias miss, and the host holds it behind its
+       snoop, so the snoop meets an MSHR waiting for its first grant.
+     - A device-bias snoop is answered from the line's state while the line's
+       MSHR waits for a grant, and waits only for a device memory read or
+       write of its line.
+     - Snoop to a device-bias page whose walk and table write end before the
+       snoop's answer, with a miss to the snooped line in the cycle after the
+       table write. Expect RSP_I without data, then the grant.
    * - M10
-     - Device memory page in host bias. A read miss gets GRANT_E. The host CPU
-       reads and sends SNP_SHARED while the fill is pending. A flip to device
-       bias starts, and the fill makes both lines owned, so the flip completes.
-       The snoop is then answered on a device-bias page, so it starts a flip
-       to host bias and is answered once its line is flushed.
-     - No change. This is the path the architecture intends for a snoop
-       issued before the page reached device bias.
-     - Snoop issued while a flip to device bias completes.
-
+     - Device memory page in host bias, line 1 in M, and a SNP_SHARED to line
+       1 past its bias check as host bias. A flip to device bias starts, line
+       0 is already owned, and the flip commits. The snoop is then answered the
+       host-bias way and leaves line 1 in S on a device-bias page, beside a
+       host CPU copy.
+     - A flip to device bias that starts while a snoop to the page is between
+       its check and its answer aborts.
+     - Design review case G2 (a snoop waiting in an MSHR
+       when the flip starts). Expect DONE with ABORTED and the page host bias.
+   * - M11
+     - Device memory page in host bias. A read of line 0 is granted GRANT_E
+       and the host CPU's SNP_SHARED to line 0 follows the grant. A flip to
+       device bias starts, the snoop is checked as host bias, the fill and the
+       acquisition of line 1 complete, and the flip commits. The snoop then
+       leaves line 0 in S on a device-bias page. Answered before the commit,
+       the same snoop takes an acquired line, and the flip would have to
+       acquire it again.
+     - A snoop checked as host bias during a flip to device bias aborts it.
+     - Snoop checked one cycle before the commit, in its cycle and one cycle
+       after. Expect ABORTED for the first two and a device-bias answer for
+       the third.
+   * - M12
+     - A page commits to device bias with line 0 still tagged M. SNP_SHARED to
+       line 0 is checked as device bias and answered RSP_I without data, and
+       the host reads device memory older than the device's copy.
+     - A device-bias snoop to DD, or to an M line not yet converted, is
+       answered with data, and the host keeps or writes that data.
+     - Snoop to a DD line of a device-bias page, and a snoop to a line of the
+       page in the cycles just after the commit. Expect RSP_I with the
+       device's data and that data in the host's next read.
+   * - M13
+     - Host memory line in M is evicted and its WRITEBACK waits on the
+       writeback channel. A read miss to the line sends RD_SHARED on the
+       request channel, and the host takes it first and grants the older data
+       from memory.
+     - A miss or flip acquisition to a line whose WRITEBACK is queued or
+       unacknowledged waits for its WB_ACK.
+     - Design review case G4, for a host memory line and a
+       host-bias device memory line.
+   * - M14
+     - A page commits with line 1 in M. A snoop to line 1 is checked as device
+       bias and starts a flip to host bias, and the walker flushes line 1 with
+       a device memory write. Answered before the write's response, the snoop
+       finds line 1 dropped and answers RSP_I without data, and the host reads
+       device memory older than the write.
+     - A snoop waits for the response of a device memory write of its line.
+     - Design review case G5, and a snoop to a line
+       whose walk write is in flight.
+   * - M15
+     - A page commits with line 0 in M. Before the conversion reaches line 0,
+       it is chosen as a victim and leaves by the host-bias path with a
+       WRITEBACK on a device-bias page.
+     - Lines of a page not yet converted stay out of victim choice and range
+       walks.
+     - Design review case G3.
+   * - M16
+     - Both lines of a device-bias page are snooped. The walk and the table
+       write end, and misses to both lines send RD_OWN, which the host holds
+       behind its snoops. A snoop that waits for its line's MSHR to finish
+       waits for the host, which waits for the snoop.
+     - A snoop to a line whose MSHR has sent nothing or waits for its first
+       grant is answered at once.
+     - Design review case G1 (miss and snoop to one line of a cold
+       device-bias page one cycle apart, both orders).
 
 Pipeline counterexamples
 ------------------------
@@ -531,10 +638,11 @@ Pipeline counterexamples
      - WB_ACK in the cycle after a snoop to the evicted line. Expect RSP_I
        without data.
 
-The first version of the message model had one property that was too strong.
-A device-bias line already flushed by a running flip to host bias can be held
-by the host CPU before the flip ends. This is correct, because a miss to the
-page waits for the flip, so the bias invariant allows it. The first version of
+The first version of the message model asserted that a device-bias snoop
+never meets a host request on its line, which case M9 shows to be wrong. A
+device-bias line that a snoop has dropped can be held by the host CPU before
+the flip to host bias ends. This is correct, because a miss to the page waits
+for the flip, so the bias property allows it. The first version of
 the pipeline model dropped chained atomics when a fill came in S, which was a
 fault of the model and not of the design.
 
@@ -548,7 +656,8 @@ Planted faults
 --------------
 
 Each model was shown to fail on faults planted in a scratch copy. No fault or
-switch for one is kept in the repository.
+switch for one is kept in the repository. The message model's faults were
+planted in its current version.
 
 .. list-table::
    :header-rows: 1
@@ -568,13 +677,30 @@ switch for one is kept in the repository.
      - Every copy holds the latest write
    * - Snoop answered from the line state, ignoring the eviction entry
      - Every copy holds the latest write
-   * - Flip to device completes with unowned idle lines (M6)
+   * - Commit without checking that every line is owned (M6)
      - Line state matches page bias
    * - Walker waits for an MSHR waiting on the lookup (M7)
-     - No enabled rule (deadlock)
-   * - Flip to device waits for an MSHR waiting on the lookup (M8)
      - Progress (liveness)
-   * - Snoop may overtake an earlier grant (M9)
+   * - Snoop may overtake an earlier grant (M8)
+     - Every copy holds the latest write
+   * - No abort when a flip to device bias starts with a snoop past its check
+       (M10)
+     - A flip to device bias acquires each line once, and with that property
+       removed, Line state matches page bias
+   * - No abort at a host-bias snoop check during a flip to device bias (M11)
+     - As M10
+   * - Device-bias snoop to DD or unconverted M answered without data (M12)
+     - Every copy holds the latest write
+   * - Miss sent while its line's WRITEBACK awaits WB_ACK (M13)
+     - Every copy holds the latest write
+   * - Device-bias snoop answered while its line's device memory write is
+       outstanding (M14)
+     - Every copy holds the latest write
+   * - Unconverted lines chosen as victims (M15)
+     - Assertion on a WRITEBACK for a device-bias page
+   * - Snoop waits for its line's MSHR to become idle (M16)
+     - No enabled rule (deadlock)
+   * - Host discards the data of an RSP_I answer
      - Every copy holds the latest write
    * - No S2 to S1 bypass of the MSHR match (P1)
      - One MSHR per line
