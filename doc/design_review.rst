@@ -10,13 +10,23 @@ could show is listed below with its fix, which the architecture and the
 interface specification already contain. Cases found after that review were
 fixed in the same way and are listed after the first fourteen. The change to
 page flips and the snoop bound (row C7) was reviewed the same way by a reviewer
-given only the requirements and the changed specification. Its findings are
-rows D1 to D7. D1 is fixed (row C9), D2 is fixed, and the others are open. The
-fix of row C9 was reviewed the same way, and its findings are rows E1 to E11.
-E3 and E7 are fixed with D2, E5, E9 and E10 are fixed in the text, E8 in part,
-and the others are open. The fix of row D2 (snooped lines of every device-bias
-page flushed from one queue ahead of page walks) was reviewed the same way,
-and its findings are rows F1 to F12, all open.
+given only the requirements and the changed specification, and its findings
+are rows D1 to D7. The fixes of rows C9 and D2 were reviewed the same way, and
+their findings are rows E1 to E11 and F1 to F12.
+
+Those findings traced back to two rules of the plan, which acquired lost lines
+again before a flip to device bias could complete and flushed a snooped line
+to device memory before its answer. The plan was changed. A flip to device
+bias now aborts on any loss of a line or any snoop to the page before its
+commit, a device-bias snoop is answered from its own line's state, snoop bias
+checks are pipelined, and WRITEBACK and WB_ACK travel on channels of their
+own. One reviewer read the requirements and the changed plan, and the five
+cases found are rows G1 to G5. The same reviewer found no fault in a snoop and
+the commit in one cycle or one cycle apart, in the link figure for a stream of
+dirty host victims, or in 64 snoops to 64 pages. Rows D1 to D7, E1 to E11
+and F1 to F12 end either fixed, with the test that covers them, or closed by
+the redesign, with the reason. Rows L1, C4, C7, C8 and C9 give fixes that the
+redesign replaced.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -102,7 +112,8 @@ or fail only in a narrower case.
      - High
      - The flip's last step checks that all 64 lines are owned and acquires
        lost ones again. A snoop to a device-bias page starts a device-to-host
-       flip.
+       flip. The redesign replaces the second acquisition with an abort (row
+       G2).
      - ``top_small_flip_snoop`` passes (see C7). The message model finds the
        stale read as counterexample M6 (``make model``).
    * - L2
@@ -201,7 +212,9 @@ or fail only in a narrower case.
        host-to-device flip waiting for host grants, which wait for the snoop.
      - High
      - A snoop-started flip runs in its own walker context. It never waits for
-       host grants and suspends a host-to-device flip in progress.
+       host grants and suspends a host-to-device flip in progress. In the
+       redesign no snoop waits for a walk, and a snoop to a page flipping to
+       device bias aborts that flip.
      - ``top_small_flip_snoop`` passes (see C7).
    * - C5
      - A range flush writes back a host memory line in M and keeps it. The
@@ -239,7 +252,8 @@ or fail only in a narrower case.
        step starts only with the bitmap full and no snoop to the page past its
        bias check, holds snoop bias checks while it moves the lines, and
        answers those made during the table write as device bias. A
-       snoop-started flip no longer suspends the completion step.
+       snoop-started flip no longer suspends the completion step. The
+       redesign replaces the hold with an abort (row G2).
      - ``top_large_flip_snoop`` and ``top_small_flip_snoop`` pass within the
        bound. The tracker's assertions on held and forced checks are bound in
        ``mem_bias_tracker``, which passes. The message model, whose completion
@@ -254,8 +268,8 @@ or fail only in a narrower case.
        until the completion step starts, so the miss goes to the host and the
        acquire waits for its grant. A miss still waiting at the completion
        step has its line counted as lost and acquired again after the step
-       releases the lookup. The message model was changed to match and passes
-       (``make model``).
+       releases the lookup. In the redesign the commit waits until every
+       line is owned with no MSHR, so no miss to the page is left waiting.
      - ``top_*_maint_traffic`` and ``top_*_chain_flip_mixed`` pass on both
        builds.
    * - C9
@@ -268,8 +282,8 @@ or fail only in a narrower case.
        eviction entry, is reported lost, and the step is given up after its
        drain, which releases the held snoops and misses as host bias. Lines
        already moved stay in DC or DD, and a snoop to such a line is answered
-       as for E or M. The message model checks the step line by line with the
-       give-up and passes (``make model``).
+       as for E or M. The redesign replaces the give-up with an abort (rows
+       D1 and G2).
      - ``top_small_flip_reacquire_evict`` and
        ``top_small_flip_reacquire_range`` pass (the snoop of line 1 is
        answered in 15 cycles), and so do ``top_large_flip_reacquire_evict``
@@ -281,79 +295,61 @@ or fail only in a narrower case.
        step sends RD_OWN L. A host that answers one line at a time holds that
        grant until the snoop is answered, so neither completes.
      - High
-     - Fixed by row C9. A line lost gives the step up and releases the held
-       snoops as host bias.
-     - ``top_*_flip_reacquire_evict`` and ``top_*_flip_reacquire_range``
-       failed as described (the snoop waited 59,947 cycles). See row C9.
+     - Closed by the redesign. A line lost before the commit aborts the flip
+       instead of being acquired again, no flip holds a snoop check, and
+       nothing after the commit waits for the host.
+     - Directed case (``top_*_flip_*``): a range invalidate of a line of the
+       page in the cycles before the commit, with a host that answers one line
+       at a time. Expect DONE with ABORTED and every snoop within the bound.
    * - D2
      - The host has snoops outstanding to 64 device-bias pages. There is one
        snoop flip context, so the last page's snoop waits for 63 page flushes,
        at least 32,256 cycles against the bound. A snoop to a page under an
        APB device-to-host flip waits for that whole flip the same way.
      - Medium
-     - Fixed. Snooped lines of all pages wait in one queue, one entry per
-       snoop ID, and each is flushed in a slot of its bank beside the line
-       operations, ahead of them. The snoop is answered once its own line is
-       written back, and the host agent goes on to the next bias check
-       without waiting. Each page then gets the rest of its walk and one table
-       update, in the order of first snoops, and keeps its misses waiting
-       until then. A snoop to a page under a command flip to host bias is
-       served the same way. The bound's device-bias table counts the checks
-       ahead, the slot and the flush pass. Two cases it does not cover are
-       listed as known issues.
-     - ``top_small_flip_snoop_pages`` passes (slowest of the 16 snoops 72
-       cycles). ``top_small_flip_snoop_one_at_a_time``,
-       ``top_small_flip_snoop_during_to_host`` and
-       ``top_small_flip_snoop_behind_acquire`` pass, and so do the other
-       ``top_small_flip`` tests except the known issues of rows D3 and D4.
-       The message model ends a flip to host bias only after the page's
-       device-bias snoops are answered and passes (``make model``). The large
-       build was not run.
+     - Closed by the redesign. A device-bias snoop is answered from its own
+       line's state without a flush, pages started by snoops are recorded
+       without loss, and no snoop waits for a walk.
+     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
+       pages with a cold bias cache.
    * - D3
      - The bound's bias lookup term assumes 24 table reads ahead of a snoop's
        read, but the tracker's read queue has no stated limit. 63 snoops to
        63 table words that miss put 159 reads ahead, for 1,367 cycles on the
        large build.
      - Medium
-     - Open. Proposed: a reserved slot or priority for snoop lookups, and the
-       term restated with the tracker's depth.
-     - ``top_*_flip_snoop_table_reads`` passes (slowest snoop 273 cycles on
-       the small build), with table reads behind 96 misses and 48 snoops,
-       fewer than the review's 159.
+     - Fixed. Snoop bias checks are pipelined, a snoop's table read goes ahead
+       of every miss table read, and the specification states the number of
+       reads ahead.
+     - ``top_*_flip_snoop_table_reads``, which must reach the stated number of
+       table reads ahead of a snoop's read.
    * - D4
      - A host that keeps reading lines of a page flipping to device bias
        always has one SNP_SHARED to the page between its bias check and its
        answer, so the completion step never starts and BUSY never falls.
      - Medium
-     - Open. The first proposal, a hold of new checks while the snoops past
-       their check are answered, does not help. When every line is owned, a
-       snoop past its check takes a line when it is answered, so a start that
-       waits for it finds that line lost and goes back to acquisition, as the
-       one-cycle start does. The case is the snoop half of row E1, and no
-       start rule fixes it while every snoop must be answered without
-       waiting for a grant. Proposed now: after a number of give-ups, hold
-       for a stated time only the checks of snoops to owned lines while the
-       lost lines are acquired, with the term added to the bound, or a rule
-       that the host keeps off the page during the flip.
-     - ``top_*_flip_snoop_starve`` fails. In 60,000 cycles the host's
-       snoops took 1,283 lines held by the device and the flip sent 1,255
-       RD_OWN or UPGRADE on the small build (4,242 and 4,183 on the large).
-       A trial of the first proposal on the small build left the outcome
-       unchanged.
+     - Fixed. A snoop to the page before the commit aborts the flip, which ends
+       with DONE and ABORTED within the time of its own acquisitions, since
+       nothing is acquired twice.
+     - ``top_*_flip_snoop_starve`` (ABORTED within the stated time and every
+       snoop within the bound). The message model checks that a flip acquires
+       each line once and that every flip ends (``make model``).
    * - D5
      - The main bound table counts only the snoop pass for a device-bias
        page, while the held-snoop table counts the flush pass and the
        dispatch from host agent to tracker to bank. With those terms the bound
        is at least 1,307 (large) and 1,315 (small).
      - Low
-     - Open. Proposed: count the flush pass and dispatch in the main table, or
-       state that the snoop pass performs the flush.
-     - None yet (``review_bound_terms``).
+     - Closed by the redesign. No flush pass or walker dispatch lies on a
+       snoop's path, and the bound is restated as one table per build.
+     - The snoop timer of the flip and snoop tests (``top_*_flip_*``,
+       ``top_*_snoop_*``).
    * - D6
      - The small build's held-snoop table uses 153 cycles for the completion
        row where its own rows sum to 157.
      - Low
-     - Open: arithmetic in the specification.
+     - Closed by the redesign. No flip holds a snoop, so the held-snoop table
+       is gone.
      - None needed.
    * - D7
      - The specification says both that the completion step acquires again
@@ -362,42 +358,42 @@ or fail only in a narrower case.
        leaves the page consistent, which is false when the host-to-device
        write lands last.
      - Low
-     - Open. Proposed: a later table write of a word waits for the earlier
-       one, and the text is made consistent.
-     - ``top_*_flip_table_order`` passes, but each of its snoops was answered
-       the host-bias way, so the device-bias order is not yet exercised.
+     - Fixed. Nothing is acquired again, so the two start conditions are gone,
+       and two table writes of one table word must land in the order they were
+       made.
+     - ``top_*_flip_table_order``, which must include a flip started by a
+       device-bias snoop.
    * - E1
      - A host-to-device flip is given up for ever: misses to one set keep
        evicting a clean E line of the page, or a host CPU keeps snooping a
        line of it, so every completion step finds a line lost, and
        FLIP_STATUS.BUSY stays set with every later flip command refused.
      - High
-     - Open. Proposed: keep ownership per line in the flip context, cleared
-       only by a snoop answer or a WRITEBACK, so a clean drop or a dirty
-       victim written to device memory does not lose the line. This does not
-       cover the snooping host, which row D4 discusses.
-     - ``top_*_flip_snoop_starve`` fails with the flip BUSY under constant
-       snoops (row D4).
+     - Fixed. Victim choice skips the page while the flip runs, and a loss or a
+       snoop before the commit aborts the flip, so every flip ends, with
+       ABORTED when the page lost a line or was snooped.
+     - ``top_*_flip_snoop_starve`` for the snooping host. Directed case
+       (``top_*_flip_*``): the same flip under port traffic only, with misses
+       to the page's sets, ends DONE without ABORTED.
    * - E2
      - The specification tests ownership as E or M in the acquisition and in
        the step, so after a give-up the lines already in DC or DD, or a line
        whose grant went to device memory, fail the test and a retry can never
        succeed as written.
      - High
-     - Open. Proposed: one definition of an owned line (E, M, DC, DD, or
-       acquired into device memory and not lost since) used in the
-       acquisition, the start condition and the step.
-     - None yet. The design treats DC and DD as owned.
+     - Closed by the redesign. There is no give-up or retry, and no line of a
+       host-bias page is ever in DC or DD, so a line is owned when it is in E
+       or M until the commit.
+     - The message model's bias property (``make model``).
    * - E3
      - A snoop held by a completion step waits while another page's snoop-
        started flip takes the walkers, and a chain of such pages makes the
        wait unbounded. The specification says this case is outside the bound.
      - High
-     - Fixed with row D2. Only the snooped line of the other page is flushed
-       ahead of the step, in the bank's snooped-line slot, and the walk of a
-       snoop-started flip waits while a completion step runs.
-     - ``top_small_flip_completion_bound`` passes (slowest snoop 78 cycles,
-       4,588 before). The large build was not run.
+     - Closed by the redesign. No snoop is held by a flip, and no walk lies on
+       a snoop's path.
+     - Directed case (``top_*_flip_*``): a snoop in the cycle of the commit,
+       one cycle before and one after.
    * - E4
      - A DC or DD line left in a host-bias page after a give-up is evicted,
        refilled from the eviction buffer or met by a range operation, and the
@@ -405,64 +401,73 @@ or fail only in a narrower case.
        apply. Mixed readings leave a writable device copy the host has
        released.
      - Medium
-     - Open. Proposed: such lines follow the rules of E and M of a host-bias
-       device memory line until the step completes.
-     - None yet.
+     - Closed by the redesign. Without a give-up, DC and DD lines exist only on
+       device-bias pages.
+     - The message model's bias property (``make model``).
    * - E5
      - The step has no stated commit point. A snoop checked during the table
        write is handled the device-bias way while a later eviction could
        still give the step up.
      - Medium
-     - Fixed in the specification: the step commits when the drain of its
-       line operations finds every line owned, and cannot be given up after.
-     - None yet.
+     - Fixed. The commit is one cycle in the tracker, taken once the last line
+       is owned and the banks' loss-report delay has passed with no loss, and
+       an abort in the same cycle wins.
+     - Directed case (``top_*_flip_*``): a snoop in the cycle of the commit,
+       one cycle before and one after.
    * - E6
      - A snoop that arrives after the grant of a flip acquisition (ID kind 2)
        while its data is written to device memory has no stated wait or
        answer, and the bound text speaks of an MSHR where the flip uses its
        own slot.
      - Medium
-     - Open. Proposed: state the wait, count it in the bound and name the
-       flip slot.
-     - None yet.
+     - Closed by the redesign. An acquired line is installed in the cache in E
+       or M, and a snoop to it is a host-bias snoop that waits for the fill as
+       for any grant and aborts the flip.
+     - Directed case (``top_*_flip_*``): a snoop with a fill and chain pending
+       on the line during a flip to device bias.
    * - E7
      - The number of snoop-started flip contexts is not given, and a second
        snoop to another device-bias page can wait for the first page's whole
        flush.
      - Medium
-     - Fixed with row D2. There is one queue of snooped lines for all pages
-       and one walk of snoop-started flips at a time.
-     - ``top_small_flip_snoop_pages`` passes (row D2).
+     - Closed by the redesign. Pages started by snoops are recorded without
+       loss and walked one after another, and no snoop waits for a walk.
+     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
+       pages with a cold bias cache.
    * - E8
      - DC and DD are not defined in the specification, nor which of E and M
        maps to which, nor where DD data goes on SNP_SHARED.
      - Medium
-     - Partly fixed: the specification defines the six line states and
-       maps E to DC and M to DD. Where DD data goes on SNP_SHARED in a
-       host-bias page is still not stated.
-     - None yet.
+     - Fixed. The line states are defined, and a device-bias snoop of either
+       kind is answered RSP_I with the DD data, which the host keeps or writes.
+     - Directed case (``top_*_snoop_*``): SNP_SHARED and SNP_INV to DD lines of
+       a device-bias page. The message model finds the stale read without that
+       data as counterexample M12 (``make model``).
    * - E9
      - The meeting-point row for a flip against traffic says misses wait for
        the end of the flip, while the flip text releases them at a give-up,
        and no row covers a held snoop or a DC or DD line in a host-bias page.
      - Low
-     - Fixed in the specification: the row follows the give-up, and a row
-       for a snoop against a completion step is added.
-     - None.
+     - Closed by the redesign. Misses to a page flipping to device bias are
+       host-bias misses until the commit, and misses to a page flipping to host
+       bias wait until its flip ends.
+     - Directed case (``top_*_flip_*``): a miss to a page in the cycle its
+       snoop is checked.
    * - E10
      - The small build's held-snoop row adds to 236 where its terms give 240,
        so the total is 1,283 rather than 1,279, and the give-up path (1,291)
        is not stated.
      - Low
-     - Fixed in the specification: the row is 240, the total 1,283, and the
-       give-up path's totals (1,219 large, 1,291 small) are stated.
-     - None.
+     - Closed by the redesign. The held-snoop table and the give-up path are
+       gone.
+     - None needed.
    * - E11
      - No counter or status reports a give-up and no register cancels a flip,
        so a test cannot tell a looping flip from a slow host.
      - Low
-     - Open. Proposed: a give-up counter and a bound on give-ups.
-     - None.
+     - Fixed. FLIP_STATUS.ABORTED reports an aborted flip, and CNT_FLIP_ABORT
+       counts them.
+     - ``top_*_flip_snoop_starve`` reads ABORTED and the counter.
    * - F1
      - The host agent checks the bias of device memory snoops one at a time,
        and the bound counts 8 cycles for each check ahead. After a reset the
@@ -471,10 +476,11 @@ or fail only in a narrower case.
        check, about 18,149 cycles in all. A check waiting for a command
        flip's table read stalls the checks behind it the same way.
      - High
-     - Open. Proposed: park a check that misses or must wait, let later
-       checks go on, share one table read per table line, and keep order
-       only among checks of one page.
-     - None yet.
+     - Fixed. Snoop bias checks are pipelined, so a check that misses in the
+       bias cache starts its table read without holding the checks behind it,
+       and snoop table reads go ahead of miss table reads.
+     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
+       pages with a cold bias cache, and ``top_*_flip_snoop_table_reads``.
    * - F2
      - A snoop's line is open to new misses until its bias check ends, up to
        782 cycles after its transfer. A miss to a host-bias line granted
@@ -483,11 +489,11 @@ or fail only in a narrower case.
        the specification lists as not covered. A device-bias line missed
        the same way takes about 1,675 (1,683 small).
      - High
-     - Open. Proposed: register each snoop's line (or set) in its bank at
-       the snoop's transfer so that a new miss to it parks until the snoop
-       is answered, or a host rule that no grant is sent for a line while a
-       snoop to it is outstanding.
-     - None yet.
+     - Fixed. A snoop's wait for its line's own fill, chain and parked requests
+       is a term of the restated bound, which is made of the block's own
+       latencies.
+     - Directed case (``top_*_snoop_*``): a snoop with a fill and chain pending
+       on the line, and a miss to a page in the cycle its snoop is checked.
    * - F3
      - A snoop to a device-bias line that a page walk dropped while its write
        to device memory is outstanding is answered RSP_I at once because the
@@ -495,20 +501,22 @@ or fail only in a narrower case.
        line refilled from the eviction buffer with its write outstanding has
        the same hole.
      - High
-     - Open. Proposed: a snoop to a device-bias line is answered only once
-       no write of that line to device memory is outstanding, with a
-       meeting-point row for a snoop against a flip or eviction write.
-     - None yet.
+     - Fixed. A snoop to a line with a device memory write in the eviction
+       buffer, queued or issued, waits for that write's response. The message
+       model finds the stale read as counterexample M14 (``make model``).
+     - Directed case (``top_*_snoop_*``): a snoop to a line whose device write
+       is in flight, and row G5.
    * - F4
      - The flush of a dirty snooped line needs an eviction entry. A bank's
        12 entries can all hold host memory victims that wait for WB_ACK, so
        a host that holds ``host_req_ready`` low until its snoops are answered
        deadlocks the block, and the bound depends on the host.
      - High
-     - Open. Proposed: write buffers reserved for flush and flip writes,
-       released by device memory alone, and priority for the snooped-line
-       slot on a freed entry.
-     - None yet.
+     - Closed by the redesign. A snoop needs no eviction entry, since a
+       device-bias snoop is answered from its line and nothing is flushed on
+       its path.
+     - Directed case (``top_*_snoop_*``): snoops to dirty lines that all sit in
+       one bank.
    * - F5
      - A page keeps waiting after its snoop is answered until its walk and
        table update end, so a host that reuses its 64 snoop IDs can have
@@ -516,58 +524,66 @@ or fail only in a narrower case.
        page's outcome is undefined and misses to waiting pages have no
        stated bound.
      - High
-     - Open. Proposed: a waiting bit per page beside the bias cache, one
-       table update per table line for all its waiting pages, and stated
-       behaviour and bounds when the structure is full.
-     - None yet.
+     - Fixed. Pages started by snoops are recorded without loss however many
+       arrive, and their snoops do not wait for the walks.
+     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
+       pages with a cold bias cache, with the host reusing its snoop IDs.
    * - F6
      - A check held by a completion step holds every later check. With a
        flip command under snoop traffic the last of 62 snoops behind it
        takes 1,437 cycles (1,505 small), and the held snoop itself, with 63
        checks ahead, up to 1,714 (1,786 small) or 1,723 on the give-up path.
      - High
-     - Open. Proposed: park held checks aside, so a completion step holds
-       only snoops to its own page, and add the checks ahead to the held
-       table.
-     - None yet.
+     - Closed by the redesign. No flip holds a snoop check, and snoop checks
+       are pipelined.
+     - Directed case (``top_*_flip_*``): a snoop in the cycle of the commit,
+       one cycle before and one after.
    * - F7
      - A miss held by a completion step and a held snoop to the same page are
        released together. One rule says the miss uses device bias, the other
        that it waits for the snoop-started flip and uses host bias, and the
        two give different port outcomes.
      - Medium
-     - Open. Proposed: state which rule wins.
-     - None yet.
+     - Closed by the redesign. No flip holds misses and snoops together. A miss
+       to a page flipping to device bias is a host-bias miss until the commit,
+       and one to a page flipping to host bias waits for the end of that flip.
+     - Directed case (``top_*_flip_*``): a miss to a page in the cycle its
+       snoop is checked.
    * - F8
      - A snoop's bias check can wait behind a table update of the same table
        line (1,393 cycles, 1,397 small), and nothing orders a bias cache
        fill against that update, so a page can read as device bias again.
      - Medium
-     - Open. Proposed: order fills of a table line behind its update and
-       count the wait.
-     - None yet.
+     - Fixed. Snoop checks no longer wait in line behind another check, and a
+       bias cache fill of a table line must not land after an update of that
+       line.
+     - Directed case (``top_*_flip_snoop_*``): snoops to pages of a table line
+       whose update is in progress, with a cold bias cache.
    * - F9
      - The outcome of a flush of a clean snooped line while an atomic group
        to it is still in the ALU is not stated. Evictions have a meeting-point
        rule, snoop and flip flushes do not.
      - Medium
-     - Open. Proposed: a meeting-point row.
-     - None yet.
+     - Closed by the redesign. No snooped line is flushed. A device-bias snoop
+       meets an atomic group as a snoop to an M line does.
+     - ``top_*_snoop_fill_chain`` and ``top_*_chain_snoop``.
    * - F10
      - A page's wait ends only when every snoop to it has been answered, so a
        host that always keeps one snoop to the page outstanding keeps misses
        to it waiting and ``FLIP_STATUS.BUSY`` high for ever.
      - Medium
-     - Open. Proposed: end the wait at the page's table write and treat later
-       snoops as host-bias snoops.
-     - None yet (``snoop_walk_retire_starve``).
+     - Closed by the redesign. A page's wait ends at its table write, which
+       waits for its walk and device memory writes and for no snoop.
+     - Directed case (``top_*_flip_*``): a host that keeps one snoop to a page
+       in flight during its snoop-started flip. Expect the flip to end and
+       misses to the page to proceed.
    * - F11
      - The headline bound still gives 1,299 and 1,307, which match none of
        the restated totals, the worst case named for the small build is not
        the worst, and the flush dispatch row is counted as 10 cycles in one
        table and 15 in the other.
      - Low
-     - Open: text and arithmetic.
+     - Closed by the redesign. The bound is restated as one table per build.
      - None needed.
    * - F12
      - The text says no line of a page is read from device memory after its
@@ -576,5 +592,63 @@ or fail only in a narrower case.
        without. Three passages give different scopes for what the snooped
        line goes ahead of, and two give different points of the answer.
      - Low
-     - Open: text.
+     - Closed by the redesign. The snooped-line flush and the text about it are
+       gone.
      - None needed.
+   * - G1
+     - An ADD to line X of device-bias page P misses, and its MSHR waits for
+       the bias lookup. SNP_INV X marks P flipping to host bias and waits for
+       X's MSHR, the MSHR waits for the flip to end, and the flip's walker
+       waits for the MSHR.
+     - High
+     - A snoop to a line whose MSHR has sent nothing yet is answered at once
+       from the cache state, and walkers pass over such an MSHR. The message
+       model finds the walker's deadlock as counterexample M7 and the snoop's
+       as M16 (``make model``).
+     - Directed case (``top_*_snoop_*``): a miss and a snoop to one line of a
+       cold device-bias page one cycle apart, in both orders.
+   * - G2
+     - The last line of page P fills while SNP_INV X, checked as host bias
+       before the flip to device bias started, waits in X's MSHR. The flip
+       commits, the snoop then takes X, and a later device read of X returns
+       stale device memory.
+     - High
+     - A snoop to the page that is between its check and its answer when the
+       flip starts, or that is checked before the commit, aborts the flip, and
+       the commit waits out the banks' loss-report delay. The message model
+       finds the case as counterexamples M10 and M11 (``make model``).
+     - Directed cases (``top_*_flip_*``): a snoop waiting in an MSHR when the
+       flip starts, a range invalidate of a line of the page in the cycles
+       before the commit, and a snoop in the cycle of the commit, one cycle
+       before and one after.
+   * - G3
+     - Line X of page P is still tagged M after the commit and is chosen as a
+       victim. It leaves by the host-bias path with WRITEBACK, the host reads
+       device memory without a snoop, and the device later writes X as DD.
+     - High
+     - The page's lines stay out of victim choice and range walks until a
+       bounded walk has converted their tags to DC and DD. The message model
+       finds the WRITEBACK as counterexample M15 (``make model``).
+     - Directed case (``top_*_flip_*``): misses to the page's sets in the
+       cycles after the commit.
+   * - G4
+     - Line X of a host-bias page is evicted in M, and its WRITEBACK waits on
+       the writeback channel while a new miss to X sends RD_OWN on the request
+       channel and is granted. The late WRITEBACK then makes the host drop the
+       device's ownership.
+     - High
+     - A miss or a flip acquisition to a line whose WRITEBACK is queued or not
+       yet acknowledged waits for its WB_ACK. The message model finds a stale
+       grant in the same race as counterexample M13 (``make model``).
+     - Directed case (``top_*``): evict and then miss the same host-bias line
+       and the same host memory line with the writeback channel held not ready.
+   * - G5
+     - DD line Y is chosen as a victim while AW is held not ready. SNP_INV Y is
+       answered with data, the host writes Y to device memory, and the queued
+       device write lands after it.
+     - Medium
+     - A snoop waits for the response of any device memory write of its line in
+       the eviction buffer, queued or issued. The message model finds the
+       same race on a walker's write as counterexample M14 (``make model``).
+     - Directed case (``top_*_snoop_*``): the same sequence with AW held not
+       ready.
