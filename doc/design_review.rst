@@ -332,8 +332,8 @@ or fail only in a narrower case.
        with DONE and ABORTED within the time of its own acquisitions, since
        nothing is acquired twice.
      - ``top_*_flip_snoop_starve`` (ABORTED within the stated time and every
-       snoop within the bound). The message model checks that a flip acquires
-       each line once and that every flip ends (``make model``).
+       snoop within the bound). The message model checks that a flip never
+       acquires a line twice and that every flip can end (``make model``).
    * - D5
      - The main bound table counts only the snoop pass for a device-bias
        page, while the held-snoop table counts the flush pass and the
@@ -616,7 +616,7 @@ or fail only in a narrower case.
      - A snoop to the page that is between its check and its answer when the
        flip starts, or that is checked before the commit, aborts the flip, and
        the commit waits out the banks' loss-report delay. The message model
-       finds the case as counterexamples M10 and M11 (``make model``).
+       finds the case as counterexamples M10, M11 and M17 (``make model``).
      - Directed cases (``top_*_flip_*``): a snoop waiting in an MSHR when the
        flip starts, a range invalidate of a line of the page in the cycles
        before the commit, and a snoop in the cycle of the commit, one cycle

@@ -18,10 +18,10 @@ Results
 =======
 
 The figures below were measured with ``make model`` on an 8-thread machine
-whose load average from other jobs was between 13 and 20, so the run times
+whose load average from other jobs was between 17 and 23, so the run times
 are upper figures. Each verifier uses every hardware thread. The run time
 covers the verifier only, not the translation and the C compile. The whole
-target took 3 minutes 3 seconds.
+target took 3 minutes 18 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -33,14 +33,14 @@ target took 3 minutes 3 seconds.
      - Run time
      - Result
    * - ``ntw_messages``
-     - 962,517
-     - 5,702,466
-     - 69.5 s
+     - 1,561,774
+     - 9,757,715
+     - 104.6 s
      - Pass
    * - ``ntw_pipeline``
      - 2,241,276
      - 5,291,474
-     - 96.2 s
+     - 76.7 s
      - Pass
 
 Message model
@@ -88,9 +88,10 @@ Each line has the following state.
    * - Memory
      - The line's data in host memory or device memory
    * - Page
-     - Bias, the flip in progress, the ABORTED status bit, and per line the
-       acquired bit of a flip to device bias or the flushed bit of a flip to
-       host bias
+     - Bias, the flip in progress and the ABORTED status bit. During a flip
+       to device bias, a loss report on its way to the tracker and per line
+       the tracker's owned bit and whether the line's acquisition was sent.
+       During a flip to host bias, the flushed bit per line.
 
 Every data value is held as its age, the number of writes it is behind the
 latest write, saturating at 1, so each copy is either current or stale. A
@@ -142,9 +143,11 @@ Properties
      - A device-bias line is never in S, and DC and DD appear only on
        device-bias lines. Outside a flip to host bias, a device-bias line has
        no host CPU copy and is recorded as owned by the device.
-   * - A flip to device bias acquires each line once
-     - While the flip runs, a line whose acquisition was sent and whose MSHR
-       is idle is held in E or M, so no line ever needs a second acquisition.
+   * - A flip to device bias keeps each line it owns
+     - While the flip runs and no loss report is on its way, every line the
+       tracker counts as owned is held in E or M with no MSHR, eviction entry
+       or write, and a line whose acquisition has completed is counted as
+       owned. A line is therefore never acquired twice.
    * - Expected messages
      - An assertion fires for a grant without a waiting MSHR, GRANT_S for an
        ownership request, a WB_ACK without a sent WRITEBACK, a dataless grant
@@ -159,9 +162,11 @@ Properties
        and no flip in progress (Rumur ``liveness``). A state with no enabled
        rule is also an error.
 
-Every flip ends because the commit needs only the page's own acquisitions, and
-the acquisition property shows that none is repeated. Progress then shows that
-the host cannot hold a flip or a snoop for ever.
+Rumur's liveness check asks only that an end be reachable, so it does not by
+itself rule out a flip that a host keeps from ending. That case is covered by
+the rules instead: a flip to device bias needs only its own acquisitions, the
+property above shows that none is repeated, and every snoop to the page before
+the commit aborts the flip.
 
 Cover points make the run fail unless it reaches these cases: a snoop waiting
 for a GRANT_S fill, a snoop meeting an outstanding UPGRADE, an UPGRADE granted
@@ -215,15 +220,19 @@ listed under Counterexamples.
   decides its answer. A host-bias snoop checked while a flip to device bias
   runs aborts the flip, and a flip to device bias that starts while any snoop
   to the page is between its check and its answer aborts at once.
-* A flip to device bias acquires a line that is not in E or M through the
-  line's MSHR. An MSHR already waiting for a grant is marked to end with
-  ownership and re-arms with UPGRADE if it fills in S. A line with no MSHR gets
-  one that asks for UPGRADE from S and RD_OWN otherwise. Misses to the page go
-  to the host as host-bias misses while the flip runs. A drop of any line of
-  the page aborts the flip, and the page stays host bias with its acquired
-  lines in E or M.
-* The commit is one step, taken when every line of the page is in E or M with
-  no MSHR, eviction entry or device memory write. A conversion step per line
+* A flip to device bias counts the lines in E or M at its start as owned and
+  acquires each other line once, through the line's MSHR. An MSHR already
+  waiting for a grant is marked to end with ownership and re-arms with UPGRADE
+  if it fills in S. A line with no MSHR gets one that asks for UPGRADE from S
+  and RD_OWN otherwise. Any fill of a page line in E or M during the flip
+  counts the line as owned. Misses to the page go to the host as host-bias
+  misses while the flip runs.
+* A drop of a line of the page, or a snoop answer for one, during the flip
+  records a loss. The loss report reaches the tracker in a later step and
+  aborts the flip, and the page stays host bias with its acquired lines in E
+  or M.
+* The commit is one step, taken when every line of the page is counted as
+  owned and no loss report is on its way. A conversion step per line
   then turns E into DC and M into DD, and until it has, the line is neither
   dropped nor range flushed. A flip to host bias may start before every line
   is converted, and its walker then treats E as DC and M as DD.
@@ -261,9 +270,9 @@ What it leaves out
 * Time. The model shows that every snoop and every flip can end, not within
   what bound. That a snoop never waits for a host message follows from the
   rules above, not from a property.
-* The banks' loss-report delay. A loss and a snoop check take effect in the
-  step that makes them, so the model's commit never meets a loss still on its
-  way to the tracker. The RTL's delay before the commit must make this true.
+* The length of the banks' loss-report delay. A report reaches the tracker
+  in some later step, which stands for any delay, and a snoop check takes
+  effect in the step that makes it.
 * Poison, ECC, errors other than the tag loss, and reset.
 * The device memory write of a range flush completes in the step that flushes
   the line.
@@ -514,23 +523,20 @@ must become a directed RTL test.
        snoop's answer, with a miss to the snooped line in the cycle after the
        table write. Expect RSP_I without data, then the grant.
    * - M10
-     - Device memory page in host bias, line 1 in M, and a SNP_SHARED to line
-       1 past its bias check as host bias. A flip to device bias starts, line
-       0 is already owned, and the flip commits. The snoop is then answered the
-       host-bias way and leaves line 1 in S on a device-bias page, beside a
-       host CPU copy.
+     - Device memory page in host bias. A SNP_INV to line 0 is checked as host
+       bias and waits for the fill of line 0's grant. A flip to device bias
+       starts while the snoop waits, finds both lines in E or M and commits.
+       The snoop then takes line 0 from a device-bias page, and the host CPU
+       holds it.
      - A flip to device bias that starts while a snoop to the page is between
        its check and its answer aborts.
-     - Design review case G2 (a snoop waiting in an MSHR
-       when the flip starts). Expect DONE with ABORTED and the page host bias.
+     - Design review case G2 (a snoop waiting in an MSHR when the flip
+       starts). Expect DONE with ABORTED and the page host bias.
    * - M11
-     - Device memory page in host bias. A read of line 0 is granted GRANT_E
-       and the host CPU's SNP_SHARED to line 0 follows the grant. A flip to
-       device bias starts, the snoop is checked as host bias, the fill and the
-       acquisition of line 1 complete, and the flip commits. The snoop then
-       leaves line 0 in S on a device-bias page. Answered before the commit,
-       the same snoop takes an acquired line, and the flip would have to
-       acquire it again.
+     - During a flip to device bias, line 0 is owned and the host CPU's
+       SNP_SHARED to it is checked as host bias. The acquisition of line 1
+       completes and the flip commits before the snoop is answered, and the
+       snoop then leaves line 0 in S on a device-bias page.
      - A snoop checked as host bias during a flip to device bias aborts it.
      - Snoop checked one cycle before the commit, in its cycle and one cycle
        after. Expect ABORTED for the first two and a device-bias answer for
@@ -578,6 +584,15 @@ must become a directed RTL test.
        grant is answered at once.
      - Design review case G1 (miss and snoop to one line of a cold
        device-bias page one cycle apart, both orders).
+   * - M17
+     - Both lines are owned when a flip to device bias starts. A range
+       invalidate drops line 0 in M, which writes device memory and then sends
+       WRITEBACK. If the commit does not wait for the loss report, the page
+       reaches device bias without line 0, and the WRITEBACK reaches the host
+       for a device-bias page.
+     - The commit waits until no loss report can still be on its way.
+     - Design review case G2 (a range invalidate of a line of the page in the
+       cycles before the commit). Expect DONE with ABORTED.
 
 Pipeline counterexamples
 ------------------------
@@ -685,10 +700,9 @@ planted in its current version.
      - Every copy holds the latest write
    * - No abort when a flip to device bias starts with a snoop past its check
        (M10)
-     - A flip to device bias acquires each line once, and with that property
-       removed, Line state matches page bias
+     - Line state matches page bias
    * - No abort at a host-bias snoop check during a flip to device bias (M11)
-     - As M10
+     - Line state matches page bias
    * - Device-bias snoop to DD or unconverted M answered without data (M12)
      - Every copy holds the latest write
    * - Miss sent while its line's WRITEBACK awaits WB_ACK (M13)
@@ -700,6 +714,8 @@ planted in its current version.
      - Assertion on a WRITEBACK for a device-bias page
    * - Snoop waits for its line's MSHR to become idle (M16)
      - No enabled rule (deadlock)
+   * - Commit while a loss report is on its way (M17)
+     - Assertion on a WRITEBACK for a device-bias page
    * - Host discards the data of an RSP_I answer
      - Every copy holds the latest write
    * - No S2 to S1 bypass of the MSHR match (P1)

@@ -93,6 +93,8 @@ var
   bias : bias_t;
   flip : flip_t;
   aborted : boolean;
+  loss_pending : boolean;
+  owned : array [line_t] of boolean;
   acquired : array [line_t] of boolean;
   flushed : array [line_t] of boolean;
 
@@ -308,7 +310,9 @@ end;
 procedure end_flip();
 begin
   flip := FLIP_NONE;
+  loss_pending := false;
   for l : line_t do
+    undefine owned[l];
     undefine acquired[l];
     undefine flushed[l];
   endfor;
@@ -320,6 +324,14 @@ begin
   assert flip = FLIP_TO_DEVICE "abort outside a flip to device bias";
   aborted := true;
   end_flip();
+end;
+
+-- a bank reports a lost line of the page to the tracker after a fixed delay
+procedure record_loss(l : line_t);
+begin
+  if flip_to_device(l) then
+    loss_pending := true;
+  endif;
 end;
 
 procedure start_flip_to_host();
@@ -440,9 +452,7 @@ ruleset l : line_t do
       start_dev_write(l, dev_data[l]);
     endif;
     drop_line(l);
-    if flip_to_device(l) then
-      abort_flip();
-    endif;
+    record_loss(l);
   end;
 
   -- the device memory write of a range flush completes in this step
@@ -541,6 +551,9 @@ ruleset l : line_t do
         write_line(l);
         set_line(l, DEV_M, 0);
       endif;
+      if flip_to_device(l) & dev_writable(dev_state[l]) then
+        owned[l] := true;
+      endif;
       clear_mshr(l);
     endif;
   end;
@@ -623,6 +636,7 @@ ruleset l : line_t do
       send_snp_rsp(l, RSP_S, dev_state[l] = DEV_M, data);
       set_line(l, DEV_S, data);
     endif;
+    record_loss(l);
   end;
 
   -- a device-bias snoop is answered from the line as for E or M and drops it; it waits for
@@ -787,7 +801,7 @@ ruleset l : line_t do
 
   -- host-to-device flip acquires each line it does not own, once
   rule "flip acquires line"
-    flip_to_device(l) & !acquired[l] & !dev_writable(dev_state[l]) & !line_busy(l)
+    flip_to_device(l) & !owned[l] & !acquired[l] & !dev_writable(dev_state[l]) & !line_busy(l)
     & (mshr[l].phase = MSHR_IDLE | (mshr[l].phase = MSHR_WAIT & !mshr[l].want_own))
   ==>
   begin
@@ -839,6 +853,7 @@ begin
   aborted := false;
   for l : line_t do
     if is_devmem(l) then
+      owned[l] := dev_writable(dev_state[l]);
       acquired[l] := false;
     endif;
   endfor;
@@ -847,12 +862,17 @@ begin
   endif;
 end;
 
--- one step once every line is owned with nothing in flight
+rule "tracker takes loss report"
+  loss_pending
+==>
+begin
+  abort_flip();
+end;
+
+-- one step once every line is owned and no loss report is on its way
 rule "flip to device commits"
-  is_devmem(0) & flip = FLIP_TO_DEVICE
-  & forall l : line_t do
-      is_devmem(l) -> dev_writable(dev_state[l]) & mshr[l].phase = MSHR_IDLE & !line_busy(l)
-    endforall
+  is_devmem(0) & flip = FLIP_TO_DEVICE & !loss_pending
+  & forall l : line_t do is_devmem(l) -> owned[l] endforall
 ==>
 begin
   bias := BIAS_DEVICE;
@@ -901,9 +921,11 @@ invariant "line state matches page bias"
     & (!device_bias(l) -> dev_state[l] != DEV_DC & dev_state[l] != DEV_DD)
   endforall;
 
-invariant "a flip to device bias acquires each line once"
+invariant "a flip to device bias keeps each line it owns"
   forall l : line_t do
-    flip_to_device(l) & acquired[l] & mshr[l].phase = MSHR_IDLE -> dev_writable(dev_state[l])
+    flip_to_device(l) & !loss_pending
+    -> (owned[l] -> dev_writable(dev_state[l]) & mshr[l].phase = MSHR_IDLE & !line_busy(l))
+       & (acquired[l] & mshr[l].phase = MSHR_IDLE -> owned[l])
   endforall;
 
 -- scenarios the run must reach
