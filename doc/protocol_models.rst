@@ -147,7 +147,8 @@ Properties
      - While the flip runs and no loss report is on its way, every line the
        tracker counts as owned is held in E or M with no MSHR, eviction entry
        or write, and a line whose acquisition has completed is counted as
-       owned. A line is therefore never acquired twice.
+       owned. A flip sends at most one acquisition per line, and this
+       property shows that none is needed again.
    * - Expected messages
      - An assertion fires for a grant without a waiting MSHR, GRANT_S for an
        ownership request, a WB_ACK without a sent WRITEBACK, a dataless grant

@@ -431,8 +431,9 @@ ruleset l : line_t do
     mshr[l].want_write := true;
   end;
 
-  -- victims, range invalidates and tag losses; victim choice skips the page during a
-  -- flip to device bias, so a drop there is a range invalidate or a tag loss
+  -- victims, range invalidates and tag losses
+  -- victim choice skips the page during a flip to device bias, so a drop there stands
+  -- for a range invalidate or a tag loss
   rule "device drops line"
     is_used(l) & mshr[l].phase = MSHR_IDLE & !line_busy(l) & dev_valid(dev_state[l])
     & !unconverted(l)
@@ -578,7 +579,8 @@ ruleset l : line_t do
     mshr_issue(l);
   end;
 
-  -- snoop bias check; any snoop checked before the commit aborts a flip to device bias
+  -- snoop bias check
+  -- a host-bias check during a flip to device bias aborts the flip
   rule "snoop bias check"
     is_used(l) & host_dev_snp[l].valid & host_dev_snp[l].way = WAY_UNCHECKED
   ==>
@@ -639,8 +641,8 @@ ruleset l : line_t do
     record_loss(l);
   end;
 
-  -- a device-bias snoop is answered from the line as for E or M and drops it; it waits for
-  -- a device memory read or write of its line, and never for a walk
+  -- a device-bias snoop is answered from the line as for E or M and drops it. It waits
+  -- for a device memory read or write of its line and never for a walk.
   rule "device answers device-bias snoop"
     is_used(l) & host_dev_snp[l].valid & host_dev_snp[l].way = WAY_DEVICE
     & !dev_write[l].valid & mshr[l].phase != MSHR_DEVREAD
@@ -698,7 +700,8 @@ ruleset l : line_t do
     undefine cpu_data[l];
   end;
 
-  -- host home agent; the data of an RSP_I answer is kept dirty in the cpu or written to memory
+  -- host home agent
+  -- the data of an RSP_I answer is kept dirty in the cpu or written to memory
   ruleset keep_dirty : boolean do
     rule "host takes snoop response"
       is_used(l) & dev_host_snp_rsp[l].valid
