@@ -21,7 +21,10 @@ The figures below were measured with ``make model`` on an 8-thread machine
 whose load average from other jobs was between 17 and 23, so the run times
 are upper figures. Each verifier uses every hardware thread. The run time
 covers the verifier only, not the translation and the C compile. The whole
-target took 3 minutes 18 seconds.
+target took 3 minutes 18 seconds. A second run of the same models at a load
+average between 31 and 39, with the machine's memory nearly full, found the
+same state counts in 165 s and 178 s, and the whole target took 13 minutes
+43 seconds, most of it in translation and compile.
 
 .. list-table::
    :header-rows: 1
