@@ -5,9 +5,10 @@ A tests.list line is: <name> <timeout seconds> <shell command>. A test passes
 when its command exits 0 and its output holds a line 'TEST PASSED'. Names in
 dv/known_issues.txt may fail without failing the run; each is reported.
 
-Tests run in parallel. A command of the form 'BUILD && RUN' holds a lock on
-BUILD while it builds, so one build is made once; any other command holds the
-lock of its tests.list for its whole run, because those share build folders.
+Tests run in parallel, the longest time limit first. Each distinct BUILD of a
+command 'BUILD && RUN' is made once, ahead of the tests, and a test waits for its
+build without taking a job. Any other command builds as part of its run, so only
+one test of its tests.list runs at a time, because those share build folders.
 
 With --coverage, the tests run on line and branch coverage builds in build/cov/build/.
 Each test runs in its own folder build/cov/run/<name>/, whose build link points at that
@@ -15,13 +16,13 @@ tree, so the commands of tests.list are unchanged and each test leaves its cover
 and verdict there for make coverage.
 """
 import argparse
-import concurrent.futures
 import hashlib
 import json
 import os
 import shutil
 import threading
 import pathlib
+import queue
 import subprocess
 import sys
 import time
@@ -60,19 +61,23 @@ def load_tests(pattern):
     return tests
 
 
-def interleave(tests):
-    """Round-robin over tests.list files, the top level first, so that one
-    area's serialized tests do not hold every worker."""
-    areas = {}
-    for test in tests:
-        areas.setdefault(test[3], []).append(test)
-    order = sorted(areas, key=lambda area: ("dv/top/" not in area, area))
-    result = []
-    while any(areas[area] for area in order):
-        for area in order:
-            if areas[area]:
-                result.append(areas[area].pop(0))
-    return result
+def split_build(command):
+    if "&&" not in command:
+        return None, command
+    build, run = (part.strip() for part in command.split("&&", 1))
+    return build, run
+
+
+def schedule(tests):
+    """Builds first, those that the most test time waits for ahead, then the tests by
+    their time limits, longest first, so that the longest runs do not start last."""
+    waiting = {}
+    for name, timeout, command, area in tests:
+        build, _ = split_build(command)
+        if build:
+            waiting[build] = waiting.get(build, 0) + timeout
+    builds = sorted(waiting, key=lambda build: -waiting[build])
+    return builds, sorted(tests, key=lambda test: -test[1])
 
 
 def load_known_issues():
@@ -129,80 +134,137 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     tests = load_tests(args.filter)
     known = load_known_issues()
-    tests = interleave(tests)
     if not tests:
         print("no tests found")
         return 1
     if args.coverage:
         coverage_setup(tests, not args.filter)
-    locks = {}
-    locks_guard = threading.Lock()
+    builds, tests = schedule(tests)
 
-    def lock_for(key):
-        with locks_guard:
-            return locks.setdefault(key, threading.Lock())
+    def place(test):
+        name = test[0]
+        if not args.coverage:
+            return ROOT, None
+        env = dict(os.environ, VERILATOR=str(COV_WRAPPER), COVERAGE="1",
+                   NTW_COVER_SOURCES=cover_sources(name))
+        return COV_RUNS / name, env
 
-    def run_one(test):
+    def run_build(build):
+        # the build has a limit of its own, so that a slow build on a loaded machine
+        # is not taken for a hang of a test
+        first = next(test for test in tests if split_build(test[2])[0] == build)
+        cwd, env = place(first)
+        try:
+            result = subprocess.run(build, shell=True, cwd=cwd, env=env,
+                                    capture_output=True, text=True, timeout=BUILD_TIMEOUT)
+            return result.returncode, result.stdout + result.stderr
+        except subprocess.TimeoutExpired:
+            return None, f"build '{build}' timed out after {BUILD_TIMEOUT} s\n"
+
+    def run_test(test):
         name, timeout, command, area = test
         start = time.time()
-        output = ""
-        cwd, env = ROOT, None
+        cwd, env = place(test)
+        build, run = split_build(command)
         if args.coverage:
-            cwd = COV_RUNS / name
-            env = dict(os.environ, VERILATOR=str(COV_WRAPPER), COVERAGE="1",
-                       NTW_COVER_SOURCES=cover_sources(name))
             timeout *= COV_TIMEOUT_FACTOR
-            if "&&" not in command:
+            if not build:
                 timeout += BUILD_TIMEOUT
-        try:
-            if "&&" in command:
-                # the build has a limit of its own, so that a slow build on a loaded machine
-                # is not taken for a hang of the test
-                build, run = (part.strip() for part in command.split("&&", 1))
-                with lock_for(build):
-                    result = subprocess.run(build, shell=True, cwd=cwd, env=env,
-                                            capture_output=True, text=True, timeout=BUILD_TIMEOUT)
-                output += result.stdout + result.stderr
-                if result.returncode == 0:
-                    result = subprocess.run(run, shell=True, cwd=cwd, env=env,
-                                            capture_output=True, text=True, timeout=timeout)
-                    output += result.stdout + result.stderr
-            else:
-                with lock_for(area):
-                    result = subprocess.run(command, shell=True, cwd=cwd, env=env,
-                                            capture_output=True, text=True, timeout=timeout)
-                output += result.stdout + result.stderr
-            ok = result.returncode == 0 and "TEST PASSED" in output.splitlines()
-            why = "" if ok else f"exit {result.returncode}"
-        except subprocess.TimeoutExpired as error:
-            partial = error.stdout or ""
-            output += partial.decode(errors="replace") if isinstance(partial, bytes) else partial
+        output = ""
+        if build and built[build][0] != 0:
+            code, output = built[build]
             ok = False
-            why = f"timed out after {timeout} s"
+            why = "build timed out" if code is None else f"build exit {code}"
+        else:
+            try:
+                result = subprocess.run(run, shell=True, cwd=cwd, env=env,
+                                        capture_output=True, text=True, timeout=timeout)
+                output = result.stdout + result.stderr
+                ok = result.returncode == 0 and "TEST PASSED" in output.splitlines()
+                why = "" if ok else f"exit {result.returncode}"
+            except subprocess.TimeoutExpired as error:
+                partial = error.stdout or ""
+                output = partial.decode(errors="replace") if isinstance(partial, bytes) else partial
+                ok = False
+                why = f"timed out after {timeout} s"
         (log_dir / f"{name}.log").write_text(output)
         if args.coverage:
             verdict = {"ok": ok, "why": why, "seconds": round(time.time() - start)}
             (cwd / "verdict.json").write_text(json.dumps(verdict) + "\n")
         return name, ok, why, output, time.time() - start
 
+    # a test is ready when its build is made, or when no other test of its tests.list runs
+    work = [("build", build) for build in builds] + [("test", test) for test in tests]
+    built = {}
+    busy_areas = set()
+    guard = threading.Condition()
+    results = queue.Queue()
+
+    def ready(item):
+        kind, what = item
+        if kind == "build":
+            return True
+        build, _ = split_build(what[2])
+        return build in built if build else what[3] not in busy_areas
+
+    def take():
+        with guard:
+            while work:
+                item = next((item for item in work if ready(item)), None)
+                if item:
+                    work.remove(item)
+                    kind, what = item
+                    if kind == "test" and not split_build(what[2])[0]:
+                        busy_areas.add(what[3])
+                    return item
+                guard.wait()
+        return None
+
+    def worker():
+        while True:
+            item = take()
+            if item is None:
+                return
+            kind, what = item
+            if kind == "build":
+                try:
+                    outcome = run_build(what)
+                except Exception as error:  # noqa: BLE001, a runner fault fails its tests
+                    outcome = (None, f"runner error: {error}\n")
+                with guard:
+                    built[what] = outcome
+                    guard.notify_all()
+                continue
+            try:
+                results.put(run_test(what))
+            except Exception as error:  # noqa: BLE001, a runner fault fails the test
+                results.put((what[0], False, f"runner error: {error}", "", 0.0))
+            with guard:
+                if not split_build(what[2])[0]:
+                    busy_areas.discard(what[3])
+                guard.notify_all()
+
+    workers = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
     passed = failed = expected = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, why, output, seconds in pool.map(run_one, tests):
-            log = log_dir / f"{name}.log"
-            for line in output.splitlines():
-                if line.startswith("RESULT "):
-                    print(f"  {name}: {line[7:]}")
-            if ok:
-                passed += 1
-                print(f"PASS {name} ({seconds:.0f} s)")
-            elif name in known:
-                expected += 1
-                print(f"KNOWN {name} ({why}; known issue: {known[name]})")
-            else:
-                failed += 1
-                print(f"FAIL {name} ({why}; log {log.relative_to(ROOT)})")
-                print("\n".join(output.splitlines()[-15:]))
-            sys.stdout.flush()
+    for _ in tests:
+        name, ok, why, output, seconds = results.get()
+        log = log_dir / f"{name}.log"
+        for line in output.splitlines():
+            if line.startswith("RESULT "):
+                print(f"  {name}: {line[7:]}")
+        if ok:
+            passed += 1
+            print(f"PASS {name} ({seconds:.0f} s)")
+        elif name in known:
+            expected += 1
+            print(f"KNOWN {name} ({why}; known issue: {known[name]})")
+        else:
+            failed += 1
+            print(f"FAIL {name} ({why}; log {log.relative_to(ROOT)})")
+            print("\n".join(output.splitlines()[-15:]))
+        sys.stdout.flush()
     print(f"{expected} listed known issues failed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
