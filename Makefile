@@ -7,6 +7,14 @@ YOSYS ?= yosys
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
+# verilator's generated makefiles compile through ccache where it is installed, and one cache
+# under build/ serves the product builds and the mutant copies of the tree
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 .PHONY: all lint elab test model synth pnr coverage formal mutants clean
 all: lint elab test
 
@@ -44,5 +52,7 @@ clean:
 # deliberate one-line faults, each applied to a copy of the tree
 MUTANT_UNITS ?= all
 MUTANT_IDS ?=
+MUTANT_JOBS ?= 4
 mutants:
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) --jobs 4
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) \
+	  --jobs $(MUTANT_JOBS)
