@@ -5,10 +5,12 @@ A tests.list line is: <name> <timeout seconds> <shell command>. A test passes
 when its command exits 0 and its output holds a line 'TEST PASSED'. Names in
 dv/known_issues.txt may fail without failing the run; each is reported.
 
-Tests run in parallel, the longest time limit first. Each distinct BUILD of a
-command 'BUILD && RUN' is made once, ahead of the tests, and a test waits for its
-build without taking a job. Any other command builds as part of its run, so only
-one test of its tests.list runs at a time, because those share build folders.
+Tests run in parallel. Each distinct BUILD of a command 'BUILD && RUN' is made
+once, ahead of the tests, and a test waits for its build without taking a job.
+Any other command builds as part of its run, so only one test of its tests.list
+runs at a time, because those share build folders. The builds and those
+tests.list files start first, the ones that the most test time waits on ahead,
+and then the tests with the longest time limits.
 
 With --coverage, the tests run on line and branch coverage builds in build/cov/build/.
 Each test runs in its own folder build/cov/run/<name>/, whose build link points at that
@@ -69,15 +71,19 @@ def split_build(command):
 
 
 def schedule(tests):
-    """Builds first, those that the most test time waits for ahead, then the tests by
-    their time limits, longest first, so that the longest runs do not start last."""
-    waiting = {}
+    """Orders the work: first each shared build and each tests.list whose tests build as
+    they run, by the sum of the time limits that wait on it, then the tests of the shared
+    builds, longest time limit first."""
+    weight = {}
     for name, timeout, command, area in tests:
-        build, _ = split_build(command)
-        if build:
-            waiting[build] = waiting.get(build, 0) + timeout
-    builds = sorted(waiting, key=lambda build: -waiting[build])
-    return builds, sorted(tests, key=lambda test: -test[1])
+        key = split_build(command)[0] or area
+        weight[key] = weight.get(key, 0) + timeout
+    tests = sorted(tests, key=lambda test: -test[1])
+    builds = {split_build(test[2])[0] for test in tests} - {None}
+    first = [(weight[build], ("build", build)) for build in sorted(builds)]
+    first += [(weight[test[3]], ("test", test)) for test in tests if not split_build(test[2])[0]]
+    first.sort(key=lambda item: -item[0])
+    return [item for _, item in first] + [("test", test) for test in tests if split_build(test[2])[0]]
 
 
 def load_known_issues():
@@ -139,7 +145,7 @@ def main():
         return 1
     if args.coverage:
         coverage_setup(tests, not args.filter)
-    builds, tests = schedule(tests)
+    work = schedule(tests)
 
     def place(test):
         name = test[0]
@@ -194,7 +200,6 @@ def main():
         return name, ok, why, output, time.time() - start
 
     # a test is ready when its build is made, or when no other test of its tests.list runs
-    work = [("build", build) for build in builds] + [("test", test) for test in tests]
     built = {}
     busy_areas = set()
     guard = threading.Condition()
