@@ -125,12 +125,13 @@ runs once. `make coverage` fails on a failed test, a missing coverage file, an
 unparsed report line, an exclusion without a reason or matching nothing, an
 unhit cover point or a figure under 90% (`doc/coverage.rst`).
 
-The steps run in two groups, with job counts taken from `nproc`: `make test`
-and `make lint` side by side, then `make elab`, `make mutants` and `make
-formal`. The top-level builds and the large elaboration are kept in different
-groups, because together they can need more memory than the machine has. Each
-step writes its log to `build/ci/`, which is printed with the step's time when
-the step ends, and a failed step fails the run after both groups have finished.
+The steps run in groups, with job counts taken from `nproc`: `make test` and
+`make lint` side by side, then `make elab`, `make mutants` and `make formal`
+(below four cores `make formal` runs after the other two). The top-level builds
+and the large elaboration are kept in different groups, because together they
+can need more memory than the machine has. Each step writes its log to
+`build/ci/`, which is printed with the step's time when the step ends, and a
+failed step fails the run once every group has finished.
 The test runner makes each shared build once, before the tests that use it, and
 starts the tests with the longest time limits first. Verilator builds compile
 through ccache (Debian package `ccache`, installed by `.ci/run`) with its cache
