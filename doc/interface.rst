@@ -517,7 +517,7 @@ Register summary
      - ``CNT_CTRL``
      - W1S
      - Counter clear
-   * - 0x100 to 0x14C
+   * - 0x100 to 0x154
      - event counters
      - RO
      - See `Counters`_
@@ -707,11 +707,17 @@ Bias flips
      - 0
      - Set with ``DONE`` when the page lies outside the device memory window.
        Nothing was changed. Cleared by the next ``GO`` write.
+   * - ``FLIP_STATUS.ABORTED``
+     - [3]
+     - 0
+     - Set with ``DONE`` when a flip to device bias aborts. The page stays
+       host bias. Cleared by the next ``GO`` write.
 
 One page flips per command. A flip to the bias the page already has completes
-with no change. When a flip completes, ``BUSY`` falls, ``DONE`` is set and
-``IRQ_STATUS.FLIP_DONE`` is set. The effect of a flip is given in `Bias flips
-and the host`_.
+with no change. When a flip ends, ``BUSY`` falls, ``DONE`` is set and
+``IRQ_STATUS.FLIP_DONE`` is set, whether it completed or aborted. ``REFUSED``
+and ``ABORTED`` are never set together. Only a flip to device bias can abort,
+and `Bias flips and the host`_ gives the causes and the time a flip takes.
 
 Interrupt
 ---------
@@ -739,7 +745,7 @@ Interrupt
      - [2]
      - W1C
      - 0
-     - A flip started through ``FLIP_CMD`` has completed
+     - A flip started through ``FLIP_CMD`` has ended
 
 ``IRQ_ENABLE`` has the same fields, all RW with reset value 0. ``irq`` is high
 while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A cause that is set in the
@@ -883,7 +889,8 @@ Requests answered ERROR are not counted.
      - Snoops received
    * - 0x138
      - ``CNT_FLIP``
-     - Page flips completed, started by command or by a snoop
+     - Page flips that ended, started by command or by a snoop, aborted flips
+       included
    * - 0x140
      - ``CNT_ECC_CE``
      - Correctable tag and data errors
@@ -891,6 +898,9 @@ Requests answered ERROR are not counted.
      - ``CNT_ECC_UE``
      - Uncorrectable tag and data errors, not counting poison received or reads
        of words already poisoned
+   * - 0x150
+     - ``CNT_FLIP_ABORT``
+     - Flips to device bias that aborted
 
 A queue entry that is cancelled and reissued (see `Flow control`_) is counted
 once, as a hit or a miss, when it completes its lookup. Replays of parked
@@ -1179,31 +1189,48 @@ described after the table is over.
    * - E, with a range-flush WRITEBACK awaiting WB_ACK
      - RSP_I with data, line dropped
      - RSP_S with data, line goes to S
-   * - In the eviction buffer with its dirty data
+   * - In the eviction buffer with its dirty data for the host
      - RSP_I with data
      - RSP_I with data
+   * - DC, or not held, in a device-bias page
+     - RSP_I, line dropped
+     - RSP_I, line dropped
+   * - DD in a device-bias page
+     - RSP_I with data, line dropped
+     - RSP_I with data, line dropped
 
 When a snoop takes the data of a line in the eviction buffer, the entry's
-device memory write and WRITEBACK are dropped if they have not yet been
-presented. One already presented completes, and the host must accept a
-WRITEBACK and a snoop response with data for the same line in either order.
+WRITEBACK is dropped if it has not yet been presented. One already presented
+completes, and the host must accept a WRITEBACK and a snoop response with data
+for the same line in either order.
 
-A snoop to a line whose MSHR is still waiting for its first grant is answered
+A snoop to a line whose MSHR has sent nothing yet (its bias lookup or a flip of
+its page is still pending) or is still waiting for its first grant is answered
 at once from the state. Once a grant has arrived, GRANT_S included, a snoop to
 the line waits until that grant's fill has completed, together with the chain
 applied at the fill and the requests parked on the line before the snoop, and
-is then answered from the state. It never waits for the grant of a later
-UPGRADE or RD_OWN. A parked request that needs more ownership re-arms the MSHR,
-which ends the snoop's wait, and a line held in S while its UPGRADE is
-outstanding is answered at once. Requests parked after the snoop take effect
-after it.
+is then answered from the state. The same holds for an MSHR of a device-bias
+line once its device memory read has been presented. A snoop never waits for
+the grant of a later UPGRADE or RD_OWN. A parked request that needs more
+ownership re-arms the MSHR, which ends the snoop's wait, and a line held in S
+while its UPGRADE is outstanding is answered at once. Requests parked after the
+snoop take effect after it.
 
-A snoop to a device memory line in a device-bias page starts a device-to-host
-flip of the page (see `Bias flips and the host`_). The snooped line is written
-back to device memory and dropped ahead of the line operations of every flip,
-and the snoop is answered RSP_I without data once that write has completed,
-while the rest of the page is flushed later. Every snoop is answered within
-the bound given in `Snoop bound`_.
+A snoop to a line with a device memory write in the eviction buffer, queued or
+presented, waits for that write's B response and is then answered from the
+state the line has after it. The device memory write is never dropped, so no
+later host write of the line can be overtaken by it.
+
+A snoop to a device memory line takes a bias check of its page. Checks are
+pipelined. A check that misses the bias cache starts a table read and the
+checks behind it go on, and the table reads of snoops are presented ahead of
+those of misses. On a host-bias page the snoop is handled as above. On a
+device-bias page the host no longer tracks the device's copy, so the line is
+answered from its own state as the last two rows of the table give, dropped
+from the cache and not written to device memory on the snoop's path. The snoop
+also starts a device-to-host flip of the page unless one is already recorded
+for it (see `Bias flips and the host`_). It never waits for that flip's walk.
+Every snoop is answered within the bound given in `Snoop bound`_.
 
 Rules for the host
 ------------------
@@ -1218,13 +1245,21 @@ The outcome of other breaches is not specified.
   after the grant. A grant and a snoop to one line delivered in the same cycle
   are taken as grant first.
 * At most one snoop per line is outstanding, and snoop IDs are unique among
-  outstanding snoops.
+  outstanding snoops. An ID may be used again once its snoop is answered.
 * The host may hold ``host_req_ready`` or ``host_snp_rsp_ready`` low for any
   number of cycles. The snoop bound assumes ``host_snp_rsp_ready`` is high.
+* A snoop response with data for a device memory line carries the only current
+  copy of the line. The host must keep that data, or write it to device memory,
+  before it grants the line again or lets device memory be read for it. A grant
+  without data for such a line would make the device read a stale copy.
 * A WRITEBACK whose line the host no longer records as held by the device
   (because a snoop took it after the eviction) is acknowledged with WB_ACK and
   its data discarded. Writing it to memory would undo a later write by a host
   CPU. The message model found this case (see the protocol model notes).
+* A host-to-device flip sends no message that tells the host the page changed
+  bias. The host keeps recording the lines it granted for the flip as held by
+  the device, and a later snoop to one of them is answered as a snoop to a
+  device-bias page.
 
 Device memory
 =============
@@ -1388,88 +1423,79 @@ A cached line is in one of six states. I, S, E and M are the MESI states of a
 line under the host's coherence, which covers host memory lines and host-bias
 device memory lines. DC and DD are the states of a device-bias line, which the
 host does not track: DC is clean against device memory and DD is dirty. The
-completion step of a host-to-device flip moves E to DC and M to DD. On eviction
+conversion walk of a host-to-device flip moves E to DC and M to DD. On eviction
 a DC line is dropped and a DD line is written to device memory, with no host
 message in either case.
 
 Bias flips and the host
 -----------------------
 
-A flip from device to host bias writes every dirty line of the page back to
-device memory and drops every line of the page from the cache, then writes the
-table word. It sends no host message. A flip from host to device bias acquires
-every line of the page that the device does not hold in E or M, with UPGRADE
-for a line held in S and RD_OWN for a line not held, and writes a grant's data
-into the cache or to device memory. Once every line is owned it completes in
-one step that checks all 64 lines again, moves them to the device-bias states
-and writes the table word.
+A flip changes the bias of one page. Flips to device bias are started only by
+``FLIP_CMD``. Flips to host bias are started by ``FLIP_CMD`` or by a snoop
+whose bias check finds a device-bias page. No flip waits for the host after its
+commit, and no snoop waits for a flip.
 
-Until that completion step begins the page is host bias, and a snoop to it is
-answered as a snoop to any host-bias line, never waiting for the flip's RD_OWN
-grants. A line answered to such a snoop counts as lost and is acquired again.
-The completion step begins only when every line of the page is owned and no
-snoop to the page is between its bias check and its answer. From then on, bias
-checks of snoops to the page wait until every line of the page is in DC or DD.
-A snoop checked after that point, including while the table word is being
-written, is handled as a snoop to a device-bias page and starts a
-device-to-host flip.
+A flip from host to device bias leaves the page host bias until its commit.
+The flip acquires every line of the page that the device does not hold in E or
+M, once, with UPGRADE for a line held in S and RD_OWN for a line not held. A
+line with an MSHR is acquired through that MSHR after its own grant, and a line
+with a WRITEBACK awaiting WB_ACK is requested only after the WB_ACK. While the
+flip runs, no line of the page is chosen as a victim. Misses to the page are
+host-bias misses until the commit, so they ask the host for their lines.
 
-The completion step waits for nothing from the host. A line that it finds no
-longer held in E or M (because it was evicted or dropped by a range
-invalidate), or that has a miss or a writeback in flight, makes it give the
-step up. The table word is not written, the lines already moved stay in DC or
-DD, and the held snoop checks and misses go on as for a host-bias page. A snoop
-to a line in DC or DD of a host-bias page is answered as for E or M, with data
-from a line in DD. The flip then acquires the lost lines again and begins the
-step anew. The step commits when the drain of its line operations finds every
-line owned. From then on it cannot be given up, and the table word is written.
+The flip aborts when the device loses a line of the page before the commit, to
+a snoop, a range invalidate or an uncorrectable tag error. It also aborts on
+any snoop to the page in that time, held line or not, and on a snoop to the
+page that is between its bias check and its answer when the flip starts. An
+aborted flip sends no further acquisition, sets ``DONE`` and ``ABORTED`` and
+counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page stays host bias and the
+lines already acquired stay in E or M under the host's coherence, so a later
+snoop to them is answered as for any host-bias line. No line is acquired twice,
+so every flip to device bias ends.
 
-A miss to a page flipping to host bias waits for the end of the flip and then
-uses the new bias. A page flipping to device bias is host bias for misses until
-its completion step begins, so such a miss asks the host for its line and the
-flip's acquisition of that line waits for the grant. A miss made from the start
-of the completion step until the table word is written waits and then uses
-device bias. Its line counts as lost and is acquired again, and if the step
-has to start over its waiting miss is sent to the host as before. Requests
-that hit lines of the page before the flip reaches them complete normally.
-Flips of one page take place in the order they start.
+The commit is a single cycle, taken once every line of the page is held in E or
+M and the banks' loss-report delay of 4 cycles has passed with no loss. A loss
+or a snoop check in the cycle of the commit aborts the flip, because the abort
+wins. From the commit every bias check of the page answers device bias, and a
+snoop checked after it is a snoop to a device-bias page. A walk then converts
+the page's lines from E to DC and from M to DD, and until it has finished no
+line of the page is chosen as a victim or handled by a range operation. No
+line of a device-bias page is ever written back to the host. The table word is
+then written in every bias cache copy and in device memory, and the flip
+completes with ``DONE``.
 
-A snoop whose bias check finds a device-bias page starts a device-to-host flip
-of that page. The snooped line is queued for a flush, and the snooped lines of
-all pages are flushed in the order of their bias checks, ahead of every other
-line operation and each in a slot of its own bank. A dirty line is written to
-device memory, and the snoop is answered RSP_I without data as soon as its own
-line is written back, or at once when the line is clean or not held. The rest
-of each page is flushed afterwards, one page at a time in the order of their
-first snoops, and each page then gets one table update. Up to 64 pages can
-wait in this way, one for each snoop the host may have outstanding. A further
-snoop to a page that is already waiting flushes its own line in the same way
-and starts nothing else.
+A flip from device to host bias marks the page as flipping from its start (the
+``GO`` write, or the bias check of the snoop that starts it). Misses to the
+page wait until the flip ends and then use host bias. A walk flushes every
+line of the page, writing DD lines to device memory and dropping DC lines. A
+line whose MSHR has a fill or chain in progress is flushed after them, and an
+MSHR that has sent nothing yet is passed over and resolves with host bias
+after the flip. When every write has its B response, the table word is written
+in every bias cache copy and in device memory, and only then is the page host
+bias. The flip sends no host message. A snoop to the page while it flips is
+answered as a snoop to a device-bias page and starts nothing else.
 
-From its snoop's bias check until its table word says host bias and every
-snoop to it has been answered, such a page flips to host bias for misses. A
-miss to it waits and then uses host bias, so no line of the page is read from
-device memory in a device-bias state after its snooped line has been answered.
-A miss whose bias lookup was taken before the page started waiting has its
-answer before the snooped line's flush reaches the line, and the flush then
-waits for that miss to complete.
+Every page that a snoop starts flipping is recorded, however many snoops
+arrive and whether or not the host reuses their IDs, and the recorded pages
+are walked one after another in the order of their first snoops. Their snoops
+are answered without waiting for the walks. Flips started by snoops count in
+``CNT_FLIP`` but do not change ``FLIP_STATUS``. A command flip of a page with a
+recorded snoop-started flip waits until that flip has ended, so flips of one
+page take place in the order they start.
 
-The same holds for a snoop to a page that a command is flipping to host bias,
-once the command has read the page's table word. The snoop's line is flushed
-ahead of the command's walk and the snoop is answered, and the page stays
-flipping until the command has written the table word and every such snoop has
-been answered. The page is not walked twice and the command flip is counted
-once. A snoop checked while the command reads the table word waits for that
-read. A command flip of a page that is waiting for a snoop-started flip waits
-before reading the table word until that flip has ended, so flips of one page
-take place in the order they start.
+Requests that hit lines of a flipping page before the flip reaches them
+complete normally, and otherwise the order between a request and a flip is
+free.
 
-The walk of a snoop-started flip and a command flip's walk share the banks'
-line operations. The walk of a snoop-started flip waits while a completion step
-runs, so a completion step shares the banks only with snooped lines. Its table
-update waits for a completion step of the same page that has reached its table
-write. These flips never wait for host grants. Flips started by snoops count
-in ``CNT_FLIP`` but do not change ``FLIP_STATUS``.
+A flip to device bias ends within 4,096 cycles plus three times the longest
+time the host takes to answer one of the block's requests or WRITEBACKs,
+counted from the ``GO`` write, provided the host keeps ``host_req_ready``
+high. This holds whatever snoops the host sends, and an aborted flip ends
+within the same time. A flip to host bias needs nothing from the host.
+
+A reset ends a flip in progress. ``FLIP_STATUS`` reads zero afterwards, and
+the page's table word in device memory holds its old or its new value. Lines
+are lost as for any reset (see `Reset`_).
 
 Flow control
 ============
@@ -1519,26 +1545,16 @@ requests, and the agent takes one per cycle from the banks in rotation.
 Snoop bound
 -----------
 
-Every snoop is answered within 1,299 cycles (4.06 us at 320 MHz) on the large
-build and 1,307 cycles (4.08 us) on the small build, counted from its transfer
-on the snoop channel. The bound assumes that the host keeps the rules above,
-that ``host_snp_rsp_ready`` is high, and that device memory returns every
-response within 64 cycles of the cycle the block presents the request. It
-holds whatever the request ports, ``host_req_ready`` and the host's grant
-latency do. The worst case is a snoop to a device-bias line that finds 63
-other snoops to device memory ahead of its bias check, whose own bias entry
-misses, and whose line is dirty with an earlier write to it still outstanding.
+Every snoop is answered within the bound in the table, counted from its
+transfer on the snoop channel to the transfer of its response. The bound
+assumes that the host keeps the rules above and holds ``host_snp_rsp_ready``
+high, which is the host's only part in it, and that device memory returns every
+response within 64 cycles of the cycle the block presents the request. It holds
+whatever the request ports, ``host_req_ready``, the host's grant latency and
+the flips in progress do. Each row is a wait on one of the block's own
+resources, and the rows are added although no single snoop meets all of them.
 
-The host agent checks the bias of snoops to device memory one at a time. A
-snoop whose check finds device bias leaves the check as soon as its line is
-queued for the flush, so the next check does not wait for the flush. The
-snooped line's MSHR, if it has one, was allocated before the snoop's page
-started to wait. Its fill, chain and parked requests take at most the time in
-the table below, which runs while the checks are made and is covered by the
-first three rows of the table after it. The flush pass goes through the
-bank's S0 behind snoops and fills, which the row for other work at S0 counts.
-
-.. list-table:: Wait for the snooped line's MSHR
+.. list-table:: Snoop bound in cycles
    :header-rows: 1
    :widths: 30 8 8 54
 
@@ -1546,13 +1562,37 @@ bank's S0 behind snoops and fills, which the row for other work at S0 counts.
      - Large
      - Small
      - Basis
-   * - Device memory read of the MSHR's fill
+   * - Snoop input register and routing
+     - 2
+     - 2
+     -
+   * - Bias lookups of other snoops ahead
+     - 63
+     - 63
+     - 63 other snoops outstanding, one lookup each, one per cycle
+   * - Bias lookup of its own page
+     - 4
+     - 4
+     -
+   * - Table read on a bias cache miss
+     - 544
+     - 544
+     - At most 64 table reads ahead of its own (63 of other snoops and one
+       miss read already presented). Manager 0 takes at least 48 reads per
+       68-cycle round and gives the tracker one in every five of them, so
+       the 65 reads are presented within 7 rounds and the last returns in
+       the eighth.
+   * - Device memory write of the line already in the eviction buffer
+     - 128
+     - 128
+     - 59 writes of the manager group ahead, presented one per cycle, then 64
+       in memory and 4 in the loop
+   * - Fill of the line's MSHR
      - 272
      - 272
      - At most 119 reads of the manager group are ahead of it (23 of its own
        bank and, in round robin, 24 of each other source). With 48 in flight it
-       issues in the fourth round at worst, and a round takes 68 cycles (64 in
-       memory and the 4-cycle loop).
+       is presented in the fourth round at worst, and a round takes 68 cycles.
    * - Fill pass and chain replies
      - 12
      - 16
@@ -1561,56 +1601,16 @@ bank's S0 behind snoops and fills, which the row for other work at S0 counts.
      - 256
      - 256
      - 32 replay entries, each issued within 8 cycles of the one before
-   * - Total
-     - 540
-     - 544
-     -
-
-.. list-table:: Snoop to a device-bias line
-   :header-rows: 1
-   :widths: 30 8 8 54
-
-   * - Step
-     - Large
-     - Small
-     - Basis
-   * - Snoop input register and routing
-     - 2
-     - 2
-     -
-   * - Bias checks of other snoops ahead
-     - 504
-     - 504
-     - 63 snoops to device memory lines, 8 cycles each with a cached table
-       word (the host's turn among the four banks of its bias cache copy, the
-       answer and the hand-over to the flush queue or to the bank)
-   * - Bias check of its own line
-     - 276
-     - 276
-     - 4 for the lookup and 272 for a table read on a bias cache miss
-   * - Snooped line ahead in its bank
-     - 5
-     - 5
-     - Lines enter the flush queue at most once every 8 cycles and each bank
-       takes one every 5 cycles, so at most one is ahead in the bank's slot
-   * - Flush dispatch and pass
-     - 5
-     - 5
-     - Flush queue, the walker's register for the bank, the bank's snooped-line
-       slot, then S0 to S2
    * - Other work of the bank at S0
      - 153
      - 157
      - 63 other snoops issued at most twice each (126), and the other fills
-       of the bank (27, or 31 on the small build): 23 other MSHRs and the
-       combining-buffer replies, 32 at one per port per cycle
-   * - Writeback of the dirty device-bias line
-     - 256
-     - 256
-     - An earlier write to the line and then its own, each at most 128 cycles
-       (59 writes of the group ahead, presented one per cycle, then 64 in
-       memory and 4 in the loop)
-   * - Snoop responses of other snoops ahead
+       of the bank (27, or 31 on the small build)
+   * - Snoop pass
+     - 8
+     - 8
+     - S0 to the answer at the host agent
+   * - Responses of other snoops ahead
      - 63
      - 63
      -
@@ -1618,93 +1618,17 @@ bank's S0 behind snoops and fills, which the row for other work at S0 counts.
      - 1
      - 1
      -
-   * - Total
-     - 1,265
-     - 1,269
-     -
+   * - Bound
+     - 1,506
+     - 1,514
+     - 4.71 us and 4.73 us at 320 MHz
 
-The bank's snooped-line slot takes the next line at the S2 pass of a dirty line
-and reports the line when its write response arrives, so the eviction entries
-(12 per bank) bound the dirty snooped lines in flight in one bank. The figure
-above holds while no line ahead of the snoop in the flush queue waits in its
-slot for a free eviction entry or for an MSHR of its own. Two cases are not
-covered. More than 12 dirty snooped lines in one bank wait for eviction
-entries, 128 cycles for each further 12. A miss made to a line ahead in the
-queue, or to the snooped line itself, after the snoop's transfer and before
-the bias check of that line's snoop gets an MSHR whose fill the flush waits
-for.
-
-A snoop to a host-bias line takes the bias check rows and is then routed to
-its bank, where it waits as any snoop for the line's MSHR (the fill, the other
-fills, the fill pass and the parked requests, 567 cycles on the large build
-and 575 on the small) and for 63 other snoops at S0 (126), then takes the
-8-cycle snoop pass, the responses ahead and the output register. With no
-check ahead it is answered within 1,043 cycles on the large build and 1,051 on
-the small. With 63 checks ahead it can take 1,547 and 1,555 cycles, which the
-bound does not cover, because that MSHR may be allocated after the snoop's
-transfer. This includes a snoop
-to a page whose host-to-device flip is acquiring its lines, since a line with
-an MSHR still waiting for the flip's RD_OWN grant is answered at once from its
-state.
-
-A snoop whose bias check is held by the completion step of a host-to-device
-flip waits for that step, but then needs no table read, because the step leaves
-the table word cached and a snoop checked during its table write is sent the
-device-bias way at once. The line cannot be dirty with an earlier write still
-outstanding unless it was evicted and missed again during the step, and that
-case is counted below.
-
-.. list-table:: Snoop held by the completion of a host-to-device flip
-   :header-rows: 1
-   :widths: 30 8 8 54
-
-   * - Step
-     - Large
-     - Small
-     - Basis
-   * - Snoop input register and routing
-     - 2
-     - 2
-     -
-   * - Completion step
-     - 176
-     - 240
-     - One cycle to start, 5 cycles per line operation of the busiest bank (4
-       on the large build, 16 on the small), 2 cycles of drain, and at most
-       153 cycles (157 on the small build) of other work at S0 (the row of
-       the table above)
-   * - Snooped line ahead of the step in its bank
-     - 5
-     - 5
-     - The held check stops further checks, so only a line queued before it
-       can take the bank's line pass ahead of the step, and the walk of every
-       snoop-started flip waits for the step
-   * - Bias lookup
-     - 4
-     - 4
-     - The table word is cached, or the page is being written
-   * - The line's MSHR and its own flush
-     - 833
-     - 841
-     - The fill (272), other fills (27, or 31), fill pass (12, or 16), parked
-       requests (256) and writeback (256) of the tables above, and the 10
-       cycles of the flush dispatch and pass
-   * - Other snoops at S0, responses ahead and output register
-     - 190
-     - 190
-     - 126, 63 and 1, as in the table above
-   * - Total
-     - 1,210
-     - 1,282
-     -
-
-A completion step that finds a line lost is given up after its drain and never
-waits for a grant, so the held snoops wait for no more than the row above. They
-then go on as host-bias snoops, which takes at most 1,219 cycles in all on the
-large build and 1,291 on the small. A held check also holds the checks of the
-snoops behind it, so a snoop that finds a held check among the 63 ahead of it
-can wait up to 172 cycles (236 on the small build) beyond the first table,
-which the bound does not cover.
+A snoop to a host-bias line skips the table read when the bias cache holds its
+word, and a snoop to a host memory line takes no bias check. A snoop to a
+device-bias line never meets a fill of its line with an ownership grant, but it
+may meet the fill of an MSHR whose device memory read was presented before the
+page was marked flipping. No row depends on a flip, a walk or another snoop's
+page, because a snoop waits for none of them.
 
 Meeting points
 ==============
@@ -1743,21 +1667,28 @@ the line's serial order.
        chain and earlier parked requests, but never for a later grant. A grant
        and a snoop in the same cycle are taken as grant first.
    * - Snoop against eviction
-     - Answered from the eviction buffer with the data. The entry's write and
-       WRITEBACK are dropped if not yet presented, and complete otherwise.
+     - A line whose dirty data waits for the host is answered from the
+       eviction buffer with the data, and the entry's WRITEBACK is dropped if
+       not yet presented. A line with a device memory write in the buffer,
+       queued or presented, is answered after that write's B response.
    * - Snoop against a range flush
      - A line with a flush WRITEBACK awaiting WB_ACK is answered with data
    * - Snoop against a device-bias page
-     - Starts a device-to-host flip, unless the page already waits for one.
-       The snooped line is flushed ahead of the walk of every flip and the
-       snoop is answered RSP_I after its write completes. Misses to the page
-       wait until its table word says host bias and every snoop to it has been
-       answered.
+     - Answered from the line's own state, RSP_I with data from DD and without
+       data from DC or an absent line, and the line is dropped. The snoop
+       starts a device-to-host flip unless one is already recorded for the
+       page, and never waits for its walk.
    * - Snoops to several device-bias pages
-     - Their lines are flushed in the order of their bias checks and each
-       snoop is answered after its own line's write. The rest of each page
-       and its table word follow, page by page in the order of their first
+     - Each snoop is answered from its own line, and its bias check and table
+       read do not wait for those of other snoops. Every page is recorded,
+       and the pages are walked one after another in the order of their first
        snoops.
+   * - Miss and snoop to one line of a device-bias page
+     - A snoop to a line whose MSHR has sent nothing yet is answered at once
+       from the cache state. If the miss's bias lookup comes before the
+       snoop's check, the miss reads device memory and the snoop waits for
+       that fill, and if it comes after, the miss waits for the flip and asks
+       the host. Either order gives one serial order per line.
    * - Eviction against a group in the ALU
      - The victim's written-back data includes every update that was answered
        before or is being applied in the same pass.
@@ -1768,27 +1699,30 @@ the line's serial order.
        eviction buffer
    * - Flip against traffic
      - Misses to a page flipping to host bias wait for the end of the flip.
-       Misses to a page flipping to device bias during its completion step
-       wait for the step, and use device bias if it completes or go to the
-       host if it is given up. Other misses to a page flipping to device bias
-       go to the host. Hits before the flip reaches their line complete
-       normally, and the order between a request and the flip is otherwise
-       free. After a device-to-host flip no line of the page is held in a
-       device-bias state and every dirty line is in device memory. After a
-       host-to-device flip the host holds no line of the page. Between a
-       given-up step and the next, lines already moved stay in DC or DD while
-       the page is host bias.
-   * - Snoop against a completion step
-     - A snoop to a page whose completion step has begun waits for the step
-       (see the second table of the snoop bound). If the step completes, the
-       snoop is handled as for a device-bias page, and if it is given up, as
-       for a host-bias page, where a line in DC or DD is answered as for E or
-       M.
+       Misses to a page flipping to device bias go to the host until the
+       commit and use device bias from it. Hits before the flip reaches their
+       line complete normally, and the order between a request and the flip is
+       otherwise free. After a device-to-host flip no line of the page is held
+       in a device-bias state and every dirty line is in device memory. After
+       a host-to-device flip that completed, the host holds no line of the
+       page. After one that aborted, the page is host bias and its lines are
+       held as the host granted them.
+   * - Snoop against a host-to-device flip
+     - A snoop to the page checked before the commit, or between its check
+       and its answer when the flip starts, aborts the flip and is answered
+       as a host-bias snoop. A snoop checked in the cycle of the commit also
+       aborts it. A snoop checked after the commit is a snoop to a
+       device-bias page.
+   * - Line loss against a host-to-device flip
+     - A line of the page lost before the commit to a range invalidate or an
+       uncorrectable tag error aborts the flip. After the commit the page's
+       lines are skipped by range operations and victim choice until their
+       tags are converted.
    * - Flip against a pending chain
      - The flip's flush or acquisition of the line waits for the line's MSHR,
-       chain and parked requests. In a flip to host bias, an MSHR waiting for
-       the page's bias lookup is passed over and resolves with the new bias
-       after the flip.
+       chain and parked requests. In a flip to host bias, an MSHR that has
+       sent nothing yet is passed over and resolves with host bias after the
+       flip.
    * - Range operation against traffic
      - Order free per line. A line with an MSHR is handled after its fill.
        When ``RANGE_STATUS.BUSY`` falls, every line of the range that was
