@@ -652,3 +652,124 @@ or fail only in a narrower case.
        same race on a walker's write as counterexample M14 (``make model``).
      - Directed case (``top_*_snoop_*``): the same sequence with AW held not
        ready.
+
+The restated rules for bias flips, device-bias snoops and the snoop bound were
+read against the requirements by a reviewer who had no part in them, and the
+cases found are rows H1 to H6. Every row and total of both snoop bound tables
+was recomputed from the stated latencies and adds up to 1,506 and 1,514 cycles
+as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - An ADD to line X of device-bias page P misses, its bias lookup answers
+       device bias, and its read waits behind other reads of its manager when
+       SNP_INV X is checked. The case falls between the two rules of the
+       snoop section, the meeting-point table makes the snoop wait for the
+       fill, and the note under the snoop bound allows only fills whose read
+       was presented before the page was marked. If the snoop is answered at
+       once and the queued read goes ahead, the device holds X in DD after
+       telling the host RSP_I, and a host write of X is later lost.
+     - High
+     - An MSHR of a device-bias line whose bias lookup has answered counts as
+       started, so a snoop checked after that waits for its fill, which the
+       fill row of the bound already covers. Only an MSHR whose lookup answers
+       after the mark waits for the flip. The snoop section, the meeting-point
+       table and the note under the bound state the same rule.
+     - Directed case (``top_*_snoop_*``) with 48 reads in flight on the
+       manager and a 64-cycle memory model, an ADD to a line of a device-bias
+       page, and SNP_INV to that line in each of the next 20 cycles. Expect RSP_I
+       with the ADD's result as data when the snoop is checked after the
+       ADD's lookup, and otherwise RSP_I without data and an RD_OWN for the
+       ADD after the flip.
+   * - H2
+     - Line Y of page P is held in M during a flip to device bias, and a
+       range invalidate takes Y two cycles before the commit. Its loss report
+       reaches the tracker two cycles after the commit, so the flip
+       completes. Y's WRITEBACK tells the host that the device no longer
+       holds Y, and a host read of Y and a device-bias miss to Y then leave
+       two writable copies. Only victim choice is held off before the commit,
+       so the 4-cycle report delay cannot make a loss in the last 4 cycles
+       abort as the text requires.
+     - High
+     - Range operations skip the page's lines from the cycle the tracker has
+       seen every line held, as victim choice does. The commit is taken 4
+       cycles after that hold reaches the banks with no loss reported. An
+       uncorrectable tag error reported after the commit counts as a loss
+       after it, which drops the line as for any tag error and does not abort.
+     - Directed case (``top_*_flip_*``) that starts a range invalidate of an M
+       line of the page in each of the 8 cycles around the last grant. Expect
+       either ``ABORTED`` with the line's WRITEBACK, or ``DONE`` with no host
+       message for any line of the page.
+   * - H3
+     - The host keeps 64 snoops outstanding to absent lines of device-bias
+       pages whose table words are cached, each snoop to a new page. The
+       checks record about one page per cycle, while walks are serialized on
+       the table update and each needs a table read and write in series, at
+       least 64 cycles with the 100 ns memory model. The record is said to
+       take every page however many snoops arrive, but it has no stated size
+       and no outcome when full. A full record either holds a snoop past its
+       bound or loses a page whose lines the device later reads as device
+       bias after the host has taken them.
+     - High
+     - The specification gives the record a depth (for example 64 pages) and
+       holds ``host_snp_ready`` low while it is full. The bound counts from the
+       transfer and the walks need nothing from the host, so the wait always
+       ends.
+     - Directed case (``top_*_snoop_*``) in which the host snoops one line of
+       each of 1,000 device-bias pages with 64 snoops outstanding. Expect every
+       snoop answered within the bound from its transfer, every page host bias
+       in the table at the end, and every later miss to a snooped line sent to
+       the host.
+   * - H4
+     - Pages Q1 to Q63 and then P are device bias, the host snoops one line of
+       each in that order, and software then writes ``FLIP_CMD`` with
+       ``TO_DEVICE`` for P. The command waits for the recorded flip of P,
+       which is walked after the 63 others. At least 64 cycles per walk go to
+       the table update alone, so at least 63 walks (4,032 cycles) remain
+       after the ``GO`` write. The command's 64 acquisitions and its own table
+       update then take at least 128 more, which breaks the stated bound of
+       4,096 cycles plus three host answers even with a host that answers at
+       once.
+     - Medium
+     - The bound of a command flip is counted from the end of any recorded
+       flip of the same page, and the specification states how long a
+       recorded flip can wait, which follows from the record depth of row H3
+       and the time of one walk.
+     - Directed case (``top_*_flip_*``) with the sequence above and the host
+       answering in one cycle. Expect ``DONE`` within the restated bound.
+   * - H5
+     - Streaming misses keep manager 0 busy, so the tracker gets one read in
+       five, and the host keeps 64 snoops outstanding to host-bias device
+       lines whose table words are not cached, sending a new one as each is
+       answered. A READ to a page whose table word is not cached then waits
+       for a table read that is never presented, because snoop table reads
+       always go first and one is always waiting.
+     - Medium
+     - A miss's table read that has been passed by 64 snoop table reads is
+       presented next. The table-read row of the bound then counts 65 reads
+       ahead (63 of snoops and two of misses), and the 66 reads still fit in
+       the 67 tracker slots of 7 rounds.
+     - Directed case (``top_*_bias_*``) with the traffic above for 20,000
+       cycles and one READ to a cold page. Expect the READ answered and every
+       snoop answered within the bound.
+   * - H6
+     - Line X of page P is still tagged M after the commit of a flip to device
+       bias, before the walk converts it, and SNP_SHARED X is checked. The
+       page is device bias, but the device-bias rows of the snoop table cover
+       only DC, DD and an absent line, while the M row gives RSP_S with data
+       and keeps the line in S. A verifier cannot tell which response is
+       expected.
+     - Low
+     - From the commit a line of the page in E is answered as DC and a line in
+       M as DD, so SNP_SHARED gets RSP_I with data and the line is dropped.
+     - Directed case (``top_*_flip_*``) sending SNP_SHARED to an M line of the
+       page in each cycle from the commit until the walk reaches the line.
+       Expect RSP_I with data.
