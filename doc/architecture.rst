@@ -280,12 +280,22 @@ MSHR file and chains
 ====================
 
 A miss allocates one of 24 MSHRs at S2, and a later request to the same line
-never allocates a second one. A combinable atomic that misses, or that meets an
-MSHR which asked for ownership (RD_OWN, UPGRADE, or a device memory read
-allocated by a write or atomic, before and after its bias lookup), joins the
-line's chain instead of parking. A read that misses parks in the replay list of
-the MSHR it allocates and is answered by its replay after the fill, so no chain
-opens behind a read miss. Each chained word has a composed map in a pool of 32
+never allocates a second one. A combinable atomic that misses, or that meets
+an MSHR whose chain is open, joins the line's chain instead of parking. This
+holds for an MSHR allocated by a read miss too (RD_SHARED, or a device memory
+read), whatever the line class.
+
+A read that misses is recorded in the MSHR it allocates and is answered by the
+fill pass, with the line as it arrived. A later read to the line is recorded
+the same way while the MSHR has no fill data yet, no write or atomic has
+reached the line, nothing is parked and no snoop waits. The MSHR holds one
+read per port (its tag), so a second read from a port parks. The fill pass
+reserves a response lane slot for each recorded read at S0 and answers them
+all at S7 from the fill data, before its chain is applied. A recorded read
+therefore precedes every chained atomic, and a read that arrives after an
+atomic has joined parks and sees the chain's result.
+
+Each chained word has a composed map in a pool of 32
 word maps per bank, keyed on family and lane mode as a combining segment is.
 Each chained request takes one entry of the 32-entry combining buffer, which
 holds its exclusive prefix within the chain, its port, tag, size and lane.
@@ -312,10 +322,18 @@ holds its exclusive prefix within the chain, its port, tag, size and lane.
        segment map becomes the new word map
 
 A chain is open while the MSHR has not issued its fill pass, holds no parked
-request and holds no waiting snoop. Anything that cannot join (CAS, FADD,
-READ, WRITE, a group of several segments or with another key, or a full
-buffer or pool) parks in the replay buffer, and from then on every request to
+request and holds no waiting snoop. Anything that can neither join nor be
+recorded (CAS, FADD, WRITE, a READ that is not recorded, a group of several
+segments or with another key, or a full buffer or pool) parks in the replay buffer, and from then on every request to
 the line parks, which keeps per-port and per-line order.
+
+A fill pass that brings only an S copy (GRANT_S on a host memory or host-bias
+line) while the MSHR has a chain writes the line in S and answers its reads,
+but leaves the chain in place. The MSHR is then armed again with UPGRADE and
+the chain opens again, and the fill pass of the upgrade grant applies it. An
+atomic that reaches S2 while the shared fill pass is between S0 and S2 finds
+the chain closed and parks. With GRANT_E or GRANT_M, or a device-bias fill
+(DC), the first fill pass applies the chain.
 
 The fill pass closes the chain. An operation that joins at S2 in the cycle the
 fill pass issues at S0 appends three cycles ahead of the fill pass, so the
@@ -336,7 +354,9 @@ registers are empty and its replay list is done.
 Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.
 After a grant it waits in the MSHR until the fill pass, and with it the chain,
-has been applied, and its data then holds the chain's result.
+has been applied, and its data then holds the chain's result. A snoop that
+waits on a GRANT_S under a chain is released when the shared fill pass arms
+the UPGRADE, and is answered from the S copy.
 
 A queue entry that meets a live MSHR on a device-bias line (DC or DD) is also
 cancelled, and it is issued again when an MSHR frees. Such an MSHR has its

@@ -15,6 +15,7 @@ module ntw_bank_sva
     input logic do_hit_s2,
     input logic do_park_s2,
     input logic do_chain_s2,
+    input logic do_merge_s2,
     input logic do_alloc_s2,
     input logic do_rearm_s2,
     input logic cancel_s2,
@@ -42,9 +43,10 @@ module ntw_bank_sva
   // the queue head is popped only when presented
   assert property (@(posedge clk) disable iff (!rst_n) bank_router_pop |-> router_bank_valid);
 
-  // every request at s2 ends in exactly one way: done, parked, chained, re-armed or sent again
+  // every request at s2 ends in exactly one way: done, parked, chained, merged into a fill,
+  // re-armed or sent again
   assert property (@(posedge clk) disable iff (!rst_n) req_s2 && !from_replay_s2 |-> $onehot(
-      {do_hit_s2, do_park_s2, do_chain_s2, cancel_s2}
+      {do_hit_s2, do_park_s2, do_chain_s2, do_merge_s2, cancel_s2}
   ));
   assert property (@(posedge clk) disable iff (!rst_n) req_s2 && from_replay_s2 |-> $onehot(
       {do_hit_s2, do_rearm_s2}
@@ -107,6 +109,7 @@ bind ntw_bank ntw_bank_sva #(
     .do_hit_s2(do_hit_s2),
     .do_park_s2(do_park_s2),
     .do_chain_s2(do_chain_s2),
+    .do_merge_s2(do_merge_s2),
     .do_alloc_s2(do_alloc_s2),
     .do_rearm_s2(do_rearm_s2),
     .cancel_s2(cancel_s2),

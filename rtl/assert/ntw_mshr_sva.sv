@@ -3,6 +3,7 @@ module ntw_mshr_sva
 #(
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
     localparam int unsigned CountWidth = $clog2(Mshrs + 1),
     localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
@@ -22,6 +23,19 @@ module ntw_mshr_sva
     input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
     input logic [Mshrs-1:0] list_nonempty,
     input logic [Mshrs-1:0] chain_mshr_busy,
+    input logic [Mshrs-1:0] chain_mshr_mapped,
+    input logic [Mshrs-1:0] entry_own,
+    input line_state_e [Mshrs-1:0] entry_fill_state,
+    input logic [Mshrs-1:0] mshr_read_open,
+    input logic [Mshrs-1:0][Ports-1:0] mshr_read_ports,
+    input logic decide_mshr_merge_s2,
+    input logic [IndexWidth-1:0] decide_mshr_merge_index_s2,
+    input logic [Ports-1:0] decide_mshr_merge_ports_s2,
+    input logic decide_mshr_fill_done_s2,
+    input logic decide_mshr_fill_upgrade_s2,
+    input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
+    input logic issue_mshr_fill_take_s0,
+    input logic [IndexWidth-1:0] mshr_issue_fill_index,
     input logic mshr_host_req_valid,
     input logic host_mshr_req_ready,
     input host_req_t mshr_host_req,
@@ -65,6 +79,56 @@ module ntw_mshr_sva
     assert property (@(posedge clk) disable iff (!rst_n) chain_mshr_busy[slot] |-> valid[slot]);
   end
 
+  // a read merges once, into a read miss's mshr that nothing else has reached yet
+  assert property (@(posedge clk) disable iff (!rst_n) decide_mshr_merge_s2 |-> $onehot(
+      decide_mshr_merge_ports_s2
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_merge_s2 && !(decide_mshr_alloc_s2 && (mshr_alloc_index == decide_mshr_merge_index_s2))
+        |-> valid[decide_mshr_merge_index_s2] && mshr_read_open[decide_mshr_merge_index_s2]
+            && !list_nonempty[decide_mshr_merge_index_s2]
+            && !chain_mshr_mapped[decide_mshr_merge_index_s2]
+            && ((mshr_read_ports[decide_mshr_merge_index_s2] & decide_mshr_merge_ports_s2) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(decide_mshr_merge_s2 && decide_mshr_park_s2));
+
+  // merged reads stay until a fill pass answers them, and the fill pass reads them at s0 after
+  // the last merge
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_merged
+    logic merge_here;
+    assign merge_here = decide_mshr_merge_s2 && (decide_mshr_merge_index_s2 == IndexWidth'(slot));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (mshr_read_ports[slot] != '0) |-> valid[slot] && !entry_own[slot]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (mshr_read_ports[slot] != '0) && !(decide_mshr_fill_done_s2
+                                         && (decide_mshr_fill_index_s2 == IndexWidth'(slot)))
+          |=> (mshr_read_ports[slot] & $past(
+        mshr_read_ports[slot]
+    )) == $past(
+        mshr_read_ports[slot]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_mshr_fill_take_s0 && (mshr_issue_fill_index == IndexWidth'(slot))
+          |-> !merge_here ##1 !merge_here ##1 !merge_here);
+  end
+
+  // a chain is applied only by a fill that brings ownership; a shared fill under a chain asks
+  // for the upgrade
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_fill_done_s2 && chain_mshr_mapped[decide_mshr_fill_index_s2]
+        && !decide_mshr_fill_upgrade_s2
+        |-> (entry_fill_state[decide_mshr_fill_index_s2] != LS_S));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_fill_upgrade_s2 |-> decide_mshr_fill_done_s2
+        && (entry_fill_state[decide_mshr_fill_index_s2] == LS_S));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_fill_done_s2 && decide_mshr_fill_upgrade_s2
+        |=> valid[$past(
+      decide_mshr_fill_index_s2
+  )] && entry_own[$past(
+      decide_mshr_fill_index_s2
+  )]);
+
   // requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
     mshr_host_req_valid && !host_mshr_req_ready |=> mshr_host_req_valid
@@ -84,6 +148,9 @@ module ntw_mshr_sva
   cover property (@(posedge clk) disable iff (!rst_n) mshr_free_count == '0);
   cover property (@(posedge clk) disable iff (!rst_n) replay_free_count == '0);
   cover property (@(posedge clk) disable iff (!rst_n) decide_mshr_replay_rearm_s2);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_merge_s2 && !decide_mshr_alloc_s2);
+  cover property (@(posedge clk) disable iff (!rst_n) decide_mshr_fill_upgrade_s2);
 
 endmodule
 
@@ -105,6 +172,19 @@ bind ntw_mshr ntw_mshr_sva #(
     .decide_mshr_replay_index_s2(decide_mshr_replay_index_s2),
     .list_nonempty(list_nonempty),
     .chain_mshr_busy(chain_mshr_busy),
+    .chain_mshr_mapped(chain_mshr_mapped),
+    .entry_own(entry_own),
+    .entry_fill_state(entry_fill_state),
+    .mshr_read_open(mshr_read_open),
+    .mshr_read_ports(mshr_read_ports),
+    .decide_mshr_merge_s2(decide_mshr_merge_s2),
+    .decide_mshr_merge_index_s2(decide_mshr_merge_index_s2),
+    .decide_mshr_merge_ports_s2(decide_mshr_merge_ports_s2),
+    .decide_mshr_fill_done_s2(decide_mshr_fill_done_s2),
+    .decide_mshr_fill_upgrade_s2(decide_mshr_fill_upgrade_s2),
+    .decide_mshr_fill_index_s2(decide_mshr_fill_index_s2),
+    .issue_mshr_fill_take_s0(issue_mshr_fill_take_s0),
+    .mshr_issue_fill_index(mshr_issue_fill_index),
     .mshr_host_req_valid(mshr_host_req_valid),
     .host_mshr_req_ready(host_mshr_req_ready),
     .mshr_host_req(mshr_host_req),

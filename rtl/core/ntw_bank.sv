@@ -151,6 +151,7 @@ module ntw_bank
   logic take_snoop_defer;
   logic take_snoop_mshr;
   logic take_fill;
+  logic skip_fill;
   logic take_replay;
   logic take_walk;
   logic [Ports-1:0] reserve_ports_s0;
@@ -177,6 +178,10 @@ module ntw_bank
   logic [WayIdxWidth-1:0] mshr_issue_fill_way;
   line_state_e mshr_issue_fill_state;
   logic mshr_issue_fill_has_data;
+  logic [Ports-1:0] mshr_issue_fill_ports;
+  logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags;
+  logic [Mshrs-1:0] mshr_read_open;
+  logic [Mshrs-1:0][Ports-1:0] mshr_read_ports;
   logic mshr_issue_replay_valid;
   logic [MshrIndexWidth-1:0] mshr_issue_replay_index;
   logic [Ports-1:0] mshr_issue_replay_ports;
@@ -317,12 +322,14 @@ module ntw_bank
   logic do_hit_s2;
   logic do_park_s2;
   logic do_chain_s2;
+  logic do_merge_s2;
   logic do_alloc_s2;
   logic do_upgrade_s2;
   logic do_evict_wait_s2;
   logic do_rearm_s2;
   logic do_replay_done_s2;
   logic do_fill_s2;
+  logic do_fill_upgrade_s2;
   logic do_snoop_park_s2;
   logic do_snoop_defer_s2;
   logic do_snoop_from_evict_s2;
@@ -386,7 +393,10 @@ module ntw_bank
       .mshr_issue_fill_way(mshr_issue_fill_way),
       .mshr_issue_fill_state(mshr_issue_fill_state),
       .mshr_issue_fill_has_data(mshr_issue_fill_has_data),
+      .mshr_issue_fill_ports(mshr_issue_fill_ports),
+      .mshr_issue_fill_tags(mshr_issue_fill_tags),
       .take_fill(take_fill),
+      .skip_fill(skip_fill),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(mshr_issue_replay_ports),
@@ -451,6 +461,8 @@ module ntw_bank
       .chain_decide_fresh_ok_s2(chain_fresh_ok_s2),
       .mshr_chain_open(mshr_chain_open),
       .chain_mshr_mapped(chain_mshr_mapped),
+      .mshr_read_open(mshr_read_open),
+      .mshr_read_ports(mshr_read_ports),
       .mshr_match_s1(mshr_match_s1),
       .mshr_match_index_s1(mshr_match_index_s1),
       .pending_ways_s1(pending_ways_s1),
@@ -502,12 +514,14 @@ module ntw_bank
       .do_hit_s2(do_hit_s2),
       .do_park_s2(do_park_s2),
       .do_chain_s2(do_chain_s2),
+      .do_merge_s2(do_merge_s2),
       .do_alloc_s2(do_alloc_s2),
       .do_upgrade_s2(do_upgrade_s2),
       .do_evict_wait_s2(do_evict_wait_s2),
       .do_rearm_s2(do_rearm_s2),
       .do_replay_done_s2(do_replay_done_s2),
       .do_fill_s2(do_fill_s2),
+      .do_fill_upgrade_s2(do_fill_upgrade_s2),
       .do_snoop_park_s2(do_snoop_park_s2),
       .do_snoop_defer_s2(do_snoop_defer_s2),
       .do_snoop_answer_s2(do_snoop_answer_s2),
@@ -624,6 +638,12 @@ module ntw_bank
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Ports-1:0][MapBits-1:0] combine_prefix_map_s5;
 
+  // Only a fill with a chain reaches the chain's s5 pass. A fill without one may free its mshr
+  // at s2, and a pass still in flight would clear the word maps of the line that takes it next.
+  logic chain_fill_s2;
+
+  assign chain_fill_s2 = do_fill_s2 && !do_fill_upgrade_s2 && chain_mshr_mapped[op_s2_q.mshr];
+
   // mshr chains: word maps, combining buffer and chain replies
   ntw_mshr_chain #(
       .Cfg(Cfg),
@@ -647,7 +667,7 @@ module ntw_bank
       .decide_chain_members_s2(op_s2_q.entry.member[Ports-1:0]),
       .decide_chain_alloc_s2(do_alloc_s2),
       .decide_chain_alloc_index_s2(mshr_alloc_index_s2),
-      .decide_chain_fill_s2(do_fill_s2),
+      .decide_chain_fill_s2(chain_fill_s2),
       .decide_chain_fill_index_s2(op_s2_q.mshr),
       .chain_combine_carry_s4(chain_carry_s4),
       .combine_chain_prefix_map_s5(combine_prefix_map_s5),
@@ -995,6 +1015,13 @@ module ntw_bank
       .mshr_granted(mshr_granted),
       .mshr_chain_open(mshr_chain_open),
       .chain_mshr_busy(chain_mshr_busy),
+      .chain_mshr_mapped(chain_mshr_mapped),
+      .mshr_read_open(mshr_read_open),
+      .mshr_read_ports(mshr_read_ports),
+      .decide_mshr_merge_s2(do_merge_s2),
+      .decide_mshr_merge_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
+      .decide_mshr_merge_ports_s2(op_s2_q.ports),
+      .decide_mshr_merge_tag_s2(op_s2_q.entry.member[op_s2_q.entry.port].tag),
       .decide_mshr_alloc_s2(do_alloc_s2),
       .decide_mshr_alloc_line_s2(op_s2_q.entry.line_addr),
       .decide_mshr_alloc_set_s2(set_s2_q),
@@ -1020,6 +1047,7 @@ module ntw_bank
       .decide_mshr_rearm_own_s2(own_s2),
       .decide_mshr_replay_index_s2(op_s2_q.mshr),
       .decide_mshr_fill_done_s2(do_fill_s2),
+      .decide_mshr_fill_upgrade_s2(do_fill_upgrade_s2),
       .decide_mshr_fill_index_s2(op_s2_q.mshr),
       .decide_mshr_snoop_park_s2(do_snoop_park_s2),
       .decide_mshr_snoop_index_s2(mshr_match_index_s2_q),
@@ -1035,7 +1063,10 @@ module ntw_bank
       .mshr_issue_fill_way(mshr_issue_fill_way),
       .mshr_issue_fill_state(mshr_issue_fill_state),
       .mshr_issue_fill_has_data(mshr_issue_fill_has_data),
+      .mshr_issue_fill_ports(mshr_issue_fill_ports),
+      .mshr_issue_fill_tags(mshr_issue_fill_tags),
       .issue_mshr_fill_take_s0(take_fill),
+      .issue_mshr_fill_skip_s0(skip_fill),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(mshr_issue_replay_ports),
@@ -1142,7 +1173,7 @@ module ntw_bank
     events_next.write = queue_done_s2 && !atomic_s2 && own_s2;
     events_next.atomic = queue_done_s2 && atomic_s2;
     events_next.hit = queue_done_s2 && do_hit_s2;
-    events_next.miss = queue_done_s2 && (do_alloc_s2 || do_chain_s2);
+    events_next.miss = queue_done_s2 && (do_alloc_s2 || do_chain_s2 || do_merge_s2);
     events_next.snoop = bank_host_snp_ready;
     events_next.ecc_ce = ecc_ce_s5;
     events_next.ecc_ue = ecc_ue_s5;

@@ -399,6 +399,12 @@ module ntw_bank_data
       late_s5.data   = line_s5;
       late_s5.poison = ((poison_s5 | ue_s5) != '0);
     end
+
+    // reads merged into a fill see the line as it arrived, before its chain
+    if (late_s5_q.reply && late_s5_q.fill) begin
+      late_s5.data   = late_s5_q.data;
+      late_s5.poison = late_s5_q.poison;
+    end
     if (late_s5_q.reply && late_s5_q.write) begin
       late_s5.poison = (partial_poison_s5 != '0);
     end

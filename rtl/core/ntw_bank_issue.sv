@@ -47,7 +47,10 @@ module ntw_bank_issue
     input logic [WayIdxWidth-1:0] mshr_issue_fill_way,
     input line_state_e mshr_issue_fill_state,
     input logic mshr_issue_fill_has_data,
+    input logic [Ports-1:0] mshr_issue_fill_ports,
+    input logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags,
     output logic take_fill,
+    output logic skip_fill,
     input logic mshr_issue_replay_valid,
     input logic [MshrIndexWidth-1:0] mshr_issue_replay_index,
     input logic [Ports-1:0] mshr_issue_replay_ports,
@@ -312,7 +315,10 @@ module ntw_bank_issue
       && snoop_slot_available && !snoop_blocked;
   assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
   assign take_fill = issue_enable && !segment_hold && !take_snoop && mshr_issue_fill_valid
-      && !fill_blocked;
+      && ((mshr_issue_fill_ports & ~reply_issue_available) == '0) && !fill_blocked;
+  // a fill whose read ports have no lane slot lets the next mshr's fill go first
+  assign skip_fill = mshr_issue_fill_valid && !take_fill
+      && ((mshr_issue_fill_ports & ~reply_issue_available) != '0);
   assign take_replay = issue_enable && !segment_hold && !take_snoop && !take_fill
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0)
       && !replay_blocked;
@@ -329,7 +335,9 @@ module ntw_bank_issue
 
   always_comb begin
     reserve_ports_s0 = '0;
-    if (take_replay) begin
+    if (take_fill) begin
+      reserve_ports_s0 = mshr_issue_fill_ports;
+    end else if (take_replay) begin
       reserve_ports_s0 = mshr_issue_replay_ports;
     end else if (take_request) begin
       reserve_ports_s0 = request_ports;
@@ -353,6 +361,10 @@ module ntw_bank_issue
       op_s0.fill_state = mshr_issue_fill_state;
       op_s0.fill_has_data = mshr_issue_fill_has_data;
       op_s0.fill_way = mshr_issue_fill_way;
+      op_s0.ports = mshr_issue_fill_ports;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        op_s0.entry.member[port].tag = mshr_issue_fill_tags[port];
+      end
     end else if (take_walk) begin
       op_s0.kind = OPK_WALK;
       op_s0.walk_range = walk_issue_range;

@@ -41,6 +41,8 @@ module ntw_bank_lookup
     input logic chain_decide_fresh_ok_s2,
     input logic [Mshrs-1:0] mshr_chain_open,
     input logic [Mshrs-1:0] chain_mshr_mapped,
+    input logic [Mshrs-1:0] mshr_read_open,
+    input logic [Mshrs-1:0][Ports-1:0] mshr_read_ports,
 
     // s1 address matches
     input logic mshr_match_s1,
@@ -104,12 +106,14 @@ module ntw_bank_lookup
     output logic do_hit_s2,
     output logic do_park_s2,
     output logic do_chain_s2,
+    output logic do_merge_s2,
     output logic do_alloc_s2,
     output logic do_upgrade_s2,
     output logic do_evict_wait_s2,
     output logic do_rearm_s2,
     output logic do_replay_done_s2,
     output logic do_fill_s2,
+    output logic do_fill_upgrade_s2,
     output logic do_snoop_park_s2,
     output logic do_snoop_defer_s2,
     output logic do_snoop_answer_s2,
@@ -236,6 +240,8 @@ module ntw_bank_lookup
   logic state_ok_s2;
   logic snoop_line_held_s2;
   logic snoop_line_dirty_s2;
+  logic read_s2;
+  logic merge_ok_s2;
 
   assign op_code_s2 = op_s2_q.entry.member[op_s2_q.entry.port].op;
   assign req_s2 = op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_REQ);
@@ -250,6 +256,11 @@ module ntw_bank_lookup
   assign evict_live_s2 = evict_match_s2_q
       && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
+
+  // a read joins the fill of a read miss when its port has no read there yet
+  assign read_s2 = !op_s2_q.entry.is_group && (op_code_s2 == OP_READ);
+  assign merge_ok_s2 = read_s2 && mshr_read_open[mshr_match_index_s2_q]
+      && ((mshr_read_ports[mshr_match_index_s2_q] & op_s2_q.ports) == '0);
 
   // a snoop reaches a line of a device-bias page only after the line's flush, so DC and DD
   // are seen only in a host-bias page whose completion step was given up, and stand for E
@@ -267,12 +278,14 @@ module ntw_bank_lookup
     do_hit_s2 = 1'b0;
     do_park_s2 = 1'b0;
     do_chain_s2 = 1'b0;
+    do_merge_s2 = 1'b0;
     do_alloc_s2 = 1'b0;
     do_upgrade_s2 = 1'b0;
     do_evict_wait_s2 = 1'b0;
     do_rearm_s2 = 1'b0;
     do_replay_done_s2 = 1'b0;
     do_fill_s2 = 1'b0;
+    do_fill_upgrade_s2 = 1'b0;
     do_snoop_park_s2 = 1'b0;
     do_snoop_defer_s2 = 1'b0;
     do_snoop_answer_s2 = 1'b0;
@@ -295,6 +308,8 @@ module ntw_bank_lookup
       end else if (mshr_live_s2 && mshr_chain_open[mshr_match_index_s2_q]
                    && chain_decide_join_ok_s2) begin
         do_chain_s2 = 1'b1;
+      end else if (mshr_live_s2 && merge_ok_s2) begin
+        do_merge_s2 = 1'b1;
       end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD})) begin
         // the line is filled and its mshr only drains replays and replies. Parking here would
         // keep a hot line behind its replays for good, so the entry waits for the mshr to free.
@@ -313,14 +328,17 @@ module ntw_bank_lookup
       end else begin
         do_alloc_s2 = 1'b1;
         do_chain_s2 = chain_decide_fresh_ok_s2;
-        do_park_s2 = !chain_decide_fresh_ok_s2;
+        do_merge_s2 = read_s2;
+        do_park_s2 = !chain_decide_fresh_ok_s2 && !read_s2;
         do_evict_wait_s2 = evict_live_s2;
         do_evict_alloc_s2 = victim_dirty_s2;
       end
     end
 
+    // a shared fill under a chain answers its reads and asks for the upgrade
     if (op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_FILL)) begin
       do_fill_s2 = 1'b1;
+      do_fill_upgrade_s2 = (op_s2_q.fill_state == LS_S) && chain_mshr_mapped[op_s2_q.mshr];
     end
 
     if (walk_alloc_s2) begin
@@ -362,8 +380,8 @@ module ntw_bank_lookup
     if (do_fill_s2) begin
       tag_wr_valid_s2 = 1'b1;
       tag_wr_way_s2   = op_s2_q.fill_way;
-      tag_wr_state_s2 = chain_mshr_mapped[op_s2_q.mshr] ? written_state(op_s2_q.fill_state)
-                                                        : op_s2_q.fill_state;
+      tag_wr_state_s2 = (chain_mshr_mapped[op_s2_q.mshr] && !do_fill_upgrade_s2)
+          ? written_state(op_s2_q.fill_state) : op_s2_q.fill_state;
     end
     if (do_snoop_answer_s2 && snoop_line_held_s2) begin
       tag_wr_valid_s2 = 1'b1;
@@ -412,7 +430,8 @@ module ntw_bank_lookup
       late_s2.evict = 1'b1;
       late_s2.way   = walk_way_s2;
     end
-    if (do_fill_s2 && !op_s2_q.fill_has_data && chain_mshr_mapped[op_s2_q.mshr]) begin
+    if (do_fill_s2 && !op_s2_q.fill_has_data
+        && (chain_mshr_mapped[op_s2_q.mshr] || (op_s2_q.ports != '0))) begin
       late_s2.valid = 1'b1;
       late_s2.read = 1'b1;
       late_s2.way = op_s2_q.fill_way;
@@ -424,6 +443,9 @@ module ntw_bank_lookup
       late_s2.data = fill_data_s2_q;
       late_s2.poison = fill_poison_s2_q;
       late_s2.poison_in = fill_poison_in_s2_q;
+    end
+    if (do_fill_s2 && (op_s2_q.ports != '0)) begin
+      late_s2.reply = 1'b1;
     end
     if (do_snoop_answer_s2) begin
       late_s2.valid = 1'b1;

@@ -24,6 +24,15 @@ module ntw_mshr
     output logic [Mshrs-1:0] mshr_granted,
     output logic [Mshrs-1:0] mshr_chain_open,
     input logic [Mshrs-1:0] chain_mshr_busy,
+    input logic [Mshrs-1:0] chain_mshr_mapped,
+
+    // reads answered by the fill pass
+    output logic [Mshrs-1:0] mshr_read_open,
+    output logic [Mshrs-1:0][Ports-1:0] mshr_read_ports,
+    input logic decide_mshr_merge_s2,
+    input logic [IndexWidth-1:0] decide_mshr_merge_index_s2,
+    input logic [Ports-1:0] decide_mshr_merge_ports_s2,
+    input logic [ReqTagWidth-1:0] decide_mshr_merge_tag_s2,
 
     // allocation at s2
     input logic decide_mshr_alloc_s2,
@@ -53,6 +62,7 @@ module ntw_mshr
     input logic decide_mshr_rearm_own_s2,
     input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
     input logic decide_mshr_fill_done_s2,
+    input logic decide_mshr_fill_upgrade_s2,
     input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
 
     // snoops held in the mshr, and copies a snoop took
@@ -72,7 +82,10 @@ module ntw_mshr
     output logic [WayIdxWidth-1:0] mshr_issue_fill_way,
     output line_state_e mshr_issue_fill_state,
     output logic mshr_issue_fill_has_data,
+    output logic [Ports-1:0] mshr_issue_fill_ports,
+    output logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags,
     input logic issue_mshr_fill_take_s0,
+    input logic issue_mshr_fill_skip_s0,
     output logic mshr_issue_replay_valid,
     output logic [IndexWidth-1:0] mshr_issue_replay_index,
     output logic [Ports-1:0] mshr_issue_replay_ports,
@@ -147,6 +160,8 @@ module ntw_mshr
     logic snoop_valid;
     host_snp_t snoop;
     logic [ReplayCountWidth-1:0] snoop_ahead;
+    logic [Ports-1:0] read_ports;
+    logic [Ports-1:0][ReqTagWidth-1:0] read_tags;
   } mshr_entry_t;
 
   mshr_entry_t [Mshrs-1:0] entry_q;
@@ -174,9 +189,16 @@ module ntw_mshr
   logic [Mshrs-1:0] valid;
   logic [Mshrs-1:0][LineAddrWidth-1:0] entry_line;
   logic [Mshrs-1:0] free_mask;
+  // read only by the assertion module
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Mshrs-1:0] entry_own;
+  line_state_e [Mshrs-1:0] entry_fill_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_valid
     assign valid[slot] = (entry_q[slot].state != MS_IDLE);
+    assign entry_own[slot] = entry_q[slot].own;
+    assign entry_fill_state[slot] = entry_q[slot].fill_state;
     assign mshr_granted[slot] = entry_q[slot].granted;
     assign entry_line[slot] = entry_q[slot].line_addr;
     assign mshr_bias_pending[slot] = entry_q[slot].state inside {MS_BIAS_REQ, MS_BIAS_WAIT};
@@ -246,10 +268,21 @@ module ntw_mshr
 
   // a chain is open to atomics until the fill pass issues, and closes early once anything parks
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_chain_open
-    assign mshr_chain_open[slot] = valid[slot] && entry_q[slot].own
+    assign mshr_chain_open[slot] = valid[slot]
         && !entry_q[slot].fill_issued && !entry_q[slot].fill_done
         && (entry_q[slot].state != MS_ACTIVE) && !entry_q[slot].snoop_valid
         && !list_nonempty[slot];
+  end
+
+  // A read miss's mshr takes later reads until its fill data arrives, and only while no write
+  // or atomic has reached the line. Closing at MS_FILL rather than at the fill issue keeps the
+  // read ports the fill pass reads at s0 from changing under it.
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_read_open
+    assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own
+        && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT, MS_HOST_REQ,
+                                        MS_HOST_WAIT, MS_MEM_REQ, MS_MEM_WAIT})
+        && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot];
+    assign mshr_read_ports[slot] = entry_q[slot].read_ports;
   end
 
   // s0 candidates
@@ -288,7 +321,7 @@ module ntw_mshr
       .clk(clk),
       .rst_n(rst_n),
       .request(fill_ready),
-      .advance(issue_mshr_fill_take_s0),
+      .advance(issue_mshr_fill_take_s0 || issue_mshr_fill_skip_s0),
       .grant(fill_grant)
   );
 
@@ -314,6 +347,8 @@ module ntw_mshr
   assign mshr_issue_fill_way = entry_q[mshr_issue_fill_index].way;
   assign mshr_issue_fill_state = entry_q[mshr_issue_fill_index].fill_state;
   assign mshr_issue_fill_has_data = entry_q[mshr_issue_fill_index].fill_has_data;
+  assign mshr_issue_fill_ports = entry_q[mshr_issue_fill_index].read_ports;
+  assign mshr_issue_fill_tags = entry_q[mshr_issue_fill_index].read_tags;
 
   assign mshr_issue_replay_valid = (replay_ready != '0);
   assign mshr_issue_replay_index = index_of(replay_grant);
@@ -531,11 +566,13 @@ module ntw_mshr
         logic alloc_here;
         logic park_here;
         logic snoop_park_here;
+        logic merge_here;
         entry = entry_q[slot];
         alloc_here = decide_mshr_alloc_s2 && (mshr_alloc_index == IndexWidth'(slot));
         park_here = decide_mshr_park_s2 && (decide_mshr_park_index_s2 == IndexWidth'(slot));
         snoop_park_here = decide_mshr_snoop_park_s2
             && (decide_mshr_snoop_index_s2 == IndexWidth'(slot));
+        merge_here = decide_mshr_merge_s2 && (decide_mshr_merge_index_s2 == IndexWidth'(slot));
 
         // allocation
         if (alloc_here) begin
@@ -557,6 +594,16 @@ module ntw_mshr
           end else begin
             entry.state = MS_HOST_REQ;
             entry.line_class = decide_mshr_alloc_devmem_s2 ? LC_HOST_BIAS : LC_HOST_MEM;
+          end
+        end
+
+        // merged reads
+        if (merge_here) begin
+          entry.read_ports = entry.read_ports | decide_mshr_merge_ports_s2;
+          for (int unsigned port = 0; port < Ports; port++) begin
+            if (decide_mshr_merge_ports_s2[port]) begin
+              entry.read_tags[port] = decide_mshr_merge_tag_s2;
+            end
           end
         end
 
@@ -627,6 +674,21 @@ module ntw_mshr
           entry.state = MS_ACTIVE;
           entry.fill_done = 1'b1;
           entry.copy = 1'b1;
+          entry.read_ports = '0;
+        end
+
+        // a shared fill has answered its reads and left the line in S; its chain waits for
+        // the upgrade, and the line's data is the copy the upgrade grant may omit
+        if (decide_mshr_fill_done_s2 && decide_mshr_fill_upgrade_s2
+            && (decide_mshr_fill_index_s2 == IndexWidth'(slot))) begin
+          entry.state = MS_HOST_REQ;
+          entry.own = 1'b1;
+          entry.upgrade = 1'b1;
+          entry.copy = 1'b1;
+          entry.granted = 1'b0;
+          entry.fill_issued = 1'b0;
+          entry.fill_done = 1'b0;
+          entry.fill_has_data = 1'b0;
         end
 
         // replays
