@@ -423,6 +423,77 @@
     minimum_checks = 40;
   endtask
 
+  // a read miss, then every port's atomics of one family to the same cold word, on each class;
+  // each family has a line of its own so that each fill carries one chain
+  task automatic test_chain_after_read();
+    class_e classes[3];
+    string names[3];
+    int unsigned families[4];
+    int unsigned per_port;
+    longint unsigned expected[ChainBuckets];
+    longint unsigned value;
+    classes = '{CLASS_HOST, CLASS_HOST_BIAS, CLASS_DEV_BIAS};
+    names = '{"host memory line", "host-bias line", "device-bias line"};
+    families = '{0, 1, 2, 3};
+    per_port = 2;
+    start_test();
+    counters_clear();
+    set_axi_latency(300);
+    u_host.exclusive_pct = 0;
+    u_host.extra_delay_max = 100;
+    foreach (expected[b]) expected[b] = 0;
+    foreach (classes[c]) begin
+      foreach (families[f]) begin
+        logic [AddrWidth-1:0] addr;
+        line_addr_t line_addr;
+        longint unsigned requests_before;
+        int slot;
+        addr = class_addr(classes[c], 1700 + 8 * c + f) + 48'(8 * ((3 * c + f) % WordsPerLine));
+        line_addr = addr >> LineOffsetWidth;
+        slot = 150 + 4 * c + f;
+        requests_before = u_host.requests_seen;
+        open_slot(slot, addr);
+
+        // the read reaches the bank well ahead of the atomics, which all arrive before the fill
+        send(0, make_read(addr));
+        while (queued() != 0) @(posedge clk);
+        wait_cycles(24);
+        hold_issue = 1'b1;
+        for (int p = 0; p < Ports; p++) begin
+          for (int k = 0; k < int'(per_port); k++) begin
+            send(p, family_request(families[f], addr), MODE_ORDER, slot);
+          end
+        end
+        @(posedge clk);
+        hold_issue = 1'b0;
+        drain();
+        close_slot(slot);
+        expected[chain_bucket(Ports * per_port)]++;
+
+        if (classes[c] == CLASS_DEV_BIAS) begin
+          check(u_host.requests_seen == requests_before,
+                $sformatf("%s after a read of a %s sent host requests", family_name(families[f]),
+                          names[c]));
+        end else begin
+          check(u_host.requests_seen == requests_before + 2
+                && u_host.last_request.exists(line_addr)
+                && u_host.last_request[line_addr] == HREQ_UPGRADE,
+                $sformatf("%s after a read of a %s: %0d host requests, the last %s, where RD_SHARED and UPGRADE are expected",
+                          family_name(families[f]), names[c], u_host.requests_seen - requests_before,
+                          u_host.last_request.exists(line_addr) ?
+                          u_host.last_request[line_addr].name() : "none"));
+        end
+      end
+    end
+    set_axi_latency(32);
+    for (int b = 0; b < ChainBuckets; b++) begin
+      read_counter(RegCntChain + 12'(8 * b), value);
+      check_counter($sformatf("CNT_CHAIN_%0d", b), value, expected[b]);
+    end
+    read_back();
+    minimum_checks = 12 * Ports * per_port + 24;
+  endtask
+
   // a chain on a held grant, then a snoop with the grant (delay < 0) or after it
   task automatic chain_then_snoop(class_e line_class, int unsigned line, snoop_op_e op, int delay,
                                   int slot);
@@ -1167,6 +1238,15 @@
     if (test_name == "chain_classes") begin
       test_matched = 1'b1;
       test_chain_classes();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "chain_after_read") begin
+      test_matched = 1'b1;
+      test_chain_after_read();
       test_done = 1'b1;
     end
   end
