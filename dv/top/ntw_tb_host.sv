@@ -44,6 +44,7 @@ module ntw_tb_host
     dir_e state;
     longint unsigned sent;
     bit modified_after;
+    bit late;
   } snoop_out_t;
 
   // knobs set by the tests
@@ -56,7 +57,11 @@ module ntw_tb_host
   int unsigned modified_pct = 50;
   int unsigned device_data_pct = 0;
   int unsigned random_snoop_pct = 0;
-  int unsigned snoop_bound = 1299;
+`ifdef NTW_SMALL
+  int unsigned snoop_bound = 1514;
+`else
+  int unsigned snoop_bound = 1506;
+`endif
   bit bound_applies = 1'b1;
   int unsigned snoop_on_grant_delay = 0;
   real lines_per_cycle = 0.78125;
@@ -68,6 +73,8 @@ module ntw_tb_host
   snoop_op_e snoop_with_grant[line_addr_t];
   snoop_op_e snoop_on_upgrade[line_addr_t];
   bit snoop_data_seen[line_addr_t];
+  longint unsigned snoops_late;
+  longint unsigned device_snoop_data;
   line_t snoop_data[line_addr_t];
   bit snoop_poison[line_addr_t];
   bit writeback_keep[line_addr_t];
@@ -250,7 +257,7 @@ module ntw_tb_host
     snoops_answered++;
     if (cycle - out.sent > worst_snoop_cycles) worst_snoop_cycles = cycle - out.sent;
     snoop_cycles[out.line_addr] = cycle - out.sent;
-    check(!bound_applies || cycle - out.sent <= snoop_bound,
+    check(!bound_timed() || out.late || cycle - out.sent <= snoop_bound,
           $sformatf("host: snoop of line %h answered after %0d cycles (bound %0d)", out.line_addr,
                     cycle - out.sent, snoop_bound));
     if (out.op == SNP_INV) begin
@@ -262,10 +269,12 @@ module ntw_tb_host
       snoop_poison[out.line_addr] = message.poison;
     end
     if (message.has_data) begin
-      check(out.state == DIR_E || is_device(out.line_addr) == 1'b0 && line_busy.exists(out.line_addr),
+      // a device memory line the directory does not hold belongs to a device-bias page
+      check(out.state == DIR_E || is_device(out.line_addr) == 1'b0 && line_busy.exists(out.line_addr)
+            || is_device(out.line_addr) && out.state == DIR_I,
             $sformatf("host: snoop of line %h returned data, device held it %s", out.line_addr,
                       out.state.name()));
-      // the host returns a device memory line's data to device memory
+      // snoop data of a device memory line is the only current copy, so it goes to device memory
       if (!is_device(out.line_addr)) begin
         host_store.write(out.line_addr, message.data, '1);
         host_store.set_poison(out.line_addr, message.poison);
@@ -273,6 +282,7 @@ module ntw_tb_host
       end else begin
         device_store.write(out.line_addr, message.data, '1);
         device_store.set_poison(out.line_addr, message.poison);
+        device_snoop_data++;
       end
     end
     if (message.op == SRSP_S) begin
@@ -285,6 +295,11 @@ module ntw_tb_host
   endfunction
 
   // the snoop bound runs from the transfer, so the clock starts when the block takes it
+  // the stated bound assumes snoop response ready held high
+  function automatic bit bound_timed();
+    return bound_applies && snp_rsp_ready_pct >= 100;
+  endfunction
+
   function automatic logic [SnoopIdWidth-1:0] present_snoop(snoop_op_e op, line_addr_t line_addr);
     host_snp_t message;
     snoop_out_t out;
@@ -300,6 +315,7 @@ module ntw_tb_host
     out.state = state_of(line_addr);
     out.sent = '1;
     out.modified_after = 1'b0;
+    out.late = 1'b0;
     snoop_out[message.id] = out;
     snooping_line[line_addr] = 1'b1;
     snoop_presented = 1'b1;
@@ -336,6 +352,18 @@ module ntw_tb_host
     end else begin
       snoop_presented = 1'b0;
       if (snp_rsp_valid && snp_rsp_ready) take_snoop_response(snp_rsp);
+
+      // an unanswered snoop fails the bound once, without waiting for its answer
+      if (bound_timed()) begin
+        foreach (snoop_out[id]) begin
+          if (snoop_out[id].sent != '1 && !snoop_out[id].late && cycle - snoop_out[id].sent > snoop_bound) begin
+            snoop_out[id].late = 1'b1;
+            snoops_late++;
+            fail($sformatf("host: snoop %0d of line %h unanswered %0d cycles after its transfer (bound %0d)",
+                           id, snoop_out[id].line_addr, cycle - snoop_out[id].sent, snoop_bound));
+          end
+        end
+      end
       if (req_valid && req_ready) take_request(req);
 
       // grants become due, one data grant per token

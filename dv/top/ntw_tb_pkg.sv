@@ -440,6 +440,168 @@ package ntw_tb_pkg;
     endfunction
   endclass
 
+  // snoop answer against the model's line; with no data the memory copy must be current
+  function automatic string snoop_answer_error(ref_model model, line_addr_t line_addr, bit has_data,
+                                               line_t data, bit data_poison);
+    line_t expected;
+    line_t memory;
+    bit memory_poison;
+    expected = model.read(line_addr);
+    if (has_data) begin
+      if (data !== expected) return $sformatf("snoop data of line %h differs from the model", line_addr);
+      if (data_poison != (model.poison_of(line_addr) != 0)) begin
+        return $sformatf("snoop data of line %h has poison %0d", line_addr, data_poison);
+      end
+      return "";
+    end
+    memory = model.is_device(line_addr) ? device_store.read(line_addr) : host_store.read(line_addr);
+    memory_poison = model.is_device(line_addr) ? device_store.is_poisoned(line_addr)
+                                               : host_store.is_poisoned(line_addr);
+    if (memory !== expected || memory_poison != (model.poison_of(line_addr) != 0)) begin
+      return $sformatf("snoop of line %h answered without data while memory holds a stale copy", line_addr);
+    end
+    return "";
+  endfunction
+
+  typedef logic [PageAddrWidth-1:0] page_addr_t;
+
+  typedef enum int {
+    FLIP_END_DONE,
+    FLIP_END_ABORTED,
+    FLIP_END_EITHER
+  } flip_end_e;
+
+  // page bias, command flip outcomes and the flip counters
+  class flip_model;
+    bit device_bias[page_addr_t];
+    bit snoop_flip_open[page_addr_t];
+    bit busy;
+    bit to_device;
+    page_addr_t page;
+    bit needed[int];
+    bit acquired_all;
+    bit must_abort;
+    bit may_abort;
+    string abort_cause;
+    longint unsigned flips;
+    longint unsigned aborts;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      device_bias.delete();
+      snoop_flip_open.delete();
+      busy = 1'b0;
+      needed.delete();
+      flips = 0;
+      aborts = 0;
+    endfunction
+
+    function bit bias_of(page_addr_t which);
+      return device_bias.exists(which) && device_bias[which];
+    endfunction
+
+    function void set_bias(page_addr_t which, bit value);
+      device_bias[which] = value;
+    endfunction
+
+    // held lists the lines the host records as held writable at the GO write
+    function void start(page_addr_t which, bit to_device_in, bit held[LinesPerPage],
+                        int unsigned snoops_open);
+      busy = 1'b1;
+      page = which;
+      to_device = to_device_in;
+      needed.delete();
+      for (int i = 0; i < LinesPerPage; i++) if (!held[i]) needed[i] = 1'b1;
+      acquired_all = 1'b0;
+      must_abort = 1'b0;
+      may_abort = 1'b0;
+      abort_cause = "";
+      if (to_device && !bias_of(which) && snoops_open != 0) begin
+        must_abort = 1'b1;
+        abort_cause = "a snoop to the page was open at the GO write";
+      end
+    endfunction
+
+    function bit in_page(line_addr_t line_addr);
+      return line_addr[LineAddrWidth-1:PageOffsetWidth-LineOffsetWidth] == page;
+    endfunction
+
+    function bit acquiring();
+      return busy && to_device && !bias_of(page);
+    endfunction
+
+    // a grant of a line of the page while it is acquired
+    function void note_grant(line_addr_t line_addr, bit writable);
+      if (!acquiring() || !in_page(line_addr) || !writable) return;
+      needed.delete(int'(line_addr[PageOffsetWidth-LineOffsetWidth-1:0]));
+      if (needed.size() == 0) acquired_all = 1'b1;
+    endfunction
+
+    // a snoop answered, or a held line lost, while the flip runs
+    function void note_loss(line_addr_t line_addr, string cause);
+      if (!acquiring() || !in_page(line_addr)) return;
+      if (!acquired_all) begin
+        if (!must_abort) abort_cause = cause;
+        must_abort = 1'b1;
+      end else begin
+        may_abort = 1'b1;
+      end
+    endfunction
+
+    // a snoop transferred before the end whose answer came after the last grant
+    function void note_late_snoop(line_addr_t line_addr);
+      if (acquiring() && in_page(line_addr)) may_abort = 1'b1;
+    endfunction
+
+    function flip_end_e expected_end();
+      if (!acquiring()) return FLIP_END_DONE;
+      if (must_abort) return FLIP_END_ABORTED;
+      if (may_abort) return FLIP_END_EITHER;
+      return FLIP_END_DONE;
+    endfunction
+
+    // the status read when BUSY fell; returns the reasons it differs
+    function string finish(logic [31:0] status);
+      string why;
+      flip_end_e expected;
+      bit aborted;
+      why = "";
+      expected = expected_end();
+      aborted = status[3];
+      if (status[0] || !status[1] || status[2]) why = $sformatf(" status %b", status[3:0]);
+      if (expected == FLIP_END_DONE && aborted) why = {why, " ABORTED set with no cause"};
+      if (expected == FLIP_END_ABORTED && !aborted) why = {why, " not ABORTED after ", abort_cause};
+      if (aborted && !(to_device && !bias_of(page))) why = {why, " ABORTED on a flip that cannot abort"};
+      flips++;
+      if (aborted) aborts++;
+      else device_bias[page] = to_device;
+      busy = 1'b0;
+      return why;
+    endfunction
+
+    // a snoop whose bias check finds a device-bias page flips it to host bias
+    function void note_device_snoop(page_addr_t which);
+      if (!bias_of(which) || snoop_flip_open.exists(which)) return;
+      snoop_flip_open[which] = 1'b1;
+    endfunction
+
+    // snoop-started flips end once their walks are done
+    function int unsigned snoop_flips_open();
+      return snoop_flip_open.size();
+    endfunction
+
+    function void end_snoop_flips();
+      foreach (snoop_flip_open[which]) begin
+        device_bias[which] = 1'b0;
+        flips++;
+      end
+      snoop_flip_open.delete();
+    endfunction
+  endclass
+
   // one atomic seen at a port, with the old value it returned
   typedef struct {
     opcode_e op;

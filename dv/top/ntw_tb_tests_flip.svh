@@ -1,13 +1,14 @@
 `ifdef NTW_SMALL
-  localparam int unsigned FlipSnoopBound = 1307;
+  localparam int unsigned FlipSnoopBound = 1514;
 `else
-  localparam int unsigned FlipSnoopBound = 1299;
+  localparam int unsigned FlipSnoopBound = 1506;
 `endif
   localparam logic [11:0] RegFlipPageLo = 12'h050;
   localparam logic [11:0] RegFlipPageHi = 12'h054;
   localparam logic [11:0] RegFlipCmd = 12'h058;
   localparam logic [11:0] RegFlipStatus = 12'h05C;
   localparam int unsigned FlipLimit = 60000;
+  localparam logic [11:0] RegCntFlipAbort = 12'h150;
   localparam int unsigned TableWordBytes = 8;
 
   // snoop timer at the link ports
@@ -385,100 +386,77 @@
     minimum_checks = 40;
   endtask
 
-  // bias lookups of many uncached table words ahead of a snoop to a device-bias page
-  localparam int unsigned BurstWord = 1024;
-  localparam int unsigned SnoopWord = 3072;
-  localparam int unsigned BurstMisses = 40;
-  localparam int unsigned BurstRounds = 4;
-  localparam int unsigned ReadsAheadAssumed = 24;
+  // snoops to pages of 64 table lines that the bias cache does not hold, behind one miss's table read
+  localparam int unsigned SnoopTableWord = 2048;
+  localparam int unsigned SnoopPages = 64;
+  localparam int unsigned ReadsAheadStated = 64;
   localparam int unsigned WordsPerTableLine = 8;
 
-  // table reads on manager 0 between a snoop's transfer and the read of its own table line
-  bit table_watch_on;
-  bit table_watch_open;
-  logic [AddrWidth-1:0] table_watch_line;
-  logic [AddrWidth-1:0] table_watch_snoop;
-  int unsigned table_reads_ahead;
+  // table reads on manager 0 in the order presented
+  bit table_order_on;
+  logic [AddrWidth-1:0] table_order[$];
 
   always @(posedge clk) begin
-    if (rst_n && table_watch_on) begin
-      if (host_snp_valid && host_snp_ready && host_snp.line_addr == table_watch_snoop >> LineOffsetWidth) begin
-        table_watch_open = 1'b1;
-        table_reads_ahead = 0;
-      end else if (table_watch_open && axi_ar_valid[0] && axi_ar_ready[0]) begin
-        logic [AddrWidth-1:0] addr;
-        addr = {axi_ar[0].addr[AddrWidth-1:LineOffsetWidth], 6'b0};
-        if (addr == table_watch_line) table_watch_open = 1'b0;
-        else if (addr >= BiasBase && addr - BiasBase < (DevSize >> PageOffsetWidth) / 8) table_reads_ahead++;
-      end
+    if (rst_n && table_order_on && axi_ar_valid[0] && axi_ar_ready[0]) begin
+      logic [AddrWidth-1:0] addr;
+      addr = {axi_ar[0].addr[AddrWidth-1:LineOffsetWidth], 6'b0};
+      if (addr >= BiasBase && addr - BiasBase < (DevSize >> PageOffsetWidth) / 8) table_order.push_back(addr);
     end
   end
 
-  function automatic int unsigned burst_word(int unsigned round, int unsigned index);
+  function automatic logic [AddrWidth-1:0] snoop_table_line(int unsigned index);
     /*verilator no_inline_task*/
-    return BurstWord + WordsPerTableLine * ((BurstMisses + 1) * round + index);
+    return BiasBase + 48'(TableWordBytes * (SnoopTableWord + WordsPerTableLine * index));
+  endfunction
+
+  function automatic logic [AddrWidth-1:0] snoop_table_target(int unsigned index);
+    /*verilator no_inline_task*/
+    return page_line(word_page(SnoopTableWord + WordsPerTableLine * index, index), (3 * index) % LinesPerPage);
   endfunction
 
   task automatic test_flip_snoop_table_reads();
-    logic [AddrWidth-1:0] target;
     int unsigned most_ahead;
+    longint unsigned flips_before;
     flip_test_start(8 * FlipLimit);
-    for (int round = 0; round < BurstRounds; round++) begin
-      for (int i = 0; i <= BurstMisses; i++) set_table_word(burst_word(round, i), 1'b1);
-    end
-    set_table_word(SnoopWord + 64, 1'b1);
+    for (int i = 0; i <= SnoopPages; i++) set_table_word(SnoopTableWord + WordsPerTableLine * i, 1'b1);
+    flip_counter(flips_before);
 
-    // misses to device-bias pages, one table line each, with the snoop sent at a later point
-    // of the burst in every round
+    // the miss's table read is presented first, then every snoop needs a read of its own
+    flip_stage = "miss";
+    table_order.delete();
+    table_order_on = 1'b1;
+    send(0, make_read(snoop_table_target(SnoopPages)));
+    while (table_order.size() == 0 && cycle < flip_deadline) @(posedge clk);
+    flip_stage = "snoops";
+    for (int i = 0; i < SnoopPages; i++) u_host.snoop(snoop_table_target(i) >> LineOffsetWidth, SNP_INV, 0);
+    wait_snoops();
+    drain();
+    table_order_on = 1'b0;
+
     most_ahead = 0;
-    for (int round = 0; round < BurstRounds; round++) begin
-      longint unsigned accepted_before;
-      flip_stage = $sformatf("misses, round %0d", round);
-      target = page_line(word_page(burst_word(round, BurstMisses), 3), 5);
-      table_watch_snoop = target;
-      table_watch_line = BiasBase + 48'(TableWordBytes * burst_word(round, BurstMisses));
-      table_watch_open = 1'b0;
-      table_reads_ahead = 0;
-      table_watch_on = 1'b1;
-      accepted_before = accepted_total;
-      for (int i = 0; i < BurstMisses; i++) begin
-        send(i % Ports, make_read(page_line(word_page(burst_word(round, i), i % 64), (7 * i) % 64)));
-      end
-      while (accepted_total - accepted_before < 8 * round) @(posedge clk);
-      u_host.snoop(target >> LineOffsetWidth, SNP_INV, 0);
-      drain();
-      wait_snoops();
-      table_watch_on = 1'b0;
-      $display("round %0d: snoop sent after %0d misses, %0d table reads ahead of its own, answered after %0d cycles",
-               round, 8 * round, table_reads_ahead, u_host.snoop_cycles[target >> LineOffsetWidth]);
-      check(!table_watch_open, $sformatf("round %0d: the snoop's table line was never read", round));
-      if (table_reads_ahead > most_ahead) most_ahead = table_reads_ahead;
-      check(!u_host.snoop_data_seen[target >> LineOffsetWidth],
+    for (int i = 0; i < SnoopPages; i++) begin
+      int ahead;
+      ahead = -1;
+      foreach (table_order[k]) if (ahead < 0 && table_order[k] == snoop_table_line(i)) ahead = k;
+      check(ahead >= 0, $sformatf("snoop %0d: its table line %h was never read", i, snoop_table_line(i)));
+      if (ahead > int'(most_ahead)) most_ahead = ahead;
+      check(!u_host.snoop_data_seen[snoop_table_target(i) >> LineOffsetWidth],
             "snoop of a device-bias line not held answered with data");
     end
-    $display("most table reads ahead of a snoop's read %0d, assumed by the bound %0d", most_ahead,
-             ReadsAheadAssumed);
-    check(most_ahead >= ReadsAheadAssumed,
-          $sformatf("at most %0d table reads queued ahead of a snoop's read, the bound assumes %0d", most_ahead,
-                    ReadsAheadAssumed));
-
-    // host-bias snoops to uncached words, then a device-bias one
-    flip_stage = "snoops";
-    for (int i = 0; i < 48; i++) begin
-      u_host.snoop(page_line(word_page(SnoopWord + i, i % 64), i % 64) >> LineOffsetWidth, SNP_SHARED, 0);
+    $display("%0d table reads in all, most ahead of a snoop's own read %0d, stated limit %0d, slowest snoop %0d cycles",
+             table_order.size(), most_ahead, ReadsAheadStated, snoop_slowest);
+    check(most_ahead <= ReadsAheadStated,
+          $sformatf("%0d table reads ahead of a snoop's read, the bound allows %0d", most_ahead, ReadsAheadStated));
+    check(most_ahead >= ReadsAheadStated,
+          $sformatf("at most %0d table reads ahead of a snoop's read, so the bound's %0d is not reached",
+                    most_ahead, ReadsAheadStated));
+    flips_reach(flips_before + SnoopPages, FlipLimit, "snoop-started flips of 64 pages");
+    for (int i = 0; i < SnoopPages; i++) begin
+      check(!table_bit(snoop_table_target(i)), $sformatf("page of snoop %0d still device bias", i));
     end
-    target = page_line(word_page(SnoopWord + 64, 9), 11);
-    u_host.snoop(target >> LineOffsetWidth, SNP_INV, 0);
-    wait_snoops();
-    check(!u_host.snoop_data_seen[target >> LineOffsetWidth],
-          "snoop of a device-bias line not held answered with data");
     read_back();
-    for (int round = 0; round < BurstRounds; round++) begin
-      check(!table_bit(page_line(word_page(burst_word(round, BurstMisses), 3), 0)),
-            $sformatf("round %0d: table bit of the snooped page still device bias", round));
-    end
     flip_test_end();
-    minimum_checks = 2 * BurstRounds * BurstMisses;
+    minimum_checks = 3 * SnoopPages;
   endtask
 
   // link events of one page, printed when a snoop answer does not fit the host directory
@@ -572,6 +550,10 @@
   task automatic test_flip_snoop_starve();
     logic [AddrWidth-1:0] page;
     logic [31:0] status;
+    longint unsigned started;
+    longint unsigned took;
+    longint unsigned aborts_before;
+    longint unsigned aborts;
     flip_test_start(8 * FlipLimit);
     page = class_addr(CLASS_HOST_BIAS, 64 * 14);
     u_host.modified_pct = 100;
@@ -589,8 +571,11 @@
     snoop_gap_count = 1'b1;
     link_taken = 0;
     link_acquires = 0;
+    read_counter(RegCntFlipAbort, aborts_before);
     flip_go(page, 1'b1);
+    started = cycle;
     flip_poll(FlipLimit, status);
+    took = cycle - started;
     snoop_gap_count = 1'b0;
     snoop_stream_on = 1'b0;
     $display("snoop to the page outstanding in %0d of %0d cycles of the flip", snoop_busy_cycles,
@@ -599,10 +584,15 @@
              link_taken, link_acquires);
     check(snoop_idle_cycles * 50 < snoop_busy_cycles,
           "the host model left the page without a snoop in flight too often");
-    check(!status[0] && status[1] && !status[2],
-          $sformatf("flip to device bias under a stream of snoops: status %b after %0d cycles",
-                    status[2:0], FlipLimit));
+    check(status[3:0] == 4'b1010,
+          $sformatf("flip to device bias under a stream of snoops: status %b after %0d cycles, expected ABORTED",
+                    status[3:0], took));
+    check(took <= flip_time_limit() + 8,
+          $sformatf("flip under snoops ended after %0d cycles, stated time %0d", took, flip_time_limit()));
     wait_snoops();
+    read_counter(RegCntFlipAbort, aborts);
+    check(aborts == aborts_before + 1, $sformatf("CNT_FLIP_ABORT rose by %0d", aborts - aborts_before));
+    check(!table_bit(page), "table bit of the page changed by an aborted flip");
     if (status[0]) begin
       flip_poll(FlipLimit, status);
       $display("flip status %b once the snoops stopped", status[2:0]);
