@@ -574,6 +574,7 @@
     read_counter(RegCntFlipAbort, aborts_before);
     flip_go(page, 1'b1);
     started = cycle;
+    reset_answer_time();
     flip_poll(FlipLimit, status);
     took = cycle - started;
     snoop_gap_count = 1'b0;

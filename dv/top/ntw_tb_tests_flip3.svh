@@ -11,6 +11,27 @@
   longint unsigned write_done[line_addr_t];
   line_addr_t write_line[int][logic [7:0]];
   longint unsigned snoop_answered_at[line_addr_t];
+  longint unsigned request_cycle[logic [10:0]];
+  longint unsigned longest_answer;
+
+  // the host's answer times, which the stated flip time depends on
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      request_cycle.delete();
+    end else begin
+      if (host_req_valid && host_req_ready) request_cycle[11'(host_req.id)] = cycle;
+      if (host_rsp_valid && host_rsp_ready && request_cycle.exists(11'(host_rsp.id))) begin
+        if (cycle - request_cycle[11'(host_rsp.id)] > longest_answer) begin
+          longest_answer = cycle - request_cycle[11'(host_rsp.id)];
+        end
+        request_cycle.delete(11'(host_rsp.id));
+      end
+    end
+  end
+
+  function automatic void reset_answer_time();
+    longest_answer = 64'(u_host.latency);
+  endfunction
 
   always @(negedge clk) begin
     if (rst_n && flip_watch_on) begin
@@ -49,10 +70,10 @@
     end
   end
 
-  // the stated time of a flip to device bias, from the host model's answer times
+  // the stated time of a flip to device bias, from the longest host answer seen since it started
   function automatic longint unsigned flip_time_limit();
     longint unsigned answer;
-    answer = 64'(u_host.latency) + 64'(u_host.extra_delay_max);
+    answer = longest_answer;
     if (64'(u_host.writeback_latency) > answer) answer = 64'(u_host.writeback_latency);
     return 64'(FlipAnswerTime) + 3 * answer;
   endfunction
@@ -86,6 +107,7 @@
     flip_expect.set_bias(page >> PageOffsetWidth, table_bit(page));
     apb_write(RegFlipCmd, {30'b0, to_device, 1'b1});
     flip_started = cycle;
+    reset_answer_time();
     for (int i = 0; i < LinesPerPage; i++) held[i] = int'(u_host.state_of(page_line(page, i) >> LineOffsetWidth)) == 2;
     open = 0;
     foreach (u_host.snoop_out[id]) if (u_host.snoop_out[id].line_addr >> 6 == page >> PageOffsetWidth) open++;
@@ -313,7 +335,7 @@
     done_count = 0;
     aborted_count = 0;
     round = 0;
-    for (int offset = -480; offset <= 80; offset += 40) begin
+    for (int offset = -800; offset <= 80; offset += 40) begin
       logic [AddrWidth-1:0] page;
       logic [AddrWidth-1:0] late;
       logic [AddrWidth-1:0] lost;
