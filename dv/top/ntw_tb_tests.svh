@@ -1038,10 +1038,11 @@
     wait_snoops();
     read_back();
 
-    // the page is now device bias: a snoop starts a flip back
+    // the snoops abort the flip, so the page stays host bias and line 1 went back to the host
+    check(!table_bit(page), "a flip to device bias with snoops to the page did not abort");
     snoop_and_wait(page + 64, SNP_INV);
     check(!u_host.snoop_data_seen[(page + 64) >> LineOffsetWidth],
-          "snoop of a device-bias page answered with data");
+          "snoop of a line the host had taken back answered with data");
     for (int i = 0; i < 8; i++) send(i % Ports, make_atomic(OP_ADD, 1'b1, page + 48'(64 * i), 64'd1));
     drain();
     read_back();

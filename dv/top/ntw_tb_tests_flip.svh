@@ -216,17 +216,15 @@
     drain();
   endtask
 
-  // a host-to-device flip whose one missing line is granted late, with line 1 lost meanwhile;
-  // the line-serial host snoops line 1 when it is requested again and grants only after the answer
+  // a host-to-device flip whose one missing line is granted late, while line 1 is either chosen
+  // for eviction (lines of a flipping page are skipped) or range-invalidated (the flip aborts)
   task automatic reacquire_case(bit by_range);
     logic [AddrWidth-1:0] page;
     logic [AddrWidth-1:0] lost;
     logic [AddrWidth-1:0] late;
     logic [31:0] status;
     longint unsigned requests_before;
-    bit range_busy;
     flip_test_start(8 * FlipLimit);
-    range_busy = 1'b0;
     page = class_addr(CLASS_HOST_BIAS, 64 * 12);
     lost = page_line(page, 1);
     late = page_line(page, 63);
@@ -244,54 +242,34 @@
 
     flip_stage = by_range ? "range invalidate" : "eviction";
     if (by_range) begin
-      longint unsigned give_up;
-      range_start(lost, lost + 64, 1'b1);
-      give_up = cycle + 4000;
-      do apb_read(RegRangeStatus, status); while (status[0] && cycle < give_up);
-      range_busy = status[0];
-      if (range_busy) $display("range invalidate of line 1 waits for the flip");
+      range_op(lost, lost + 64, 1'b1);
     end else begin
       evict_line(lost);
+      check(int'(u_host.state_of(lost >> LineOffsetWidth)) == 2, "a line of the flipping page was evicted");
     end
     wait_cycles(20);
 
-    flip_stage = "completion";
-    u_host.serial_lines = 1'b1;
-    u_host.snoop_on_request[lost >> LineOffsetWidth] = SNP_INV;
+    flip_stage = "end";
     u_host.hold_line.delete(late >> LineOffsetWidth);
     flip_poll(FlipLimit, status);
-    check(!status[0] && status[1] && !status[2],
-          $sformatf("flip with line 1 lost by %s: status %b, %0d RD_OWN of line 1, snoop %s",
-                    by_range ? "range invalidate" : "eviction", status[2:0],
-                    host_ops(lost, HREQ_RD_OWN),
-                    u_host.snoop_on_request.exists(lost >> LineOffsetWidth) ? "not sent" : "sent"));
-    if (status[0]) begin
-      // the line-serial host gives up its rule, to show whether the flip then ends
-      $display("flip still busy with the host line-serial; the host now grants");
-      u_host.serial_lines = 1'b0;
-      flip_poll(FlipLimit, status);
-      $display("flip status %b after the host granted", status[2:0]);
-    end
-    $display("line 1 requested %0d times after it was lost", host_ops(lost, HREQ_RD_OWN));
-    if (by_range && !range_busy) begin
-      check(host_ops(lost, HREQ_RD_OWN) != 0, "line 1 was never requested again after its invalidate");
-    end
-    if (by_range && range_busy) begin
-      do apb_read(RegRangeStatus, status); while (status[0]);
-    end
-    u_host.serial_lines = 1'b0;
+    check(status[3:0] == (by_range ? 4'b1010 : 4'b0010),
+          $sformatf("flip with line 1 %s: status %b, expected %s", by_range ? "invalidated" : "chosen for eviction",
+                    status[3:0], by_range ? "ABORTED" : "DONE"));
+    check(host_ops(lost, HREQ_RD_OWN) == 0, "line 1 was acquired again");
     host_log_on = 1'b0;
     wait_snoops();
-    check(table_bit(page), "table bit of the page is not device bias after the flip");
-    check(lines_held_by_device(page) == LinesPerPage,
+    drain();
+    check(table_bit(page) == !by_range, $sformatf("table bit %0d after the flip", table_bit(page)));
+    check(lines_held_by_device(page) == (by_range ? LinesPerPage - 1 : LinesPerPage),
           $sformatf("host records %0d of the page's lines as held by the device after the flip",
                     lines_held_by_device(page)));
 
-    // the page now needs nothing from the host
+    // a device-bias page needs nothing from the host, a host-bias one asks for line 1 again
     requests_before = u_host.requests_seen;
     for (int i = 0; i < 8; i++) send(i % Ports, make_atomic(OP_ADD, 1'b1, page_line(page, i), 64'(i + 1)));
     drain();
-    check(u_host.requests_seen == requests_before, "an atomic to the device-bias page asked the host");
+    check(u_host.requests_seen == requests_before + (by_range ? 1 : 0),
+          $sformatf("%0d host requests for atomics to the page after the flip", u_host.requests_seen - requests_before));
     read_back();
     flip_test_end();
     minimum_checks = 30;
@@ -332,8 +310,10 @@
     for (int page = 0; page < Pages; page++) begin
       logic [AddrWidth-1:0] addr;
       addr = page_line(first_page + 48'(4096 * page), 2 * (page % DirtyLines));
-      check(!u_host.snoop_data_seen[addr >> LineOffsetWidth],
-            $sformatf("snoop of device-bias line %h answered with data", addr));
+      check(u_host.snoop_data_seen[addr >> LineOffsetWidth],
+            $sformatf("snoop of dirty device-bias line %h answered without data", addr));
+      check(u_host.snoop_data[addr >> LineOffsetWidth] === model.read(addr >> LineOffsetWidth),
+            $sformatf("snoop data of device-bias line %h differs from the reference model", addr));
     end
 
     flip_stage = "flips";
@@ -375,8 +355,10 @@
       flip_poll(FlipLimit, status);
       check(!status[0] && status[1] && !status[2], $sformatf("flip to host bias: status %b", status[2:0]));
       wait_snoops();
-      check(!u_host.snoop_data_seen[page_line(page, 63) >> LineOffsetWidth],
-            "snoop of a line in a page flipping to host bias answered with data");
+      if (u_host.snoop_data_seen[page_line(page, 63) >> LineOffsetWidth]) begin
+        check(u_host.snoop_data[page_line(page, 63) >> LineOffsetWidth] === model.read(page_line(page, 63) >> LineOffsetWidth),
+              "snoop data of a line in a page flipping to host bias differs from the reference model");
+      end
       check(!table_bit(page), "table bit still device bias after the flip to host bias");
       check(store_mismatches(page, page + 4096, "walked page") == 0,
             "dirty lines of the page missing from device memory after the flip");
@@ -754,18 +736,22 @@
       wait_cycles(3 * round);
       u_host.snoop(snooped >> LineOffsetWidth, SNP_INV, 0);
       wait_snoops();
-      host_way = u_host.snoop_data_seen[snooped >> LineOffsetWidth];
       flip_poll(FlipLimit, status);
       check(!status[0] && status[1] && !status[2], $sformatf("round %0d: status %b", round, status[2:0]));
+      // a snoop checked before the commit aborts the flip, and one checked after starts a flip back
+      host_way = status[3];
+      check(u_host.snoop_data_seen[snooped >> LineOffsetWidth]
+            && u_host.snoop_data[snooped >> LineOffsetWidth] === model.read(snooped >> LineOffsetWidth),
+            $sformatf("round %0d: snoop of a dirty line without the model's data", round));
       flips_reach(flips_before + (host_way ? 1 : 2), FlipLimit,
                   $sformatf("round %0d, snoop answered %s", round, host_way ? "host bias" : "device bias"));
       host_log_on = 1'b0;
       $display("round %0d: snoop %0d cycles after GO answered the %s way", round, 3 * round,
                host_way ? "host-bias" : "device-bias");
       if (host_way) begin
-        check(host_ops(snooped, HREQ_RD_OWN) == 1, $sformatf("round %0d: snooped line not acquired again", round));
-        check(table_bit(page), $sformatf("round %0d: table bit not device bias", round));
-        check(lines_held_by_device(page) == LinesPerPage,
+        check(host_ops(snooped, HREQ_RD_OWN) == 0, $sformatf("round %0d: snooped line acquired again", round));
+        check(!table_bit(page), $sformatf("round %0d: table bit device bias after an aborted flip", round));
+        check(lines_held_by_device(page) == LinesPerPage - 1,
               $sformatf("round %0d: host records %0d of 64 lines as held", round, lines_held_by_device(page)));
       end else begin
         check(!table_bit(page), $sformatf("round %0d: table bit device bias after the snoop-started flip",

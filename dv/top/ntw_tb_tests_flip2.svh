@@ -45,14 +45,18 @@
                                    took, limit));
   endfunction
 
-  // a device-bias snoop leaves no copy and returns no data
+  // a device-bias snoop leaves no copy, and data it returns is the model's line
   function automatic void check_device_answer(logic [AddrWidth-1:0] addr, string what);
     line_addr_t line_addr;
     line_addr = line_of_addr(addr);
-    check(u_host.snoop_data_seen.exists(line_addr) && !u_host.snoop_data_seen[line_addr],
-          $sformatf("%s: snoop of device-bias line %h answered with data or not at all", what, addr));
+    check(u_host.snoop_data_seen.exists(line_addr),
+          $sformatf("%s: snoop of device-bias line %h not answered", what, addr));
     check(u_host.state_of(line_addr) == 0,
           $sformatf("%s: line %h recorded as held after its device-bias snoop", what, addr));
+    if (u_host.snoop_data_seen.exists(line_addr) && u_host.snoop_data_seen[line_addr]) begin
+      check(u_host.snoop_data[line_addr] === model.read(line_addr),
+            $sformatf("%s: snoop data of device-bias line %h differs from the reference model", what, addr));
+    end
   endfunction
 
   // a host-bias snoop of a dirty line returns the reference model's line
@@ -265,8 +269,7 @@
         check_device_answer(first, what);
       end
       check_snoop_time(last, FlipSnoopBound, {what, ", last line"});
-      check(!u_host.snoop_data_seen[line_of_addr(last)],
-            $sformatf("%s: snoop of the last line answered with data", what));
+      check_device_answer(last, {what, ", last line"});
       drain();
       flips_reach(flips_before + 1, FlipLimit, what);
       check(!table_bit(page), $sformatf("%s: table bit still device bias", what));
@@ -308,12 +311,12 @@
     flip_go(page, 1'b1);
     wait_request(late, HREQ_RD_OWN, 1, 4000);
     check(host_ops(late, HREQ_RD_OWN) == 1, "the flip sent no RD_OWN for the one line not held");
+    // lines of a flipping page are never victims, so nothing is lost or acquired again
     evict_line(lost);
     wait_cycles(20);
-    u_host.hold_line[line_of_addr(lost)] = 1'b1;
+    check(u_host.state_of(line_of_addr(lost)) == 2, "a line of the flipping page was evicted");
     u_host.hold_line.delete(line_of_addr(late));
-    wait_request(lost, HREQ_RD_OWN, 1, 4000);
-    check(host_ops(lost, HREQ_RD_OWN) == 1, "the completion step did not acquire the evicted line again");
+    wait_granted(late, 4000);
     wait_cycles(4);
     u_host.snoop(line_of_addr(held), SNP_SHARED, 0);
     wait_answer(held, 2 * FlipSnoopBound);
@@ -322,12 +325,16 @@
     check_snoop_time(held, FlipSnoopBound, "snoop held by a completion step that acquires again");
     flip_poll(FlipLimit, status);
     check(!status[0] && status[1] && !status[2], $sformatf("flip with an evicted line: status %b", status[2:0]));
+    check(host_ops(lost, HREQ_RD_OWN) == 0, "a line of the flipping page was acquired twice");
     host_log_on = 1'b0;
     held_device_way = u_host.state_of(line_of_addr(held)) == 0;
-    $display("held snoop answered the %s way", held_device_way ? "device-bias" : "host-bias");
+    $display("snoop after the last grant answered the %s way, flip status %b",
+             held_device_way ? "device-bias" : "host-bias", status[3:0]);
+    // a snoop checked before the commit aborts the flip, and one checked after starts a flip back
+    check(status[3] == !held_device_way, $sformatf("flip status %b after a snoop answered the %s way", status[3:0],
+                                                 held_device_way ? "device-bias" : "host-bias"));
     flips_reach(flips_before + (held_device_way ? 2 : 1), FlipLimit, "flip with an evicted line");
-    if (held_device_way) check(!table_bit(page), "table bit device bias after the snoop-started flip");
-    else check(table_bit(page), "table bit not device bias after the flip");
+    check(!table_bit(page), "table bit device bias after the snoop");
 
     // snoop-started flips of dirty device-bias pages sharing the walkers with the step
     flip_stage = "shared walkers";
