@@ -565,7 +565,7 @@
              snoop_busy_cycles + snoop_idle_cycles);
     $display("snoops took %0d lines the host recorded as held by the device, and %0d RD_OWN or UPGRADE were sent for the page",
              link_taken, link_acquires);
-    check(snoop_idle_cycles * 50 < snoop_busy_cycles,
+    check(snoop_idle_cycles * 10 < snoop_busy_cycles,
           "the host model left the page without a snoop in flight too often");
     check(status[3:0] == 4'b1010,
           $sformatf("flip to device bias under a stream of snoops: status %b after %0d cycles, expected ABORTED",

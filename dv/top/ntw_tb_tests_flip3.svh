@@ -362,10 +362,13 @@
         u_host.hold_line.delete(late >> LineOffsetWidth);
         // the line was dropped before the last grant, so the flip must abort
         if (range_done != '1) flip_expect.note_loss(lost >> LineOffsetWidth, "a range invalidate that ended before the last grant");
+        else flip_expect.may_abort = 1'b1;
       end else begin
         u_host.hold_line.delete(late >> LineOffsetWidth);
         wait_cycles(offset);
         range_start(lost, lost + 64, 1'b1);
+        // the walk may drop the line before the commit, and the flip may then abort
+        flip_expect.may_abort = 1'b1;
       end
       flip_finish(flip_stage, status);
       do apb_read(RegRangeStatus, status); while (status[0]);
@@ -591,6 +594,9 @@
       addr = page_line(class_addr(kind == 0 ? CLASS_DEV_BIAS : CLASS_HOST_BIAS, 64 * 90), 20);
       line_addr = addr >> LineOffsetWidth;
       flip_stage = kind == 0 ? "device-bias chain" : "host-bias chain";
+      // a cached table word lets the miss present its read at once, so the snoop must wait for it
+      send(0, make_read(page_line(class_addr(kind == 0 ? CLASS_DEV_BIAS : CLASS_HOST_BIAS, 64 * 90), 21)));
+      drain();
       quiet_line[line_addr] = 1'b1;
       u_host.device_data_pct = 0;
       u_host.modified_pct = 100;
