@@ -83,6 +83,13 @@ module ntw_mshr_formal
   logic [WayIdxWidth-1:0] mshr_issue_fill_way;
   line_state_e mshr_issue_fill_state;
   logic mshr_issue_fill_has_data;
+  // reads merged into a fill are not driven here; the wrapper sends no merge
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Mshrs-1:0] mshr_read_open;
+  logic [Mshrs-1:0][Ports-1:0] mshr_read_ports;
+  logic [Ports-1:0] mshr_issue_fill_ports;
+  logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic mshr_issue_replay_valid;
   logic [IndexWidth-1:0] mshr_issue_replay_index;
   logic [Ports-1:0] mshr_issue_replay_ports;
@@ -94,6 +101,7 @@ module ntw_mshr_formal
   host_req_t mshr_host_req;
   logic [Mshrs-1:0] mshr_chain_open;
   logic [Mshrs-1:0] chain_mshr_busy;
+  logic [Mshrs-1:0] chain_mshr_mapped;
   logic chain_join_ok_s2;
   logic chain_fresh_ok_s2;
   logic bank_mem_rd_valid;
@@ -131,6 +139,8 @@ module ntw_mshr_formal
   logic [LineAddrWidth-1:0] line_s2_q;
   logic [IndexWidth-1:0] index_s2_q;
   logic match_s2_q;
+  line_state_e fill_state_s1_q;
+  line_state_e fill_state_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +159,15 @@ module ntw_mshr_formal
     line_s2_q  <= line_s1_q;
     index_s2_q <= (kind_s1_q == KindRequest) ? mshr_pipe_match_index_s1 : index_s1_q;
     match_s2_q <= mshr_pipe_match_s1;
+    fill_state_s1_q <= mshr_issue_fill_state;
+    fill_state_s2_q <= fill_state_s1_q;
   end
+
+  // a shared fill under a chain asks again with UPGRADE, as the bank decides it
+  logic decide_fill_upgrade_s2;
+
+  assign decide_fill_upgrade_s2 = (kind_s2_q == KindFill) && (fill_state_s2_q == LS_S)
+      && chain_mshr_mapped[index_s2_q];
 
   // s2 decisions as the bank makes them
   logic live_s2;
@@ -208,6 +226,13 @@ module ntw_mshr_formal
       .mshr_granted(mshr_granted),
       .mshr_chain_open(mshr_chain_open),
       .chain_mshr_busy(chain_mshr_busy),
+      .chain_mshr_mapped(chain_mshr_mapped),
+      .mshr_read_open(mshr_read_open),
+      .mshr_read_ports(mshr_read_ports),
+      .decide_mshr_merge_s2(1'b0),
+      .decide_mshr_merge_index_s2('0),
+      .decide_mshr_merge_ports_s2('0),
+      .decide_mshr_merge_tag_s2('0),
       .decide_mshr_alloc_s2(decide_alloc_s2),
       .decide_mshr_alloc_line_s2(line_s2_q),
       .decide_mshr_alloc_set_s2(set_of(line_s2_q, 0)),
@@ -233,6 +258,7 @@ module ntw_mshr_formal
       .decide_mshr_rearm_own_s2(rearm_own),
       .decide_mshr_replay_index_s2(index_s2_q),
       .decide_mshr_fill_done_s2(kind_s2_q == KindFill),
+      .decide_mshr_fill_upgrade_s2(decide_fill_upgrade_s2),
       .decide_mshr_fill_index_s2(index_s2_q),
       .decide_mshr_snoop_park_s2(1'b0),
       .decide_mshr_snoop_index_s2('0),
@@ -248,7 +274,10 @@ module ntw_mshr_formal
       .mshr_issue_fill_way(mshr_issue_fill_way),
       .mshr_issue_fill_state(mshr_issue_fill_state),
       .mshr_issue_fill_has_data(mshr_issue_fill_has_data),
+      .mshr_issue_fill_ports(mshr_issue_fill_ports),
+      .mshr_issue_fill_tags(mshr_issue_fill_tags),
       .issue_mshr_fill_take_s0(issue_fill_s0),
+      .issue_mshr_fill_skip_s0(1'b0),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(mshr_issue_replay_ports),
@@ -287,7 +316,6 @@ module ntw_mshr_formal
   logic [5:0] chain_events_length_s5;
   logic [Ports-1:0] chain_reply_valid;
   lane_rsp_t [Ports-1:0] chain_reply_rsp;
-  logic [Mshrs-1:0] chain_mshr_mapped;
   logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_free_count;
   logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_pool_free_count;
   /* verilator lint_on UNUSEDSIGNAL */
