@@ -103,10 +103,18 @@ element per port or manager. Element ``i`` of ``port_req`` is
      - out, in, out
      - ``host_req_t``
      - Host link request channel, device to host
+   * - ``host_wb_valid``, ``host_wb_ready``, ``host_wb``
+     - out, in, out
+     - ``host_wb_t``
+     - Host link writeback channel, device to host
    * - ``host_rsp_valid``, ``host_rsp_ready``, ``host_rsp``
      - in, out, in
      - ``host_rsp_t``
      - Host link response channel, host to device
+   * - ``host_ack_valid``, ``host_ack_ready``, ``host_ack``
+     - in, out, in
+     - ``host_ack_t``
+     - Host link writeback acknowledge channel, host to device
    * - ``host_snp_valid``, ``host_snp_ready``, ``host_snp``
      - in, out, in
      - ``host_snp_t``
@@ -832,10 +840,10 @@ full is dropped and sets ``ERR_STATUS.OVERFLOW``.
      - Read response SLVERR or DECERR. Fields as for ``AXI_WRITE``, with RRESP.
    * - 6
      - ``HOST_UNEXP``
-     - Unexpected host message, dropped. For a response, bank and set hold the
-       ID's ``bank`` and ``{kind, index}``. For a snoop, bank and set are those
-       of the snooped line. Way bit 3 is 0 for a response and 1 for a snoop, and
-       way bits [1:0] hold the message's ``op``.
+     - Unexpected host message, dropped. For a grant or WB_ACK, bank and set
+       hold the ID's ``bank`` and ``{kind, index}``. For a snoop, bank and set
+       are those of the snooped line. Way bit 3 is 1 for a snoop, way bit 2 is
+       1 for a WB_ACK, and way bits [1:0] hold a grant's or snoop's ``op``.
    * - 7
      - ``POISON_IN``
      - Poison received with a line from device memory or the host. Bank and set
@@ -877,7 +885,8 @@ Requests answered ERROR are not counted.
      - Bank queue entries that did not, including those that joined an MSHR
    * - 0x128
      - ``CNT_HOST_MSG``
-     - Messages sent on the host request channel
+     - Messages sent on the host request channel. WRITEBACKs, which have a
+       channel of their own, are not counted.
    * - 0x130
      - ``CNT_SNOOP``
      - Snoops received
@@ -932,8 +941,11 @@ Host link
 =========
 
 The host link carries the coherence protocol for host memory lines and for
-device memory lines in host bias. It has four channels, all with the common
-handshake.
+device memory lines in host bias. It has six channels, all with the common
+handshake. Writebacks and their acknowledgements travel on channels of their
+own, so that a miss that evicts a dirty line can send its read request and the
+victim's WRITEBACK in the same cycle, and take its grant and the WB_ACK in the
+same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -944,10 +956,16 @@ handshake.
      - Messages
    * - Request
      - device to host
-     - RD_SHARED, RD_OWN, UPGRADE, WRITEBACK
+     - RD_SHARED, RD_OWN, UPGRADE
+   * - Writeback
+     - device to host
+     - WRITEBACK, with the line's data for a host memory line
    * - Response
      - host to device
-     - GRANT_S, GRANT_E, GRANT_M, WB_ACK
+     - GRANT_S, GRANT_E, GRANT_M, with or without data
+   * - Writeback acknowledge
+     - host to device
+     - WB_ACK
    * - Snoop
      - host to device
      - SNP_INV, SNP_SHARED
@@ -976,11 +994,12 @@ Messages
      - [4:0]
      - MSHR index or eviction entry within the bank
 
-For kind 2, ``bank`` and ``index`` name a slot of the bias tracker and their
-values are the block's choice. An ID is used by at most one outstanding request
-at a time, from the request's transfer to the transfer of its response.
+Requests carry kind 0 and writebacks kind 1. For kind 2, ``bank`` and
+``index`` name a slot of the bias tracker and their values are the block's
+choice. An ID is used by at most one outstanding message at a time, from the
+transfer of the request or WRITEBACK to the transfer of its grant or WB_ACK.
 
-.. list-table:: ``host_req_t`` (570 bits)
+.. list-table:: ``host_req_t`` (55 bits)
    :header-rows: 1
    :widths: 14 14 72
 
@@ -988,20 +1007,35 @@ at a time, from the request's transfer to the transfer of its response.
      - Bits
      - Meaning
    * - ``op``
-     - [569:568]
-     - ``host_req_op_e``: 0 RD_SHARED, 1 RD_OWN, 2 UPGRADE, 3 WRITEBACK
+     - [54:53]
+     - ``host_req_op_e``: 0 RD_SHARED, 1 RD_OWN, 2 UPGRADE. Code 3 is
+       reserved and never sent.
+   * - ``id``
+     - [52:42]
+     - ``host_id_t``, returned in the grant
+   * - ``line_addr``
+     - [41:0]
+     - Line address (byte address bits [47:6])
+
+.. list-table:: ``host_wb_t`` (568 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
    * - ``id``
      - [567:557]
-     - ``host_id_t``, returned in the response
+     - ``host_id_t`` of the eviction entry, returned in the WB_ACK
    * - ``line_addr``
      - [556:515]
-     - Line address (byte address bits [47:6])
+     - Line address
    * - ``has_data``
      - [514]
-     - 1 when ``data`` carries the line (WRITEBACK of a host memory line)
+     - 1 when ``data`` carries the line (a host memory line)
    * - ``keep``
      - [513]
-     - WRITEBACK only: 1 when the device keeps the line in E
+     - 1 when the device keeps the line in E
    * - ``poison``
      - [512]
      - 1 when the line carried in ``data`` holds a poisoned word
@@ -1019,7 +1053,8 @@ at a time, from the request's transfer to the transfer of its response.
      - Meaning
    * - ``op``
      - [526:525]
-     - ``host_rsp_op_e``: 0 GRANT_S, 1 GRANT_E, 2 GRANT_M, 3 WB_ACK
+     - ``host_rsp_op_e``: 0 GRANT_S, 1 GRANT_E, 2 GRANT_M. Code 3 is
+       reserved.
    * - ``id``
      - [524:514]
      - ID of the request answered
@@ -1032,6 +1067,17 @@ at a time, from the request's transfer to the transfer of its response.
    * - ``data``
      - [511:0]
      - The line. Ignored when ``has_data`` is 0.
+
+.. list-table:: ``host_ack_t`` (11 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``id``
+     - [10:0]
+     - ID of the WRITEBACK acknowledged
 
 .. list-table:: ``host_snp_t`` (49 bits)
    :header-rows: 1
@@ -1101,20 +1147,19 @@ RD_SHARED, the MSHR sends UPGRADE after the shared grant has arrived.
        the UPGRADE was sent. Otherwise optional, and the device keeps its copy
        (or, for a device memory line with no copy, reads device memory) when
        the grant has none.
-   * - WRITEBACK
-     - WB_ACK
-     - None
 
 GRANT_S installs the line in S, GRANT_E in E and GRANT_M in M, where M means
-the device must write the line back before dropping it. ``host_rsp_ready`` is
-high in every cycle after the tag sweep, because every grant has an MSHR or
-eviction entry waiting for it.
+the device must write the line back before dropping it. ``host_rsp_ready`` and
+``host_ack_ready`` are high in every cycle after the tag sweep, because every
+grant has an MSHR waiting for it and every WB_ACK an eviction entry.
 
 Writebacks
 ----------
 
 Clean lines (S and E) are dropped without a message. Dirty lines and range
-operations produce these messages.
+operations send WRITEBACK on the writeback channel as below, and the host
+answers each with one WB_ACK carrying its ID on the writeback acknowledge
+channel.
 
 .. list-table:: WRITEBACK
    :header-rows: 1
@@ -1145,10 +1190,16 @@ host-bias device memory line in M writes the data to device memory and keeps
 the line in E without any host message. Device-bias lines never cause host
 messages.
 
-The block has at most one request outstanding per line on the request channel,
-from the request's transfer to the transfer of its response. A line with a
-WRITEBACK awaiting WB_ACK is neither requested again nor written back again
-until the WB_ACK has arrived.
+The block has at most one message outstanding per line over the request and
+writeback channels together, from the transfer of a request or WRITEBACK to
+the transfer of its grant or WB_ACK. The two device-to-host channels are not
+ordered against each other, and neither are the two host-to-device channels.
+A WRITEBACK that waits on its channel could otherwise reach the host after a
+later request for its line and end the ownership that request was granted.
+So a line whose WRITEBACK is queued in the eviction buffer, presented or
+unacknowledged is neither requested again, by a miss or by a flip's
+acquisition, nor written back again until its WB_ACK has arrived. Such a miss
+waits with its MSHR allocated, and the acquisition retries.
 
 Snoops
 ------
@@ -1506,15 +1557,17 @@ evicts 0.25 lines per cycle in each bank, which keeps about 10 of the 12
 entries busy. A miss that finds no free entry is cancelled and reissued as
 described above. A dirty host memory victim holds its entry until WB_ACK.
 
-The host link's request channel carries one message per transfer, and read
-requests (RD_SHARED, RD_OWN, UPGRADE) share it with WRITEBACK and its data.
-The response channel likewise carries one grant or WB_ACK per transfer. A miss
-on a clean host memory line costs one transfer on each channel. A miss that
-evicts a dirty host memory line costs two on each (the read request and the
-WRITEBACK, then the grant and the WB_ACK), so a stream of such misses is
-limited to one line every two cycles (10.24 GB/s at 320 MHz). Each bank
-offers the agent one request at a time, a WRITEBACK ahead of its MSHR
-requests, and the agent takes one per cycle from the banks in rotation.
+Each host link channel carries one message per transfer. A miss on a clean
+host memory line costs one transfer on the request channel and one on the
+response channel. A miss that evicts a dirty host memory line adds one
+WRITEBACK on the writeback channel and one WB_ACK on the acknowledge channel,
+so a stream of such misses can move one line in each direction per cycle and
+is limited by the link's data bandwidth, not by the message count. Each bank
+offers its MSHR requests and its WRITEBACKs separately, and the agent takes at
+most one request and one WRITEBACK per cycle, each from the banks in rotation.
+The host may hold ``host_req_ready`` and ``host_wb_ready`` low for any number
+of cycles. Eviction entries whose WRITEBACK cannot leave stay busy, and misses
+that need them are cancelled and reissued as above.
 
 Snoop bound
 -----------
@@ -1857,10 +1910,11 @@ Errors
 
 A word that is already poisoned is not logged again when it is read.
 
-An unexpected host message is one of these: a response whose ID kind is 3 or
-names no request waiting for a response, a response of a kind the grant table
-does not allow for its request, a grant without data where data is required,
-and a snoop to a line that already has a snoop outstanding. A dropped message
+An unexpected host message is one of these: a grant whose ID kind is 3 or
+names no request waiting for a grant, a grant of a kind the grant table does
+not allow for its request (op code 3 included), a grant without data where
+data is required, a WB_ACK whose ID names no WRITEBACK waiting for it, and a
+snoop to a line that already has a snoop outstanding. A dropped message
 gets no answer, so the transaction it belonged to may never complete.
 
 Poison
@@ -1947,12 +2001,12 @@ assertion of ``rst_n`` to the end of the sweep.
    * - ``port_rsp_valid``
      - Low
      - Low
-   * - ``host_req_valid``, ``host_snp_rsp_valid``
+   * - ``host_req_valid``, ``host_wb_valid``, ``host_snp_rsp_valid``
      - Low
      - Low
-   * - ``host_rsp_ready``, ``host_snp_ready``
+   * - ``host_rsp_ready``, ``host_ack_ready``, ``host_snp_ready``
      - Low
-     - Low. Both rise at the edge at which the request ports open.
+     - Low. All three rise at the edge at which the request ports open.
    * - ``axi_ar_valid``, ``axi_aw_valid``, ``axi_w_valid``
      - Low
      - Low, except for a bias table access of a flip command written during

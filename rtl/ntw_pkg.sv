@@ -264,28 +264,32 @@ package ntw_pkg;
     logic [MshrIdWidth-1:0] index;
   } host_id_t;
 
+  // op code 3 of both channels is reserved
   typedef enum logic [1:0] {
     HREQ_RD_SHARED = 2'd0,
     HREQ_RD_OWN    = 2'd1,
-    HREQ_UPGRADE   = 2'd2,
-    HREQ_WRITEBACK = 2'd3
+    HREQ_UPGRADE   = 2'd2
   } host_req_op_e;
 
   typedef struct packed {
     host_req_op_e op;
     host_id_t id;
     logic [LineAddrWidth-1:0] line_addr;
+  } host_req_t;
+
+  typedef struct packed {
+    host_id_t id;
+    logic [LineAddrWidth-1:0] line_addr;
     logic has_data;
     logic keep;
     logic poison;
     logic [DataWidth-1:0] data;
-  } host_req_t;
+  } host_wb_t;
 
   typedef enum logic [1:0] {
     HRSP_GRANT_S = 2'd0,
     HRSP_GRANT_E = 2'd1,
-    HRSP_GRANT_M = 2'd2,
-    HRSP_WB_ACK  = 2'd3
+    HRSP_GRANT_M = 2'd2
   } host_rsp_op_e;
 
   typedef struct packed {
@@ -295,6 +299,8 @@ package ntw_pkg;
     logic poison;
     logic [DataWidth-1:0] data;
   } host_rsp_t;
+
+  typedef struct packed {host_id_t id;} host_ack_t;
 
   typedef enum logic {
     SNP_INV    = 1'b0,

@@ -18,9 +18,15 @@ module ntw_top
     output logic host_req_valid,
     input logic host_req_ready,
     output host_req_t host_req,
+    output logic host_wb_valid,
+    input logic host_wb_ready,
+    output host_wb_t host_wb,
     input logic host_rsp_valid,
     output logic host_rsp_ready,
     input host_rsp_t host_rsp,
+    input logic host_ack_valid,
+    output logic host_ack_ready,
+    input host_ack_t host_ack,
     input logic host_snp_valid,
     output logic host_snp_ready,
     input host_snp_t host_snp,
@@ -135,8 +141,13 @@ module ntw_top
   logic [Banks-1:0] bank_host_req_valid;
   logic [Banks-1:0] host_bank_req_ready;
   host_req_t [Banks-1:0] bank_host_req;
+  logic [Banks-1:0] bank_host_wb_valid;
+  logic [Banks-1:0] host_bank_wb_ready;
+  host_wb_t [Banks-1:0] bank_host_wb;
   logic [Banks-1:0] host_bank_rsp_valid;
   host_rsp_t [Banks-1:0] host_bank_rsp;
+  logic [Banks-1:0] host_bank_ack_valid;
+  logic [Banks-1:0][EvictIdWidth-1:0] host_bank_ack_entry;
   logic [Banks-1:0] host_bank_snp_valid;
   logic [Banks-1:0] bank_host_snp_ready;
   host_snp_t [Banks-1:0] host_bank_snp;
@@ -313,8 +324,13 @@ module ntw_top
         .bank_host_req_valid(bank_host_req_valid[bank]),
         .host_bank_req_ready(host_bank_req_ready[bank]),
         .bank_host_req(bank_host_req[bank]),
+        .bank_host_wb_valid(bank_host_wb_valid[bank]),
+        .host_bank_wb_ready(host_bank_wb_ready[bank]),
+        .bank_host_wb(bank_host_wb[bank]),
         .host_bank_rsp_valid(host_bank_rsp_valid[bank]),
         .host_bank_rsp(host_bank_rsp[bank]),
+        .host_bank_ack_valid(host_bank_ack_valid[bank]),
+        .host_bank_ack_entry(host_bank_ack_entry[bank]),
         .host_bank_snp_valid(host_bank_snp_valid[bank]),
         .bank_host_snp_ready(bank_host_snp_ready[bank]),
         .host_bank_snp(host_bank_snp[bank]),
@@ -454,9 +470,15 @@ module ntw_top
       .host_req_valid(host_req_valid),
       .host_req_ready(host_req_ready),
       .host_req(host_req),
+      .host_wb_valid(host_wb_valid),
+      .host_wb_ready(host_wb_ready),
+      .host_wb(host_wb),
       .host_rsp_valid(host_rsp_valid),
       .host_rsp_ready(host_rsp_ready),
       .host_rsp(host_rsp),
+      .host_ack_valid(host_ack_valid),
+      .host_ack_ready(host_ack_ready),
+      .host_ack(host_ack),
       .host_snp_valid(host_snp_valid),
       .host_snp_ready(host_snp_ready),
       .host_snp(host_snp),
@@ -466,8 +488,13 @@ module ntw_top
       .bank_host_req_valid(bank_host_req_valid),
       .host_bank_req_ready(host_bank_req_ready),
       .bank_host_req(bank_host_req),
+      .bank_host_wb_valid(bank_host_wb_valid),
+      .host_bank_wb_ready(host_bank_wb_ready),
+      .bank_host_wb(bank_host_wb),
       .host_bank_rsp_valid(host_bank_rsp_valid),
       .host_bank_rsp(host_bank_rsp),
+      .host_bank_ack_valid(host_bank_ack_valid),
+      .host_bank_ack_entry(host_bank_ack_entry),
       .host_bank_snp_valid(host_bank_snp_valid),
       .bank_host_snp_ready(bank_host_snp_ready),
       .host_bank_snp(host_bank_snp),

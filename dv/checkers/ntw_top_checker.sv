@@ -14,9 +14,15 @@ module ntw_top_checker
   input logic host_req_valid,
   input logic host_req_ready,
   input host_req_t host_req,
+  input logic host_wb_valid,
+  input logic host_wb_ready,
+  input host_wb_t host_wb,
   input logic host_rsp_valid,
   input logic host_rsp_ready,
   input host_rsp_t host_rsp,
+  input logic host_ack_valid,
+  input logic host_ack_ready,
+  input host_ack_t host_ack,
   input logic host_snp_valid,
   input logic host_snp_ready,
   input host_snp_t host_snp,
@@ -81,20 +87,21 @@ module ntw_top_checker
   logic sweep_quiet;
 
   assign handshake_quiet = (port_req_ready == '0) && (port_rsp_valid == '0) && !host_req_valid
-      && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid && (axi_aw_valid == '0)
+      && !host_wb_valid && !host_rsp_ready && !host_ack_ready && !host_snp_ready && !host_snp_rsp_valid && (axi_aw_valid == '0)
       && (axi_w_valid == '0) && (axi_ar_valid == '0) && (axi_b_ready == '0) && (axi_r_ready == '0)
       && !apb_pready && !irq;
 
   // outputs whose logic waits for the tag sweep
   assign sweep_quiet = (port_req_ready == '0) && (port_rsp_valid == '0) && !host_req_valid
-      && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid;
+      && !host_wb_valid && !host_rsp_ready && !host_ack_ready && !host_snp_ready
+      && !host_snp_rsp_valid;
 
   assert property (@(posedge clk) !rst_n && ntw_tb_pkg::cycle >= 1 |-> handshake_quiet)
   else ntw_tb_pkg::fail($sformatf({"valid or ready high in reset (req_ready %b, rsp_valid %b, host %b,",
                                    " axi aw %b w %b ar %b b %b r %b, pready %b, irq %b)"},
                                   $sampled(port_req_ready), $sampled(port_rsp_valid),
-                                  $sampled({host_req_valid, host_rsp_ready, host_snp_ready,
-                                            host_snp_rsp_valid}), $sampled(axi_aw_valid),
+                                  $sampled({host_req_valid, host_wb_valid, host_rsp_ready,
+                                            host_ack_ready, host_snp_ready, host_snp_rsp_valid}), $sampled(axi_aw_valid),
                                   $sampled(axi_w_valid), $sampled(axi_ar_valid),
                                   $sampled(axi_b_ready), $sampled(axi_r_ready),
                                   $sampled(apb_pready), $sampled(irq)));
@@ -104,11 +111,15 @@ module ntw_top_checker
 
   // sweep holds the ports and the host inputs closed
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !ports_open_q && !(|port_req_ready) |-> !host_rsp_ready && !host_snp_ready)
+                   !ports_open_q && !(|port_req_ready)
+                   |-> !host_rsp_ready && !host_ack_ready && !host_snp_ready)
   else ntw_tb_pkg::fail($sformatf("host response or snoop ready before the sweep ended"));
 
   assert property (@(posedge clk) disable iff (!rst_n) ports_open_q |-> host_rsp_ready)
   else ntw_tb_pkg::fail($sformatf("host_rsp_ready low after the sweep"));
+
+  assert property (@(posedge clk) disable iff (!rst_n) ports_open_q |-> host_ack_ready)
+  else ntw_tb_pkg::fail($sformatf("host_ack_ready low after the sweep"));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    apb_live && apb_psel && apb_penable |-> apb_pready)
@@ -136,8 +147,17 @@ module ntw_top_checker
   else ntw_tb_pkg::fail($sformatf("snoop response dropped or changed before the transfer"));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   host_req_valid |-> host_req.id.kind != 2'd3)
-  else ntw_tb_pkg::fail($sformatf("host request with id kind 3"));
+                   host_wb_valid && !host_wb_ready |=> host_wb_valid && $stable(host_wb))
+  else ntw_tb_pkg::fail($sformatf("host writeback dropped or changed before the transfer"));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_req_valid |-> host_req.id.kind == HID_MSHR && host_req.op != 2'd3)
+  else ntw_tb_pkg::fail($sformatf("host request with id kind %0d or op code 3",
+                                  $sampled(host_req.id.kind)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_wb_valid |-> host_wb.id.kind == HID_EVICT)
+  else ntw_tb_pkg::fail($sformatf("host writeback with id kind %0d", $sampled(host_wb.id.kind)));
 
   for (genvar m = 0; m < Cfg.num_axi; m++) begin : g_axi
     logic [6:0] reads_q;

@@ -70,9 +70,15 @@ module ntw_tb;
   logic host_req_valid;
   logic host_req_ready;
   host_req_t host_req;
+  logic host_wb_valid;
+  logic host_wb_ready;
+  host_wb_t host_wb;
   logic host_rsp_valid;
   logic host_rsp_ready;
   host_rsp_t host_rsp;
+  logic host_ack_valid;
+  logic host_ack_ready;
+  host_ack_t host_ack;
   logic host_snp_valid;
   logic host_snp_ready;
   host_snp_t host_snp;
@@ -112,7 +118,10 @@ module ntw_tb;
   assign port_rsp = '0;
   assign host_req_valid = 1'b0;
   assign host_req = '0;
+  assign host_wb_valid = 1'b0;
+  assign host_wb = '0;
   assign host_rsp_ready = 1'b0;
+  assign host_ack_ready = 1'b0;
   assign host_snp_ready = 1'b0;
   assign host_snp_rsp_valid = 1'b0;
   assign host_snp_rsp = '0;
@@ -145,9 +154,15 @@ module ntw_tb;
     .host_req_valid(host_req_valid),
     .host_req_ready(host_req_ready),
     .host_req(host_req),
+    .host_wb_valid(host_wb_valid),
+    .host_wb_ready(host_wb_ready),
+    .host_wb(host_wb),
     .host_rsp_valid(host_rsp_valid),
     .host_rsp_ready(host_rsp_ready),
     .host_rsp(host_rsp),
+    .host_ack_valid(host_ack_valid),
+    .host_ack_ready(host_ack_ready),
+    .host_ack(host_ack),
     .host_snp_valid(host_snp_valid),
     .host_snp_ready(host_snp_ready),
     .host_snp(host_snp),
@@ -199,11 +214,16 @@ module ntw_tb;
   axi_ax_t drive_ar;
   logic drive_host_req_valid;
   host_req_t drive_host_req;
+  logic drive_host_wb_valid;
+  host_wb_t drive_host_wb;
   logic drive_snp_rsp_valid;
   host_snp_rsp_t drive_snp_rsp;
   logic model_host_req_valid;
   host_req_t model_host_req;
+  logic model_host_wb_valid;
+  host_wb_t model_host_wb;
   logic model_rsp_ready;
+  logic model_ack_ready;
   logic model_snp_ready;
   logic model_snp_rsp_valid;
   host_snp_rsp_t model_snp_rsp;
@@ -219,7 +239,10 @@ module ntw_tb;
     mem_r_ready = axi_r_ready;
     model_host_req_valid = host_req_valid;
     model_host_req = host_req;
+    model_host_wb_valid = host_wb_valid;
+    model_host_wb = host_wb;
     model_rsp_ready = host_rsp_ready;
+    model_ack_ready = host_ack_ready;
     model_snp_ready = host_snp_ready;
     model_snp_rsp_valid = host_snp_rsp_valid;
     model_snp_rsp = host_snp_rsp;
@@ -234,7 +257,10 @@ module ntw_tb;
       mem_r_ready[0] = 1'b1;
       model_host_req_valid = drive_host_req_valid;
       model_host_req = drive_host_req;
+      model_host_wb_valid = drive_host_wb_valid;
+      model_host_wb = drive_host_wb;
       model_rsp_ready = 1'b1;
+      model_ack_ready = 1'b1;
       model_snp_ready = 1'b1;
       model_snp_rsp_valid = drive_snp_rsp_valid;
       model_snp_rsp = drive_snp_rsp;
@@ -271,9 +297,15 @@ module ntw_tb;
     .req_valid(model_host_req_valid),
     .req_ready(host_req_ready),
     .req(model_host_req),
+    .wb_valid(model_host_wb_valid),
+    .wb_ready(host_wb_ready),
+    .wb(model_host_wb),
     .rsp_valid(host_rsp_valid),
     .rsp_ready(model_rsp_ready),
     .rsp(host_rsp),
+    .ack_valid(host_ack_valid),
+    .ack_ready(model_ack_ready),
+    .ack(host_ack),
     .snp_valid(host_snp_valid),
     .snp_ready(model_snp_ready),
     .snp(host_snp),
@@ -857,11 +889,13 @@ module ntw_tb;
     drive_w_valid = 1'b0;
     drive_ar_valid = 1'b0;
     drive_host_req_valid = 1'b0;
+    drive_host_wb_valid = 1'b0;
     drive_snp_rsp_valid = 1'b0;
     drive_aw = '0;
     drive_w = '0;
     drive_ar = '0;
     drive_host_req = '0;
+    drive_host_wb = '0;
     drive_snp_rsp = '0;
     hold_issue = 1'b0;
     device_store = new(1'b0);

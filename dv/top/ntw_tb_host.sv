@@ -7,9 +7,15 @@ module ntw_tb_host
   input logic req_valid,
   output logic req_ready,
   input host_req_t req,
+  input logic wb_valid,
+  output logic wb_ready,
+  input host_wb_t wb,
   output logic rsp_valid,
   input logic rsp_ready,
   output host_rsp_t rsp,
+  output logic ack_valid,
+  input logic ack_ready,
+  output host_ack_t ack,
   output logic snp_valid,
   input logic snp_ready,
   output host_snp_t snp,
@@ -26,6 +32,7 @@ module ntw_tb_host
 
   typedef struct {
     host_req_op_e op;
+    bit writeback;
     host_id_t id;
     line_addr_t line_addr;
     longint unsigned due;
@@ -51,6 +58,8 @@ module ntw_tb_host
   int unsigned writeback_latency = 160;
   int unsigned extra_delay_max = 0;
   int unsigned req_ready_pct = 100;
+  int unsigned wb_ready_pct = 100;
+  bit hold_writebacks = 1'b0;
   int unsigned snp_rsp_ready_pct = 100;
   int unsigned exclusive_pct = 0;
   int unsigned modified_pct = 50;
@@ -81,7 +90,10 @@ module ntw_tb_host
   dir_e directory[line_addr_t];
   line_addr_t known_lines[$];
   longint unsigned data_grants;
+  // messages of both device-to-host channels
   longint unsigned requests_seen;
+  longint unsigned writebacks_seen;
+  longint unsigned writeback_data_seen;
   longint unsigned snoops_answered;
   longint unsigned worst_snoop_cycles;
   longint unsigned snoop_cycles[line_addr_t];
@@ -92,10 +104,13 @@ module ntw_tb_host
   bit line_busy[line_addr_t];
   bit id_busy[host_id_t];
   bit wb_snooped[line_addr_t];
+  line_addr_t ack_line[$];
+  host_id_t ack_id[$];
   snoop_order_t snoop_list[$];
   snoop_out_t snoop_out[logic [SnoopIdWidth-1:0]];
   bit snooping_line[line_addr_t];
   real tokens;
+  real wb_tokens;
   int unsigned next_snoop_id;
   bit snoop_presented;
 
@@ -135,6 +150,7 @@ module ntw_tb_host
 
   function automatic bit grant_waiting(line_addr_t line_addr);
     foreach (send_line[i]) if (send_line[i] == line_addr) return 1'b1;
+    foreach (ack_line[i]) if (ack_line[i] == line_addr) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -156,14 +172,10 @@ module ntw_tb_host
         message.op = chance(modified_pct) ? HRSP_GRANT_M : HRSP_GRANT_E;
         with_data = !device_line || chance(device_data_pct);
       end
-      HREQ_UPGRADE: begin
+      default: begin
         message.op = chance(modified_pct) ? HRSP_GRANT_M : HRSP_GRANT_E;
         with_data = (!device_line && state_of(entry.line_addr) == DIR_I)
                  || (!device_line && chance(device_data_pct));
-      end
-      default: begin
-        message.op = HRSP_WB_ACK;
-        with_data = 1'b0;
       end
     endcase
     if (with_data) begin
@@ -179,27 +191,36 @@ module ntw_tb_host
     return message;
   endfunction
 
+  // a line has one request or one writeback outstanding at a time, over both channels
+  function automatic void open_line(line_addr_t line_addr, host_id_t id, string what);
+    check(!line_busy.exists(line_addr),
+          $sformatf("host: %s to line %h while a message to it is outstanding", what, line_addr));
+    check(!id_busy.exists(id), $sformatf("host: id %h reused while outstanding", id));
+    check(id.kind != 2'd3, "host: id kind 3 sent");
+    line_busy[line_addr] = 1'b1;
+    id_busy[id] = 1'b1;
+  endfunction
+
   function automatic void take_request(host_req_t message);
     pending_t entry;
     dir_e state;
     requests_seen++;
     state = state_of(message.line_addr);
-    check(!line_busy.exists(message.line_addr),
-          $sformatf("host: second request to line %h while one is outstanding", message.line_addr));
-    check(!id_busy.exists(message.id), $sformatf("host: id %h reused while outstanding", message.id));
-    check(message.id.kind != 2'd3, "host: id kind 3 sent");
-    line_busy[message.line_addr] = 1'b1;
-    id_busy[message.id] = 1'b1;
+    check(message.op != 2'd3, $sformatf("host: reserved request op 3 for line %h", message.line_addr));
+    check(message.id.kind == HID_MSHR,
+          $sformatf("host: request for line %h with id kind %0d", message.line_addr, message.id.kind));
+    open_line(message.line_addr, message.id, message.op.name());
     last_request[message.line_addr] = message.op;
     if (message.op == HREQ_UPGRADE && snoop_on_upgrade.exists(message.line_addr)) begin
       snoop(message.line_addr, snoop_on_upgrade[message.line_addr], 0);
       snoop_on_upgrade.delete(message.line_addr);
     end
-    if (message.op != HREQ_WRITEBACK && snoop_on_request.exists(message.line_addr)) begin
+    if (snoop_on_request.exists(message.line_addr)) begin
       snoop(message.line_addr, snoop_on_request[message.line_addr], 0);
       snoop_on_request.delete(message.line_addr);
     end
     entry.op = message.op;
+    entry.writeback = 1'b0;
     entry.id = message.id;
     entry.line_addr = message.line_addr;
     entry.due = cycle + latency + (extra_delay_max == 0 ? 0 : $urandom % (extra_delay_max + 1));
@@ -213,28 +234,45 @@ module ntw_tb_host
                         message.line_addr, last_grant.exists(message.line_addr) ?
                         last_grant[message.line_addr].name() : "none"));
       end
-      HREQ_WRITEBACK: begin
-        bit device_line;
-        device_line = is_device(message.line_addr);
-        entry.due = cycle + writeback_latency;
-        check(state == DIR_E || wb_snooped.exists(message.line_addr),
-              $sformatf("host: WRITEBACK of line %h not held writable (state %s)", message.line_addr,
-                        state.name()));
-        check(message.has_data == !device_line,
-              $sformatf("host: WRITEBACK of line %h has_data %0d for a %s line", message.line_addr,
-                        message.has_data, device_line ? "device memory" : "host memory"));
-        check(!(device_line && message.keep),
-              $sformatf("host: WRITEBACK keep=1 for device memory line %h", message.line_addr));
-        if (message.has_data && !wb_snooped.exists(message.line_addr)) begin
-          host_store.write(message.line_addr, message.data, '1);
-          host_store.set_poison(message.line_addr, message.poison);
-        end
-        wb_snooped.delete(message.line_addr);
-        writeback_keep[message.line_addr] = message.keep;
-        set_state(message.line_addr, message.keep ? DIR_E : DIR_I);
-      end
       default: ;
     endcase
+    waiting.push_back(entry);
+  endfunction
+
+  // a WRITEBACK whose line a snoop took is acknowledged and its data discarded
+  function automatic void take_writeback(host_wb_t message);
+    pending_t entry;
+    dir_e state;
+    bit device_line;
+    requests_seen++;
+    writebacks_seen++;
+    state = state_of(message.line_addr);
+    device_line = is_device(message.line_addr);
+    check(message.id.kind == HID_EVICT,
+          $sformatf("host: WRITEBACK of line %h with id kind %0d", message.line_addr, message.id.kind));
+    open_line(message.line_addr, message.id, "WRITEBACK");
+    check(state == DIR_E || wb_snooped.exists(message.line_addr),
+          $sformatf("host: WRITEBACK of line %h not held writable (state %s)", message.line_addr,
+                    state.name()));
+    check(message.has_data == !device_line,
+          $sformatf("host: WRITEBACK of line %h has_data %0d for a %s line", message.line_addr,
+                    message.has_data, device_line ? "device memory" : "host memory"));
+    check(!(device_line && message.keep),
+          $sformatf("host: WRITEBACK keep=1 for device memory line %h", message.line_addr));
+    if (message.has_data) writeback_data_seen++;
+    if (message.has_data && !wb_snooped.exists(message.line_addr)) begin
+      host_store.write(message.line_addr, message.data, '1);
+      host_store.set_poison(message.line_addr, message.poison);
+    end
+    wb_snooped.delete(message.line_addr);
+    writeback_keep[message.line_addr] = message.keep;
+    set_state(message.line_addr, message.keep ? DIR_E : DIR_I);
+    entry.op = HREQ_RD_SHARED;
+    entry.writeback = 1'b1;
+    entry.id = message.id;
+    entry.line_addr = message.line_addr;
+    entry.due = cycle + writeback_latency;
+    entry.lost = 1'b0;
     waiting.push_back(entry);
   endfunction
 
@@ -313,6 +351,8 @@ module ntw_tb_host
       waiting.delete();
       send_list.delete();
       send_line.delete();
+      ack_line.delete();
+      ack_id.delete();
       line_busy.delete();
       id_busy.delete();
       wb_snooped.delete();
@@ -327,8 +367,12 @@ module ntw_tb_host
       directory.delete();
       known_lines.delete();
       tokens = 0.0;
+      wb_tokens = 0.0;
       req_ready <= 1'b0;
+      wb_ready <= 1'b0;
       rsp_valid <= 1'b0;
+      ack_valid <= 1'b0;
+      ack <= '0;
       snp_valid <= 1'b0;
       snp_rsp_ready <= 1'b0;
       rsp <= '0;
@@ -337,16 +381,51 @@ module ntw_tb_host
       snoop_presented = 1'b0;
       if (snp_rsp_valid && snp_rsp_ready) take_snoop_response(snp_rsp);
       if (req_valid && req_ready) take_request(req);
+      if (wb_valid && wb_ready) begin
+        take_writeback(wb);
+        if (wb.has_data) wb_tokens = wb_tokens - 1.0;
+      end
 
-      // grants become due, one data grant per token
+      // each direction carries one line of data per token
       tokens = tokens + lines_per_cycle;
       if (tokens > 2.0) tokens = 2.0;
-      foreach (waiting[i]) begin
-        if (waiting[i].due <= cycle && !hold_line.exists(waiting[i].line_addr)
-            && !(serial_lines && snoop_pending(waiting[i].line_addr))) begin
+      wb_tokens = wb_tokens + lines_per_cycle;
+      if (wb_tokens > 2.0) wb_tokens = 2.0;
+
+      // grants and acknowledgements become due
+      for (int i = 0; i < waiting.size(); i++) begin
+        if (waiting[i].writeback && waiting[i].due <= cycle) begin
+          ack_line.push_back(waiting[i].line_addr);
+          ack_id.push_back(waiting[i].id);
+          waiting.delete(i);
+          i--;
+        end else if (!waiting[i].writeback && waiting[i].due <= cycle
+                     && !hold_line.exists(waiting[i].line_addr)
+                     && !(serial_lines && snoop_pending(waiting[i].line_addr))) begin
           send_list.push_back('0);
           send_line.push_back(waiting[i].line_addr);
           waiting[i].due = '1;
+        end
+      end
+
+      // acknowledge channel
+      if (ack_valid && ack_ready) begin
+        line_addr_t line_addr;
+        line_addr = ack_line.pop_front();
+        void'(ack_id.pop_front());
+        line_busy.delete(line_addr);
+        id_busy.delete(ack.id);
+      end
+      if (check_rsp_ready && ack_valid) begin
+        check(ack_ready, "host: host_ack_ready low after the sweep");
+      end
+      if (!ack_valid || ack_ready) begin
+        ack_valid <= 1'b0;
+        if (ack_line.size() != 0) begin
+          host_ack_t message;
+          message.id = ack_id[0];
+          ack <= message;
+          ack_valid <= 1'b1;
         end
       end
 
@@ -357,7 +436,7 @@ module ntw_tb_host
         void'(send_list.pop_front());
         line_busy.delete(line_addr);
         id_busy.delete(rsp.id);
-        if (rsp.op != HRSP_WB_ACK) wb_snooped.delete(line_addr);
+        wb_snooped.delete(line_addr);
         last_grant[line_addr] = rsp.op;
         if (rsp.has_data) data_grants++;
         unique case (rsp.op)
@@ -444,12 +523,14 @@ module ntw_tb_host
       end
 
       req_ready <= chance(req_ready_pct);
+      wb_ready <= !hold_writebacks && chance(wb_ready_pct) && wb_tokens >= 1.0;
       snp_rsp_ready <= chance(snp_rsp_ready_pct);
     end
   end
 
   function automatic int unsigned outstanding();
-    return waiting.size() + snoop_out.size() + snoop_list.size() + (rsp_valid ? 1 : 0);
+    return waiting.size() + ack_line.size() + snoop_out.size() + snoop_list.size()
+        + (rsp_valid ? 1 : 0);
   endfunction
 
 endmodule

@@ -34,7 +34,8 @@
     drain();
     wait_snoops();
     waited = 0;
-    while ((axi_outstanding() != 0 || u_host.waiting.size() != 0) && waited < 4 * Watchdog) begin
+    while ((axi_outstanding() != 0 || u_host.waiting.size() != 0 || u_host.ack_line.size() != 0)
+           && waited < 4 * Watchdog) begin
       @(posedge clk);
       waited++;
     end
@@ -237,11 +238,13 @@
     check(host_rsp.data == host_store.read(HostBase >> LineOffsetWidth), "self-test: host grant data");
     expect_errors_begin();
     @(posedge clk);
-    drive_host_req.op <= HREQ_WRITEBACK;
-    drive_host_req.has_data <= 1'b1;
-    drive_host_req_valid <= 1'b1;
-    do @(posedge clk); while (!host_req_ready);
-    drive_host_req_valid <= 1'b0;
+    drive_host_wb <= '0;
+    drive_host_wb.id <= '{kind: HID_EVICT, bank: 4'd2, index: 5'd3};
+    drive_host_wb.line_addr <= HostBase >> LineOffsetWidth;
+    drive_host_wb.has_data <= 1'b1;
+    drive_host_wb_valid <= 1'b1;
+    do @(posedge clk); while (!host_wb_ready);
+    drive_host_wb_valid <= 1'b0;
     wait_cycles(2);
     expect_errors_end("writeback of a line held only shared");
     selftest_maint_models();
@@ -1103,6 +1106,61 @@
     minimum_checks = 50;
   endtask
 
+  // a miss to a line whose WRITEBACK cannot leave waits for its WB_ACK, because the
+  // request and writeback channels are not ordered against each other
+  task automatic test_writeback_held();
+    start_test();
+    for (int c = 0; c < 2; c++) begin
+      class_e line_class;
+      logic [AddrWidth-1:0] addr;
+      int unsigned bank;
+      int unsigned waited;
+      longint unsigned requests_before;
+      line_class = class_e'(c);
+      bank = (c + 1) % Cfg.num_banks;
+      addr = set_addr(line_class, bank, 50, 0);
+
+      // the line dirty, then evicted by clean lines of its set
+      send(0, make_write(addr, random_line(), '1));
+      drain();
+      u_host.hold_writebacks = 1'b1;
+      for (int i = 1; i <= Ways + 1; i++) begin
+        send(i % Ports, make_read(set_addr(line_class, bank, 50, i)));
+      end
+      drain();
+      waited = 0;
+      while (!(host_wb_valid && host_wb.line_addr == addr >> LineOffsetWidth) && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(host_wb_valid && host_wb.line_addr == addr >> LineOffsetWidth,
+            $sformatf("%s line %h: no WRITEBACK presented after its eviction", line_class.name(), addr));
+
+      // a write and a read to the line send nothing while the WRITEBACK is held
+      requests_before = u_host.requests_seen;
+      send(1 % Ports, make_atomic(OP_ADD, 1'b1, addr + 8, 64'd5));
+      send(2 % Ports, make_read(addr));
+      wait_cycles(600);
+      check(u_host.requests_seen == requests_before,
+            $sformatf("%s line %h: %0d host requests while its WRITEBACK was held", line_class.name(),
+                      addr, u_host.requests_seen - requests_before));
+      check(flight_total != 0, $sformatf("%s line %h: the miss completed before its WB_ACK",
+                                         line_class.name(), addr));
+
+      // released: WRITEBACK, WB_ACK, then the miss; a snoop then finds the line owned
+      u_host.hold_writebacks = 1'b0;
+      drain();
+      // the host directory's state 2 is held writable
+      check(int'(u_host.state_of(addr >> LineOffsetWidth)) == 2,
+            $sformatf("%s line %h: the host does not record the refetched line as owned",
+                      line_class.name(), addr));
+      u_host.snoop(addr >> LineOffsetWidth, SNP_INV, 0);
+      wait_snoops();
+    end
+    read_back();
+    minimum_checks = 20;
+  endtask
+
   // poison from device memory, from the host and from a read error
   task automatic test_poison();
     logic [AddrWidth-1:0] addr;
@@ -1639,6 +1697,15 @@
     if (test_name == "two_writebacks") begin
       test_matched = 1'b1;
       test_two_writebacks();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "writeback_held") begin
+      test_matched = 1'b1;
+      test_writeback_held();
       test_done = 1'b1;
     end
   end

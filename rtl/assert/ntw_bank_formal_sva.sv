@@ -17,6 +17,9 @@ module ntw_bank_formal_sva
     input logic bank_host_req_valid,
     input logic host_bank_req_ready,
     input host_req_t bank_host_req,
+    input logic bank_host_wb_valid,
+    input logic host_bank_wb_ready,
+    input host_wb_t bank_host_wb,
     input logic host_bank_rsp_valid,
     input host_rsp_t host_bank_rsp,
     input logic host_bank_snp_valid,
@@ -48,8 +51,7 @@ module ntw_bank_formal_sva
   assign snoop_rsp_fire = bank_host_snp_rsp_valid && host_bank_snp_rsp_ready;
   assign grant_owned = host_bank_rsp_valid
       && (host_bank_rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M});
-  assign release_request = request_fire && (bank_host_req.op == HREQ_WRITEBACK)
-      && !bank_host_req.keep;
+  assign release_request = bank_host_wb_valid && host_bank_wb_ready && !bank_host_wb.keep;
 
 `ifdef FORMAL
   // one line, chosen freely, is followed. Requests are known by id kind and the low index
@@ -75,15 +77,14 @@ module ntw_bank_formal_sva
       owned_q <= 1'b0;
     end else begin
       if (request_fire) begin
-        watch_request_q[key_of(bank_host_req.id)] <= (bank_host_req.line_addr == watch_line) &&
-            (bank_host_req.op != HREQ_WRITEBACK);
+        watch_request_q[key_of(bank_host_req.id)] <= (bank_host_req.line_addr == watch_line);
       end
       if (snoop_fire) begin
         watch_snoop_q[host_bank_snp.id[0]] <= (host_bank_snp.line_addr == watch_line);
       end
       if (grant_owned && watch_request_q[key_of(host_bank_rsp.id)]) begin
         owned_q <= 1'b1;
-      end else if ((release_request && (bank_host_req.line_addr == watch_line))
+      end else if ((release_request && (bank_host_wb.line_addr == watch_line))
                    || (snoop_rsp_fire && watch_snoop_q[bank_host_snp_rsp.id[0]])) begin
         owned_q <= 1'b0;
       end
@@ -107,7 +108,7 @@ module ntw_bank_formal_sva
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (rst_n) begin
-      if (request_fire && (bank_host_req.op != HREQ_WRITEBACK)) begin
+      if (request_fire) begin
         request_line[bank_host_req.id] = bank_host_req.line_addr;
       end
       if (snoop_fire) begin
@@ -117,7 +118,7 @@ module ntw_bank_formal_sva
         owned[request_line[host_bank_rsp.id]] = 1'b1;
       end
       if (release_request) begin
-        owned[bank_host_req.line_addr] = 1'b0;
+        owned[bank_host_wb.line_addr] = 1'b0;
       end
       if (snoop_rsp_fire) begin
         owned[snoop_line[bank_host_snp_rsp.id]] = 1'b0;

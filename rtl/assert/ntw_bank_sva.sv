@@ -34,6 +34,9 @@ module ntw_bank_sva
     input logic bank_host_req_valid,
     input logic host_bank_req_ready,
     input host_req_t bank_host_req,
+    input logic bank_host_wb_valid,
+    input logic host_bank_wb_ready,
+    input host_wb_t bank_host_wb,
     input logic bank_host_snp_rsp_valid,
     input logic host_bank_snp_rsp_ready,
     input host_snp_rsp_t bank_host_snp_rsp
@@ -83,6 +86,11 @@ module ntw_bank_sva
       bank_host_req
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
+    bank_host_wb_valid && !host_bank_wb_ready |=> bank_host_wb_valid
+        && $stable(
+      bank_host_wb
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
     bank_host_snp_rsp_valid && !host_bank_snp_rsp_ready |=> bank_host_snp_rsp_valid
         && $stable(
       bank_host_snp_rsp
@@ -126,6 +134,9 @@ bind ntw_bank ntw_bank_sva #(
     .bank_host_req_valid(bank_host_req_valid),
     .host_bank_req_ready(host_bank_req_ready),
     .bank_host_req(bank_host_req),
+    .bank_host_wb_valid(bank_host_wb_valid),
+    .host_bank_wb_ready(host_bank_wb_ready),
+    .bank_host_wb(bank_host_wb),
     .bank_host_snp_rsp_valid(bank_host_snp_rsp_valid),
     .host_bank_snp_rsp_ready(host_bank_snp_rsp_ready),
     .bank_host_snp_rsp(bank_host_snp_rsp)

@@ -27,9 +27,9 @@ module ntw_evict_wb_sva
     /* verilator lint_off UNUSEDSIGNAL */
     input mem_wr_rsp_t mem_evict_wr_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic evict_host_req_valid,
-    input logic host_evict_req_ready,
-    input host_req_t evict_host_req,
+    input logic evict_host_wb_valid,
+    input logic host_evict_wb_ready,
+    input host_wb_t evict_host_wb,
     input logic host_evict_ack_valid,
     input logic [EvictIdWidth-1:0] host_evict_ack_entry,
     input logic evict_bank_release_valid,
@@ -112,10 +112,18 @@ module ntw_evict_wb_sva
       evict_mem_wr
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      evict_host_req_valid && !host_evict_req_ready
-      |=> evict_host_req_valid && $stable(
-      evict_host_req
+      evict_host_wb_valid && !host_evict_wb_ready
+      |=> evict_host_wb_valid && $stable(
+      evict_host_wb
   ));
+
+  // a writeback names an entry that waits to send it, and only host memory lines carry data
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_host_wb_valid |-> valid_q[EvictIdWidth'(evict_host_wb.id.index)]
+          && (evict_host_wb.id.kind == HID_EVICT)
+          && !wb_wait_q[EvictIdWidth'(evict_host_wb.id.index)]
+          && (evict_host_wb.has_data
+              == (class_shadow_q[EvictIdWidth'(evict_host_wb.id.index)] == LC_HOST_MEM)));
 
   // responses only for entries that wait for them
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,6 +144,7 @@ module ntw_evict_wb_sva
   cover property (@(posedge clk) disable iff (!rst_n)
       new_valid_s2 && (evict_bank_free_count == CountWidth'(1)));
   cover property (@(posedge clk) disable iff (!rst_n) evict_mem_wr_valid && !mem_evict_wr_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) evict_host_wb_valid && !host_evict_wb_ready);
   cover property (@(posedge clk) disable iff (!rst_n)
       mem_evict_wr_rsp_valid && host_evict_ack_valid);
   cover property (@(posedge clk) disable iff (!rst_n) evict_bank_match_hit_s1 && new_valid_s2);

@@ -4,6 +4,7 @@ module ntw_host_agent_sva
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Banks = Cfg.num_banks,
     localparam int unsigned IdEntries = 1 << HostIdWidth,
+    localparam int unsigned AckSlots = 1 << (BankIdWidth + EvictIdWidth),
     localparam int unsigned SnoopSlots = 1 << SnoopIdWidth
 ) (
     input logic clk,
@@ -12,13 +13,20 @@ module ntw_host_agent_sva
     input logic host_req_valid,
     input logic host_req_ready,
     input host_req_t host_req,
+    input logic host_wb_valid,
+    input logic host_wb_ready,
+    input host_wb_t host_wb,
     input logic host_rsp_ready,
+    input logic host_ack_ready,
     input logic host_snp_ready,
     input logic host_snp_rsp_valid,
     input logic host_snp_rsp_ready,
     input host_snp_rsp_t host_snp_rsp,
     input logic [Banks-1:0] bank_host_req_valid,
     input logic [Banks-1:0] host_bank_req_ready,
+    input logic [Banks-1:0] bank_host_wb_valid,
+    input logic [Banks-1:0] host_bank_wb_ready,
+    input logic [Banks-1:0] host_bank_ack_valid,
     input logic [Banks-1:0] host_bank_snp_valid,
     input logic [Banks-1:0] bank_host_snp_ready,
     input host_snp_t [Banks-1:0] host_bank_snp,
@@ -33,7 +41,11 @@ module ntw_host_agent_sva
     // only the id is checked
     /* verilator lint_off UNUSEDSIGNAL */
     input host_req_t req_next,
+    input host_wb_t wb_next,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic wb_load,
+    input logic ack_good,
+    input logic [AckSlots-1:0] ack_waiting_q,
     input logic [IdEntries-1:0] waiting_q,
     input logic [SnoopSlots-1:0] open_q
 );
@@ -42,6 +54,10 @@ module ntw_host_agent_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       host_req_valid && !host_req_ready |=> host_req_valid && $stable(
       host_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_wb_valid && !host_wb_ready |=> host_wb_valid && $stable(
+      host_wb
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
       host_snp_rsp_valid && !host_snp_rsp_ready
@@ -66,11 +82,23 @@ module ntw_host_agent_sva
 
   // the response channel is never blocked once the block is open
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_host_enable |-> host_rsp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_host_enable |-> host_ack_ready);
+
+  // writebacks carry eviction ids, and an entry sends again only after its acknowledgement
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_load |-> (wb_next.id.kind == HID_EVICT)
+                  && !ack_waiting_q[{wb_next.id.bank, wb_next.id.index[EvictIdWidth-1:0]}]);
+
+  // an acknowledgement reaches exactly one bank, and only a checked one
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_good ? $onehot(host_bank_ack_valid) : (host_bank_ack_valid == '0));
 
   // a bank never reuses an id that waits for a response
   assert property (@(posedge clk) disable iff (!rst_n) req_load |-> !waiting_q[req_next.id]);
 
   // requests are taken only while presented
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((host_bank_wb_ready & ~bank_host_wb_valid) == '0) && $onehot0(host_bank_wb_ready));
   assert property (@(posedge clk) disable iff (!rst_n)
       ((host_bank_req_ready & ~bank_host_req_valid) == '0)
       && ((host_bank_snp_rsp_ready & ~bank_host_snp_rsp_valid) == '0)
@@ -82,10 +110,14 @@ module ntw_host_agent_sva
 
   // quiet in reset
   assert property (@(posedge clk)
-      !rst_n |-> !host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid
-                 && (host_bank_snp_valid == '0) && (host_bank_req_ready == '0));
+      !rst_n |-> !host_req_valid && !host_wb_valid && !host_rsp_ready && !host_ack_ready
+                 && !host_snp_ready && !host_snp_rsp_valid && (host_bank_snp_valid == '0)
+                 && (host_bank_req_ready == '0) && (host_bank_wb_ready == '0));
 
   cover property (@(posedge clk) disable iff (!rst_n) host_req_valid && !host_req_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) host_wb_valid && !host_wb_ready);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      host_req_valid && host_req_ready && host_wb_valid && host_wb_ready);
   cover property (@(posedge clk) disable iff (!rst_n) host_snp_rsp_valid && !host_snp_rsp_ready);
   cover property (@(posedge clk) disable iff (!rst_n) $countones(open_q) > 4);
 

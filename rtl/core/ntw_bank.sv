@@ -27,8 +27,13 @@ module ntw_bank
     output logic bank_host_req_valid,
     input logic host_bank_req_ready,
     output host_req_t bank_host_req,
+    output logic bank_host_wb_valid,
+    input logic host_bank_wb_ready,
+    output host_wb_t bank_host_wb,
     input logic host_bank_rsp_valid,
     input host_rsp_t host_bank_rsp,
+    input logic host_bank_ack_valid,
+    input logic [EvictIdWidth-1:0] host_bank_ack_entry,
     input logic host_bank_snp_valid,
     output logic bank_host_snp_ready,
     input host_snp_t host_bank_snp,
@@ -971,14 +976,9 @@ module ntw_bank
   );
 
   // mshr file
-  logic mshr_host_req_valid;
-  logic host_mshr_req_ready;
-  host_req_t mshr_host_req;
   logic host_to_mshr;
-  logic host_to_evict;
 
-  assign host_to_evict = host_bank_rsp_valid && (host_bank_rsp.id.kind == HID_EVICT);
-  assign host_to_mshr  = host_bank_rsp_valid && (host_bank_rsp.id.kind == HID_MSHR);
+  assign host_to_mshr = host_bank_rsp_valid && (host_bank_rsp.id.kind == HID_MSHR);
 
   ntw_mshr #(
       .Cfg(Cfg)
@@ -1045,9 +1045,9 @@ module ntw_bank
       .mshr_pipe_fill_data_s1(fill_data_s1),
       .mshr_pipe_fill_poison_s1(fill_poison_s1),
       .mshr_pipe_fill_poison_in_s1(fill_poison_in_s1),
-      .mshr_host_req_valid(mshr_host_req_valid),
-      .host_mshr_req_ready(host_mshr_req_ready),
-      .mshr_host_req(mshr_host_req),
+      .mshr_host_req_valid(bank_host_req_valid),
+      .host_mshr_req_ready(host_bank_req_ready),
+      .mshr_host_req(bank_host_req),
       .host_mshr_rsp_valid(host_to_mshr),
       .host_mshr_rsp(host_bank_rsp),
       .bank_mem_rd_valid(bank_mem_rd_valid),
@@ -1065,10 +1065,6 @@ module ntw_bank
   );
 
   // eviction buffer
-  logic evict_host_req_valid;
-  logic host_evict_req_ready;
-  host_req_t evict_host_req;
-
   ntw_evict_wb #(
       .Cfg(Cfg)
   ) u_evict (
@@ -1100,37 +1096,15 @@ module ntw_bank
       .evict_mem_wr(bank_mem_wr),
       .mem_evict_wr_rsp_valid(mem_bank_wr_rsp_valid),
       .mem_evict_wr_rsp(mem_bank_wr_rsp),
-      .evict_host_req_valid(evict_host_req_valid),
-      .host_evict_req_ready(host_evict_req_ready),
-      .evict_host_req(evict_host_req),
-      .host_evict_ack_valid(host_to_evict),
-      .host_evict_ack_entry(EvictIdWidth'(host_bank_rsp.id.index)),
+      .evict_host_wb_valid(bank_host_wb_valid),
+      .host_evict_wb_ready(host_bank_wb_ready),
+      .evict_host_wb(bank_host_wb),
+      .host_evict_ack_valid(host_bank_ack_valid),
+      .host_evict_ack_entry(host_bank_ack_entry),
       .evict_bank_release_valid(evict_release_valid),
       .evict_bank_release_entry(evict_release_entry),
       .evict_bank_release_line(evict_release_line)
   );
-
-  // host request channel: writebacks first since they free entries, and a request that was
-  // presented stays until it is taken
-  logic host_mux_locked_q;
-  logic host_mux_evict_q;
-  logic host_mux_evict;
-
-  assign host_mux_evict = host_mux_locked_q ? host_mux_evict_q : evict_host_req_valid;
-  assign bank_host_req_valid = host_mux_evict ? evict_host_req_valid : mshr_host_req_valid;
-  assign bank_host_req = host_mux_evict ? evict_host_req : mshr_host_req;
-  assign host_evict_req_ready = host_bank_req_ready && host_mux_evict;
-  assign host_mshr_req_ready = host_bank_req_ready && !host_mux_evict;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_mux_locked_q <= 1'b0;
-      host_mux_evict_q  <= 1'b0;
-    end else begin
-      host_mux_locked_q <= bank_host_req_valid && !host_bank_req_ready;
-      host_mux_evict_q  <= host_mux_evict;
-    end
-  end
 
   // counters, counted once per queue entry at s2; the events are registered
   // because the snoop and ecc events follow host link inputs in the same cycle

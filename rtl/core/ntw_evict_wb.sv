@@ -50,9 +50,9 @@ module ntw_evict_wb
     /* verilator lint_on UNUSEDSIGNAL */
 
     // host writebacks
-    output logic evict_host_req_valid,
-    input logic host_evict_req_ready,
-    output host_req_t evict_host_req,
+    output logic evict_host_wb_valid,
+    input logic host_evict_wb_ready,
+    output host_wb_t evict_host_wb,
     input logic host_evict_ack_valid,
     input logic [EvictIdWidth-1:0] host_evict_ack_entry,
 
@@ -252,7 +252,7 @@ module ntw_evict_wb
     end
   end
 
-  assign wb_fire = wb_busy_q && host_evict_req_ready;
+  assign wb_fire = wb_busy_q && host_evict_wb_ready;
   assign wb_candidate = valid_q & wb_todo_q & ~write_todo_q & ~write_wait_q & wb_data_ready
       & order_clear & ~taken_mask & ~(wb_busy_q ? mask_of(
       wb_entry_q
@@ -284,16 +284,15 @@ module ntw_evict_wb
   end
 
   always_comb begin
-    evict_host_req_valid = wb_busy_q;
-    evict_host_req.op = HREQ_WRITEBACK;
-    evict_host_req.id.kind = HID_EVICT;
-    evict_host_req.id.bank = top_bank_id;
-    evict_host_req.id.index = MshrIdWidth'(wb_entry_q);
-    evict_host_req.line_addr = info_q[slot(wb_entry_q)].line_addr;
-    evict_host_req.has_data = (info_q[slot(wb_entry_q)].line_class == LC_HOST_MEM);
-    evict_host_req.keep = info_q[slot(wb_entry_q)].keep;
-    evict_host_req.poison = poison_q[slot(wb_entry_q)] && evict_host_req.has_data;
-    evict_host_req.data = data_q[slot(wb_entry_q)];
+    evict_host_wb_valid = wb_busy_q;
+    evict_host_wb.id.kind = HID_EVICT;
+    evict_host_wb.id.bank = top_bank_id;
+    evict_host_wb.id.index = MshrIdWidth'(wb_entry_q);
+    evict_host_wb.line_addr = info_q[slot(wb_entry_q)].line_addr;
+    evict_host_wb.has_data = (info_q[slot(wb_entry_q)].line_class == LC_HOST_MEM);
+    evict_host_wb.keep = info_q[slot(wb_entry_q)].keep;
+    evict_host_wb.poison = poison_q[slot(wb_entry_q)] && evict_host_wb.has_data;
+    evict_host_wb.data = data_q[slot(wb_entry_q)];
   end
 
   // release, one entry per cycle, in the cycle its last response arrives

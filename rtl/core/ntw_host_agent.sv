@@ -13,9 +13,15 @@ module ntw_host_agent
     output logic host_req_valid,
     input logic host_req_ready,
     output host_req_t host_req,
+    output logic host_wb_valid,
+    input logic host_wb_ready,
+    output host_wb_t host_wb,
     input logic host_rsp_valid,
     output logic host_rsp_ready,
     input host_rsp_t host_rsp,
+    input logic host_ack_valid,
+    output logic host_ack_ready,
+    input host_ack_t host_ack,
     input logic host_snp_valid,
     output logic host_snp_ready,
     input host_snp_t host_snp,
@@ -27,8 +33,13 @@ module ntw_host_agent
     input logic [Cfg.num_banks-1:0] bank_host_req_valid,
     output logic [Cfg.num_banks-1:0] host_bank_req_ready,
     input host_req_t [Cfg.num_banks-1:0] bank_host_req,
+    input logic [Cfg.num_banks-1:0] bank_host_wb_valid,
+    output logic [Cfg.num_banks-1:0] host_bank_wb_ready,
+    input host_wb_t [Cfg.num_banks-1:0] bank_host_wb,
     output logic [Cfg.num_banks-1:0] host_bank_rsp_valid,
     output host_rsp_t [Cfg.num_banks-1:0] host_bank_rsp,
+    output logic [Cfg.num_banks-1:0] host_bank_ack_valid,
+    output logic [Cfg.num_banks-1:0][EvictIdWidth-1:0] host_bank_ack_entry,
     output logic [Cfg.num_banks-1:0] host_bank_snp_valid,
     input logic [Cfg.num_banks-1:0] bank_host_snp_ready,
     output host_snp_t [Cfg.num_banks-1:0] host_bank_snp,
@@ -66,6 +77,8 @@ module ntw_host_agent
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
   localparam int unsigned BankSelWidth = (Cfg.num_banks > 1) ? $clog2(Cfg.num_banks) : 1;
   localparam int unsigned IdEntries = 1 << HostIdWidth;
+  localparam int unsigned AckSlotWidth = BankIdWidth + EvictIdWidth;
+  localparam int unsigned AckSlots = 1 << AckSlotWidth;
   localparam int unsigned SnoopSlots = 1 << SnoopIdWidth;
   localparam int unsigned PageLineBits = PageOffsetWidth - LineOffsetWidth;
   localparam int unsigned BiasQueueDepth = 4;
@@ -93,10 +106,15 @@ module ntw_host_agent
 
   function automatic logic grant_allowed(input host_req_op_e request, input host_rsp_op_e response);
     case (request)
-      HREQ_RD_SHARED: return response != HRSP_WB_ACK;
-      HREQ_WRITEBACK: return response == HRSP_WB_ACK;
-      default: return (response == HRSP_GRANT_E) || (response == HRSP_GRANT_M);
+      HREQ_RD_SHARED: return response inside {HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M};
+      default: return response inside {HRSP_GRANT_E, HRSP_GRANT_M};
     endcase
+  endfunction
+
+  // eviction entries of all banks, one acknowledge slot each
+  function automatic logic [AckSlotWidth-1:0] ack_slot(input logic [BankIdWidth-1:0] bank,
+                                                       input logic [EvictIdWidth-1:0] entry);
+    return {bank, entry};
   endfunction
 
   // ----- requests: round robin over the banks into the output register -----
@@ -148,6 +166,51 @@ module ntw_host_agent
   assign host_req = req_q;
   assign host_ctrl_event_message = req_valid_q && host_req_ready;
 
+  // ----- writebacks: their own round robin and output register -----
+  logic wb_valid_q;
+  host_wb_t wb_q;
+  logic wb_load;
+  logic [Banks-1:0] wb_grant;
+  host_wb_t wb_next;
+
+  assign wb_load = ctrl_host_enable && (!wb_valid_q || host_wb_ready) && (bank_host_wb_valid != '0);
+  assign wb_next = bank_host_wb[bank_index(wb_grant)];
+
+  ntw_rr_arb #(
+      .Width(Banks)
+  ) u_wb_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(bank_host_wb_valid),
+      .advance(wb_load),
+      .grant(wb_grant)
+  );
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      host_bank_wb_ready[bank] = wb_load && wb_grant[bank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+    end else if (wb_load) begin
+      wb_valid_q <= 1'b1;
+    end else if (host_wb_ready) begin
+      wb_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_load) begin
+      wb_q <= wb_next;
+    end
+  end
+
+  assign host_wb_valid = wb_valid_q;
+  assign host_wb = wb_q;
+
   // ----- table of request ids waiting for a response -----
   logic [IdEntries-1:0] waiting_q;
   wait_info_t wait_write;
@@ -196,8 +259,7 @@ module ntw_host_agent
 
   // an upgrade may be granted without data, other host memory grants carry it
   assign rsp_waiting = (rsp_q.id.kind != 2'd3) && waiting_q[rsp_q.id];
-  assign rsp_data_ok = !wait_read.host_memory || rsp_q.has_data || (rsp_q.op == HRSP_WB_ACK)
-      || (wait_read.op == HREQ_UPGRADE);
+  assign rsp_data_ok = !wait_read.host_memory || rsp_q.has_data || (wait_read.op == HREQ_UPGRADE);
   assign rsp_good = rsp_valid_q && rsp_waiting && grant_allowed(
       wait_read.op, rsp_q.op
   ) && rsp_data_ok;
@@ -220,6 +282,77 @@ module ntw_host_agent
       if (req_load) begin
         waiting_q[req_next.id] <= 1'b1;
       end
+    end
+  end
+
+  // ----- writeback acknowledgements: checked against the slots, then routed by id -----
+  logic [AckSlots-1:0] ack_waiting_q;
+  logic ack_valid_q;
+  host_ack_t ack_q;
+  logic ack_good;
+  logic ack_bad;
+
+  assign host_ack_ready = ctrl_host_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_valid_q <= 1'b0;
+    end else begin
+      ack_valid_q <= host_ack_valid && host_ack_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_ack_valid && host_ack_ready) begin
+      ack_q <= host_ack;
+    end
+  end
+
+  assign ack_good = ack_valid_q && (ack_q.id.kind == HID_EVICT)
+      && (ack_q.id.index[MshrIdWidth-1:EvictIdWidth] == '0)
+      && ack_waiting_q[ack_slot(ack_q.id.bank, ack_q.id.index[EvictIdWidth-1:0])];
+  assign ack_bad  = ack_valid_q && !ack_good;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      host_bank_ack_valid[bank] = ack_good && (ack_q.id.bank == BankIdWidth'(bank));
+      host_bank_ack_entry[bank] = ack_q.id.index[EvictIdWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_waiting_q <= '0;
+    end else begin
+      if (ack_good) begin
+        ack_waiting_q[ack_slot(ack_q.id.bank, ack_q.id.index[EvictIdWidth-1:0])] <= 1'b0;
+      end
+      if (wb_load) begin
+        ack_waiting_q[ack_slot(wb_next.id.bank, wb_next.id.index[EvictIdWidth-1:0])] <= 1'b1;
+      end
+    end
+  end
+
+  // an unexpected acknowledgement that meets a response error waits a cycle for the log port
+  logic ack_err_valid_q;
+  host_ack_t ack_err_q;
+  logic ack_err_log;
+
+  assign ack_err_log = ack_err_valid_q && !rsp_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_err_valid_q <= 1'b0;
+    end else if (ack_bad) begin
+      ack_err_valid_q <= 1'b1;
+    end else if (ack_err_log) begin
+      ack_err_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_bad) begin
+      ack_err_q <= ack_q;
     end
   end
 
@@ -307,8 +440,8 @@ module ntw_host_agent
   assign snp_devmem = in_devmem(snp_q.line_addr);
   assign snp_bank = BankSelWidth'(bank_of(snp_q.line_addr, BankBits));
 
-  // a response error takes the log port first, and the snoop waits a cycle
-  assign snp_drop = snp_valid_q && snp_duplicate && !rsp_bad;
+  // response and acknowledgement errors take the log port first, and the snoop waits
+  assign snp_drop = snp_valid_q && snp_duplicate && !rsp_bad && !ack_err_valid_q;
   assign snp_to_bias = snp_valid_q && !snp_duplicate && snp_devmem && bias_queue_room;
   assign snp_to_bank = snp_valid_q && !snp_duplicate && !snp_devmem
       && snp_out_free[snp_bank] && !snp_out_load_bias[snp_bank];
@@ -579,13 +712,17 @@ module ntw_host_agent
 
   // ----- unexpected messages -----
   always_comb begin
-    host_ctrl_err_valid = rsp_bad || snp_drop;
+    host_ctrl_err_valid = rsp_bad || ack_err_log || snp_drop;
     host_ctrl_err = '0;
     host_ctrl_err.kind = ERR_HOST_UNEXP;
     if (rsp_bad) begin
       host_ctrl_err.bank = rsp_q.id.bank;
       host_ctrl_err.set  = SetIdxWidth'({rsp_q.id.kind, rsp_q.id.index});
       host_ctrl_err.way  = WayIdxWidth'(rsp_q.op);
+    end else if (ack_err_log) begin
+      host_ctrl_err.bank = ack_err_q.id.bank;
+      host_ctrl_err.set  = SetIdxWidth'({ack_err_q.id.kind, ack_err_q.id.index});
+      host_ctrl_err.way  = {2'b01, 2'b00};
     end else begin
       host_ctrl_err.bank = bank_of(snp_q.line_addr, BankBits);
       host_ctrl_err.set  = set_of(snp_q.line_addr, BankBits);

@@ -67,7 +67,11 @@ module ntw_bank_formal
   lane_rsp_t [Ports-1:0] bank_port_rsp;
   logic bank_host_req_valid;
   host_req_t bank_host_req;
+  logic bank_host_wb_valid;
+  host_wb_t bank_host_wb;
   host_rsp_t host_bank_rsp;
+  logic host_grant_valid;
+  logic host_ack_valid;
   logic bank_host_snp_ready;
   host_snp_t host_bank_snp;
   logic bank_host_snp_rsp_valid;
@@ -108,8 +112,13 @@ module ntw_bank_formal
       .bank_host_req_valid(bank_host_req_valid),
       .host_bank_req_ready(host_bank_req_ready),
       .bank_host_req(bank_host_req),
-      .host_bank_rsp_valid(host_bank_rsp_valid),
+      .bank_host_wb_valid(bank_host_wb_valid),
+      .host_bank_wb_ready(host_bank_req_ready),
+      .bank_host_wb(bank_host_wb),
+      .host_bank_rsp_valid(host_grant_valid),
       .host_bank_rsp(host_bank_rsp),
+      .host_bank_ack_valid(host_ack_valid),
+      .host_bank_ack_entry(EvictIdWidth'(host_rsp_id.index)),
       .host_bank_snp_valid(host_bank_snp_valid),
       .bank_host_snp_ready(bank_host_snp_ready),
       .host_bank_snp(host_bank_snp),
@@ -234,23 +243,27 @@ module ntw_bank_formal
         host_open_op_q[key_of(bank_host_req.id)] <= bank_host_req.op;
         host_open_line_q[key_of(bank_host_req.id)] <= bank_host_req.line_addr;
       end
+      if (bank_host_wb_valid && host_bank_req_ready) begin
+        host_open_q[key_of(bank_host_wb.id)] <= 1'b1;
+        host_open_op_q[key_of(bank_host_wb.id)] <= HREQ_RD_SHARED;
+        host_open_line_q[key_of(bank_host_wb.id)] <= bank_host_wb.line_addr;
+      end
     end
   end
 
-  // answers of the kinds the grant table allows, always with data
+  // one answer per cycle: a WB_ACK for an eviction id, else a grant of a kind the grant
+  // table allows, always with data
   host_req_op_e answered_op;
 
   assign answered_op = host_open_op_q[key_of(host_rsp_id)];
+  assign host_ack_valid = host_bank_rsp_valid && (host_rsp_id.kind == HID_EVICT);
+  assign host_grant_valid = host_bank_rsp_valid && (host_rsp_id.kind != HID_EVICT);
 
   always_comb begin
     host_bank_rsp = '0;
     host_bank_rsp.id = host_rsp_id;
     host_bank_rsp.has_data = 1'b1;
     unique case (answered_op)
-      HREQ_WRITEBACK: begin
-        host_bank_rsp.op = HRSP_WB_ACK;
-        host_bank_rsp.has_data = 1'b0;
-      end
       HREQ_RD_SHARED: host_bank_rsp.op = host_rsp_exclusive ? HRSP_GRANT_E : HRSP_GRANT_S;
       default: host_bank_rsp.op = host_rsp_modified ? HRSP_GRANT_M : HRSP_GRANT_E;
     endcase

@@ -48,8 +48,13 @@ module tb_bank;
   logic bank_host_req_valid;
   logic host_bank_req_ready;
   host_req_t bank_host_req;
+  logic bank_host_wb_valid;
+  logic host_bank_wb_ready;
+  host_wb_t bank_host_wb;
   logic host_bank_rsp_valid;
   host_rsp_t host_bank_rsp;
+  logic host_bank_ack_valid;
+  logic [EvictIdWidth-1:0] host_bank_ack_entry;
   logic host_bank_snp_valid;
   logic bank_host_snp_ready;
   host_snp_t host_bank_snp;
@@ -111,8 +116,13 @@ module tb_bank;
       .bank_host_req_valid(bank_host_req_valid),
       .host_bank_req_ready(host_bank_req_ready),
       .bank_host_req(bank_host_req),
+      .bank_host_wb_valid(bank_host_wb_valid),
+      .host_bank_wb_ready(host_bank_wb_ready),
+      .bank_host_wb(bank_host_wb),
       .host_bank_rsp_valid(host_bank_rsp_valid),
       .host_bank_rsp(host_bank_rsp),
+      .host_bank_ack_valid(host_bank_ack_valid),
+      .host_bank_ack_entry(host_bank_ack_entry),
       .host_bank_snp_valid(host_bank_snp_valid),
       .bank_host_snp_ready(bank_host_snp_ready),
       .host_bank_snp(host_bank_snp),
@@ -694,6 +704,7 @@ module tb_bank;
 
   typedef struct {
     longint unsigned due;
+    bit writeback;
     host_req_t req;
   } host_job_t;
 
@@ -713,34 +724,52 @@ module tb_bank;
       if (bank_host_req.id.bank != BankIdWidth'(TestBank)) begin
         fail("host request names another bank");
       end
-      if (bank_host_req.op == HREQ_WRITEBACK) begin
-        if (bank_host_req.has_data) begin
-          if (is_devmem(bank_host_req.line_addr)) begin
-            fail("writeback with data for a device memory line");
-          end
-          host_memory[bank_host_req.line_addr] = bank_host_req.data;
-        end
-        host_view[bank_host_req.line_addr] = HV_I;
+      host_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), writeback: 1'b0,
+                            req: bank_host_req});
+    end
+    if (rst_n && bank_host_wb_valid && host_bank_wb_ready) begin
+      host_req_t job;
+      if (bank_host_wb.id.bank != BankIdWidth'(TestBank) || bank_host_wb.id.kind != HID_EVICT) begin
+        fail("host writeback names another bank or a request id");
       end
-      host_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), req: bank_host_req});
+      if (bank_host_wb.has_data) begin
+        if (is_devmem(bank_host_wb.line_addr)) begin
+          fail("writeback with data for a device memory line");
+        end
+        host_memory[bank_host_wb.line_addr] = bank_host_wb.data;
+      end
+      host_view[bank_host_wb.line_addr] = HV_I;
+      job = '0;
+      job.id = bank_host_wb.id;
+      job.line_addr = bank_host_wb.line_addr;
+      host_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), writeback: 1'b1, req: job});
     end
   end
 
   always @(negedge clk) begin
     host_bank_rsp_valid <= 1'b0;
+    host_bank_ack_valid <= 1'b0;
     host_bank_req_ready <= ($urandom_range(0, 99) < ready_percent);
+    host_bank_wb_ready <= ($urandom_range(0, 99) < ready_percent);
+    for (int job = 0; job < host_jobs.size(); job++) begin
+      if (host_jobs[job].writeback && host_jobs[job].due <= cycle) begin
+        host_bank_ack_valid <= 1'b1;
+        host_bank_ack_entry <= EvictIdWidth'(host_jobs[job].req.id.index);
+        host_jobs.delete(job);
+        break;
+      end
+    end
     for (int job = 0; job < host_jobs.size(); job++) begin
       host_req_t req;
       host_rsp_t rsp;
       line_t line;
       req  = host_jobs[job].req;
       line = req.line_addr;
-      if ((host_jobs[job].due <= cycle) && !(snoop_busy.exists(line) && snoop_busy[line])) begin
+      if (!host_jobs[job].writeback && (host_jobs[job].due <= cycle)
+          && !(snoop_busy.exists(line) && snoop_busy[line])) begin
         rsp = '0;
         rsp.id = req.id;
-        if (req.op == HREQ_WRITEBACK) begin
-          rsp.op = HRSP_WB_ACK;
-        end else begin
+        begin
           case (req.op)
             HREQ_RD_SHARED: rsp.op = ($urandom_range(0, 1) != 0) ? HRSP_GRANT_S : HRSP_GRANT_E;
             default: rsp.op = ($urandom_range(0, 1) != 0) ? HRSP_GRANT_E : HRSP_GRANT_M;

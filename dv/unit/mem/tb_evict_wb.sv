@@ -35,9 +35,9 @@ module tb_evict_wb;
   mem_wr_req_t evict_mem_wr;
   logic mem_evict_wr_rsp_valid;
   mem_wr_rsp_t mem_evict_wr_rsp;
-  logic evict_host_req_valid;
-  logic host_evict_req_ready;
-  host_req_t evict_host_req;
+  logic evict_host_wb_valid;
+  logic host_evict_wb_ready;
+  host_wb_t evict_host_wb;
   logic host_evict_ack_valid;
   logic [EvictIdWidth-1:0] host_evict_ack_entry;
   logic evict_bank_release_valid;
@@ -75,9 +75,9 @@ module tb_evict_wb;
       .evict_mem_wr(evict_mem_wr),
       .mem_evict_wr_rsp_valid(mem_evict_wr_rsp_valid),
       .mem_evict_wr_rsp(mem_evict_wr_rsp),
-      .evict_host_req_valid(evict_host_req_valid),
-      .host_evict_req_ready(host_evict_req_ready),
-      .evict_host_req(evict_host_req),
+      .evict_host_wb_valid(evict_host_wb_valid),
+      .host_evict_wb_ready(host_evict_wb_ready),
+      .evict_host_wb(evict_host_wb),
       .host_evict_ack_valid(host_evict_ack_valid),
       .host_evict_ack_entry(host_evict_ack_entry),
       .evict_bank_release_valid(evict_bank_release_valid),
@@ -262,7 +262,7 @@ module tb_evict_wb;
     host_evict_ack_valid = (ack_entry >= 0);
     host_evict_ack_entry = EvictIdWidth'(ack_entry);
     mem_evict_wr_ready = ($urandom_range(99) < write_ready_pct);
-    host_evict_req_ready = ($urandom_range(99) < host_ready_pct);
+    host_evict_wb_ready = ($urandom_range(99) < host_ready_pct);
     #1;
 
     // free count and allocation
@@ -316,7 +316,7 @@ module tb_evict_wb;
       model[entry].write_allowed = model[entry].write_sent
           || (evict_mem_wr_valid && int'(evict_mem_wr.index) == int'(entry));
       model[entry].wb_allowed = model[entry].wb_sent
-          || (evict_host_req_valid && int'(evict_host_req.id.index) == int'(entry));
+          || (evict_host_wb_valid && int'(evict_host_wb.id.index) == int'(entry));
     end
 
     // device memory write handshake
@@ -350,31 +350,31 @@ module tb_evict_wb;
     end
 
     // host writeback handshake
-    if (evict_host_req_valid && host_evict_req_ready) begin
+    if (evict_host_wb_valid && host_evict_wb_ready) begin
       int unsigned entry;
-      entry = int'(evict_host_req.id.index);
+      entry = int'(evict_host_wb.id.index);
       wb_by_entry[entry]++;
       check(entry < Entries && model[entry].valid, "writeback from an unallocated entry");
       check(
-          evict_host_req.op == HREQ_WRITEBACK && evict_host_req.id.kind == HID_EVICT
-            && int'(evict_host_req.id.bank) == TestBank,
-          "writeback opcode or id");
+          evict_host_wb.id.kind == HID_EVICT
+            && int'(evict_host_wb.id.bank) == TestBank,
+          "writeback id");
       check(needs_wb(entry), "writeback of a device-bias victim or a flushed host-bias line");
       check(!model[entry].wb_sent, "second writeback of one entry");
       check(!model[entry].taken || model[entry].wb_allowed, "writeback after the snoop took it");
       check(!older_same_line(entry), "writeback before the older entry of the line released");
       check(
-          evict_host_req.line_addr == model[entry].line_addr
-            && evict_host_req.keep == model[entry].keep,
+          evict_host_wb.line_addr == model[entry].line_addr
+            && evict_host_wb.keep == model[entry].keep,
           "writeback line or keep");
       if (model[entry].line_class == LC_HOST_MEM) begin
         check(
-            evict_host_req.has_data && model[entry].data_sent
-              && evict_host_req.data == model[entry].data
-              && evict_host_req.poison == model[entry].poison,
+            evict_host_wb.has_data && model[entry].data_sent
+              && evict_host_wb.data == model[entry].data
+              && evict_host_wb.poison == model[entry].poison,
             "writeback data");
       end else begin
-        check(!evict_host_req.has_data && model[entry].write_acked,
+        check(!evict_host_wb.has_data && model[entry].write_acked,
               "host-bias writeback must carry no data and follow the write response");
       end
       model[entry].wb_sent = 1'b1;
@@ -487,7 +487,7 @@ module tb_evict_wb;
       @(negedge clk);
       #1;
       check(
-          !evict_mem_wr_valid && !evict_host_req_valid && !evict_bank_release_valid
+          !evict_mem_wr_valid && !evict_host_wb_valid && !evict_bank_release_valid
             && int'(evict_bank_free_count) == Entries,
           "buffer active in reset");
     end
@@ -559,7 +559,7 @@ module tb_evict_wb;
     mem_evict_wr_rsp_valid = 0;
     host_evict_ack_valid = 0;
     mem_evict_wr_ready = 0;
-    host_evict_req_ready = 0;
+    host_evict_wb_ready = 0;
     // a falling edge starts the asynchronous reset from any initial value
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -608,8 +608,8 @@ module tb_evict_wb;
     allocate(line_y, LC_HOST_MEM, 1'b0, evict_entry);
     idle(6);
     check(
-        wb_by_entry[flush_entry] == 0 && evict_host_req_valid
-          && int'(evict_host_req.id.index) == flush_entry && evict_host_req.keep,
+        wb_by_entry[flush_entry] == 0 && evict_host_wb_valid
+          && int'(evict_host_wb.id.index) == flush_entry && evict_host_wb.keep,
         "flush writeback not presented with keep");
     check(
         evict_bank_match_hit_s1 && int'(evict_bank_match_entry_s1) == evict_entry

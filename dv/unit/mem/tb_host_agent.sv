@@ -16,9 +16,15 @@ module tb_host_agent;
   logic host_req_valid;
   logic host_req_ready;
   host_req_t host_req;
+  logic host_wb_valid;
+  logic host_wb_ready;
+  host_wb_t host_wb;
   logic host_rsp_valid;
   logic host_rsp_ready;
   host_rsp_t host_rsp;
+  logic host_ack_valid;
+  logic host_ack_ready;
+  host_ack_t host_ack;
   logic host_snp_valid;
   logic host_snp_ready;
   host_snp_t host_snp;
@@ -28,8 +34,13 @@ module tb_host_agent;
   logic [Banks-1:0] bank_host_req_valid;
   logic [Banks-1:0] host_bank_req_ready;
   host_req_t [Banks-1:0] bank_host_req;
+  logic [Banks-1:0] bank_host_wb_valid;
+  logic [Banks-1:0] host_bank_wb_ready;
+  host_wb_t [Banks-1:0] bank_host_wb;
   logic [Banks-1:0] host_bank_rsp_valid;
   host_rsp_t [Banks-1:0] host_bank_rsp;
+  logic [Banks-1:0] host_bank_ack_valid;
+  logic [Banks-1:0][EvictIdWidth-1:0] host_bank_ack_entry;
   logic [Banks-1:0] host_bank_snp_valid;
   logic [Banks-1:0] bank_host_snp_ready;
   host_snp_t [Banks-1:0] host_bank_snp;
@@ -69,9 +80,15 @@ module tb_host_agent;
       .host_req_valid(host_req_valid),
       .host_req_ready(host_req_ready),
       .host_req(host_req),
+      .host_wb_valid(host_wb_valid),
+      .host_wb_ready(host_wb_ready),
+      .host_wb(host_wb),
       .host_rsp_valid(host_rsp_valid),
       .host_rsp_ready(host_rsp_ready),
       .host_rsp(host_rsp),
+      .host_ack_valid(host_ack_valid),
+      .host_ack_ready(host_ack_ready),
+      .host_ack(host_ack),
       .host_snp_valid(host_snp_valid),
       .host_snp_ready(host_snp_ready),
       .host_snp(host_snp),
@@ -81,8 +98,13 @@ module tb_host_agent;
       .bank_host_req_valid(bank_host_req_valid),
       .host_bank_req_ready(host_bank_req_ready),
       .bank_host_req(bank_host_req),
+      .bank_host_wb_valid(bank_host_wb_valid),
+      .host_bank_wb_ready(host_bank_wb_ready),
+      .bank_host_wb(bank_host_wb),
       .host_bank_rsp_valid(host_bank_rsp_valid),
       .host_bank_rsp(host_bank_rsp),
+      .host_bank_ack_valid(host_bank_ack_valid),
+      .host_bank_ack_entry(host_bank_ack_entry),
       .host_bank_snp_valid(host_bank_snp_valid),
       .bank_host_snp_ready(bank_host_snp_ready),
       .host_bank_snp(host_bank_snp),
@@ -143,15 +165,24 @@ module tb_host_agent;
   endfunction
 
   // ----- request side: banks, the agent and the host -----
-  typedef struct {
-    bit busy;
-    host_req_t req;
-  } id_state_t;
-
-  id_state_t ids[Banks][2][32];
+  bit ids[Banks][2][32];
   bit req_presented[Banks];
   host_req_t req_offer[Banks];
   host_req_t loaded[$];
+  bit wb_presented[Banks];
+  host_wb_t wb_offer[Banks];
+  host_wb_t wb_loaded[$];
+  typedef struct {
+    host_ack_t ack;
+    longint due;
+    bit bad;
+  } host_ack_reply_t;
+  host_ack_reply_t ack_replies[$];
+  host_ack_t ack_expect[$];
+  int unsigned acks_delivered;
+  int unsigned writebacks_seen;
+  int unsigned bad_acks;
+  int unsigned both_cycles;
   typedef struct {
     host_rsp_t rsp;
     longint due;
@@ -246,6 +277,16 @@ module tb_host_agent;
     return record;
   endfunction
 
+  function automatic err_rec_t ack_record(input host_ack_t ack);
+    err_rec_t record;
+    record = '0;
+    record.kind = ERR_HOST_UNEXP;
+    record.bank = ack.id.bank;
+    record.set = SetIdxWidth'({ack.id.kind, ack.id.index});
+    record.way = WayIdxWidth'(4'b0100);
+    return record;
+  endfunction
+
   function automatic err_rec_t snoop_record(input host_snp_t snp);
     err_rec_t record;
     record = '0;
@@ -264,10 +305,9 @@ module tb_host_agent;
     rsp.data = random_line();
     case (req.op)
       HREQ_RD_SHARED: rsp.op = host_rsp_op_e'($urandom_range(2));
-      HREQ_WRITEBACK: rsp.op = HRSP_WB_ACK;
       default: rsp.op = $urandom_range(1) ? HRSP_GRANT_E : HRSP_GRANT_M;
     endcase
-    rsp.has_data = (rsp.op != HRSP_WB_ACK) && (!is_devmem(req.line_addr) || $urandom_range(1) == 1);
+    rsp.has_data = !is_devmem(req.line_addr) || $urandom_range(1) == 1;
     if (req.op == HREQ_UPGRADE && $urandom_range(1) == 0) begin
       rsp.has_data = 0;
     end
@@ -277,11 +317,12 @@ module tb_host_agent;
   task automatic reset_models();
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       req_presented[bank] = 0;
+      wb_presented[bank] = 0;
       bank_answers[bank].delete();
       bank_answer_presented[bank] = 0;
       for (int unsigned kind = 0; kind < 2; kind++) begin
         for (int unsigned index = 0; index < 32; index++) begin
-          ids[bank][kind][index].busy = 0;
+          ids[bank][kind][index] = 0;
         end
       end
     end
@@ -289,6 +330,9 @@ module tb_host_agent;
       snoops[slot].open = 0;
     end
     loaded.delete();
+    wb_loaded.delete();
+    ack_replies.delete();
+    ack_expect.delete();
     replies.delete();
     delivered_expect.delete();
     error_expect.delete();
@@ -305,32 +349,90 @@ module tb_host_agent;
       return;
     end
 
-    // banks offer requests with free ids
+    // banks offer requests and writebacks with free ids, each on its own port
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (!req_presented[bank] && $urandom_range(99) < req_pct) begin
-        int unsigned kind;
         int unsigned index;
-        kind  = $urandom_range(1);
-        index = $urandom_range(kind == 0 ? MshrIds - 1 : EvictIds - 1);
-        if (!ids[bank][kind][index].busy) begin
+        index = $urandom_range(MshrIds - 1);
+        if (!ids[bank][0][index]) begin
           host_req_t req;
-          req.id.kind = (kind == 0) ? HID_MSHR : HID_EVICT;
+          req.id.kind = HID_MSHR;
           req.id.bank = BankIdWidth'(bank);
           req.id.index = MshrIdWidth'(index);
           req.line_addr = $urandom_range(1) ? random_dev_line() : random_host_line();
-          req.op = (kind == 0) ? host_req_op_e'($urandom_range(2)) : HREQ_WRITEBACK;
-          req.has_data = (kind == 1) && !is_devmem(req.line_addr);
-          req.keep = 0;
-          req.poison = 0;
-          req.data = random_line();
+          req.op = host_req_op_e'($urandom_range(2));
           req_offer[bank] = req;
           req_presented[bank] = 1;
         end
       end
+      if (!wb_presented[bank] && $urandom_range(99) < req_pct) begin
+        int unsigned index;
+        index = $urandom_range(EvictIds - 1);
+        if (!ids[bank][1][index]) begin
+          host_wb_t wb;
+          wb.id.kind = HID_EVICT;
+          wb.id.bank = BankIdWidth'(bank);
+          wb.id.index = MshrIdWidth'(index);
+          wb.line_addr = $urandom_range(1) ? random_dev_line() : random_host_line();
+          wb.has_data = !is_devmem(wb.line_addr);
+          wb.keep = 0;
+          wb.poison = 0;
+          wb.data = random_line();
+          wb_offer[bank] = wb;
+          wb_presented[bank] = 1;
+        end
+      end
       bank_host_req_valid[bank] = req_presented[bank];
       bank_host_req[bank] = req_offer[bank];
+      bank_host_wb_valid[bank] = wb_presented[bank];
+      bank_host_wb[bank] = wb_offer[bank];
     end
     host_req_ready = ($urandom_range(99) < host_ready_pct);
+    host_wb_ready = ($urandom_range(99) < host_ready_pct);
+
+    // acknowledgements, good ones and unexpected ones
+    host_ack_valid = 0;
+    foreach (ack_replies[index]) begin
+      if (ctrl_host_enable && !host_ack_valid && ack_replies[index].due <= cycle_count) begin
+        host_ack_valid = 1;
+        host_ack = ack_replies[index].ack;
+        if (ack_replies[index].bad) begin
+          error_expect.push_back(ack_record(host_ack));
+        end else begin
+          ack_expect.push_back(host_ack);
+        end
+        ack_replies.delete(index);
+      end
+    end
+    if (ctrl_host_enable && !host_ack_valid && $urandom_range(99) < bad_pct) begin
+      host_ack_t ack;
+      case ($urandom_range(3))
+        0: begin
+          ack.id.kind  = HID_MSHR;
+          ack.id.bank  = BankIdWidth'($urandom_range(Banks - 1));
+          ack.id.index = MshrIdWidth'($urandom_range(MshrIds - 1));
+        end
+        1: begin
+          ack.id.kind  = host_id_kind_e'(2'd3);
+          ack.id.bank  = BankIdWidth'($urandom_range(Banks - 1));
+          ack.id.index = MshrIdWidth'($urandom_range(31));
+        end
+        2: begin
+          ack.id.kind  = HID_EVICT;
+          ack.id.bank  = BankIdWidth'($urandom_range(Banks - 1));
+          ack.id.index = MshrIdWidth'($urandom_range(15, EvictIds));
+        end
+        default: begin
+          ack.id.kind  = HID_EVICT;
+          ack.id.bank  = BankIdWidth'($urandom_range(Banks - 1));
+          ack.id.index = MshrIdWidth'($urandom_range(31, 16));
+        end
+      endcase
+      host_ack_valid = 1;
+      host_ack = ack;
+      error_expect.push_back(ack_record(ack));
+      bad_acks++;
+    end
 
     // host replies, good ones and unexpected ones, in any order
     // the response channel is taken in every cycle once the agent is enabled
@@ -436,8 +538,28 @@ module tb_host_agent;
         check(req_presented[bank], "request taken from an idle bank");
         req = req_offer[bank];
         loaded.push_back(req);
-        ids[bank][req.id.kind==HID_EVICT][req.id.index] = '{busy: 1'b1, req: req};
+        ids[bank][0][req.id.index] = 1'b1;
         req_presented[bank] = 0;
+      end
+      if (host_bank_wb_ready[bank]) begin
+        host_wb_t wb;
+        check(wb_presented[bank], "writeback taken from an idle bank");
+        wb = wb_offer[bank];
+        wb_loaded.push_back(wb);
+        ids[bank][1][wb.id.index] = 1'b1;
+        wb_presented[bank] = 0;
+      end
+    end
+    both_cycles += (host_req_valid && host_req_ready && host_wb_valid && host_wb_ready) ? 1 : 0;
+    if (host_wb_valid && host_wb_ready) begin
+      host_wb_t expected;
+      writebacks_seen++;
+      check(wb_loaded.size() > 0, "writeback on the host link that no bank sent");
+      if (wb_loaded.size() > 0) begin
+        expected = wb_loaded.pop_front();
+        check(host_wb == expected, "host writeback differs from the bank's, or out of order");
+        ack_replies.push_back('{ack: '{id: expected.id},
+                              due: cycle_count + longint'($urandom_range(60, 3)), bad: 1'b0});
       end
     end
     if (host_req_valid && host_req_ready) begin
@@ -453,16 +575,14 @@ module tb_host_agent;
         if ($urandom_range(99) < bad_pct * 4) begin
           host_rsp_t wrong;
           wrong = good_reply(expected);
-          if (expected.op == HREQ_WRITEBACK) begin
-            wrong.op = HRSP_GRANT_E;
-          end else if (!is_devmem(
+          if (!is_devmem(
                   expected.line_addr
               ) && expected.op != HREQ_UPGRADE && $urandom_range(
                   1
               ) == 0) begin
             wrong.has_data = 0;
           end else begin
-            wrong.op = HRSP_WB_ACK;
+            wrong.op = host_rsp_op_e'(2'd3);
           end
           replies.push_front('{rsp: wrong, due: cycle_count + 1, bad: 1'b1});
           bad_responses++;
@@ -484,8 +604,24 @@ module tb_host_agent;
           host_rsp_t rsp;
           rsp = delivered_expect[found];
           delivered_expect.delete(found);
-          ids[bank][rsp.id.kind==HID_EVICT][rsp.id.index].busy = 0;
+          ids[bank][0][rsp.id.index] = 0;
           responses_delivered++;
+        end
+      end
+      if (host_bank_ack_valid[bank]) begin
+        int found;
+        found = -1;
+        foreach (ack_expect[index]) begin
+          if (found < 0 && int'(ack_expect[index].id.bank) == int'(bank)
+              && EvictIdWidth'(ack_expect[index].id.index) == host_bank_ack_entry[bank]) begin
+            found = index;
+          end
+        end
+        check(found >= 0, "acknowledgement delivered that the host did not send, or to the wrong bank");
+        if (found >= 0) begin
+          ack_expect.delete(found);
+          ids[bank][1][host_bank_ack_entry[bank]] = 0;
+          acks_delivered++;
         end
       end
     end
@@ -619,7 +755,9 @@ module tb_host_agent;
     #1 rst_n = 0;
     ctrl_host_enable = 0;
     bank_host_req_valid = '0;
+    bank_host_wb_valid = '0;
     host_rsp_valid = 0;
+    host_ack_valid = 0;
     host_snp_valid = 0;
     bank_host_snp_rsp_valid = '0;
     bias_host_rsp_valid = 0;
@@ -629,8 +767,9 @@ module tb_host_agent;
       @(negedge clk);
       #2;
       check(
-          !host_req_valid && !host_rsp_ready && !host_snp_ready && !host_snp_rsp_valid
-            && host_bank_snp_valid == '0 && host_bank_req_ready == '0,
+          !host_req_valid && !host_wb_valid && !host_rsp_ready && !host_ack_ready
+            && !host_snp_ready && !host_snp_rsp_valid && host_bank_snp_valid == '0
+            && host_bank_req_ready == '0 && host_bank_wb_ready == '0,
           "agent active in reset");
     end
     @(posedge clk);
@@ -645,13 +784,17 @@ module tb_host_agent;
     host_ready_pct = 100;
     waited = 0;
     while ((replies.size() != 0 || loaded.size() != 0 || error_expect.size() != 0
-            || delivered_expect.size() != 0 || host_answer_expect.size() != 0) && waited < 3000) begin
+            || delivered_expect.size() != 0 || host_answer_expect.size() != 0
+            || wb_loaded.size() != 0 || ack_replies.size() != 0 || ack_expect.size() != 0)
+           && waited < 3000) begin
       tick();
       waited++;
     end
     repeat (100) tick();
     check(replies.size() == 0 && loaded.size() == 0 && delivered_expect.size() == 0,
           "requests or responses left after the drain");
+    check(wb_loaded.size() == 0 && ack_replies.size() == 0 && ack_expect.size() == 0,
+          "writebacks or acknowledgements left after the drain");
     check(error_expect.size() == 0, $sformatf(
           "%0d expected error records never logged: %p", error_expect.size(), error_expect));
     foreach (snoops[slot]) begin
@@ -667,6 +810,10 @@ module tb_host_agent;
     message_events = 0;
     responses_delivered = 0;
     bad_responses = 0;
+    acks_delivered = 0;
+    writebacks_seen = 0;
+    bad_acks = 0;
+    both_cycles = 0;
     snoops_sent = 0;
     snoop_events = 0;
     snoops_answered = 0;
@@ -684,7 +831,8 @@ module tb_host_agent;
     bad_pct = 2;
     repeat (20) begin
       tick();
-      check(!host_rsp_ready && !host_snp_ready && host_bank_req_ready == '0,
+      check(!host_rsp_ready && !host_ack_ready && !host_snp_ready && host_bank_req_ready == '0
+            && host_bank_wb_ready == '0,
             "agent open before it is enabled");
     end
     ctrl_host_enable = 1;
@@ -715,10 +863,13 @@ module tb_host_agent;
 
     check(message_events == messages_seen, "message counter events differ from requests sent");
     check(snoop_events == snoops_sent, "snoop counter events differ from snoops sent");
-    check(bad_responses > 0 && duplicates > 0 && flips > 0, "error or flip cases never ran");
+    check(bad_responses > 0 && bad_acks > 0 && duplicates > 0 && flips > 0,
+          "error or flip cases never ran");
+    check(both_cycles > 0, "a request and a writeback never left in the same cycle");
     $display(
-        "host_agent: %0d responses, %0d unexpected responses, %0d snoops, %0d duplicate snoops, %0d flips, %0d checks",
-        responses_delivered, bad_responses, snoops_answered, duplicates, flips, checks);
+        "host_agent: %0d responses, %0d unexpected responses, %0d acknowledgements, %0d unexpected acknowledgements, %0d cycles with a request and a writeback, %0d snoops, %0d duplicate snoops, %0d flips, %0d checks",
+        responses_delivered, bad_responses, acks_delivered, bad_acks, both_cycles, snoops_answered,
+        duplicates, flips, checks);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
       $finish;
