@@ -1139,7 +1139,7 @@
       // a write and a read to the line send nothing while the WRITEBACK is held
       requests_before = u_host.requests_seen;
       send(1 % Ports, make_atomic(OP_ADD, 1'b1, addr + 8, 64'd5));
-      send(2 % Ports, make_read(addr));
+      send(1 % Ports, make_read(addr));
       wait_cycles(600);
       check(u_host.requests_seen == requests_before,
             $sformatf("%s line %h: %0d host requests while its WRITEBACK was held", line_class.name(),

@@ -142,7 +142,7 @@ in its row.
 | Device memory reads at 100 ns, four streams on four managers (`top_*_perf_devmem`) | at least 90% of the AXI4 ports | 96.4% | 100% |
 | Host reads at 500 ns (`top_*_perf_host`) | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
 | Device reads over a dirty cache (`top_*_perf_dirty_device`) | at least 90% | 96.7% | 100% |
-| Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 60.7% (missed) | 35.3% (no target) |
+| Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | not yet measured with WRITEBACK and WB_ACK on channels of their own (60.7% when they shared the request and response channels, missed) | 35.8% at the 8 GB/s link (no target) |
 | Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`) | 1,299 cycles (large), 1,307 (small) | 53 | 53 |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Protocol models, `make model` | pass | the message model passes at 372,823 states with the snooped line flushed ahead of its page; the pipeline model passes at 2,241,276 states | |
