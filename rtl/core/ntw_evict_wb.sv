@@ -111,7 +111,7 @@ module ntw_evict_wb
   entry_mask_t wb_todo_q;
   entry_mask_t wb_wait_q;
   entry_mask_t order_q[Entries];
-  entry_info_t info_q[Entries];
+  entry_info_t [Entries-1:0] info_q;
   logic [Entries-1:0][DataWidth-1:0] data_q;
 
   // allocation
