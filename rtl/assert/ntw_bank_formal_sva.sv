@@ -12,6 +12,8 @@ module ntw_bank_formal_sva
     input logic walk_tag_write_s2,
     input logic [LineTagWidth-1:0] walk_tag_s2,
     input logic [LineTagWidth-1:0] tag_s2_q,
+    input logic do_hit_s2,
+    input logic own_s2,
     // the checker reads a few fields of each bus
     /* verilator lint_off UNUSEDSIGNAL */
     input logic bank_host_req_valid,
@@ -24,28 +26,48 @@ module ntw_bank_formal_sva
     input host_snp_t host_bank_snp,
     input logic bank_host_snp_rsp_valid,
     input logic host_bank_snp_rsp_ready,
-    input host_snp_rsp_t bank_host_snp_rsp
+    input host_snp_rsp_t bank_host_snp_rsp,
+    input logic bank_bias_req_valid,
+    input logic bias_bank_req_ready,
+    input bias_req_t bank_bias_req,
+    input logic bias_bank_rsp_valid,
+    input bias_rsp_t bias_bank_rsp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
   localparam int unsigned SnoopIds = 1 << SnoopIdWidth;
 
+  // a page holds whole lines, so the low line bits are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PageAddrWidth-1:0] page_of(input logic [LineAddrWidth-1:0] line);
+    return line[LineAddrWidth-1-:PageAddrWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic [LineAddrWidth-1:0] write_line_s2;
-  logic owning_write_s2;
+  logic [LineAddrWidth-1:0] hit_line_s2;
+  logic host_write_s2;
+  logic device_write_s2;
+  logic apply_s2;
   logic request_fire;
   logic snoop_fire;
   logic snoop_rsp_fire;
+  logic bias_fire;
   logic grant_owned;
   logic release_request;
 
   assign write_line_s2 = line_of(
       top_bank_id, set_s2_q, walk_tag_write_s2 ? walk_tag_s2 : tag_s2_q, BankBits
   );
-  assign owning_write_s2 = tag_wr_valid_s2 && (tag_wr_state_s2 inside {LS_E, LS_M});
+  assign hit_line_s2 = line_of(top_bank_id, set_s2_q, tag_s2_q, BankBits);
+  assign host_write_s2 = tag_wr_valid_s2 && (tag_wr_state_s2 inside {LS_E, LS_M});
+  assign device_write_s2 = tag_wr_valid_s2 && (tag_wr_state_s2 inside {LS_DC, LS_DD});
+  assign apply_s2 = do_hit_s2 && own_s2;
   assign request_fire = bank_host_req_valid && host_bank_req_ready;
   assign snoop_fire = host_bank_snp_valid && bank_host_snp_ready;
   assign snoop_rsp_fire = bank_host_snp_rsp_valid && host_bank_snp_rsp_ready;
+  assign bias_fire = bank_bias_req_valid && bias_bank_req_ready;
   assign grant_owned = host_bank_rsp_valid
       && (host_bank_rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M});
   assign release_request = request_fire && (bank_host_req.op == HREQ_WRITEBACK)
@@ -58,12 +80,21 @@ module ntw_bank_formal_sva
       (Cfg.num_mshrs > Cfg.evict_entries) ? Cfg.num_mshrs : Cfg.evict_entries
   );
   localparam int unsigned KeyWidth = $bits(host_id_kind_e) + IndexBits;
+  localparam int unsigned LookupBits = $clog2(Cfg.num_mshrs);
 
   function automatic logic [KeyWidth-1:0] key_of(input host_id_t id);
     return {id.kind, id.index[IndexBits-1:0]};
   endfunction
 
-  (* anyconst *) logic [LineAddrWidth-1:0] watch_line;
+  // read_slang drops the anyconst attribute, so the followed line is a flop that holds its
+  // free initial value
+  logic [LineAddrWidth-1:0] watch_line_q;
+
+  always_ff @(posedge clk) begin
+    watch_line_q <= watch_line_q;
+  end
+
+  // host ownership of the line
   logic [(1<<KeyWidth)-1:0] watch_request_q;
   logic [1:0] watch_snoop_q;
   logic owned_q;
@@ -75,33 +106,63 @@ module ntw_bank_formal_sva
       owned_q <= 1'b0;
     end else begin
       if (request_fire) begin
-        watch_request_q[key_of(bank_host_req.id)] <= (bank_host_req.line_addr == watch_line) &&
-            (bank_host_req.op != HREQ_WRITEBACK);
+        watch_request_q[key_of(bank_host_req.id)] <= (bank_host_req.line_addr == watch_line_q)
+            && (bank_host_req.op != HREQ_WRITEBACK);
       end
       if (snoop_fire) begin
-        watch_snoop_q[host_bank_snp.id[0]] <= (host_bank_snp.line_addr == watch_line);
+        watch_snoop_q[host_bank_snp.id[0]] <= (host_bank_snp.line_addr == watch_line_q);
       end
       if (grant_owned && watch_request_q[key_of(host_bank_rsp.id)]) begin
         owned_q <= 1'b1;
-      end else if ((release_request && (bank_host_req.line_addr == watch_line))
+      end else if ((release_request && (bank_host_req.line_addr == watch_line_q))
                    || (snoop_rsp_fire && watch_snoop_q[bank_host_snp_rsp.id[0]])) begin
         owned_q <= 1'b0;
       end
     end
   end
 
-  // E and M are written only while a grant of ownership for the line stands
+  // device bias of the line's page, from the bias answers to the bank's lookups
+  logic [Cfg.num_mshrs-1:0] watch_lookup_q;
+  logic device_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_lookup_q <= '0;
+      device_q <= 1'b0;
+    end else begin
+      if (bias_fire) begin
+        watch_lookup_q[bank_bias_req.index[LookupBits-1:0]] <=
+            (bank_bias_req.page == page_of(watch_line_q));
+      end
+      if (bias_bank_rsp_valid && watch_lookup_q[bias_bank_rsp.index[LookupBits-1:0]]) begin
+        device_q <= bias_bank_rsp.device_bias;
+      end
+    end
+  end
+
+  // E and M are written only under a host grant of ownership, DC and DD only in device bias,
+  // and a write, atomic or group is applied only under one of the two
   always_comb begin
-    if (rst_n && owning_write_s2 && (write_line_s2 == watch_line)) begin
+    if (rst_n && host_write_s2 && (write_line_s2 == watch_line_q)) begin
       assert (owned_q);
+    end
+    if (rst_n && device_write_s2 && (write_line_s2 == watch_line_q)) begin
+      assert (device_q);
+    end
+    if (rst_n && apply_s2 && (hit_line_s2 == watch_line_q)) begin
+      assert (owned_q || device_q);
     end
   end
 `else
   // every line is followed
   logic [LineAddrWidth-1:0] request_line[logic [$bits(host_id_t)-1:0]];
   logic [LineAddrWidth-1:0] snoop_line[SnoopIds];
+  logic [PageAddrWidth-1:0] lookup_page[logic [MshrIdWidth-1:0]];
   bit owned[logic [LineAddrWidth-1:0]];
+  bit device[logic [PageAddrWidth-1:0]];
   logic write_owned_s2;
+  logic write_device_s2;
+  logic hit_owned_s2;
 
   // associative arrays take only blocking updates
   /* verilator lint_off BLKSEQ */
@@ -113,6 +174,9 @@ module ntw_bank_formal_sva
       if (snoop_fire) begin
         snoop_line[host_bank_snp.id] = host_bank_snp.line_addr;
       end
+      if (bias_fire) begin
+        lookup_page[bank_bias_req.index] = bank_bias_req.page;
+      end
       if (grant_owned && request_line.exists(host_bank_rsp.id)) begin
         owned[request_line[host_bank_rsp.id]] = 1'b1;
       end
@@ -122,9 +186,14 @@ module ntw_bank_formal_sva
       if (snoop_rsp_fire) begin
         owned[snoop_line[bank_host_snp_rsp.id]] = 1'b0;
       end
+      if (bias_bank_rsp_valid && lookup_page.exists(bias_bank_rsp.index)) begin
+        device[lookup_page[bias_bank_rsp.index]] = bias_bank_rsp.device_bias;
+      end
     end else begin
       request_line.delete();
+      lookup_page.delete();
       owned.delete();
+      device.delete();
     end
   end
   /* verilator lint_on BLKSEQ */
@@ -132,9 +201,14 @@ module ntw_bank_formal_sva
   // sampled before the updates of the same edge, so a grant counts from the next cycle
   always @(negedge clk) begin
     write_owned_s2 <= owned.exists(write_line_s2) && owned[write_line_s2];
+    write_device_s2 <= device.exists(page_of(write_line_s2)) && device[page_of(write_line_s2)];
+    hit_owned_s2 <= (owned.exists(hit_line_s2) && owned[hit_line_s2])
+        || (device.exists(page_of(hit_line_s2)) && device[page_of(hit_line_s2)]);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) owning_write_s2 |-> write_owned_s2);
+  assert property (@(posedge clk) disable iff (!rst_n) host_write_s2 |-> write_owned_s2);
+  assert property (@(posedge clk) disable iff (!rst_n) device_write_s2 |-> write_device_s2);
+  assert property (@(posedge clk) disable iff (!rst_n) apply_s2 |-> hit_owned_s2);
 `endif
 
 endmodule

@@ -1,17 +1,20 @@
 [tasks]
-bmc
+own
+progress
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+mode bmc
+vcd off
+own: depth 20
+progress: depth 24
 
 [engines]
-bmc: smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
+own: read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
+progress: read_slang -D FORMAL -D BANK_PROGRESS --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_progress_formal_sva.sv ntw_bank_formal.sv
 prep -top ntw_bank_formal
-opt -full
 async2sync
 
 [files]
@@ -23,7 +26,7 @@ async2sync
 ../../../rtl/common/ntw_ram_1p.sv
 ../../../rtl/common/ntw_ram_1r1w.sv
 ../../../rtl/core/ntw_tag_pipe.sv
-../../../rtl/core/ntw_data_array.sv
+ntw_data_array_stub.sv
 ../../../rtl/core/ntw_map_from_op.sv
 ../../../rtl/core/ntw_map_compose.sv
 ../../../rtl/core/ntw_map_apply.sv
@@ -45,4 +48,5 @@ async2sync
 ../../../rtl/core/ntw_bank_data.sv
 ../../../rtl/core/ntw_bank.sv
 ../../../rtl/assert/ntw_bank_formal_sva.sv
+../../../rtl/assert/ntw_bank_progress_formal_sva.sv
 ntw_bank_formal.sv

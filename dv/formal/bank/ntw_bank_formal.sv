@@ -55,8 +55,13 @@ module ntw_bank_formal
   localparam logic [LineAddrWidth-1:0] DevmemBase = LineAddrWidth'(1 << 9);
   localparam logic [LineAddrWidth-1:0] DevmemLimit = LineAddrWidth'(1 << 10);
 
-  // each device memory page keeps one bias for the whole run
-  (* anyconst *) logic [1:0] page_device;
+  // each device memory page keeps one bias for the whole run. read_slang drops the anyconst
+  // attribute, so the choice is a flop that holds its free initial value.
+  logic [1:0] page_device_q;
+
+  always_ff @(posedge clk) begin
+    page_device_q <= page_device_q;
+  end
 
   // dut
   logic bank_ctrl_sweep_done;
@@ -256,13 +261,6 @@ module ntw_bank_formal
     endcase
   end
 
-  always_comb begin
-    if (host_bank_rsp_valid) begin
-      assume (host_open_q[key_of(host_rsp_id)] && (host_rsp_id.bank == '0) &&
-              (host_rsp_id.index[MshrIdWidth-1:1] == '0));
-    end
-  end
-
   // snoops: ids 0 and 1, one at a time per line, none while a request for the line is open
   logic [1:0] snoop_open_q;
   logic [LineAddrWidth-1:0] snoop_open_line_q[2];
@@ -314,7 +312,27 @@ module ntw_bank_formal
     end else if (host_bank_snp_valid) begin
       // a snoop to a device-bias page would start a flip, which this proof leaves out
       assume (!snoop_open_q[snoop_id] && !snoop_line_busy
-              && !(snoop_tag[1] && page_device[snoop_tag[0]]));
+              && !(snoop_tag[1] && page_device_q[snoop_tag[0]]));
+    end
+  end
+
+  // no answer for a line while a snoop of it is outstanding, as a home agent serializes them
+  logic answer_line_snooped;
+
+  always_comb begin
+    answer_line_snooped = 1'b0;
+    for (int unsigned id = 0; id < 2; id++) begin
+      if (snoop_open_q[id]
+          && (snoop_open_line_q[id] == host_open_line_q[key_of(host_rsp_id)])) begin
+        answer_line_snooped = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (host_bank_rsp_valid) begin
+      assume (host_open_q[key_of(host_rsp_id)] && (host_rsp_id.bank == '0) &&
+              (host_rsp_id.index[MshrIdWidth-1:1] == '0) && !answer_line_snooped);
     end
   end
 
@@ -366,7 +384,7 @@ module ntw_bank_formal
   assign answered_page = bias_page_q[bias_rsp_index[0]];
   assign bias_bank_rsp = '{
           index: bias_rsp_index,
-          device_bias: answered_page[3] && page_device[answered_page[2]]
+          device_bias: answered_page[3] && page_device_q[answered_page[2]]
       };
 
   always_comb begin
@@ -380,5 +398,87 @@ module ntw_bank_formal
       assume (bias_open_q[bias_rsp_index[0]] && (bias_rsp_index[MshrIdWidth-1:1] == '0));
     end
   end
+
+`ifdef BANK_PROGRESS
+  // latencies of the environment: every handshake completes within ReadyWait cycles of its
+  // valid, and every open request is answered within AnswerWait cycles of its handshake
+  localparam int unsigned ReadyWait = 2;
+  localparam int unsigned AnswerWait = 4;
+  localparam int unsigned Channels = 5 + Ports;
+  localparam int unsigned Opens = Keys + Mshrs + Evicts + Mshrs;
+
+  logic [Channels-1:0] channel_valid;
+  logic [Channels-1:0] channel_ready;
+  logic [Opens-1:0] open;
+  logic [Channels-1:0][2:0] channel_wait_q;
+  logic [Opens-1:0][2:0] open_wait_q;
+
+  assign channel_valid = {bank_port_rsp_valid, bank_host_req_valid, bank_mem_rd_valid,
+                          bank_mem_wr_valid, bank_bias_req_valid, bank_host_snp_rsp_valid};
+  assign channel_ready = {port_bank_rsp_ready, host_bank_req_ready, mem_bank_rd_ready,
+                          mem_bank_wr_ready, bias_bank_req_ready, host_bank_snp_rsp_ready};
+  // a request whose line is being snooped waits for the snoop response first
+  logic [Keys-1:0] host_snooped;
+
+  always_comb begin
+    for (int unsigned key = 0; key < Keys; key++) begin
+      host_snooped[key] = 1'b0;
+      for (int unsigned id = 0; id < 2; id++) begin
+        if (snoop_open_q[id] && (snoop_open_line_q[id] == host_open_line_q[key])) begin
+          host_snooped[key] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign open = {host_open_q & ~host_snooped, read_open_q, write_open_q, bias_open_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      channel_wait_q <= '0;
+      open_wait_q <= '0;
+    end else begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        channel_wait_q[channel] <= (channel_valid[channel] && !channel_ready[channel])
+            ? channel_wait_q[channel] + 1'b1 : '0;
+      end
+      for (int unsigned key = 0; key < Opens; key++) begin
+        open_wait_q[key] <= open[key] ? open_wait_q[key] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // an open request at its limit is answered now
+  logic [Opens-1:0] answered;
+
+  always_comb begin
+    answered = '0;
+    if (host_bank_rsp_valid) begin
+      answered[Mshrs+Evicts+Mshrs+key_of(host_rsp_id)] = 1'b1;
+    end
+    if (mem_bank_rd_valid) begin
+      answered[Evicts+Mshrs+mem_rd_index[0]] = 1'b1;
+    end
+    if (mem_bank_wr_rsp_valid) begin
+      answered[Mshrs+mem_wr_index[0]] = 1'b1;
+    end
+    if (bias_bank_rsp_valid) begin
+      answered[bias_rsp_index[0]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (channel_valid[channel] && (channel_wait_q[channel] >= 3'(ReadyWait))) begin
+        assume (channel_ready[channel]);
+      end
+    end
+    for (int unsigned key = 0; key < Opens; key++) begin
+      if (open[key] && (open_wait_q[key] >= 3'(AnswerWait))) begin
+        assume (answered[key]);
+      end
+    end
+  end
+`endif
 
 endmodule
