@@ -56,12 +56,12 @@ formal-sva-router:
 	done; \
 	exit $$status
 
-# the mshr and replay buffer properties as concurrent assertions, in the bank testbench
+# the mshr, replay buffer and bank properties as concurrent assertions, in the bank testbench
 SVA_BANK_DIR := $(PROOF_BUILD)/sva/bank
 SVA_BANK_TESTS := one_set snoops_one_set atomics_snoops
 
 SVA_BANK_FORMAL := rtl/assert/ntw_mshr_formal_sva.sv rtl/assert/ntw_mshr_replay_formal_sva.sv \
-  rtl/assert/ntw_bank_formal_sva.sv
+  rtl/assert/ntw_bank_formal_sva.sv rtl/assert/ntw_bank_progress_formal_sva.sv
 
 $(SVA_BANK_DIR)/Vtb_bank: $(BANK_RTL) $(BANK_SVA) $(SVA_BANK_FORMAL) dv/unit/bank/tb_bank.sv
 	mkdir -p $(SVA_BANK_DIR)
