@@ -110,28 +110,102 @@ Bank ownership
 The wrapper in ``dv/formal/bank/`` drives ``ntw_bank`` with an abstract host,
 device memory and bias tracker. The queue head is a single READ, WRITE or
 64-bit ADD from either port, held until it is popped, to one of 16 lines (two
-set bits and two tag bits, the upper two tags in device memory). Data is zero
-throughout, so the data path adds no free bits. The environment keeps these
-rules:
+set bits and two tag bits, the upper two tags in device memory). The data
+array is replaced in the proof by ``ntw_data_array_stub.sv``, which keeps the
+real read timing (data at S4, two cycles after the S2 read) but returns zero
+data without check-bit errors, and whose write buffer never reports
+``wb_almost_full``. Data from the host and device memory is zero as well, so the
+data path adds no free bits. The environment keeps these rules:
 
 * A host answer names a request that is waiting and has a kind the grant table
   allows: WB_ACK for WRITEBACK, GRANT_S or GRANT_E for RD_SHARED, GRANT_E or
   GRANT_M otherwise. Grants always carry data.
+* The host answers no request for a line while a snoop of that line is
+  outstanding, as a home agent that serializes the two. This is stricter than
+  the host rules of the interface specification, which order only a grant
+  before a later snoop.
 * Snoops use ids 0 and 1 and are held until taken. A snoop never names a line
   that already has a snoop outstanding or a host request waiting, nor a line of
   a device-bias page.
 * Device memory and bias answers name waiting indices. Each device memory page
   keeps one bias for the whole run.
-* Line operations and range operations are not driven. Reset is applied in the
-  first cycle only.
+* Line operations, range operations and flips are not driven. Reset is applied
+  in the first cycle only.
 
 The checker ``rtl/assert/ntw_bank_formal_sva.sv`` follows one line, chosen
 freely at the start. It records which host requests are for that line and
-marks the line owned when one of them is answered GRANT_E or GRANT_M. A
-snoop response for the line or a WRITEBACK without ``keep`` clears the mark.
-The property is that every tag write of E or M to the line happens while the
-mark is set. In simulation the same property is a concurrent assertion over
-every line, bound into the bank testbench of ``formal-sva-mshr``.
+marks the line owned when one of them is answered GRANT_E or GRANT_M. A snoop
+response for the line or a WRITEBACK without ``keep`` clears the mark. It also
+records which bias lookups are for the line's page and keeps the last bias
+answered for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - Host ownership
+     - Every tag write of E or M to the line happens while the line is owned.
+   * - Device ownership
+     - Every tag write of DC or DD to the line happens while its page was last
+       answered device bias.
+   * - Writes applied
+     - A write, atomic or group that S2 applies to the line (a hit that needs
+       ownership) happens while the line is owned or its page is device bias.
+
+A chain is applied only at its fill pass, whose tag write is M or DD, so the
+first two properties cover chains. Note that read_slang ignores the
+``anyconst`` attribute. The free choices of the checker and the wrapper are
+therefore flops that keep their free initial value and are never written.
+
+In simulation the same properties are concurrent assertions over every line
+and page, bound into the bank testbench of ``formal-sva-mshr``.
+
+Bank progress
+=============
+
+The progress task uses the same wrapper with ``BANK_PROGRESS`` defined, which
+adds the environment's latencies as assumptions:
+
+* Every handshake the bank starts (host request, device memory read and write,
+  bias lookup, snoop response, response lanes) completes within 2 cycles of
+  its valid.
+* Every open host request, device memory read and write, and bias lookup is
+  answered within 4 cycles of its handshake. A host request whose line is
+  being snooped waits for the snoop response first, and its count starts
+  again after that response.
+
+The checker ``rtl/assert/ntw_bank_progress_formal_sva.sv`` counts the cycles of
+each wait and checks these bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Queue head
+     - A queue head is popped within 12 cycles.
+   * - Snoop intake
+     - A presented snoop is taken within 8 cycles.
+   * - Snoop answer
+     - A taken snoop is answered within 12 cycles.
+   * - Parked requests
+     - An MSHR is freed within 16 cycles of its allocation. Requests parked on
+       an MSHR replay before it is freed (see `MSHR file`_), so this bounds
+       them.
+   * - Chains
+     - An MSHR's chain is busy for at most 16 cycles in a row, and a chain
+       reply is taken by its response lane within 4 cycles.
+
+The task is bounded, so a wait is checked only when it starts early enough to
+pass its bound within the depth. At depth 19 this holds for queue heads and
+snoops that start in the first few cycles after the tag sweep, but not for the
+MSHR and chain bounds, because the first MSHR is allocated near step 8.
+
+In simulation the testbench's latencies are random and have no bound, so the
+same counters run with a bound of 5,000 cycles and catch a stall only.
 
 Results
 =======
@@ -192,21 +266,43 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
      - unbounded
      - Pass, 53 s
      - ``formal-mshr``
+   * - ``ntw_bank``
+     - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in
+     - host ownership, device ownership, writes applied
+     - smtbmc bitwuzla
+     - 17
+     - Pass, 20 min
+     - ``formal-bank``
+   * - ``ntw_bank``
+     - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in
+     - queue head, snoops, MSHRs, chains within their bounds
+     - smtbmc bitwuzla
+     - 19
+     - Pass, 15 min
+     - ``formal-bank``
+
+The two bank rows come from one run of each task at depth 20, taken once the
+depth above had passed, on a machine at a load average between 25 and 35. The
+times are the solver's. The ownership task passed step 12 in under 2 minutes,
+and steps 14 to 16 took 5 to 6 minutes each. Model preparation took 2 minutes
+for the progress task and 20 minutes for the ownership task, which ran while
+the machine was swapping.
 
 ``make formal`` runs in CI. Its proofs are the router bmc task, both replay
 buffer tasks, the three MSHR tasks and the combining unit tasks, each under
-``PROOF_TIMEOUT``. The bank ownership proof (``make formal-bank``) is not part
-of ``make formal``, because it has not yet finished within a time CI can
-afford (see `Not proved`_).
+``PROOF_TIMEOUT``. The bank tasks (``make formal-bank``) are not part of
+``make formal``, because their run times at the depths above are well past a
+few minutes (see `Not proved`_).
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs three bank tests
 (``one_set``, ``snoops_one_set``, ``atomics_snoops``) with the MSHR, replay
-buffer and bank ownership checkers bound. In simulation the router checker watches every accepted request
-in turn. The concurrent forms were not separately shown to fail.
+buffer, bank ownership and bank progress checkers bound. In simulation the
+router checker watches every accepted request in turn. The concurrent forms
+were not separately shown to fail.
 
-Every property was shown to fail once on a fault planted in a copy of the RTL
-outside the repository:
+Every property except those named below the table was shown to fail once on a
+fault planted in a copy of the RTL outside the repository:
 
 .. list-table::
    :header-rows: 1
@@ -257,10 +353,22 @@ outside the repository:
    * - No MSHR freed with a chain reply pending
      - MSHR free condition without the chain's busy flag (bmc)
      - 10
+   * - Host ownership
+     - a GRANT_S fill written E
+     - 12
+   * - Device ownership
+     - a host-bias answer taken as device bias
+     - 14
+   * - Writes applied
+     - S allowed for a write hit (other bank assertions removed)
+     - not reached at depth 16
 
-For the two faults that other properties catch first, the other assertions
-were removed from the scratch copy, so that the failure shows the property
-under test.
+For the faults that other properties catch first, the other assertions were
+removed from the scratch copy, so that the failure shows the property under
+test. The writes-applied fault needs a fill in S and a later write hit on the
+same line, which takes more than 16 cycles after reset, so that property has
+not been shown to fail in the proof. The progress properties and the
+concurrent forms of the bank properties have not been shown to fail either.
 
 Not proved
 ==========
@@ -274,13 +382,12 @@ checked by simulation:
 * Snoops held in an MSHR (``ntw_mshr``), and replies still waiting in the
   combining buffer when an MSHR is freed, which the bank tracks outside the
   unit.
-* Exclusive ownership in ``ntw_bank`` (see `Bank ownership`_). The wrapper
-  and checker elaborate with ``read_slang``. With ``prep`` alone or with
-  ``opt``, the smt2 back end stops on a logic loop reported at the entry index
-  function of ``ntw_evict_wb`` (``index_of``). With ``opt -full``, with and
-  without ``memory_map``, model preparation had not finished after 25 minutes
-  on a machine at a load average near 45. No depth has been reached (the task
-  is set to depth 12), so the property is checked only by the concurrent
-  assertion in simulation.
-* Bounded completion of queue entries and snoops (``ntw_bank``). No proof has
-  been written.
+* Exclusive ownership in ``ntw_bank`` beyond the depth of its task (see
+  `Bank ownership`_), and with line operations, range operations, flips, snoops
+  to device-bias pages and data array errors, none of which the wrapper
+  drives.
+* Bounded completion in ``ntw_bank`` (see `Bank progress`_) beyond the depth of
+  its task. Note that a wait is counted from the cycle it starts, so a wait
+  that starts late in the run is checked only up to the depth. The write
+  buffer of the data array, which can stall the bank, is left out by the
+  stand-in.

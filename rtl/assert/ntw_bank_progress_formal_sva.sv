@@ -31,12 +31,12 @@ module ntw_bank_progress_formal_sva
   // doc/formal.rst; the unit testbench has random latencies without a bound, so there the
   // same counters only catch a stall.
 `ifdef FORMAL
-  localparam int unsigned QueueBound = 24;
-  localparam int unsigned SnoopTakeBound = 24;
-  localparam int unsigned SnoopBound = 24;
-  localparam int unsigned MshrBound = 32;
-  localparam int unsigned ChainBound = 32;
-  localparam int unsigned ReplyBound = 8;
+  localparam int unsigned QueueBound = 12;
+  localparam int unsigned SnoopTakeBound = 8;
+  localparam int unsigned SnoopBound = 12;
+  localparam int unsigned MshrBound = 16;
+  localparam int unsigned ChainBound = 16;
+  localparam int unsigned ReplyBound = 4;
   localparam int unsigned SnoopIds = 2;
 `else
   localparam int unsigned QueueBound = 5000;

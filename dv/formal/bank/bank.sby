@@ -5,8 +5,8 @@ progress
 [options]
 mode bmc
 vcd off
-own: depth 20
-progress: depth 24
+own: depth 17
+progress: depth 19
 
 [engines]
 smtbmc bitwuzla

@@ -417,6 +417,7 @@ module ntw_bank_formal
                           bank_mem_wr_valid, bank_bias_req_valid, bank_host_snp_rsp_valid};
   assign channel_ready = {port_bank_rsp_ready, host_bank_req_ready, mem_bank_rd_ready,
                           mem_bank_wr_ready, bias_bank_req_ready, host_bank_snp_rsp_ready};
+
   // a request whose line is being snooped waits for the snoop response first
   logic [Keys-1:0] host_snooped;
 
