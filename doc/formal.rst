@@ -200,9 +200,14 @@ each wait and checks these bounds:
        reply is taken by its response lane within 4 cycles.
 
 The task is bounded, so a wait is checked only when it starts early enough to
-pass its bound within the depth. At depth 19 this holds for queue heads and
+pass its bound within the depth. At depth 20 this holds for queue heads and
 snoops that start in the first few cycles after the tag sweep, but not for the
 MSHR and chain bounds, because the first MSHR is allocated near step 8.
+
+The task fails. Steps 0 to 18 pass, and at step 19 a queue head has waited 12
+cycles. The counterexample has not been analysed, so it is open whether 12
+cycles is too short for a head that waits out a miss at these latencies or
+whether the head is starved.
 
 In simulation the testbench's latencies are random and have no bound, so the
 same counters run with a bound of 5,000 cycles and catch a stall only.
@@ -277,12 +282,12 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
      - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in
      - queue head, snoops, MSHRs, chains within their bounds
      - smtbmc bitwuzla
-     - 19
-     - Pass, 15 min
+     - 20
+     - Fail at step 19 (queue head), 21 min
      - ``formal-bank``
 
-The two bank rows come from one run of each task at depth 20, taken once the
-depth above had passed, on a machine at a load average between 25 and 35. The
+The two bank rows come from one run of each task at depth 20 (the ownership
+row taken once depth 17 had passed), on a machine at a load average between 25 and 35. The
 times are the solver's. The ownership task passed step 12 in under 2 minutes,
 and steps 14 to 16 took 5 to 6 minutes each. Model preparation took 2 minutes
 for the progress task and 20 minutes for the ownership task, which ran while
@@ -386,8 +391,8 @@ checked by simulation:
   `Bank ownership`_), and with line operations, range operations, flips, snoops
   to device-bias pages and data array errors, none of which the wrapper
   drives.
-* Bounded completion in ``ntw_bank`` (see `Bank progress`_) beyond the depth of
-  its task. Note that a wait is counted from the cycle it starts, so a wait
+* Bounded completion in ``ntw_bank`` (see `Bank progress`_), whose task fails
+  at step 19 on the queue head bound, and beyond the depth of its task. Note that a wait is counted from the cycle it starts, so a wait
   that starts late in the run is checked only up to the depth. The write
   buffer of the data array, which can stall the bank, is left out by the
   stand-in.

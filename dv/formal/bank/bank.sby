@@ -6,7 +6,7 @@ progress
 mode bmc
 vcd off
 own: depth 17
-progress: depth 19
+progress: depth 20
 
 [engines]
 smtbmc bitwuzla
