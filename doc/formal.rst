@@ -156,8 +156,9 @@ answered for them.
 
 A chain is applied only at its fill pass, whose tag write is M or DD, so the
 first two properties cover chains. Note that read_slang ignores the
-``anyconst`` attribute. The free choices of the checker and the wrapper are
-therefore flops that keep their free initial value and are never written.
+``anyconst`` attribute and leaves such a signal undriven, so it is free in every
+cycle. The free choices of the checker and the wrapper are therefore flops that
+keep their free initial value and are never written.
 
 In simulation the same properties are concurrent assertions over every line
 and page, bound into the bank testbench of ``formal-sva-mshr``.
