@@ -201,9 +201,11 @@ each wait and checks these bounds:
        reply is taken by its response lane within 4 cycles.
 
 The task is bounded, so a wait is checked only when it starts early enough to
-pass its bound within the depth. At depth 20 this holds for queue heads and
-snoops that start in the first few cycles after the tag sweep, but not for the
-MSHR and chain bounds, because the first MSHR is allocated near step 8.
+pass its bound within the depth. At depth 20 this holds for queue heads that
+start in the first few cycles after the tag sweep. It does not hold for the
+MSHR and chain bounds, because the first MSHR is allocated near step 8, and a
+copy of the bank that never sends a snoop response still passed at depth 19,
+so the snoop bounds are not checked in practice either.
 
 The task fails. Steps 0 to 18 pass, and at step 19 a queue head has waited 12
 cycles. The counterexample has not been analysed, so it is open whether 12
