@@ -89,7 +89,9 @@ module ntw_top
   logic ctrl_bias_cmd_to_device;
   logic bias_ctrl_busy;
   logic bias_ctrl_done;
+  logic bias_ctrl_aborted;
   logic bias_ctrl_event_flip;
+  logic bias_ctrl_event_flip_abort;
   bank_events_t [Banks-1:0] bank_ctrl_events;
   logic [Banks-1:0] bank_ctrl_err_valid;
   err_rec_t [Banks-1:0] bank_ctrl_err;
@@ -146,20 +148,12 @@ module ntw_top
   logic host_bias_req_valid;
   logic bias_host_req_ready;
   logic [PageAddrWidth-1:0] host_bias_req_page;
+  logic [SnoopIdWidth-1:0] host_bias_req_id;
   logic bias_host_rsp_valid;
   logic bias_host_rsp_device;
-  logic host_bias_flip_valid;
-  logic bias_host_flip_ready;
-  logic [PageAddrWidth-1:0] host_bias_flip_page;
-  logic [LineAddrWidth-1:0] host_bias_flip_line;
-  logic [SnoopIdWidth-1:0] host_bias_flip_id;
-  logic [2**SnoopIdWidth-1:0] bias_host_flush_done;
-  logic [PageAddrWidth-1:0] bias_host_walk_page;
-  logic host_bias_walk_busy;
+  logic [SnoopIdWidth-1:0] bias_host_rsp_id;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
-  logic host_bias_snoop_done_valid;
-  logic [LineAddrWidth-1:0] host_bias_snoop_done_line;
 
   // device memory
   logic [Banks-1:0] bank_mem_rd_valid;
@@ -194,13 +188,10 @@ module ntw_top
   line_op_t [Banks-1:0] bias_bank_op;
   logic [Banks-1:0] bank_bias_op_done_valid;
   logic [Banks-1:0] bank_bias_op_done_owned;
-  logic [Banks-1:0] bias_bank_snoop_valid;
-  logic [Banks-1:0] bank_bias_snoop_ready;
-  snoop_flush_t [Banks-1:0] bias_bank_snoop;
-  logic [Banks-1:0] bank_bias_snoop_done_valid;
-  logic [Banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id;
-  logic [Banks-1:0] bank_bias_snoop_written_valid;
-  logic [Banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_written_id;
+  logic bias_bank_flip_protect;
+  logic bias_bank_flip_frozen;
+  logic [PageAddrWidth-1:0] bias_bank_flip_page;
+  logic [Banks-1:0] bank_bias_flip_lost;
 
   ntw_ctrl #(
       .Cfg(Cfg)
@@ -232,7 +223,9 @@ module ntw_top
       .ctrl_bias_cmd_to_device(ctrl_bias_cmd_to_device),
       .bias_ctrl_busy(bias_ctrl_busy),
       .bias_ctrl_done(bias_ctrl_done),
+      .bias_ctrl_aborted(bias_ctrl_aborted),
       .bias_ctrl_event_flip(bias_ctrl_event_flip),
+      .bias_ctrl_event_flip_abort(bias_ctrl_event_flip_abort),
       .router_ctrl_read(router_ctrl_read),
       .router_ctrl_write(router_ctrl_write),
       .router_ctrl_atomic(router_ctrl_atomic),
@@ -341,13 +334,10 @@ module ntw_top
         .bias_bank_op(bias_bank_op[bank]),
         .bank_bias_op_done_valid(bank_bias_op_done_valid[bank]),
         .bank_bias_op_done_owned(bank_bias_op_done_owned[bank]),
-        .bias_bank_snoop_valid(bias_bank_snoop_valid[bank]),
-        .bank_bias_snoop_ready(bank_bias_snoop_ready[bank]),
-        .bias_bank_snoop(bias_bank_snoop[bank]),
-        .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid[bank]),
-        .bank_bias_snoop_done_id(bank_bias_snoop_done_id[bank]),
-        .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid[bank]),
-        .bank_bias_snoop_written_id(bank_bias_snoop_written_id[bank]),
+        .bias_bank_flip_protect(bias_bank_flip_protect),
+        .bias_bank_flip_frozen(bias_bank_flip_frozen),
+        .bias_bank_flip_page(bias_bank_flip_page),
+        .bank_bias_flip_lost(bank_bias_flip_lost[bank]),
         .ctrl_bank_range_valid(ctrl_bank_range_valid[bank]),
         .bank_ctrl_range_ready(bank_ctrl_range_ready[bank]),
         .ctrl_bank_range(ctrl_bank_range),
@@ -477,20 +467,12 @@ module ntw_top
       .host_bias_req_valid(host_bias_req_valid),
       .bias_host_req_ready(bias_host_req_ready),
       .host_bias_req_page(host_bias_req_page),
+      .host_bias_req_id(host_bias_req_id),
       .bias_host_rsp_valid(bias_host_rsp_valid),
       .bias_host_rsp_device(bias_host_rsp_device),
-      .host_bias_flip_valid(host_bias_flip_valid),
-      .bias_host_flip_ready(bias_host_flip_ready),
-      .host_bias_flip_page(host_bias_flip_page),
-      .host_bias_flip_line(host_bias_flip_line),
-      .host_bias_flip_id(host_bias_flip_id),
-      .bias_host_flush_done(bias_host_flush_done),
-      .bias_host_walk_page(bias_host_walk_page),
-      .host_bias_walk_busy(host_bias_walk_busy),
+      .bias_host_rsp_id(bias_host_rsp_id),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
-      .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
-      .host_bias_snoop_done_line(host_bias_snoop_done_line),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
@@ -514,37 +496,28 @@ module ntw_top
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
-      .bias_bank_snoop_valid(bias_bank_snoop_valid),
-      .bank_bias_snoop_ready(bank_bias_snoop_ready),
-      .bias_bank_snoop(bias_bank_snoop),
-      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
-      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
-      .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid),
-      .bank_bias_snoop_written_id(bank_bias_snoop_written_id),
+      .bias_bank_flip_protect(bias_bank_flip_protect),
+      .bias_bank_flip_frozen(bias_bank_flip_frozen),
+      .bias_bank_flip_page(bias_bank_flip_page),
+      .bank_bias_flip_lost(bank_bias_flip_lost),
       .host_bias_req_valid(host_bias_req_valid),
       .bias_host_req_ready(bias_host_req_ready),
       .host_bias_req_page(host_bias_req_page),
+      .host_bias_req_id(host_bias_req_id),
       .bias_host_rsp_valid(bias_host_rsp_valid),
       .bias_host_rsp_device(bias_host_rsp_device),
-      .host_bias_flip_valid(host_bias_flip_valid),
-      .bias_host_flip_ready(bias_host_flip_ready),
-      .host_bias_flip_page(host_bias_flip_page),
-      .host_bias_flip_line(host_bias_flip_line),
-      .host_bias_flip_id(host_bias_flip_id),
-      .bias_host_flush_done(bias_host_flush_done),
-      .bias_host_walk_page(bias_host_walk_page),
-      .host_bias_walk_busy(host_bias_walk_busy),
+      .bias_host_rsp_id(bias_host_rsp_id),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
-      .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
-      .host_bias_snoop_done_line(host_bias_snoop_done_line),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),
       .ctrl_bias_cmd_to_device(ctrl_bias_cmd_to_device),
       .bias_ctrl_busy(bias_ctrl_busy),
       .bias_ctrl_done(bias_ctrl_done),
+      .bias_ctrl_aborted(bias_ctrl_aborted),
       .bias_ctrl_event_flip(bias_ctrl_event_flip),
+      .bias_ctrl_event_flip_abort(bias_ctrl_event_flip_abort),
       .bias_mem_rd_valid(bias_mem_rd_valid),
       .mem_bias_rd_ready(mem_bias_rd_ready),
       .bias_mem_rd(bias_mem_rd),

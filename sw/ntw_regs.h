@@ -39,6 +39,7 @@
 #define NTW_CNT_FLIP             0x138u
 #define NTW_CNT_ECC_CE           0x140u
 #define NTW_CNT_ECC_UE           0x148u
+#define NTW_CNT_FLIP_ABORT       0x150u
 #define NTW_CNT_HI               0x004u
 
 /* histograms: group sizes 1 to 8, chain buckets 0 to 4 */
@@ -92,6 +93,8 @@
 #define NTW_FLIP_STATUS_DONE_MASK       0x00000002u
 #define NTW_FLIP_STATUS_REFUSED_SHIFT   2u
 #define NTW_FLIP_STATUS_REFUSED_MASK    0x00000004u
+#define NTW_FLIP_STATUS_ABORTED_SHIFT   3u
+#define NTW_FLIP_STATUS_ABORTED_MASK    0x00000008u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define NTW_IRQ_ERR_SHIFT               0u

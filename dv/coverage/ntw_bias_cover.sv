@@ -4,11 +4,11 @@ module ntw_bias_cover (
     input logic ctrl_bias_cmd_valid,
     input logic bias_ctrl_cmd_ready,
     input logic ctrl_bias_cmd_to_device,
-    input logic host_bias_flip_valid,
-    input logic bias_host_flip_ready
+    input logic record_valid,
+    input logic bias_ctrl_aborted
 );
 
-  // flips in each direction, and the snoop-started one
+  // flips in each direction, the snoop-started one and an aborted one
   flip_to_device :
   cover property (@(posedge clk) disable iff (!rst_n)
       ctrl_bias_cmd_valid && bias_ctrl_cmd_ready && ctrl_bias_cmd_to_device);
@@ -16,7 +16,9 @@ module ntw_bias_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       ctrl_bias_cmd_valid && bias_ctrl_cmd_ready && !ctrl_bias_cmd_to_device);
   flip_by_snoop :
-  cover property (@(posedge clk) disable iff (!rst_n) host_bias_flip_valid && bias_host_flip_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) record_valid);
+  flip_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) bias_ctrl_aborted);
 
 endmodule
 

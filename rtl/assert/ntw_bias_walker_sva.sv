@@ -2,33 +2,66 @@ module ntw_bias_walker_sva
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    localparam int unsigned Banks = Cfg.num_banks
+    localparam int unsigned Banks = Cfg.num_banks,
+    localparam int unsigned PendingCountWidth = $clog2(2 ** SnoopIdWidth + 1),
+    localparam int unsigned LossDelay = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic [Banks-1:0] bank_bias_op_done_valid,
     input logic [Banks-1:0] op_tag_pending,
+    input logic [Banks-1:0] bank_bias_lost,
     input logic walker_command_flipping,
-    input logic walker_snoop_flipping,
+    input logic walker_command_to_device,
+    input logic walker_command_device,
+    input logic walker_command_protect,
+    input logic walker_command_frozen,
     input logic walker_table_command_req,
     input logic walker_table_snoop_req,
-    input logic walker_command_hold,
-    input logic walker_command_updating,
-    input logic command_completing_q,
+    input logic tracker_walker_snoop_checked,
+    input logic tracker_walker_record_valid,
+    input logic [PendingCountWidth-1:0] walker_tracker_pending_free,
     input logic host_walker_page_busy,
-    input logic [LinesPerPage-1:0] command_owned_next
+    input logic command_commit,
+    input logic command_aborted_q,
+    input logic command_op_taken,
+    input logic command_line_lost,
+    input logic bias_ctrl_done,
+    input logic bias_ctrl_aborted
 );
 
-  // the completion step starts only with every line owned and no snoop of the page open
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !command_completing_q ##1 command_completing_q
-      |-> $past(!host_walker_page_busy && (command_owned_next == '1)));
+  // the commit follows a freeze of the loss-report delay with no loss, no snoop of the page
+  // checked and no snoop of it open
+  logic [LossDelay-1:0] quiet_q;
 
-  // snoop lookups stay held until every line is in a device state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else begin
+      quiet_q <= {quiet_q[LossDelay-2:0], (bank_bias_lost == '0) && !tracker_walker_snoop_checked
+                  && !host_walker_page_busy && !command_line_lost};
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_completing_q |-> walker_command_hold);
+      command_commit |-> (quiet_q == '1) && (bank_bias_lost == '0)
+                         && !tracker_walker_snoop_checked && !host_walker_page_busy
+                         && walker_command_frozen);
+
+  // an aborted flip sends no more line operations, never answers device bias for its page and
+  // ends aborted
   assert property (@(posedge clk) disable iff (!rst_n)
-      walker_command_updating |-> !walker_command_hold);
+      command_aborted_q |-> !command_op_taken && !command_commit);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_command_to_device && walker_command_device |-> !command_aborted_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_ctrl_aborted |-> bias_ctrl_done && walker_command_to_device);
+
+  // the page stays out of victim choice from before its commit until its tags are converted
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_commit |=> walker_command_protect && walker_command_device);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_command_frozen |-> walker_command_protect);
 
   // every completion belongs to an operation in flight
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
@@ -36,12 +69,16 @@ module ntw_bias_walker_sva
         bank_bias_op_done_valid[bank] |-> op_tag_pending[bank]);
   end
 
-  // table requests come only from a context that is flipping
+  // pages are recorded only into room, and table requests come only from a flipping context
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracker_walker_record_valid |-> (walker_tracker_pending_free != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
       walker_table_command_req |-> walker_command_flipping);
   assert property (@(posedge clk) disable iff (!rst_n)
-      walker_table_snoop_req |-> walker_snoop_flipping);
+      walker_table_snoop_req |-> (walker_tracker_pending_free != PendingCountWidth'(2 ** SnoopIdWidth)));
 
+  cover property (@(posedge clk) disable iff (!rst_n) command_commit);
+  cover property (@(posedge clk) disable iff (!rst_n) bias_ctrl_aborted);
   cover property (@(posedge clk) disable iff (!rst_n) op_tag_pending == '1);
 
 endmodule

@@ -27,8 +27,14 @@ module ntw_host_agent_sva
     input host_snp_rsp_t [Banks-1:0] bank_host_snp_rsp,
     input logic host_bias_req_valid,
     input logic bias_host_req_ready,
-    input logic host_bias_flip_valid,
-    input logic bias_host_flip_ready,
+    input logic [SnoopIdWidth-1:0] host_bias_req_id,
+    input logic bias_host_rsp_valid,
+    input logic [SnoopIdWidth-1:0] bias_host_rsp_id,
+    input logic [SnoopSlots-1:0] open_checked_q,
+    input logic [SnoopSlots-1:0] open_device_line_q,
+    input logic [SnoopSlots-1:0] open_ready_q,
+    input logic forward_load,
+    input logic [SnoopIdWidth-1:0] forward_id,
     input logic req_load,
     // only the id is checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -50,8 +56,16 @@ module ntw_host_agent_sva
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
       host_bias_req_valid && !bias_host_req_ready |=> host_bias_req_valid);
+
+  // a device memory snoop is checked once and goes to its bank only after its check
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_bias_flip_valid && !bias_host_flip_ready |=> host_bias_flip_valid);
+      bias_host_rsp_valid |-> open_q[bias_host_rsp_id] && open_device_line_q[bias_host_rsp_id]
+                              && !open_checked_q[bias_host_rsp_id]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_bias_req_valid |-> open_q[host_bias_req_id] && !open_checked_q[host_bias_req_id]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward_load |-> open_ready_q[forward_id]
+                       && (!open_device_line_q[forward_id] || open_checked_q[forward_id]));
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     assert property (@(posedge clk) disable iff (!rst_n)
         host_bank_snp_valid[bank] && !bank_host_snp_ready[bank]

@@ -59,13 +59,10 @@ module ntw_bank
     input line_op_t bias_bank_op,
     output logic bank_bias_op_done_valid,
     output logic bank_bias_op_done_owned,
-    input logic bias_bank_snoop_valid,
-    output logic bank_bias_snoop_ready,
-    input snoop_flush_t bias_bank_snoop,
-    output logic bank_bias_snoop_done_valid,
-    output logic [SnoopIdWidth-1:0] bank_bias_snoop_done_id,
-    output logic bank_bias_snoop_written_valid,
-    output logic [SnoopIdWidth-1:0] bank_bias_snoop_written_id,
+    input logic bias_bank_flip_protect,
+    input logic bias_bank_flip_frozen,
+    input logic [PageAddrWidth-1:0] bias_bank_flip_page,
+    output logic bank_bias_flip_lost,
 
     // maintenance, counters and errors
     input logic ctrl_bank_range_valid,
@@ -232,6 +229,7 @@ module ntw_bank
   logic [EvictIdWidth-1:0] evict_release_entry;
 
   // walkers
+  logic [Ways-1:0] protect_ways_s2;
   logic walk_issue_valid;
   logic walk_issue_range;
   line_op_e walk_issue_op;
@@ -536,13 +534,11 @@ module ntw_bank
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
-      .bias_bank_snoop_valid(bias_bank_snoop_valid),
-      .bank_bias_snoop_ready(bank_bias_snoop_ready),
-      .bias_bank_snoop(bias_bank_snoop),
-      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
-      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
-      .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid),
-      .bank_bias_snoop_written_id(bank_bias_snoop_written_id),
+      .bias_bank_flip_protect(bias_bank_flip_protect),
+      .bias_bank_flip_frozen(bias_bank_flip_frozen),
+      .bias_bank_flip_page(bias_bank_flip_page),
+      .bank_bias_flip_lost(bank_bias_flip_lost),
+      .walk_protect_ways_s2(protect_ways_s2),
       .ctrl_bank_range_valid(ctrl_bank_range_valid),
       .bank_ctrl_range_ready(bank_ctrl_range_ready),
       .ctrl_bank_range(ctrl_bank_range),
@@ -565,6 +561,8 @@ module ntw_bank
       .hit_s2(hit_s2),
       .hit_way_s2(hit_way_s2),
       .hit_state_s2(hit_state_s2),
+      .snoop_taken_s2(do_snoop_answer_s2 && !do_snoop_from_evict_s2 && hit_s2),
+      .tag_lost_s2(tag_error_s2 && tag_error_ue_s2),
       .mshr_live_s2(mshr_live_s2),
       .mshr_bias_wait_s2(mshr_bias_pending[mshr_match_index_s2_q]),
       .evict_live_s2(evict_live_s2),
@@ -903,7 +901,7 @@ module ntw_bank
       .s2_error_uncorrectable(tag_error_ue_s2),
       .s2_error_way(tag_error_way_s2),
       .s2_error_syndrome(tag_error_syndrome_s2),
-      .s2_pending_ways(pending_ways_s2_q),
+      .s2_pending_ways(pending_ways_s2_q | protect_ways_s2),
       .s2_victim_valid(victim_valid_s2),
       .s2_victim_way(victim_way_s2),
       .s2_victim_tag(victim_tag_s2),

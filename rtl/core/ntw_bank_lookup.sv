@@ -236,6 +236,7 @@ module ntw_bank_lookup
   logic state_ok_s2;
   logic snoop_line_held_s2;
   logic snoop_line_dirty_s2;
+  logic snoop_line_device_s2;
 
   assign op_code_s2 = op_s2_q.entry.member[op_s2_q.entry.port].op;
   assign req_s2 = op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_REQ);
@@ -251,10 +252,10 @@ module ntw_bank_lookup
       && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
 
-  // a snoop reaches a line of a device-bias page only after the line's flush, so DC and DD
-  // are seen only in a host-bias page whose completion step was given up, and stand for E
-  // and M there
+  // a snoop takes a device-bias line as it would an E or M line, and drops it: its page is on
+  // its way to host bias
   assign snoop_line_held_s2 = hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M, LS_DC, LS_DD});
+  assign snoop_line_device_s2 = hit_state_s2 inside {LS_DC, LS_DD};
   assign snoop_line_dirty_s2 = hit_state_s2 inside {LS_M, LS_DD};
   assign victim_dirty_s2 = victim_state_s2 inside {LS_M, LS_DD};
   assign victim_line_s2 = line_of(top_bank_id, set_s2_q, victim_tag_s2, BankBits);
@@ -329,11 +330,13 @@ module ntw_bank_lookup
       do_evict_alloc_s2 = !walk_alloc_upgrade_s2 && victim_dirty_s2;
     end
 
-    // snoops: wait in a granted mshr, retry while a victim's data is on its way, else answer
+    // snoops: wait in a granted mshr, and for a device memory write of the line in the eviction
+    // buffer, queued or issued, so that no later host write to the line is overtaken; a host
+    // victim's data is answered from the buffer
     if (op_s2_q.valid && (op_s2_q.kind == OPK_SNOOP)) begin
       if (!op_s2_q.from_mshr && mshr_live_s2 && mshr_granted[mshr_match_index_s2_q]) begin
         do_snoop_park_s2 = 1'b1;
-      end else if (evict_live_s2 && !evict_match_data_valid_s2_q) begin
+      end else if (evict_live_s2 && (!evict_match_data_valid_s2_q || !evict_match_dirty_s2_q)) begin
         do_snoop_defer_s2 = 1'b1;
       end else if (evict_live_s2) begin
         do_snoop_from_evict_s2 = 1'b1;
@@ -367,7 +370,7 @@ module ntw_bank_lookup
     end
     if (do_snoop_answer_s2 && snoop_line_held_s2) begin
       tag_wr_valid_s2 = 1'b1;
-      tag_wr_state_s2 = (op_s2_q.snoop.op == SNP_SHARED) ? LS_S : LS_I;
+      tag_wr_state_s2 = ((op_s2_q.snoop.op == SNP_SHARED) && !snoop_line_device_s2) ? LS_S : LS_I;
     end
     if (walk_tag_write_s2) begin
       tag_wr_valid_s2 = 1'b1;
@@ -438,7 +441,8 @@ module ntw_bank_lookup
         late_s2.data = evict_match_data_s2_q;
         late_s2.poison = evict_match_poison_s2_q;
       end else if (snoop_line_held_s2) begin
-        late_s2.snoop_rsp.op = (op_s2_q.snoop.op == SNP_SHARED) ? SRSP_S : SRSP_I;
+        late_s2.snoop_rsp.op = ((op_s2_q.snoop.op == SNP_SHARED) && !snoop_line_device_s2) ? SRSP_S
+                                                                                           : SRSP_I;
         late_s2.snoop_rsp.has_data = snoop_line_dirty_s2;
         late_s2.read = snoop_line_dirty_s2;
       end

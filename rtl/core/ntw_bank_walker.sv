@@ -18,14 +18,13 @@ module ntw_bank_walker
     output logic bank_bias_op_done_valid,
     output logic bank_bias_op_done_owned,
 
-    // snooped lines of device-bias pages, ahead of the line operations
-    input logic bias_bank_snoop_valid,
-    output logic bank_bias_snoop_ready,
-    input snoop_flush_t bias_bank_snoop,
-    output logic bank_bias_snoop_done_valid,
-    output logic [SnoopIdWidth-1:0] bank_bias_snoop_done_id,
-    output logic bank_bias_snoop_written_valid,
-    output logic [SnoopIdWidth-1:0] bank_bias_snoop_written_id,
+    // page of a flip to device bias: out of victim choice, out of range walks once frozen, and
+    // a line of it that leaves the device is reported
+    input logic bias_bank_flip_protect,
+    input logic bias_bank_flip_frozen,
+    input logic [PageAddrWidth-1:0] bias_bank_flip_page,
+    output logic bank_bias_flip_lost,
+    output logic [Ways-1:0] walk_protect_ways_s2,
 
     // range flush and invalidate
     input logic ctrl_bank_range_valid,
@@ -54,6 +53,8 @@ module ntw_bank_walker
     input logic hit_s2,
     input logic [WayIdxWidth-1:0] hit_way_s2,
     input line_state_e hit_state_s2,
+    input logic snoop_taken_s2,
+    input logic tag_lost_s2,
     input logic mshr_live_s2,
     input logic mshr_bias_wait_s2,
     input logic evict_live_s2,
@@ -84,18 +85,13 @@ module ntw_bank_walker
     return (line_addr >= base) && (line_addr < limit);
   endfunction
 
-  // walkers: one snooped line, one bias line operation and one range walk at a time; the two
-  // line slots share one pass in the pipeline, and the range walk has its own
-  logic snoop_valid_q;
-  snoop_flush_t snoop_q;
-  logic snoop_hold_q;
-  logic line_pass_snoop_q;
-  logic walk_snoop_ready;
+  // walkers: one bias line operation and one range walk at a time, each with its own pass
   logic line_op_valid_q;
   line_op_t line_op_q;
   logic line_op_busy_q;
   logic line_op_hold_q;
   logic line_op_wait_q;
+  logic line_op_allocated_q;
   logic [EvictIdWidth-1:0] line_op_entry_q;
   logic range_valid_q;
   range_op_t range_q;
@@ -106,19 +102,35 @@ module ntw_bank_walker
   logic walk_line_ready;
   logic walk_range_ready;
 
-  assign walk_snoop_ready = snoop_valid_q && !line_op_busy_q && !snoop_hold_q;
-  assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q
-      && !walk_snoop_ready;
+  assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
   assign bank_bias_op_ready = !line_op_valid_q;
-  assign bank_bias_snoop_ready = !snoop_valid_q;
   assign bank_ctrl_range_ready = !range_valid_q;
-  assign walk_issue_valid = walk_snoop_ready || walk_line_ready || walk_range_ready;
-  assign walk_issue_range = !walk_snoop_ready && !walk_line_ready;
-  assign walk_issue_op = walk_snoop_ready ? LOP_INVALIDATE : line_op_q.op;
-  assign walk_issue_line = walk_snoop_ready ? snoop_q.line_addr : line_op_q.line_addr;
+  assign walk_issue_valid = walk_line_ready || walk_range_ready;
+  assign walk_issue_range = !walk_line_ready;
+  assign walk_issue_op = line_op_q.op;
+  assign walk_issue_line = line_op_q.line_addr;
   assign walk_issue_set = SetIdxWidth'(range_set_q);
+
+  // ways of the flip page in the set at s2: the page's set bits are common to the set, and the
+  // way's tag holds the rest of the page
+  localparam int unsigned PageSetLow = LineOffsetWidth - BankBits;
+  localparam int unsigned PageSetBits = SetIdxWidth - PageSetLow;
+  localparam int unsigned PageTagShift = SetIdxWidth + BankBits - (PageOffsetWidth - LineOffsetWidth);
+
+  logic protect_set_s2;
+  logic [LineTagWidth-1:0] protect_tag;
+
+  assign protect_set_s2 = (set_s2[SetIdxWidth-1:PageSetLow] == bias_bank_flip_page[PageSetBits-1:0]);
+  assign protect_tag = LineTagWidth'(bias_bank_flip_page >> PageTagShift);
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      walk_protect_ways_s2[way] = bias_bank_flip_protect && protect_set_s2
+          && (way_state_s2[way] != LS_I) && (way_tag_s2[way] == protect_tag);
+    end
+  end
 
   // walker passes: a line operation acts on its line, a range pass on the first line of its set
   // in the range that needs work
@@ -141,7 +153,8 @@ module ntw_bank_walker
           && (way_line < range_q.end_line)
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
     end
-    range_ready_s2 = range_match_s2 & ~pending_ways_s2;
+    range_ready_s2 = range_match_s2 & ~pending_ways_s2
+        & ~(bias_bank_flip_frozen ? walk_protect_ways_s2 : '0);
   end
 
   always_comb begin
@@ -156,7 +169,9 @@ module ntw_bank_walker
   assign walk_tag_s2 = walk_range_s2 ? way_tag_s2[walk_way_s2] : tag_s2;
   assign walk_state_s2 = walk_range_s2 ? way_state_s2[walk_way_s2] : hit_state_s2;
   assign walk_line_s2 = line_of(top_bank_id, set_s2, walk_tag_s2, BankBits);
-  assign walk_class_s2 = (walk_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
+  // a line operation flushes only lines of a page that is device bias in the table, so its dirty
+  // lines go to device memory without a writeback
+  assign walk_class_s2 = (!walk_range_s2 || (walk_state_s2 == LS_DD)) ? LC_DEV_BIAS : (in_devmem(
       walk_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   ) ? LC_HOST_BIAS : LC_HOST_MEM);
 
@@ -189,15 +204,6 @@ module ntw_bank_walker
         walk_flush_s2 = dirty && !range_q.invalidate;
         walk_tag_state_s2 = range_q.invalidate ? LS_I : ((walk_state_s2 == LS_DD) ? LS_DC : LS_E);
       end
-    end else if (walk_s2 && (walk_op_s2 == LOP_TO_DEVICE)) begin
-      // the completion of a flip to device holds the page's snoops, so it never waits: a line
-      // with an mshr or an eviction entry is reported lost and the flip gives the step up
-      walk_done_s2 = 1'b1;
-      if (!mshr_live_s2 && !evict_live_s2) begin
-        walk_owned_s2 = present && (hit_state_s2 != LS_S);
-        walk_tag_write_s2 = present && (hit_state_s2 inside {LS_E, LS_M});
-        walk_tag_state_s2 = (hit_state_s2 == LS_M) ? LS_DD : LS_DC;
-      end
     end else if (walk_s2) begin
       // a miss still waiting for its bias has sent nothing and holds no data, so an invalidate
       // passes over it
@@ -223,9 +229,12 @@ module ntw_bank_walker
             end
           end
           LOP_ACQUIRE: begin
+            // a line is acquired once: found without ownership after its own request, it was lost
             if (present && (hit_state_s2 != LS_S)) begin
               walk_done_s2  = 1'b1;
               walk_owned_s2 = 1'b1;
+            end else if (line_op_allocated_q) begin
+              walk_done_s2 = 1'b1;
             end else if (present) begin
               walk_alloc_s2 = 1'b1;
               walk_alloc_upgrade_s2 = 1'b1;
@@ -236,6 +245,12 @@ module ntw_bank_walker
               walk_alloc_s2 = 1'b1;
               walk_retry_s2 = 1'b1;
             end
+          end
+          LOP_TO_DEVICE: begin
+            walk_done_s2 = 1'b1;
+            walk_owned_s2 = 1'b1;
+            walk_tag_write_s2 = present && (hit_state_s2 inside {LS_E, LS_M});
+            walk_tag_state_s2 = (hit_state_s2 == LS_M) ? LS_DD : LS_DC;
           end
           default: begin
             walk_done_s2 = 1'b1;
@@ -250,12 +265,10 @@ module ntw_bank_walker
   logic line_op_owned_q;
   logic range_done_q;
   logic [Cfg.evict_entries-1:0] release_mask;
-  logic snoop_done_q;
-  logic [SnoopIdWidth-1:0] snoop_done_id_q;
-  logic [Cfg.evict_entries-1:0] snoop_written_q;
-  logic [SnoopIdWidth-1:0] snoop_written_id_q[Cfg.evict_entries];
-  logic snoop_release_q;
-  logic [SnoopIdWidth-1:0] snoop_release_id_q;
+  localparam int unsigned WayBits = (Ways > 1) ? $clog2(Ways) : 1;
+
+  logic frozen_q;
+  logic lost_q;
 
   always_comb begin
     release_mask = '0;
@@ -270,73 +283,41 @@ module ntw_bank_walker
       line_op_busy_q <= 1'b0;
       line_op_hold_q <= 1'b0;
       line_op_wait_q <= 1'b0;
+      line_op_allocated_q <= 1'b0;
       line_op_entry_q <= '0;
       line_op_done_q <= 1'b0;
       line_op_owned_q <= 1'b0;
-      snoop_valid_q <= 1'b0;
-      snoop_hold_q <= 1'b0;
-      line_pass_snoop_q <= 1'b0;
-      snoop_done_q <= 1'b0;
-      snoop_release_q <= 1'b0;
-      snoop_written_q <= '0;
       range_valid_q <= 1'b0;
       range_set_q <= '0;
       range_busy_q <= 1'b0;
       range_hold_q <= 1'b0;
       range_entries_q <= '0;
       range_done_q <= 1'b0;
+      frozen_q <= 1'b0;
     end else begin
       line_op_done_q <= 1'b0;
       line_op_owned_q <= 1'b0;
       range_done_q <= 1'b0;
-      snoop_done_q <= 1'b0;
-      snoop_release_q <= 1'b0;
-
-      // snooped line; a dirty one leaves the slot at s2 and is reported when its write completes
-      if (bias_bank_snoop_valid && bank_bias_snoop_ready) begin
-        snoop_valid_q <= 1'b1;
-      end
-      if (issue_walk_take_s0 && walk_snoop_ready) begin
-        line_op_busy_q <= 1'b1;
-        line_pass_snoop_q <= 1'b1;
-      end
-      if (walk_wake) begin
-        snoop_hold_q <= 1'b0;
-      end
-      if (walk_s2 && !walk_range_s2 && line_pass_snoop_q) begin
-        line_op_busy_q <= 1'b0;
-        if (walk_retry_s2) begin
-          snoop_hold_q <= 1'b1;
-        end
-        if (walk_wait_s2) begin
-          snoop_valid_q <= 1'b0;
-          snoop_written_q[evict_alloc_entry_s2] <= 1'b1;
-        end
-        if (walk_done_s2) begin
-          snoop_valid_q <= 1'b0;
-          snoop_done_q  <= 1'b1;
-        end
-      end
-      if (evict_release_valid && snoop_written_q[evict_release_entry]) begin
-        snoop_written_q[evict_release_entry] <= 1'b0;
-        snoop_release_q <= 1'b1;
-      end
+      frozen_q <= bias_bank_flip_frozen;
 
       // bias line operation
       if (bias_bank_op_valid && bank_bias_op_ready) begin
         line_op_valid_q <= 1'b1;
+        line_op_allocated_q <= 1'b0;
       end
       if (issue_walk_take_s0 && walk_line_ready) begin
         line_op_busy_q <= 1'b1;
-        line_pass_snoop_q <= 1'b0;
       end
       if (walk_wake) begin
         line_op_hold_q <= 1'b0;
       end
-      if (walk_s2 && !walk_range_s2 && !line_pass_snoop_q) begin
+      if (walk_s2 && !walk_range_s2) begin
         line_op_busy_q <= 1'b0;
         if (walk_retry_s2) begin
           line_op_hold_q <= 1'b1;
+        end
+        if (walk_alloc_s2) begin
+          line_op_allocated_q <= 1'b1;
         end
         if (walk_wait_s2) begin
           line_op_wait_q  <= 1'b1;
@@ -354,7 +335,7 @@ module ntw_bank_walker
         line_op_done_q  <= 1'b1;
       end
 
-      // range walk
+      // range walk; one held on a frozen page's line is woken when the freeze ends
       if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
         range_valid_q <= 1'b1;
         range_set_q <= '0;
@@ -363,7 +344,7 @@ module ntw_bank_walker
       if (issue_walk_take_s0 && walk_issue_range) begin
         range_busy_q <= 1'b1;
       end
-      if (walk_wake) begin
+      if (walk_wake || (frozen_q && !bias_bank_flip_frozen)) begin
         range_hold_q <= 1'b0;
       end
       range_entries_q <= (range_entries_q & ~release_mask)
@@ -387,18 +368,6 @@ module ntw_bank_walker
   end
 
   always_ff @(posedge clk) begin
-    if (bias_bank_snoop_valid && bank_bias_snoop_ready) begin
-      snoop_q <= bias_bank_snoop;
-    end
-    if (walk_s2 && !walk_range_s2 && line_pass_snoop_q) begin
-      snoop_done_id_q <= snoop_q.id;
-      if (walk_wait_s2) begin
-        snoop_written_id_q[evict_alloc_entry_s2] <= snoop_q.id;
-      end
-    end
-    if (evict_release_valid) begin
-      snoop_release_id_q <= snoop_written_id_q[evict_release_entry];
-    end
     if (bias_bank_op_valid && bank_bias_op_ready) begin
       line_op_q <= bias_bank_op;
     end
@@ -407,12 +376,21 @@ module ntw_bank_walker
     end
   end
 
+  // lines of the flip page that leave the device: a range pass that writes one, a snoop that
+  // takes one, and any uncorrectable tag error, whose line is not known
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else begin
+      lost_q <= bias_bank_flip_protect
+          && ((walk_s2 && walk_range_s2 && walk_tag_write_s2 && walk_protect_ways_s2[WayBits'(walk_way_s2)])
+              || (snoop_taken_s2 && walk_protect_ways_s2[WayBits'(hit_way_s2)]) || tag_lost_s2);
+    end
+  end
+
+  assign bank_bias_flip_lost = lost_q;
   assign bank_bias_op_done_valid = line_op_done_q;
   assign bank_bias_op_done_owned = line_op_owned_q;
   assign bank_ctrl_range_done = range_done_q;
-  assign bank_bias_snoop_done_valid = snoop_done_q;
-  assign bank_bias_snoop_done_id = snoop_done_id_q;
-  assign bank_bias_snoop_written_valid = snoop_release_q;
-  assign bank_bias_snoop_written_id = snoop_release_id_q;
 
 endmodule

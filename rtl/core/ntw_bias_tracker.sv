@@ -21,32 +21,23 @@ module ntw_bias_tracker
     output line_op_t [Cfg.num_banks-1:0] bias_bank_op,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_owned,
-    output logic [Cfg.num_banks-1:0] bias_bank_snoop_valid,
-    input logic [Cfg.num_banks-1:0] bank_bias_snoop_ready,
-    output snoop_flush_t [Cfg.num_banks-1:0] bias_bank_snoop,
-    input logic [Cfg.num_banks-1:0] bank_bias_snoop_done_valid,
-    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id,
-    input logic [Cfg.num_banks-1:0] bank_bias_snoop_written_valid,
-    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_written_id,
 
-    // host agent: snoop bias lookups and snoop-started flips
+    // page of a flip to device bias, for victim choice, range walks and loss reports
+    output logic bias_bank_flip_protect,
+    output logic bias_bank_flip_frozen,
+    output logic [PageAddrWidth-1:0] bias_bank_flip_page,
+    input logic [Cfg.num_banks-1:0] bank_bias_flip_lost,
+
+    // host agent: snoop bias checks, answered by snoop id in any order
     input logic host_bias_req_valid,
     output logic bias_host_req_ready,
     input logic [PageAddrWidth-1:0] host_bias_req_page,
+    input logic [SnoopIdWidth-1:0] host_bias_req_id,
     output logic bias_host_rsp_valid,
     output logic bias_host_rsp_device,
-    input logic host_bias_flip_valid,
-    output logic bias_host_flip_ready,
-    input logic [PageAddrWidth-1:0] host_bias_flip_page,
-    input logic [LineAddrWidth-1:0] host_bias_flip_line,
-    input logic [SnoopIdWidth-1:0] host_bias_flip_id,
-    output logic [2**SnoopIdWidth-1:0] bias_host_flush_done,
-    output logic [PageAddrWidth-1:0] bias_host_walk_page,
-    input logic host_bias_walk_busy,
+    output logic [SnoopIdWidth-1:0] bias_host_rsp_id,
     output logic [PageAddrWidth-1:0] bias_host_hold_page,
     input logic host_bias_page_busy,
-    input logic host_bias_snoop_done_valid,
-    input logic [LineAddrWidth-1:0] host_bias_snoop_done_line,
 
     // flip commands from control
     input logic ctrl_bias_cmd_valid,
@@ -55,7 +46,9 @@ module ntw_bias_tracker
     input logic ctrl_bias_cmd_to_device,
     output logic bias_ctrl_busy,
     output logic bias_ctrl_done,
+    output logic bias_ctrl_aborted,
     output logic bias_ctrl_event_flip,
+    output logic bias_ctrl_event_flip_abort,
 
     // bias table in device memory, through manager 0
     output logic bias_mem_rd_valid,
@@ -90,6 +83,12 @@ module ntw_bias_tracker
   localparam int unsigned RecentIdxWidth = $clog2(RecentWords);
   localparam int unsigned MissCountWidth = $clog2(MissDepth + 1);
   localparam int unsigned PendingPages = 2 ** SnoopIdWidth;
+  localparam int unsigned PendingCountWidth = $clog2(PendingPages + 1);
+  localparam int unsigned IndexWidth = (SnoopIdWidth > MshrIdWidth) ? SnoopIdWidth : MshrIdWidth;
+
+  // every open snoop can have its check missed at once, so snoop misses never wait for room
+  localparam int unsigned HostDepth = PendingPages;
+  localparam int unsigned HostCountWidth = $clog2(HostDepth + 1);
 
   typedef struct packed {
     logic [EntryTagWidth-1:0] tag;
@@ -98,7 +97,7 @@ module ntw_bias_tracker
 
   typedef struct packed {
     logic [RequesterWidth-1:0] requester;
-    logic [MshrIdWidth-1:0] index;
+    logic [IndexWidth-1:0] index;
     logic [PageAddrWidth-1:0] page;
   } lookup_t;
 
@@ -119,16 +118,18 @@ module ntw_bias_tracker
 
   // pages in flight, from the walker
   logic command_flipping;
-  logic snoop_flipping;
   logic [PageAddrWidth-1:0] command_page;
-  logic [PageAddrWidth-1:0] snoop_page;
   logic command_to_device;
-  logic command_hold;
-  logic command_updating;
-  logic command_lookup_hold;
-  logic command_probing;
+  logic command_device;
+  logic command_protect;
+  logic command_frozen;
+  logic [PageAddrWidth-1:0] snoop_page;
   logic [PendingPages-1:0] pending_valid;
   logic [PendingPages-1:0][PageAddrWidth-1:0] pending_page;
+  logic [PendingCountWidth-1:0] pending_free;
+  logic record_valid;
+  logic [PageAddrWidth-1:0] record_page;
+  logic snoop_checked;
   logic rst_n_active_q;
 
   // pages under snoop-started flips; the compare is registered wherever a lookup can wait
@@ -141,27 +142,9 @@ module ntw_bias_tracker
     return hit;
   endfunction
 
-  // a page flipping to device bias is host bias for misses until its completion step, because
-  // the acquire of a line waits for the line's mshr and that mshr must not wait for the flip
+  // misses to a page flipping to host bias wait for the table write
   function automatic logic page_flipping(input logic [PageAddrWidth-1:0] page);
-    return command_flipping && (page == command_page)
-        && (!command_to_device || command_lookup_hold);
-  endfunction
-
-  // a page flipping to device bias stays host bias for snoops until its completion step, and
-  // a page flipping to host bias is held only while its table word is probed
-  function automatic logic host_page_held(input logic [PageAddrWidth-1:0] page);
-    return command_flipping && (page == command_page)
-        && (command_to_device ? command_hold : command_probing);
-  endfunction
-
-  // snoops are sent the device-bias way once every line of a page flipping to device bias is
-  // in a device state, for the rest of a flip to host bias, and for a page under a
-  // snoop-started flip
-  function automatic logic host_page_forced(input logic [PageAddrWidth-1:0] page);
-    return (command_flipping && (page == command_page)
-            && (command_to_device ? command_updating : !command_probing))
-        || snoop_pending(page);
+    return command_flipping && !command_to_device && (page == command_page);
   endfunction
 
   // ----- table unit, declared ahead of the lookup pipeline -----
@@ -212,17 +195,33 @@ module ntw_bias_tracker
   logic [Copies-1:0] miss_pop;
   logic [Copies-1:0] miss_pending;
   logic [Copies-1:0] fill_ready;
-  logic host_miss_push;
-  lookup_t lookup_b_host;
-  logic host_miss_valid_q;
-  lookup_t host_miss_q;
   lookup_t miss_head[Copies];
   logic [Banks-1:0] hit_rsp_valid;
   bias_rsp_t hit_rsp[Banks];
+  logic [Banks-1:0] lookup_ready;
+
+  // host checks: stage b answers and misses, counted from acceptance to answer
+  logic host_lookup_ready;
   logic host_hit_valid;
   logic host_hit_device;
-  logic [Banks-1:0] lookup_ready;
-  logic host_lookup_ready;
+  logic host_hit_record;
+  logic host_hit_command;
+  logic [SnoopIdWidth-1:0] host_hit_id;
+  logic [PageAddrWidth-1:0] host_hit_page;
+  logic host_miss_push;
+  lookup_t host_miss_data;
+  logic host_miss_valid;
+  logic host_miss_pop;
+  lookup_t host_miss_head;
+  logic [HostCountWidth-1:0] host_miss_count;
+  logic [HostCountWidth-1:0] host_open_q;
+  logic host_answer;
+  logic host_room;
+
+  // a host check is taken only while the pending-page list has room for every open check, so a
+  // device-bias answer is always recorded
+  assign host_room = (PendingCountWidth'(host_open_q) < pending_free)
+      && (host_open_q < HostCountWidth'(HostDepth - 1));
 
   // a bank lookup enters one cycle after its page was compared with the pending pages
   logic [Banks-1:0][PageAddrWidth-1:0] bank_page_q;
@@ -257,44 +256,48 @@ module ntw_bias_tracker
     logic [Requesters-1:0] grant;
     logic [RequesterWidth-1:0] winner;
     logic [MissCountWidth-1:0] miss_count;
+    logic bank_room;
     logic unused_miss_room;
     logic accept_a;
+    logic host_a;
     lookup_t lookup_a;
     logic [EntryIdxWidth-1:0] entry_idx_a;
     logic valid_b_q;
-    logic forced_b_q;
+    logic pending_b_q;
+    logic command_b_q;
     lookup_t lookup_b_q;
     logic [EntryTagWidth-1:0] tag_b_q;
     logic [PageBitWidth-1:0] bit_b_q;
     logic entry_valid_b_q;
     bias_entry_t entry_b;
-    logic [EntryTagWidth-1:0] tag_b;
+    logic host_b;
+    logic forced_b;
     logic hit_b;
     logic miss_b;
     logic device_b;
+
+    // bank lookups enter while the miss queue has room for them and for the one ahead of them
+    assign bank_room = (miss_count < MissCountWidth'(MissDepth - 1));
 
     // requesters of this copy, the host agent on copy 0 only
     always_comb begin
       for (int unsigned member = 0; member < GroupBanks; member++) begin
         candidate[member].requester = RequesterWidth'(member);
-        candidate[member].index = bank_bias_req[copy*GroupBanks+member].index;
+        candidate[member].index = IndexWidth'(bank_bias_req[copy*GroupBanks+member].index);
         candidate[member].page = bank_bias_req[copy*GroupBanks+member].page;
         request[member] = bank_bias_req_valid[copy*GroupBanks+member]
-            && bank_checked[copy*GroupBanks+member]
+            && bank_checked[copy*GroupBanks+member] && bank_room
             && !page_flipping(bank_bias_req[copy*GroupBanks+member].page);
       end
       candidate[HostRequester].requester = RequesterWidth'(HostRequester);
-      candidate[HostRequester].index = '0;
+      candidate[HostRequester].index = IndexWidth'(host_bias_req_id);
       candidate[HostRequester].page = host_bias_req_page;
-      request[HostRequester] = (copy == 0) && host_bias_req_valid &&
-          !host_page_held(host_bias_req_page);
+      request[HostRequester] = (copy == 0) && host_bias_req_valid && host_room;
     end
 
-    // hits go on under misses; a lookup enters while the miss queue has room for
-    // it and for the one ahead of it, and never in the install cycle, so the
-    // answer of a fill in the next cycle meets no hit of the same copy
-    assign accept_a = rst_n_active_q && (miss_count < MissCountWidth'(MissDepth - 1))
-        && (table_state_q != TU_FINISH) && (request != '0);
+    // hits go on under misses, and nothing enters in the install cycle, so the answer of a
+    // fill in the next cycle meets no hit of the same copy
+    assign accept_a = rst_n_active_q && (table_state_q != TU_FINISH) && (request != '0);
 
     ntw_rr_arb #(
         .Width(Requesters)
@@ -314,6 +317,7 @@ module ntw_bias_tracker
         end
       end
       lookup_a = candidate[winner];
+      host_a = (winner == RequesterWidth'(HostRequester));
       entry_idx_a = word_of(lookup_a.page) [EntryIdxWidth-1:0];
       for (int unsigned member = 0; member < GroupBanks; member++) begin
         lookup_ready[copy*GroupBanks+member] = accept_a && grant[member];
@@ -338,18 +342,21 @@ module ntw_bias_tracker
         .write_data(table_entry)
     );
 
+    // a snoop's page is compared with the pending pages here, with a page recorded in this
+    // cycle bypassed in, so a page is recorded once however many of its snoops are in flight
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         valid_b_q <= 1'b0;
-        forced_b_q <= 1'b0;
+        pending_b_q <= 1'b0;
+        command_b_q <= 1'b0;
         entry_valid_b_q <= 1'b0;
       end else begin
         valid_b_q <= accept_a;
         if (accept_a) begin
           entry_valid_b_q <= entry_valid_q[entry_idx_a];
-          forced_b_q <= (winner == RequesterWidth'(HostRequester)) && host_page_forced(
-              host_bias_req_page
-          );
+          pending_b_q <= host_a && (snoop_pending(lookup_a.page)
+                                    || (record_valid && (record_page == lookup_a.page)));
+          command_b_q <= (lookup_a.page == command_page);
         end
       end
     end
@@ -362,45 +369,42 @@ module ntw_bias_tracker
       end
     end
 
-    // tag compare and answer, from the table coordinates registered in stage
-    // a, so the window base does not reach the answer ports
-    assign tag_b = tag_b_q;
-    assign hit_b = valid_b_q && (forced_b_q || (entry_valid_b_q && (entry_b.tag == tag_b)));
+    // tag compare and answer, from the table coordinates registered in stage a, so the window
+    // base does not reach the answer ports; the command page's state is taken in this cycle
+    assign host_b = (lookup_b_q.requester == RequesterWidth'(HostRequester));
+    assign forced_b = pending_b_q || (command_b_q && command_device);
+    assign hit_b = valid_b_q && (forced_b || (entry_valid_b_q && (entry_b.tag == tag_b_q)));
     assign miss_b = valid_b_q && !hit_b;
-    assign device_b = forced_b_q || entry_b.word[bit_b_q];
+    assign device_b = forced_b || entry_b.word[bit_b_q];
 
     always_comb begin
       for (int unsigned member = 0; member < GroupBanks; member++) begin
         hit_rsp_valid[copy*GroupBanks+member] = hit_b
             && (lookup_b_q.requester == RequesterWidth'(member));
-        hit_rsp[copy*GroupBanks+member].index = lookup_b_q.index;
+        hit_rsp[copy*GroupBanks+member].index = lookup_b_q.index[MshrIdWidth-1:0];
         hit_rsp[copy*GroupBanks+member].device_bias = device_b;
       end
     end
 
-    if (copy == 0) begin : g_host_hit
-      assign host_hit_valid  = hit_b && (lookup_b_q.requester == RequesterWidth'(HostRequester));
+    if (copy == 0) begin : g_host
+      assign host_hit_valid = hit_b && host_b;
       assign host_hit_device = device_b;
+      assign host_hit_record = device_b && !pending_b_q;
+      assign host_hit_command = command_b_q;
+      assign host_hit_id = lookup_b_q.index[SnoopIdWidth-1:0];
+      assign host_hit_page = lookup_b_q.page;
+      assign host_miss_push = miss_b && host_b;
+      assign host_miss_data = lookup_b_q;
     end
 
-    // misses wait for the table unit; the host's one open lookup has its own
-    // slot, fetched first, so a snooped page's bias never queues behind bank misses
-    logic host_miss_b;
-
-    assign host_miss_b = miss_b && (lookup_b_q.requester == RequesterWidth'(HostRequester));
-
-    if (copy == 0) begin : g_host_miss
-      assign host_miss_push = host_miss_b;
-      assign lookup_b_host  = lookup_b_q;
-    end
-
+    // bank misses wait for the table unit here; snoop misses have a queue of their own
     ntw_fifo #(
         .T(lookup_t),
         .Depth(MissDepth)
     ) u_miss_fifo (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(miss_b && !host_miss_b),
+        .push_valid(miss_b && !host_b),
         .push_ready(unused_miss_room),
         .push_data(lookup_b_q),
         .pop_valid(miss_pending[copy]),
@@ -408,6 +412,33 @@ module ntw_bias_tracker
         .pop_data(miss_head[copy]),
         .count(miss_count)
     );
+  end
+
+  // snoop checks that missed, each fetched ahead of every bank miss
+  logic unused_host_room;
+
+  ntw_fifo #(
+      .T(lookup_t),
+      .Depth(HostDepth)
+  ) u_host_miss_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(host_miss_push),
+      .push_ready(unused_host_room),
+      .push_data(host_miss_data),
+      .pop_valid(host_miss_valid),
+      .pop_ready(host_miss_pop),
+      .pop_data(host_miss_head),
+      .count(host_miss_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_open_q <= '0;
+    end else begin
+      host_open_q <= host_open_q + HostCountWidth'(host_lookup_ready)
+          - HostCountWidth'(host_answer);
+    end
   end
 
   // lookup ports open one cycle after reset
@@ -484,7 +515,6 @@ module ntw_bias_tracker
   logic table_take_fill;
   logic table_take_host;
   logic fill_answer;
-  logic host_fill_ready;
   logic [Copies-1:0] fill_grant;
   logic [CopyWidth-1:0] fill_copy;
   logic table_done_command;
@@ -496,24 +526,31 @@ module ntw_bias_tracker
   logic [LineAddrWidth-1:0] table_line_addr_q;
   logic [Copies-1:0] fill_recent;
   logic [TableWordBits-1:0] fill_recent_bits[Copies];
+  logic host_recent;
+  logic [TableWordBits-1:0] host_recent_bits;
   logic take_recent;
   logic [TableWordBits-1:0] take_recent_bits;
+  logic [PageAddrWidth-1:0] take_recent_page;
 
-  // a miss to a flipping page is fetched only after the flip, because a walker
-  // that passed over its waiting lookup would not see a line filled with the old bias
+  // a bank miss to a flipping page is fetched only after the flip, because a walker that passed
+  // over its waiting lookup would not see a line filled with the old bias
   logic [Copies-1:0][PageAddrWidth-1:0] miss_page_q;
   logic [Copies-1:0] miss_pending_page_q;
   logic table_pending_q;
+  logic table_command_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_pending_page_q <= '1;
       table_pending_q <= 1'b1;
+      table_command_q <= 1'b0;
     end else begin
       for (int unsigned copy = 0; copy < Copies; copy++) begin
         miss_pending_page_q[copy] <= snoop_pending(miss_head[copy].page);
       end
-      table_pending_q <= snoop_pending(table_lookup_q.page);
+      table_pending_q <= snoop_pending(table_lookup_q.page)
+          || (record_valid && (record_page == table_lookup_q.page));
+      table_command_q <= (table_lookup_q.page == command_page);
     end
   end
 
@@ -542,47 +579,32 @@ module ntw_bias_tracker
         end
       end
     end
+    host_recent = 1'b0;
+    host_recent_bits = '0;
+    for (int unsigned slot = 0; slot < RecentWords; slot++) begin
+      if (recent_valid_q[slot] && (recent_word_q[slot] == word_of(host_miss_head.page))) begin
+        host_recent = 1'b1;
+        host_recent_bits = recent_bits_q[slot];
+      end
+    end
   end
 
-  assign host_fill_ready = host_miss_valid_q && !host_page_held(host_miss_q.page);
-  assign table_take_host = (table_state_q == TU_IDLE) && host_fill_ready;
-  assign table_take_snoop = (table_state_q == TU_IDLE) && !host_fill_ready && snoop_table_req;
-  assign table_take_command = (table_state_q == TU_IDLE) && !host_fill_ready && !snoop_table_req
+  // snoop reads first, then the walkers' table words, then bank misses
+  assign table_take_host = (table_state_q == TU_IDLE) && host_miss_valid;
+  assign table_take_snoop = (table_state_q == TU_IDLE) && !host_miss_valid && snoop_table_req;
+  assign table_take_command = (table_state_q == TU_IDLE) && !host_miss_valid && !snoop_table_req
       && command_table_req;
-  assign table_take_fill = (table_state_q == TU_IDLE) && !host_fill_ready && !snoop_table_req
+  assign table_take_fill = (table_state_q == TU_IDLE) && !host_miss_valid && !snoop_table_req
       && !command_table_req && (fill_ready != '0);
 
-  // a fetch that a flip of its page overtook is dropped and made again after
-  // the flip, so a lookup passed over by the walker never gets the old bias
+  // a bank fetch that a flip of its page overtook is dropped and made again after the flip, so
+  // a lookup passed over by the walker never gets the old bias
   logic fill_page_open;
 
-  always_comb begin
-    if (table_owner_q == TU_OWN_HOST) begin
-      fill_page_open = !host_page_held(table_lookup_q.page);
-    end else begin
-      fill_page_open = !page_flipping(table_lookup_q.page) && !table_pending_q;
-    end
-  end
-
+  assign fill_page_open = (table_owner_q != TU_OWN_FILL)
+      || (!page_flipping(table_lookup_q.page) && !table_pending_q);
   assign fill_answer = (table_state_q == TU_ANSWER) && fill_page_open;
-
-  // host lookup slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_miss_valid_q <= 1'b0;
-    end else if (host_miss_push) begin
-      host_miss_valid_q <= 1'b1;
-    end else if (fill_answer && (table_owner_q == TU_OWN_HOST)) begin
-      host_miss_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_miss_push) begin
-      host_miss_q <= lookup_b_host;
-    end
-  end
-
+  assign host_miss_pop = fill_answer && (table_owner_q == TU_OWN_HOST);
 
   if (Copies > 1) begin : g_fill_arb
     ntw_rr_arb #(
@@ -608,8 +630,10 @@ module ntw_bias_tracker
     table_request_page = table_take_snoop ? snoop_page : command_page;
   end
 
-  assign take_recent = table_take_fill && fill_recent[fill_copy];
-  assign take_recent_bits = fill_recent_bits[fill_copy];
+  assign take_recent = (table_take_fill && fill_recent[fill_copy])
+      || (table_take_host && host_recent);
+  assign take_recent_bits = table_take_host ? host_recent_bits : fill_recent_bits[fill_copy];
+  assign take_recent_page = table_take_host ? host_miss_head.page : miss_head[fill_copy].page;
 
   // the table line is found when a request is taken, so the base registers
   // reach no device memory port in the same cycle
@@ -617,7 +641,7 @@ module ntw_bias_tracker
     if (table_take_snoop || table_take_command) begin
       take_page = table_request_page;
     end else if (table_take_host) begin
-      take_page = host_miss_q.page;
+      take_page = host_miss_head.page;
     end else begin
       take_page = miss_head[fill_copy].page;
     end
@@ -642,12 +666,13 @@ module ntw_bias_tracker
       table_bad_q <= 1'b0;
       table_poison_q <= 1'b0;
     end else begin
-      case (table_state_q)
+      unique case (table_state_q)
         TU_IDLE: begin
           if (table_take_host) begin
-            table_state_q  <= TU_READ;
+            table_state_q  <= take_recent ? TU_FINISH : TU_READ;
             table_owner_q  <= TU_OWN_HOST;
             table_update_q <= 1'b0;
+            table_bad_q    <= 1'b0;
           end else if (table_take_snoop) begin
             table_state_q   <= TU_READ;
             table_owner_q   <= TU_OWN_SNOOP;
@@ -658,17 +683,12 @@ module ntw_bias_tracker
             table_owner_q   <= TU_OWN_COMMAND;
             table_update_q  <= command_table_update;
             table_new_bit_q <= command_to_device;
-          end else if (take_recent) begin
-            table_state_q  <= TU_FINISH;
+          end else if (table_take_fill) begin
+            table_state_q  <= take_recent ? TU_FINISH : TU_READ;
             table_owner_q  <= TU_OWN_FILL;
             table_update_q <= 1'b0;
             table_copy_q   <= fill_copy;
             table_bad_q    <= 1'b0;
-          end else if (table_take_fill) begin
-            table_state_q  <= TU_READ;
-            table_owner_q  <= TU_OWN_FILL;
-            table_update_q <= 1'b0;
-            table_copy_q   <= fill_copy;
           end
         end
         TU_READ: begin
@@ -709,14 +729,14 @@ module ntw_bias_tracker
       table_lookup_q.requester <= '0;
       table_lookup_q.index <= '0;
       table_lookup_q.page <= table_request_page;
+    end else if (table_take_host) begin
+      table_lookup_q <= host_miss_head;
     end else if (table_take_fill) begin
       table_lookup_q <= miss_head[fill_copy];
-    end else if (table_take_host) begin
-      table_lookup_q <= host_miss_q;
     end
     if (take_recent) begin
-      table_line_q[word_of(miss_head[fill_copy].page) [LineWordBits-1:0]*
-                   TableWordBits+:TableWordBits] <= take_recent_bits;
+      table_line_q[word_of(take_recent_page) [LineWordBits-1:0]*TableWordBits+:TableWordBits] <=
+          take_recent_bits;
     end
     if ((table_state_q == TU_READ_WAIT) && mem_bias_rd_valid) begin
       table_line_q <= mem_bias_rd.data;
@@ -739,6 +759,7 @@ module ntw_bias_tracker
 
   // results; a bad table read answers host bias and is not cached
   logic table_result_q;
+  logic table_device;
 
   always_ff @(posedge clk) begin
     if (table_state_q == TU_FINISH) begin
@@ -746,9 +767,10 @@ module ntw_bias_tracker
     end
   end
 
-  assign table_result_bit   = table_result_q;
+  assign table_result_bit = table_result_q;
+  assign table_device = table_result_q || (table_command_q && command_device);
   assign table_done_command = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_COMMAND);
-  assign table_done_snoop   = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
+  assign table_done_snoop = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
 
   always_comb begin
     miss_pop = '0;
@@ -758,6 +780,12 @@ module ntw_bias_tracker
   end
 
   // lookup answers: hits from the copies, missed lookups from the table unit
+  logic host_table_answer;
+  logic host_table_device;
+
+  assign host_table_answer = fill_answer && (table_owner_q == TU_OWN_HOST);
+  assign host_table_device = table_device || table_pending_q;
+
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bias_bank_rsp_valid[bank] = hit_rsp_valid[bank];
@@ -765,15 +793,30 @@ module ntw_bias_tracker
       if (fill_answer && (table_owner_q == TU_OWN_FILL)
           && (int'(table_copy_q) * GroupBanks + int'(table_lookup_q.requester) == int'(bank))) begin
         bias_bank_rsp_valid[bank] = 1'b1;
-        bias_bank_rsp[bank].index = table_lookup_q.index;
-        bias_bank_rsp[bank].device_bias = table_result_bit;
+        bias_bank_rsp[bank].index = table_lookup_q.index[MshrIdWidth-1:0];
+        bias_bank_rsp[bank].device_bias = table_device;
       end
     end
-    bias_host_rsp_valid  = host_hit_valid;
-    bias_host_rsp_device = host_hit_device;
-    if (fill_answer && (table_owner_q == TU_OWN_HOST)) begin
-      bias_host_rsp_valid  = 1'b1;
-      bias_host_rsp_device = table_result_bit;
+    bias_host_rsp_valid = host_hit_valid || host_table_answer;
+    bias_host_rsp_device = host_hit_valid ? host_hit_device : host_table_device;
+    bias_host_rsp_id = host_hit_valid ? host_hit_id : table_lookup_q.index[SnoopIdWidth-1:0];
+  end
+
+  assign host_answer = bias_host_rsp_valid;
+
+  // a device-bias answer records its page for a flip to host bias, once; a host-bias answer for
+  // the page of a flip to device bias aborts that flip
+  always_comb begin
+    record_valid = 1'b0;
+    record_page = host_hit_page;
+    snoop_checked = 1'b0;
+    if (host_hit_valid) begin
+      record_valid  = host_hit_record;
+      snoop_checked = host_hit_command;
+    end else if (host_table_answer) begin
+      record_valid = table_device && !table_pending_q;
+      record_page = table_lookup_q.page;
+      snoop_checked = table_command_q;
     end
   end
 
@@ -789,58 +832,68 @@ module ntw_bias_tracker
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
-      .bias_bank_snoop_valid(bias_bank_snoop_valid),
-      .bank_bias_snoop_ready(bank_bias_snoop_ready),
-      .bias_bank_snoop(bias_bank_snoop),
-      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
-      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
-      .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid),
-      .bank_bias_snoop_written_id(bank_bias_snoop_written_id),
-      .host_bias_flip_valid(host_bias_flip_valid),
-      .bias_host_flip_ready(bias_host_flip_ready),
-      .host_bias_flip_page(host_bias_flip_page),
-      .host_bias_flip_line(host_bias_flip_line),
-      .host_bias_flip_id(host_bias_flip_id),
-      .bias_host_flush_done(bias_host_flush_done),
-      .bias_host_walk_page(bias_host_walk_page),
-      .host_bias_walk_busy(host_bias_walk_busy),
+      .bank_bias_lost(bank_bias_flip_lost),
+      .tracker_walker_record_valid(record_valid),
+      .tracker_walker_record_page(record_page),
+      .walker_tracker_pending_free(pending_free),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),
       .ctrl_bias_cmd_to_device(ctrl_bias_cmd_to_device),
       .bias_ctrl_busy(bias_ctrl_busy),
       .bias_ctrl_done(bias_ctrl_done),
+      .bias_ctrl_aborted(bias_ctrl_aborted),
+      .tracker_walker_snoop_checked(snoop_checked),
+      .host_walker_page_busy(host_bias_page_busy),
       .walker_command_flipping(command_flipping),
       .walker_command_page(command_page),
       .walker_command_to_device(command_to_device),
-      .walker_snoop_flipping(snoop_flipping),
-      .walker_snoop_page(snoop_page),
+      .walker_command_device(command_device),
+      .walker_command_protect(command_protect),
+      .walker_command_frozen(command_frozen),
       .walker_pending_valid(pending_valid),
       .walker_pending_page(pending_page),
-      .walker_command_probing(command_probing),
       .walker_table_command_req(command_table_req),
       .walker_table_command_update(command_table_update),
       .walker_table_snoop_req(snoop_table_req),
+      .walker_snoop_page(snoop_page),
       .table_walker_command_done(table_done_command),
       .table_walker_snoop_done(table_done_snoop),
-      .table_walker_result_bit(table_result_bit),
-      .walker_command_hold(command_hold),
-      .walker_command_updating(command_updating),
-      .walker_command_lookup_hold(command_lookup_hold),
-      .host_walker_page_busy(host_bias_page_busy),
-      .host_walker_snoop_done_valid(host_bias_snoop_done_valid),
-      .host_walker_snoop_done_line(host_bias_snoop_done_line)
+      .table_walker_result_bit(table_result_bit)
   );
 
-  assign bias_host_hold_page  = command_page;
+  // the flip page reaches the banks through a register
+  logic flip_protect_q;
+  logic flip_frozen_q;
+  logic [PageAddrWidth-1:0] flip_page_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_protect_q <= 1'b0;
+      flip_frozen_q  <= 1'b0;
+    end else begin
+      flip_protect_q <= command_protect;
+      flip_frozen_q  <= command_frozen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flip_page_q <= command_page;
+  end
+
+  assign bias_bank_flip_protect = flip_protect_q;
+  assign bias_bank_flip_frozen = flip_frozen_q;
+  assign bias_bank_flip_page = flip_page_q;
+  assign bias_host_hold_page = command_page;
 
   assign bias_ctrl_event_flip = bias_ctrl_done || table_done_snoop;
+  assign bias_ctrl_event_flip_abort = bias_ctrl_aborted;
 
   // fields this unit has no use for: line offsets of the base registers, the
   // table slot and write errors (logged by the device memory port)
   logic unused_inputs;
 
-  assign unused_inputs = ^{snoop_flipping, ctrl_bias_table_base[LineOffsetWidth-1:0],
+  assign unused_inputs = ^{ctrl_bias_table_base[LineOffsetWidth-1:0], host_miss_count, unused_host_room,
       ctrl_bias_devmem_base[PageOffsetWidth-LineOffsetWidth-1:0], mem_bias_rd.index, mem_bias_wr_rsp};
 
 endmodule

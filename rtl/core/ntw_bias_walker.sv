@@ -2,7 +2,8 @@ module ntw_bias_walker
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    localparam int unsigned PendingPages = 2 ** SnoopIdWidth
+    localparam int unsigned PendingPages = 2 ** SnoopIdWidth,
+    localparam int unsigned PendingCountWidth = $clog2(PendingPages + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,25 +14,12 @@ module ntw_bias_walker
     output line_op_t [Cfg.num_banks-1:0] bias_bank_op,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_owned,
+    input logic [Cfg.num_banks-1:0] bank_bias_lost,
 
-    // snooped lines, flushed ahead of every line operation
-    output logic [Cfg.num_banks-1:0] bias_bank_snoop_valid,
-    input logic [Cfg.num_banks-1:0] bank_bias_snoop_ready,
-    output snoop_flush_t [Cfg.num_banks-1:0] bias_bank_snoop,
-    input logic [Cfg.num_banks-1:0] bank_bias_snoop_done_valid,
-    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id,
-    input logic [Cfg.num_banks-1:0] bank_bias_snoop_written_valid,
-    input logic [Cfg.num_banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_written_id,
-
-    // snoop-started flips
-    input logic host_bias_flip_valid,
-    output logic bias_host_flip_ready,
-    input logic [PageAddrWidth-1:0] host_bias_flip_page,
-    input logic [LineAddrWidth-1:0] host_bias_flip_line,
-    input logic [SnoopIdWidth-1:0] host_bias_flip_id,
-    output logic [2**SnoopIdWidth-1:0] bias_host_flush_done,
-    output logic [PageAddrWidth-1:0] bias_host_walk_page,
-    input logic host_bias_walk_busy,
+    // pages of device-bias snoops, recorded at their bias check
+    input logic tracker_walker_record_valid,
+    input logic [PageAddrWidth-1:0] tracker_walker_record_page,
+    output logic [PendingCountWidth-1:0] walker_tracker_pending_free,
 
     // flip commands from control
     input logic ctrl_bias_cmd_valid,
@@ -40,30 +28,28 @@ module ntw_bias_walker
     input logic ctrl_bias_cmd_to_device,
     output logic bias_ctrl_busy,
     output logic bias_ctrl_done,
+    output logic bias_ctrl_aborted,
+
+    // snoops of the command page, ahead of its commit
+    input logic tracker_walker_snoop_checked,
+    input logic host_walker_page_busy,
 
     // pages in flight and table word requests
     output logic walker_command_flipping,
     output logic [PageAddrWidth-1:0] walker_command_page,
     output logic walker_command_to_device,
-    output logic walker_command_probing,
-    output logic walker_snoop_flipping,
-    output logic [PageAddrWidth-1:0] walker_snoop_page,
+    output logic walker_command_device,
+    output logic walker_command_protect,
+    output logic walker_command_frozen,
     output logic [PendingPages-1:0] walker_pending_valid,
     output logic [PendingPages-1:0][PageAddrWidth-1:0] walker_pending_page,
     output logic walker_table_command_req,
     output logic walker_table_command_update,
     output logic walker_table_snoop_req,
+    output logic [PageAddrWidth-1:0] walker_snoop_page,
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
-    input logic table_walker_result_bit,
-
-    // host-bias snoops of device memory, for the host-to-device completion
-    output logic walker_command_hold,
-    output logic walker_command_updating,
-    output logic walker_command_lookup_hold,
-    input logic host_walker_page_busy,
-    input logic host_walker_snoop_done_valid,
-    input logic [LineAddrWidth-1:0] host_walker_snoop_done_line
+    input logic table_walker_result_bit
 );
 
   localparam int unsigned Banks = Cfg.num_banks;
@@ -72,87 +58,49 @@ module ntw_bias_walker
   localparam int unsigned OpDepth = 4;
   localparam int unsigned OpCountWidth = $clog2(OpDepth + 1);
   localparam int unsigned OutstandingWidth = $clog2(Banks * OpDepth + 1);
-  localparam int unsigned BackoffWidth = 6;
+  localparam int unsigned PendingIdxWidth = $clog2(PendingPages);
+
+  // cycles from the freeze until every bank's report of a line lost before it has arrived:
+  // one for the bank's copy of the freeze, one for its loss flop, and two to spare
+  localparam int unsigned LossDelay = 4;
+  localparam int unsigned LossCountWidth = $clog2(LossDelay + 1);
 
   typedef enum logic {
     CTX_COMMAND = 1'b0,
     CTX_SNOOP   = 1'b1
   } context_e;
 
-  typedef struct packed {
-    context_e owner;
-    logic [LineIdxWidth-1:0] line;
-  } op_tag_t;
+  typedef struct packed {context_e owner;} op_tag_t;
+
+  typedef enum logic [3:0] {
+    CMD_IDLE,
+    CMD_PROBE,
+    CMD_ACQUIRE,
+    CMD_ACQUIRE_DRAIN,
+    CMD_FREEZE,
+    CMD_CONVERT,
+    CMD_INVALIDATE,
+    CMD_WALK_DRAIN,
+    CMD_ABORT_DRAIN,
+    CMD_UPDATE,
+    CMD_DONE
+  } command_state_e;
+
+  typedef enum logic [1:0] {
+    SNP_IDLE,
+    SNP_WALK,
+    SNP_DRAIN,
+    SNP_UPDATE
+  } snoop_state_e;
 
   function automatic logic [LineAddrWidth-1:0] line_of_page(input logic [PageAddrWidth-1:0] page,
                                                             input logic [LineIdxWidth-1:0] line);
     return {page, line};
   endfunction
 
-  // flip context state
-  typedef enum logic [3:0] {
-    CMD_IDLE,
-    CMD_PROBE,
-    CMD_INVALIDATE,
-    CMD_ACQUIRE,
-    CMD_TO_DEVICE,
-    CMD_DRAIN,
-    CMD_BACKOFF,
-    CMD_HOLD,
-    CMD_UPDATE,
-    CMD_DONE
-  } command_state_e;
-
-  typedef enum logic [2:0] {
-    SNP_IDLE,
-    SNP_WALK,
-    SNP_DRAIN,
-    SNP_UPDATE,
-    SNP_FOLLOW,
-    SNP_RETIRE
-  } snoop_state_e;
-
-  command_state_e command_state_q;
-  logic [PageAddrWidth-1:0] command_page_q;
-  logic [PendingPages-1:0] pending_valid_q;
-  logic [PendingPages-1:0] pending_follow_q;
-  logic [PendingPages-1:0][PageAddrWidth-1:0] pending_page_q;
-  logic command_to_device_q;
-  snoop_state_e snoop_state_q;
-  logic [PageAddrWidth-1:0] snoop_page_q;
-
-  // pages under snoop-started flips
-  function automatic logic page_pending(input logic [PageAddrWidth-1:0] page);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
-      hit |= pending_valid_q[slot] && (pending_page_q[slot] == page);
-    end
-    return hit;
-  endfunction
-
-  logic command_flipping;
-  logic snoop_flipping;
-  logic rst_n_active_q;
-  line_op_e command_phase_done_q;
-  logic [BackoffWidth-1:0] command_backoff_q;
-  logic command_completing_q;
-  logic command_hold;
-
-  assign command_flipping = (command_state_q != CMD_IDLE);
-  assign snoop_flipping   = (snoop_state_q != SNP_IDLE);
-  logic command_table_req;
-  logic command_table_update;
-  logic snoop_table_req;
-  logic table_done_command;
-  logic table_done_snoop;
-  logic table_result_bit;
-
-  assign table_done_command = table_walker_command_done;
-  assign table_done_snoop   = table_walker_snoop_done;
-  assign table_result_bit   = table_walker_result_bit;
-
   // ports open one cycle after reset
+  logic rst_n_active_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rst_n_active_q <= 1'b0;
@@ -161,7 +109,7 @@ module ntw_bias_walker
     end
   end
 
-  // per-bank operation registers and the tags of operations in flight
+  // per-bank operation registers and the owners of operations in flight
   logic [Banks-1:0] op_valid_q;
   line_op_t op_q[Banks];
   logic [Banks-1:0] op_fire;
@@ -177,12 +125,10 @@ module ntw_bias_walker
   logic snoop_op_want;
   line_op_t snoop_op;
   logic [BankIdWidth-1:0] snoop_op_bank;
-  op_tag_t snoop_op_tag;
   logic snoop_op_taken;
   logic command_op_want;
   line_op_t command_op;
   logic [BankIdWidth-1:0] command_op_bank;
-  op_tag_t command_op_tag;
   logic command_op_taken;
 
   always_comb begin
@@ -194,7 +140,7 @@ module ntw_bias_walker
       op_load_command[bank] = command_op_want && (command_op_bank == BankIdWidth'(bank))
           && op_room[bank] && !op_load_snoop[bank]
           && (op_tag_count[bank] < OpCountWidth'(OpDepth - 1));
-      op_tag_in[bank] = op_load_snoop[bank] ? snoop_op_tag : command_op_tag;
+      op_tag_in[bank].owner = op_load_snoop[bank] ? CTX_SNOOP : CTX_COMMAND;
     end
     snoop_op_taken   = (op_load_snoop != '0);
     command_op_taken = (op_load_command != '0);
@@ -243,75 +189,80 @@ module ntw_bias_walker
   // operations completed this cycle, per context
   logic [OutstandingWidth-1:0] command_done_count;
   logic [OutstandingWidth-1:0] snoop_done_count;
-  logic [LinesPerPage-1:0] command_owned_set;
-  logic [LinesPerPage-1:0] command_owned_clear;
-  logic [LinesPerPage-1:0] command_owned_q;
-  logic [LinesPerPage-1:0] command_owned_next;
+  logic command_line_lost;
 
   always_comb begin
     command_done_count = '0;
     snoop_done_count = '0;
-    command_owned_set = '0;
-    command_owned_clear = '0;
+    command_line_lost = 1'b0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (bank_bias_op_done_valid[bank] && op_tag_pending[bank]) begin
         if (op_tag_out[bank].owner == CTX_SNOOP) begin
           snoop_done_count = snoop_done_count + 1'b1;
         end else begin
           command_done_count = command_done_count + 1'b1;
-          if (bank_bias_op_done_owned[bank]) begin
-            command_owned_set[op_tag_out[bank].line] = 1'b1;
-          end else begin
-            command_owned_clear[op_tag_out[bank].line] = 1'b1;
-          end
+          command_line_lost |= !bank_bias_op_done_owned[bank];
         end
       end
     end
-
-    // a line answered to a host-bias snoop may have left the device
-    if (host_walker_snoop_done_valid
-        && (host_walker_snoop_done_line[LineAddrWidth-1:LineIdxWidth] == command_page_q)) begin
-      command_owned_clear[host_walker_snoop_done_line[LineIdxWidth-1:0]] = 1'b1;
-    end
-    command_owned_next = (command_owned_q | command_owned_set) & ~command_owned_clear;
   end
 
-  // command context, one page at a time in either direction
+  // snoop-started pages, in order of their first device-bias snoop
+  logic [PendingPages-1:0] pending_valid_q;
+  logic [PendingPages-1:0][PageAddrWidth-1:0] pending_page_q;
+  logic [PendingIdxWidth-1:0] pending_head_q;
+  logic [PendingIdxWidth-1:0] pending_tail_q;
+  logic [PendingCountWidth-1:0] pending_free_q;
+  logic pending_pop;
+
+  // command context
+  command_state_e command_state_q;
+  logic [PageAddrWidth-1:0] command_page_q;
+  logic command_to_device_q;
   logic [LineIdxWidth:0] command_line_q;
   logic [OutstandingWidth-1:0] command_outstanding_q;
-  logic command_line_skip;
+  logic [LossCountWidth-1:0] command_freeze_count_q;
+  logic command_aborted_q;
+  logic command_abort_open;
+  logic command_abort_event;
+  logic command_abort;
+  logic command_commit;
   logic command_walk_end;
-  logic command_issue;
-  line_op_e command_phase_op;
-
-  always_comb begin
-    case (command_state_q)
-      CMD_ACQUIRE: command_phase_op = LOP_ACQUIRE;
-      CMD_TO_DEVICE: command_phase_op = LOP_TO_DEVICE;
-      default: command_phase_op = LOP_INVALIDATE;
-    endcase
-  end
-
-  // owned lines are not acquired again
-  assign command_line_skip = (command_state_q == CMD_ACQUIRE)
-      && command_owned_q[command_line_q[LineIdxWidth-1:0]];
-  assign command_walk_end = command_line_q[LineIdxWidth];
-  assign command_issue = (command_state_q inside {CMD_INVALIDATE, CMD_ACQUIRE, CMD_TO_DEVICE})
-      && !command_walk_end;
-  assign command_op_want = command_issue && !command_line_skip;
-  assign command_op.op = command_phase_op;
-  assign command_op.line_addr = line_of_page(command_page_q, command_line_q[LineIdxWidth-1:0]);
-  assign command_op_bank = bank_of(command_op.line_addr, BankBits);
-  assign command_op_tag = '{owner: CTX_COMMAND, line: command_line_q[LineIdxWidth-1:0]};
-
-  // a command waits for a snoop-started flip of its page, so flips of one page keep their order
+  logic command_walking;
   logic command_page_pending;
 
-  assign command_page_pending = page_pending(command_page_q);
+  always_comb begin
+    command_page_pending = 1'b0;
+    for (int unsigned slot = 0; slot < PendingPages; slot++) begin
+      command_page_pending |= pending_valid_q[slot] && (pending_page_q[slot] == command_page_q);
+    end
+  end
 
-  assign command_table_req = ((command_state_q == CMD_PROBE) && !command_page_pending)
+  // a flip to device bias can be aborted from its start until its commit
+  assign command_abort_open = command_to_device_q
+      && (command_state_q inside {CMD_PROBE, CMD_ACQUIRE, CMD_ACQUIRE_DRAIN, CMD_FREEZE});
+  assign command_abort_event = tracker_walker_snoop_checked || host_walker_page_busy
+      || (bank_bias_lost != '0) || command_line_lost;
+  assign command_abort = command_abort_open && (command_aborted_q || command_abort_event);
+  assign command_commit = (command_state_q == CMD_FREEZE)
+      && (command_freeze_count_q == LossCountWidth'(LossDelay)) && !command_abort;
+
+  assign command_walk_end = command_line_q[LineIdxWidth];
+  assign command_walking = command_state_q inside {CMD_ACQUIRE, CMD_CONVERT, CMD_INVALIDATE};
+  assign command_op_want = command_walking && !command_walk_end && !command_aborted_q;
+  always_comb begin
+    unique case (command_state_q)
+      CMD_ACQUIRE: command_op.op = LOP_ACQUIRE;
+      CMD_CONVERT: command_op.op = LOP_TO_DEVICE;
+      default: command_op.op = LOP_INVALIDATE;
+    endcase
+  end
+  assign command_op.line_addr = line_of_page(command_page_q, command_line_q[LineIdxWidth-1:0]);
+  assign command_op_bank = bank_of(command_op.line_addr, BankBits);
+
+  assign walker_table_command_req = ((command_state_q == CMD_PROBE) && !command_page_pending)
       || (command_state_q == CMD_UPDATE);
-  assign command_table_update = (command_state_q == CMD_UPDATE);
+  assign walker_table_command_update = (command_state_q == CMD_UPDATE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,279 +270,195 @@ module ntw_bias_walker
       command_page_q <= '0;
       command_to_device_q <= 1'b0;
       command_line_q <= '0;
-      command_owned_q <= '0;
       command_outstanding_q <= '0;
-      command_completing_q <= 1'b0;
+      command_freeze_count_q <= '0;
+      command_aborted_q <= 1'b0;
     end else begin
       command_outstanding_q <= command_outstanding_q + OutstandingWidth'(command_op_taken)
           - command_done_count;
-      command_owned_q <= command_owned_next;
 
-      if (command_issue && (command_line_skip || command_op_taken)) begin
+      if (command_op_want && command_op_taken) begin
         command_line_q <= command_line_q + 1'b1;
       end
 
-      case (command_state_q)
+      if (command_abort) begin
+        command_aborted_q <= 1'b1;
+      end
+
+      if (command_state_q == CMD_FREEZE) begin
+        command_freeze_count_q <= command_freeze_count_q + LossCountWidth'(
+            command_freeze_count_q != LossCountWidth'(LossDelay));
+      end else begin
+        command_freeze_count_q <= '0;
+      end
+
+      unique case (command_state_q)
         CMD_IDLE: begin
           if (ctrl_bias_cmd_valid && rst_n_active_q) begin
             command_state_q <= CMD_PROBE;
             command_page_q <= ctrl_bias_cmd_page;
             command_to_device_q <= ctrl_bias_cmd_to_device;
+            command_aborted_q <= 1'b0;
           end
         end
         CMD_PROBE: begin
-          if (table_done_command) begin
-            command_line_q  <= '0;
-            command_owned_q <= '0;
-            if (table_result_bit == command_to_device_q) begin
+          if (table_walker_command_done) begin
+            command_line_q <= '0;
+            if (table_walker_result_bit == command_to_device_q) begin
+              command_state_q   <= CMD_DONE;
+              command_aborted_q <= 1'b0;
+            end else if (command_abort) begin
               command_state_q <= CMD_DONE;
             end else begin
               command_state_q <= command_to_device_q ? CMD_ACQUIRE : CMD_INVALIDATE;
             end
           end
         end
-        CMD_INVALIDATE, CMD_ACQUIRE, CMD_TO_DEVICE: begin
+        CMD_ACQUIRE: begin
+          if (command_abort) begin
+            command_state_q <= CMD_ABORT_DRAIN;
+          end else if (command_walk_end) begin
+            command_state_q <= CMD_ACQUIRE_DRAIN;
+          end
+        end
+        CMD_ACQUIRE_DRAIN: begin
+          if (command_abort) begin
+            command_state_q <= CMD_ABORT_DRAIN;
+          end else if (command_outstanding_q == '0) begin
+            command_state_q <= CMD_FREEZE;
+          end
+        end
+        CMD_FREEZE: begin
+          if (command_abort) begin
+            command_state_q <= CMD_ABORT_DRAIN;
+          end else if (command_commit) begin
+            command_state_q <= CMD_CONVERT;
+            command_line_q  <= '0;
+          end
+        end
+        CMD_CONVERT, CMD_INVALIDATE: begin
           if (command_walk_end) begin
-            command_state_q <= CMD_DRAIN;
+            command_state_q <= CMD_WALK_DRAIN;
           end
         end
-        CMD_DRAIN: begin
+        CMD_WALK_DRAIN: begin
           if (command_outstanding_q == '0) begin
-            command_line_q <= '0;
-            if (!command_to_device_q) begin
-              command_state_q <= CMD_UPDATE;
-            end else if (command_phase_done_q == LOP_ACQUIRE) begin
-              command_state_q <= CMD_HOLD;
-            end else if (command_owned_next == '1) begin
-              command_state_q <= CMD_UPDATE;
-              command_completing_q <= 1'b0;
-            end else begin
-              // a lost line gives the step up, and the held snoops go on as host-bias snoops
-              command_state_q <= CMD_BACKOFF;
-              command_completing_q <= 1'b0;
-            end
+            command_state_q <= CMD_UPDATE;
           end
         end
-        // snoop lookups of the page are held from here; the completion starts only if no line
-        // was lost and no snoop already past its lookup is still open on the page
-        CMD_HOLD: begin
-          if ((command_owned_next == '1) && !host_walker_page_busy) begin
-            command_state_q <= CMD_TO_DEVICE;
-            command_completing_q <= 1'b1;
-          end else begin
-            command_state_q <= CMD_BACKOFF;
-          end
-        end
-        CMD_BACKOFF: begin
-          if (command_backoff_q == '1) begin
-            command_state_q <= CMD_ACQUIRE;
+        CMD_ABORT_DRAIN: begin
+          if (command_outstanding_q == '0) begin
+            command_state_q <= CMD_DONE;
           end
         end
         CMD_UPDATE: begin
-          if (table_done_command) begin
+          if (table_walker_command_done) begin
             command_state_q <= CMD_DONE;
           end
         end
         default: begin
           command_state_q <= CMD_IDLE;
-          command_completing_q <= 1'b0;
         end
       endcase
     end
   end
 
-  // lines lost to snoops are acquired again after a pause, which leaves the
-  // bank pipelines to other work while grants are on their way
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_backoff_q <= '0;
-    end else if (command_state_q == CMD_BACKOFF) begin
-      command_backoff_q <= command_backoff_q + 1'b1;
-    end else begin
-      command_backoff_q <= '0;
-    end
-  end
-
-  // the walk that the drain closes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_phase_done_q <= LOP_INVALIDATE;
-    end else if (command_issue) begin
-      command_phase_done_q <= command_phase_op;
-    end
-  end
-
-  assign command_hold = command_to_device_q
-      && ((command_state_q == CMD_HOLD) || command_completing_q);
-
   assign bias_ctrl_cmd_ready = (command_state_q == CMD_IDLE) && rst_n_active_q;
-  assign bias_ctrl_busy = command_flipping;
+  assign bias_ctrl_busy = (command_state_q != CMD_IDLE);
   assign bias_ctrl_done = (command_state_q == CMD_DONE);
+  assign bias_ctrl_aborted = (command_state_q == CMD_DONE) && command_aborted_q;
 
-  // snooped lines, one per open device-bias snoop, each sent to its bank's snoop slot
-  logic line_queue_room;
-  logic line_queue_valid;
-  snoop_flush_t line_queue_head;
-  logic [BankIdWidth-1:0] line_queue_bank;
-  logic line_queue_pop;
-  logic [Banks-1:0] snoop_line_valid_q;
-  snoop_flush_t snoop_line_q[Banks];
-  logic [Banks-1:0] snoop_line_load;
-  logic [$clog2(PendingPages + 1)-1:0] unused_line_queue_count;
-  logic snoop_accept;
-  snoop_flush_t snoop_accept_line;
+  assign walker_command_flipping = (command_state_q != CMD_IDLE);
+  assign walker_command_page = command_page_q;
+  assign walker_command_to_device = command_to_device_q;
+  // every bias check of the page answers device bias from the commit of a flip to device bias,
+  // and from the probe of a flip to host bias, until the new table word is installed
+  assign walker_command_device = command_to_device_q
+      ? (!command_aborted_q && (command_state_q inside {CMD_CONVERT, CMD_WALK_DRAIN, CMD_UPDATE}))
+      : (command_state_q inside {CMD_INVALIDATE, CMD_WALK_DRAIN, CMD_UPDATE});
 
-  assign snoop_accept_line.id = host_bias_flip_id;
-  assign snoop_accept_line.line_addr = host_bias_flip_line;
+  // the page's lines stay out of victim choice from the start and out of range walks from the
+  // freeze, both until every tag of the page has been converted
+  assign walker_command_protect = command_to_device_q && !command_aborted_q
+      && (command_state_q inside {CMD_PROBE, CMD_ACQUIRE, CMD_ACQUIRE_DRAIN, CMD_FREEZE,
+                                  CMD_CONVERT, CMD_WALK_DRAIN});
+  assign walker_command_frozen = command_to_device_q && !command_aborted_q
+      && (command_state_q inside {CMD_FREEZE, CMD_CONVERT, CMD_WALK_DRAIN});
 
-  ntw_fifo #(
-      .T(snoop_flush_t),
-      .Depth(PendingPages)
-  ) u_line_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(snoop_accept),
-      .push_ready(line_queue_room),
-      .push_data(snoop_accept_line),
-      .pop_valid(line_queue_valid),
-      .pop_ready(line_queue_pop),
-      .pop_data(line_queue_head),
-      .count(unused_line_queue_count)
-  );
-
-  assign line_queue_bank = bank_of(line_queue_head.line_addr, BankBits);
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      snoop_line_load[bank] = line_queue_valid && (line_queue_bank == BankIdWidth'(bank))
-          && (!snoop_line_valid_q[bank] || bank_bias_snoop_ready[bank]);
-    end
-    line_queue_pop = (snoop_line_load != '0);
-  end
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_snoop_line
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        snoop_line_valid_q[bank] <= 1'b0;
-      end else if (snoop_line_load[bank]) begin
-        snoop_line_valid_q[bank] <= 1'b1;
-      end else if (bank_bias_snoop_ready[bank]) begin
-        snoop_line_valid_q[bank] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (snoop_line_load[bank]) begin
-        snoop_line_q[bank] <= line_queue_head;
-      end
-    end
-
-    assign bias_bank_snoop_valid[bank] = snoop_line_valid_q[bank];
-    assign bias_bank_snoop[bank] = snoop_line_q[bank];
-  end
-
-  // flushed lines by snoop id, clean ones at their pass and dirty ones at their write response
-  always_comb begin
-    bias_host_flush_done = '0;
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (bank_bias_snoop_done_valid[bank]) begin
-        bias_host_flush_done[bank_bias_snoop_done_id[bank]] = 1'b1;
-      end
-      if (bank_bias_snoop_written_valid[bank]) begin
-        bias_host_flush_done[bank_bias_snoop_written_id[bank]] = 1'b1;
-      end
-    end
-  end
-
-  // pages under snoop-started flips, in order of their first snoop; every entry is compared
-  // with the lookups, so the rest of each page and its table word follow the snooped lines
-  logic [SnoopIdWidth-1:0] pending_head_q;
-  logic [SnoopIdWidth-1:0] pending_tail_q;
-  logic pending_hit;
+  // pending pages, pushed by the tracker only for pages not yet in the list
   logic pending_push;
-  logic pending_pop;
 
-  assign pending_hit = page_pending(host_bias_flip_page);
-
-  assign snoop_accept = host_bias_flip_valid && rst_n_active_q && line_queue_room
-      && (pending_hit || !pending_valid_q[pending_tail_q]);
-  assign bias_host_flip_ready = snoop_accept;
-  assign pending_push = snoop_accept && !pending_hit;
+  assign pending_push = tracker_walker_record_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_valid_q  <= '0;
-      pending_follow_q <= '0;
-      pending_head_q   <= '0;
-      pending_tail_q   <= '0;
+      pending_valid_q <= '0;
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_free_q  <= PendingCountWidth'(PendingPages);
     end else begin
       if (pending_pop) begin
         pending_valid_q[pending_head_q] <= 1'b0;
         pending_head_q <= pending_head_q + 1'b1;
       end
-      // a snoop to a page that a command is flipping to host bias only waits for that flip
       if (pending_push) begin
         pending_valid_q[pending_tail_q] <= 1'b1;
-        pending_follow_q[pending_tail_q] <= command_flipping && !command_to_device_q
-            && (command_state_q != CMD_PROBE) && (command_page_q == host_bias_flip_page);
         pending_tail_q <= pending_tail_q + 1'b1;
       end
+      pending_free_q <= pending_free_q + PendingCountWidth'(pending_pop)
+          - PendingCountWidth'(pending_push);
     end
   end
 
   always_ff @(posedge clk) begin
     if (pending_push) begin
-      pending_page_q[pending_tail_q] <= host_bias_flip_page;
+      pending_page_q[pending_tail_q] <= tracker_walker_record_page;
     end
   end
 
-  // page walk of the oldest pending page, behind the snooped lines and the completion step
-  logic [LineIdxWidth:0] snoop_line_count_q;
+  assign walker_tracker_pending_free = pending_free_q;
+  assign walker_pending_valid = pending_valid_q;
+  assign walker_pending_page = pending_page_q;
+
+  // walk of the oldest pending page; a page the command context holds is walked after it
+  snoop_state_e snoop_state_q;
+  logic [PageAddrWidth-1:0] snoop_page_q;
+  logic [LineIdxWidth:0] snoop_line_q;
   logic [OutstandingWidth-1:0] snoop_outstanding_q;
-  logic snoop_walk_want;
   logic snoop_walk_end;
-  logic snoop_command_order;
+  logic snoop_head_held;
 
-  assign snoop_walk_end = snoop_line_count_q[LineIdxWidth];
-  assign snoop_walk_want = (snoop_state_q == SNP_WALK) && !snoop_walk_end && !command_completing_q;
-  assign snoop_op_want = snoop_walk_want;
+  assign snoop_head_held = (command_state_q != CMD_IDLE)
+      && (command_page_q == pending_page_q[pending_head_q]);
+  assign snoop_walk_end = snoop_line_q[LineIdxWidth];
+  assign snoop_op_want = (snoop_state_q == SNP_WALK) && !snoop_walk_end;
   assign snoop_op.op = LOP_INVALIDATE;
-  assign snoop_op.line_addr = line_of_page(snoop_page_q, snoop_line_count_q[LineIdxWidth-1:0]);
-  assign snoop_op_tag = '{owner: CTX_SNOOP, line: snoop_line_count_q[LineIdxWidth-1:0]};
+  assign snoop_op.line_addr = line_of_page(snoop_page_q, snoop_line_q[LineIdxWidth-1:0]);
   assign snoop_op_bank = bank_of(snoop_op.line_addr, BankBits);
-
-  // the table word of a page that a command is flipping to device is written after the command
-  assign snoop_command_order = command_to_device_q
-      && (command_state_q inside {CMD_UPDATE, CMD_DONE}) && (command_page_q == snoop_page_q);
-  assign snoop_table_req = (snoop_state_q == SNP_UPDATE) && !snoop_command_order;
-  assign pending_pop = (snoop_state_q == SNP_RETIRE) && !host_bias_walk_busy;
+  assign walker_table_snoop_req = (snoop_state_q == SNP_UPDATE);
+  assign walker_snoop_page = snoop_page_q;
+  assign pending_pop = (snoop_state_q == SNP_UPDATE) && table_walker_snoop_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_state_q <= SNP_IDLE;
       snoop_page_q <= '0;
-      snoop_line_count_q <= '0;
+      snoop_line_q <= '0;
       snoop_outstanding_q <= '0;
     end else begin
       snoop_outstanding_q <= snoop_outstanding_q + OutstandingWidth'(snoop_op_taken)
           - snoop_done_count;
 
-      if (snoop_walk_want && snoop_op_taken) begin
-        snoop_line_count_q <= snoop_line_count_q + 1'b1;
+      if (snoop_op_want && snoop_op_taken) begin
+        snoop_line_q <= snoop_line_q + 1'b1;
       end
 
-      case (snoop_state_q)
+      unique case (snoop_state_q)
         SNP_IDLE: begin
-          if (pending_valid_q[pending_head_q]) begin
-            snoop_state_q <= pending_follow_q[pending_head_q] ? SNP_FOLLOW : SNP_WALK;
+          if (pending_valid_q[pending_head_q] && !snoop_head_held) begin
+            snoop_state_q <= SNP_WALK;
             snoop_page_q <= pending_page_q[pending_head_q];
-            snoop_line_count_q <= '0;
-          end
-        end
-        SNP_FOLLOW: begin
-          if (!(command_flipping && !command_to_device_q && (command_state_q != CMD_PROBE)
-                && (command_page_q == snoop_page_q))) begin
-            snoop_state_q <= SNP_RETIRE;
+            snoop_line_q <= '0;
           end
         end
         SNP_WALK: begin
@@ -604,50 +471,13 @@ module ntw_bias_walker
             snoop_state_q <= SNP_UPDATE;
           end
         end
-        SNP_UPDATE: begin
-          if (table_done_snoop) begin
-            snoop_state_q <= SNP_RETIRE;
-          end
-        end
-        // a snoop of the page still open keeps its misses waiting after the table write
-        SNP_RETIRE: begin
-          if (!host_bias_walk_busy) begin
+        default: begin
+          if (table_walker_snoop_done) begin
             snoop_state_q <= SNP_IDLE;
           end
-        end
-        default: begin
-          snoop_state_q <= SNP_IDLE;
         end
       endcase
     end
   end
-
-  assign bias_host_walk_page = snoop_page_q;
-  assign walker_pending_valid = pending_valid_q;
-  assign walker_pending_page = pending_page_q;
-
-  // pages in flight and table requests
-  assign walker_command_flipping = command_flipping;
-  assign walker_command_page = command_page_q;
-  assign walker_command_to_device = command_to_device_q;
-  assign walker_command_probing = (command_state_q == CMD_PROBE);
-  assign walker_snoop_flipping = snoop_flipping;
-  assign walker_snoop_page = snoop_page_q;
-  assign walker_table_command_req = command_table_req;
-  assign walker_table_command_update = command_table_update;
-  assign walker_table_snoop_req = snoop_table_req;
-  assign walker_command_hold = command_hold;
-  assign walker_command_updating = command_to_device_q && (command_state_q == CMD_UPDATE);
-
-  // misses to a page flipping to device bias wait only while its lines move to device states
-  assign walker_command_lookup_hold = command_to_device_q
-      && ((command_state_q inside {CMD_HOLD, CMD_UPDATE})
-          || (command_completing_q && (command_state_q == CMD_TO_DEVICE))
-          || (command_completing_q && (command_state_q == CMD_DRAIN)
-              && (command_phase_done_q == LOP_TO_DEVICE)));
-
-  logic unused_line_queue;
-
-  assign unused_line_queue = ^unused_line_queue_count;
 
 endmodule

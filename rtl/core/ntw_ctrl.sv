@@ -42,7 +42,9 @@ module ntw_ctrl
     input logic bias_ctrl_busy,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic bias_ctrl_done,
+    input logic bias_ctrl_aborted,
     input logic bias_ctrl_event_flip,
+    input logic bias_ctrl_event_flip_abort,
 
     // counters and error log
     input logic [Cfg.num_ports-1:0] router_ctrl_read,
@@ -65,8 +67,8 @@ module ntw_ctrl
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
   localparam int unsigned LogSources = 2 * Cfg.num_banks + 1 + Cfg.num_axi;
-  localparam int unsigned Counters = 23;
-  localparam int unsigned EventCounters = 10;
+  localparam int unsigned Counters = 24;
+  localparam int unsigned EventCounters = 11;
   localparam int unsigned GroupCounters = 8;
   localparam int unsigned ChainCounters = 5;
   localparam int unsigned PageWidth = AddrWidth - PageOffsetWidth;
@@ -153,6 +155,7 @@ module ntw_ctrl
   logic flip_to_device_q;
   logic flip_done_q;
   logic flip_refused_q;
+  logic flip_aborted_q;
   logic [31:0] capture_q;
   logic window_changed_q;
   logic [PageWidth-1:0] devmem_limit_q;
@@ -230,7 +233,7 @@ module ntw_ctrl
       RegFlipPageHi: read_value = {16'd0, flip_page_q[35:20]};
       RegFlipCmd: decode_busy = flip_busy_q && apb_pwdata[0];
       RegFlipStatus: begin
-        read_value = {29'd0, flip_refused_q, flip_done_q, flip_busy_q};
+        read_value = {28'd0, flip_aborted_q, flip_refused_q, flip_done_q, flip_busy_q};
         decode_writable = 1'b0;
       end
       RegIrqStatus: read_value = {29'd0, irq_status};
@@ -388,6 +391,7 @@ module ntw_ctrl
       flip_to_device_q <= 1'b0;
       flip_done_q <= 1'b0;
       flip_refused_q <= 1'b0;
+      flip_aborted_q <= 1'b0;
     end else begin
       if (flip_go) begin
         flip_to_device_q <= apb_pwdata[1];
@@ -395,6 +399,7 @@ module ntw_ctrl
         flip_pending_q <= flip_inside;
         flip_done_q <= !flip_inside;
         flip_refused_q <= !flip_inside;
+        flip_aborted_q <= 1'b0;
       end else begin
         if (flip_pending_q && bias_ctrl_cmd_ready) begin
           flip_pending_q <= 1'b0;
@@ -402,6 +407,7 @@ module ntw_ctrl
         if (flip_complete) begin
           flip_busy_q <= 1'b0;
           flip_done_q <= 1'b1;
+          flip_aborted_q <= bias_ctrl_aborted;
         end
       end
     end
@@ -502,6 +508,7 @@ module ntw_ctrl
       .host_ctrl_event_message(host_ctrl_event_message),
       .host_ctrl_event_snoop(host_ctrl_event_snoop),
       .bias_ctrl_event_flip(bias_ctrl_event_flip),
+      .bias_ctrl_event_flip_abort(bias_ctrl_event_flip_abort),
       .counters_ctrl_value(counter_value)
   );
 

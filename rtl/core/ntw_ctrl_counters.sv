@@ -2,7 +2,7 @@ module ntw_ctrl_counters
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    parameter int unsigned Counters = 23,
+    parameter int unsigned Counters = 24,
     localparam int unsigned GroupSizeWidth = 4,
     localparam int unsigned CounterWidth = 64
 ) (
@@ -19,6 +19,7 @@ module ntw_ctrl_counters
     input logic host_ctrl_event_message,
     input logic host_ctrl_event_snoop,
     input logic bias_ctrl_event_flip,
+    input logic bias_ctrl_event_flip_abort,
 
     output logic [Counters-1:0][CounterWidth-1:0] counters_ctrl_value
 );
@@ -38,7 +39,8 @@ module ntw_ctrl_counters
   localparam int unsigned CntFlip = 7;
   localparam int unsigned CntEccCorrected = 8;
   localparam int unsigned CntEccUncorrected = 9;
-  localparam int unsigned CntGroupFirst = 10;
+  localparam int unsigned CntFlipAbort = 10;
+  localparam int unsigned CntGroupFirst = 11;
   localparam int unsigned CntChainFirst = CntGroupFirst + GroupSizes;
 
   if (Counters != CntChainFirst + ChainBins) begin : g_count_check
@@ -61,6 +63,7 @@ module ntw_ctrl_counters
   logic message_q;
   logic snoop_q;
   logic flip_q;
+  logic flip_abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,6 +82,7 @@ module ntw_ctrl_counters
       message_q <= 1'b0;
       snoop_q <= 1'b0;
       flip_q <= 1'b0;
+      flip_abort_q <= 1'b0;
     end else begin
       read_q <= router_ctrl_read;
       write_q <= router_ctrl_write;
@@ -97,6 +101,7 @@ module ntw_ctrl_counters
       message_q <= host_ctrl_event_message;
       snoop_q <= host_ctrl_event_snoop;
       flip_q <= bias_ctrl_event_flip;
+      flip_abort_q <= bias_ctrl_event_flip_abort;
     end
   end
 
@@ -149,6 +154,7 @@ module ntw_ctrl_counters
     increment[CntHostMessage] = IncrementWidth'(message_q);
     increment[CntSnoop] = IncrementWidth'(snoop_q);
     increment[CntFlip] = IncrementWidth'(flip_q);
+    increment[CntFlipAbort] = IncrementWidth'(flip_abort_q);
   end
 
   // counters

@@ -36,24 +36,16 @@ module ntw_host_agent
     output logic [Cfg.num_banks-1:0] host_bank_snp_rsp_ready,
     input host_snp_rsp_t [Cfg.num_banks-1:0] bank_host_snp_rsp,
 
-    // bias of snooped device-memory pages
+    // bias checks of snooped device-memory pages, answered by snoop id
     output logic host_bias_req_valid,
     input logic bias_host_req_ready,
     output logic [PageAddrWidth-1:0] host_bias_req_page,
+    output logic [SnoopIdWidth-1:0] host_bias_req_id,
     input logic bias_host_rsp_valid,
     input logic bias_host_rsp_device,
-    output logic host_bias_flip_valid,
-    input logic bias_host_flip_ready,
-    output logic [PageAddrWidth-1:0] host_bias_flip_page,
-    output logic [LineAddrWidth-1:0] host_bias_flip_line,
-    output logic [SnoopIdWidth-1:0] host_bias_flip_id,
-    input logic [2**SnoopIdWidth-1:0] bias_host_flush_done,
-    input logic [PageAddrWidth-1:0] bias_host_walk_page,
-    output logic host_bias_walk_busy,
+    input logic [SnoopIdWidth-1:0] bias_host_rsp_id,
     input logic [PageAddrWidth-1:0] bias_host_hold_page,
     output logic host_bias_page_busy,
-    output logic host_bias_snoop_done_valid,
-    output logic [LineAddrWidth-1:0] host_bias_snoop_done_line,
 
     // errors and counters
     output logic host_ctrl_err_valid,
@@ -68,8 +60,6 @@ module ntw_host_agent
   localparam int unsigned IdEntries = 1 << HostIdWidth;
   localparam int unsigned SnoopSlots = 1 << SnoopIdWidth;
   localparam int unsigned PageLineBits = PageOffsetWidth - LineOffsetWidth;
-  localparam int unsigned BiasQueueDepth = 4;
-  localparam int unsigned BiasQueueCountWidth = $clog2(BiasQueueDepth + 1);
 
   typedef struct packed {
     host_req_op_e op;
@@ -223,40 +213,35 @@ module ntw_host_agent
     end
   end
 
-  // ----- snoops: input register, open-snoop table, bias check -----
-  typedef enum logic [2:0] {
-    BIAS_IDLE,
-    BIAS_LOOKUP,
-    BIAS_ANSWER,
-    BIAS_FLIP,
-    BIAS_FORWARD
-  } bias_state_e;
-
+  // ----- snoops: input register, open-snoop table, bias checks -----
   logic snp_valid_q;
   host_snp_t snp_q;
   logic snp_advance;
   logic snp_duplicate;
   logic snp_devmem;
-  logic [BankSelWidth-1:0] snp_bank;
   logic snp_drop;
-  logic snp_to_bias;
-  logic bias_queue_room;
-  logic snp_to_bank;
+  logic snp_enter;
+  logic check_room;
   logic [SnoopSlots-1:0] open_q;
-  logic [SnoopSlots-1:0] open_bias_q;
+  logic [SnoopSlots-1:0] open_checked_q;
+  logic [SnoopSlots-1:0] open_host_bias_q;
+  logic [SnoopSlots-1:0] open_device_line_q;
+  logic [SnoopSlots-1:0] open_ready_q;
+  host_snp_t open_snp_q[SnoopSlots];
   logic [LineAddrWidth-1:0] open_line_q[SnoopSlots];
+  logic [SnoopSlots-1:0][Banks-1:0] open_bank_q;
   logic open_close;
   logic [SnoopIdWidth-1:0] open_close_id;
-
-  bias_state_e bias_state_q;
-  host_snp_t bias_snp_q;
-  logic [BankSelWidth-1:0] bias_bank;
 
   logic [Banks-1:0] snp_out_valid_q;
   host_snp_t snp_out_q[Banks];
   logic [Banks-1:0] snp_out_free;
-  logic [Banks-1:0] snp_out_load_bias;
-  logic [Banks-1:0] snp_out_load_direct;
+  logic [Banks-1:0] snp_out_load;
+  logic [SnoopSlots-1:0] forward_request;
+  logic [SnoopSlots-1:0] forward_grant;
+  logic forward_load;
+  logic [SnoopIdWidth-1:0] forward_id;
+  host_snp_t forward_snp;
 
   assign host_snp_ready = ctrl_host_enable && (!snp_valid_q || snp_advance);
   assign host_ctrl_event_snoop = host_snp_valid && host_snp_ready;
@@ -303,198 +288,140 @@ module ntw_host_agent
   end
 
   assign snp_duplicate = snp_duplicate_q;
-
   assign snp_devmem = in_devmem(snp_q.line_addr);
-  assign snp_bank = BankSelWidth'(bank_of(snp_q.line_addr, BankBits));
 
   // a response error takes the log port first, and the snoop waits a cycle
   assign snp_drop = snp_valid_q && snp_duplicate && !rsp_bad;
-  assign snp_to_bias = snp_valid_q && !snp_duplicate && snp_devmem && bias_queue_room;
-  assign snp_to_bank = snp_valid_q && !snp_duplicate && !snp_devmem
-      && snp_out_free[snp_bank] && !snp_out_load_bias[snp_bank];
-  assign snp_advance = snp_drop || snp_to_bias || snp_to_bank;
+  assign snp_enter = snp_valid_q && !snp_duplicate && (!snp_devmem || check_room);
+  assign snp_advance = snp_drop || snp_enter;
 
-  // open snoops, closed when their response goes to the host
+  // device memory snoops queue for their bias checks, which are pipelined in the tracker and
+  // answered by id in any order; there is a place for every open snoop
+  typedef struct packed {
+    logic [SnoopIdWidth-1:0] id;
+    logic [PageAddrWidth-1:0] page;
+  } check_t;
+
+  logic check_valid;
+  check_t check_in;
+  check_t check_head;
+  logic [$clog2(SnoopSlots + 1)-1:0] unused_check_count;
+  logic unused_check;
+
+  assign check_in.id = snp_q.id;
+  assign check_in.page = snp_q.line_addr[LineAddrWidth-1:PageLineBits];
+
+  ntw_fifo #(
+      .T(check_t),
+      .Depth(SnoopSlots)
+  ) u_check_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(snp_enter && snp_devmem),
+      .push_ready(check_room),
+      .push_data(check_in),
+      .pop_valid(check_valid),
+      .pop_ready(bias_host_req_ready),
+      .pop_data(check_head),
+      .count(unused_check_count)
+  );
+
+  assign host_bias_req_valid = check_valid;
+  assign unused_check = ^unused_check_count;
+  assign host_bias_req_page = check_head.page;
+  assign host_bias_req_id = check_head.id;
+
+  // open snoops: entered, checked, and ready for their bank until sent there; closed when
+  // their response goes to the host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= '0;
+      open_checked_q <= '0;
+      open_host_bias_q <= '0;
+      open_device_line_q <= '0;
+      open_ready_q <= '0;
     end else begin
       if (open_close) begin
         open_q[open_close_id] <= 1'b0;
+        open_checked_q[open_close_id] <= 1'b0;
       end
-      if (snp_to_bias || snp_to_bank) begin
+      if (snp_out_load != '0) begin
+        open_ready_q[forward_id] <= 1'b0;
+      end
+      if (bias_host_rsp_valid) begin
+        open_ready_q[bias_host_rsp_id] <= 1'b1;
+        open_checked_q[bias_host_rsp_id] <= 1'b1;
+        open_host_bias_q[bias_host_rsp_id] <= !bias_host_rsp_device;
+      end
+      if (snp_enter) begin
         open_q[snp_q.id] <= 1'b1;
+        open_ready_q[snp_q.id] <= !snp_devmem;
+        open_device_line_q[snp_q.id] <= snp_devmem;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (snp_to_bias || snp_to_bank) begin
+    if (snp_enter) begin
+      open_snp_q[snp_q.id] <= snp_q;
       open_line_q[snp_q.id] <= snp_q.line_addr;
-    end
-  end
-
-  // device memory snoops past their bias check, until their answer leaves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_bias_q <= '0;
-    end else begin
-      if (open_close) begin
-        open_bias_q[open_close_id] <= 1'b0;
-      end
-      if (snp_out_load_bias != '0) begin
-        open_bias_q[bias_snp_q.id] <= 1'b1;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        open_bank_q[snp_q.id][bank] <= (bank_of(snp_q.line_addr, BankBits) == BankIdWidth'(bank));
       end
     end
   end
 
-  // device memory snoops wait in a queue for the bias check, one at a time, so
-  // snoops to host memory lines are not held up behind them; a device-bias snoop
-  // leaves the check once its line is queued for the flush
-  logic bias_queue_valid;
-  logic bias_take;
-  host_snp_t bias_queue_head;
-  logic [BiasQueueCountWidth-1:0] unused_bias_queue_count;
+  // checked snoops go to their bank's register, round robin over the ids
 
-  assign bias_take = (bias_state_q == BIAS_IDLE) && bias_queue_valid;
+  always_comb begin
+    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+      forward_request[slot] = open_ready_q[slot] && ((open_bank_q[slot] & snp_out_free) != '0);
+    end
+    forward_id = '0;
+    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+      if (forward_grant[slot]) begin
+        forward_id |= SnoopIdWidth'(slot);
+      end
+    end
+  end
 
-  ntw_fifo #(
-      .T(host_snp_t),
-      .Depth(BiasQueueDepth)
-  ) u_bias_queue (
+  assign forward_load = (forward_request != '0);
+  assign forward_snp  = open_snp_q[forward_id];
+
+  ntw_rr_arb #(
+      .Width(SnoopSlots)
+  ) u_forward_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(snp_to_bias),
-      .push_ready(bias_queue_room),
-      .push_data(snp_q),
-      .pop_valid(bias_queue_valid),
-      .pop_ready(bias_take),
-      .pop_data(bias_queue_head),
-      .count(unused_bias_queue_count)
+      .request(forward_request),
+      .advance(forward_load),
+      .grant(forward_grant)
   );
 
-  // device memory snoops: a device-bias page is flipped to host bias first
-  assign bias_bank = BankSelWidth'(bank_of(bias_snp_q.line_addr, BankBits));
+  // host-bias snoops of the page of a flip to device bias, from their check until their answer
+  logic page_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bias_state_q <= BIAS_IDLE;
+      page_busy_q <= 1'b0;
     end else begin
-      case (bias_state_q)
-        BIAS_IDLE: begin
-          if (bias_queue_valid) begin
-            bias_state_q <= BIAS_LOOKUP;
-          end
+      page_busy_q <= 1'b0;
+      for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+        if (open_device_line_q[slot] && open_checked_q[slot] && open_host_bias_q[slot]
+            && (open_line_q[slot][LineAddrWidth-1:PageLineBits] == bias_host_hold_page)) begin
+          page_busy_q <= 1'b1;
         end
-        BIAS_LOOKUP: begin
-          if (bias_host_req_ready) begin
-            bias_state_q <= BIAS_ANSWER;
-          end
-        end
-        BIAS_ANSWER: begin
-          if (bias_host_rsp_valid) begin
-            bias_state_q <= bias_host_rsp_device ? BIAS_FLIP : BIAS_FORWARD;
-          end
-        end
-        BIAS_FLIP: begin
-          if (bias_host_flip_ready) begin
-            bias_state_q <= BIAS_IDLE;
-          end
-        end
-        default: begin
-          if (snp_out_load_bias != '0) begin
-            bias_state_q <= BIAS_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bias_take) begin
-      bias_snp_q <= bias_queue_head;
-    end
-  end
-
-  assign host_bias_req_valid  = (bias_state_q == BIAS_LOOKUP);
-  assign host_bias_req_page   = bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits];
-  assign host_bias_flip_valid = (bias_state_q == BIAS_FLIP);
-  assign host_bias_flip_page  = bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits];
-  assign host_bias_flip_line  = bias_snp_q.line_addr;
-  assign host_bias_flip_id    = bias_snp_q.id;
-
-  // device-bias snoops from their flush request until their answer leaves, and
-  // those whose line is written back and that wait for the response register
-  logic [SnoopSlots-1:0] flush_open_q;
-  logic [SnoopSlots-1:0] flushed_q;
-  logic [SnoopSlots-1:0] flushed_pick;
-  logic flushed_valid;
-  logic [SnoopIdWidth-1:0] flushed_id;
-  logic flushed_load;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_open_q <= '0;
-      flushed_q <= '0;
-    end else begin
-      if (open_close) begin
-        flush_open_q[open_close_id] <= 1'b0;
-      end
-      if (host_bias_flip_valid && bias_host_flip_ready) begin
-        flush_open_q[bias_snp_q.id] <= 1'b1;
-      end
-      flushed_q <= (flushed_q & ~(flushed_load ? flushed_pick : '0)) | (bias_host_flush_done
-                                                                         & flush_open_q);
-    end
-  end
-
-  // lowest id first; every flushed snoop is taken within the number of open snoops
-  always_comb begin
-    flushed_pick = flushed_q & ~(flushed_q - 1'b1);
-    flushed_id   = '0;
-    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
-      if (flushed_pick[slot]) begin
-        flushed_id |= SnoopIdWidth'(slot);
       end
     end
   end
 
-  assign flushed_valid = (flushed_q != '0);
-
-  // a page under a snoop-started flip keeps its misses waiting while any of its snoops is open
-  always_comb begin
-    host_bias_walk_busy = (bias_state_q == BIAS_FLIP)
-        && (bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits] == bias_host_walk_page);
-    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
-      if (flush_open_q[slot]
-          && (open_line_q[slot][LineAddrWidth-1:PageLineBits] == bias_host_walk_page)) begin
-        host_bias_walk_busy = 1'b1;
-      end
-    end
-  end
-
-  // snoops of the page that a host-to-device flip is about to complete
-  always_comb begin
-    host_bias_page_busy = !(bias_state_q inside {BIAS_IDLE, BIAS_LOOKUP})
-        && (bias_snp_q.line_addr[LineAddrWidth-1:PageLineBits] == bias_host_hold_page);
-    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
-      if (open_bias_q[slot]
-          && (open_line_q[slot][LineAddrWidth-1:PageLineBits] == bias_host_hold_page)) begin
-        host_bias_page_busy = 1'b1;
-      end
-    end
-  end
-
-  assign host_bias_snoop_done_valid = open_close && open_bias_q[open_close_id];
-  assign host_bias_snoop_done_line  = open_line_q[open_close_id];
+  assign host_bias_page_busy = page_busy_q;
 
   // per-bank snoop registers
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       snp_out_free[bank] = !snp_out_valid_q[bank] || bank_host_snp_ready[bank];
-      snp_out_load_bias[bank] = (bias_state_q == BIAS_FORWARD) && snp_out_free[bank]
-          && (bias_bank == BankSelWidth'(bank));
-      snp_out_load_direct[bank] = snp_to_bank && (snp_bank == BankSelWidth'(bank));
+      snp_out_load[bank] = forward_load && open_bank_q[forward_id][bank];
     end
   end
 
@@ -502,7 +429,7 @@ module ntw_host_agent
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         snp_out_valid_q[bank] <= 1'b0;
-      end else if (snp_out_load_bias[bank] || snp_out_load_direct[bank]) begin
+      end else if (snp_out_load[bank]) begin
         snp_out_valid_q[bank] <= 1'b1;
       end else if (bank_host_snp_ready[bank]) begin
         snp_out_valid_q[bank] <= 1'b0;
@@ -510,10 +437,8 @@ module ntw_host_agent
     end
 
     always_ff @(posedge clk) begin
-      if (snp_out_load_bias[bank]) begin
-        snp_out_q[bank] <= bias_snp_q;
-      end else if (snp_out_load_direct[bank]) begin
-        snp_out_q[bank] <= snp_q;
+      if (snp_out_load[bank]) begin
+        snp_out_q[bank] <= forward_snp;
       end
     end
 
@@ -527,14 +452,7 @@ module ntw_host_agent
   logic snp_rsp_load;
   logic [Banks-1:0] snp_rsp_grant;
 
-  // bank answers go first, and the agent answers a flushed device-bias snoop itself
-  logic snp_rsp_room;
-  logic bank_rsp_load;
-
-  assign snp_rsp_room  = !snp_rsp_valid_q || host_snp_rsp_ready;
-  assign bank_rsp_load = snp_rsp_room && (bank_host_snp_rsp_valid != '0);
-  assign flushed_load  = snp_rsp_room && (bank_host_snp_rsp_valid == '0) && flushed_valid;
-  assign snp_rsp_load  = bank_rsp_load || flushed_load;
+  assign snp_rsp_load = (!snp_rsp_valid_q || host_snp_rsp_ready) && (bank_host_snp_rsp_valid != '0);
 
   ntw_rr_arb #(
       .Width(Banks)
@@ -542,13 +460,13 @@ module ntw_host_agent
       .clk(clk),
       .rst_n(rst_n),
       .request(bank_host_snp_rsp_valid),
-      .advance(bank_rsp_load),
+      .advance(snp_rsp_load),
       .grant(snp_rsp_grant)
   );
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      host_bank_snp_rsp_ready[bank] = bank_rsp_load && snp_rsp_grant[bank];
+      host_bank_snp_rsp_ready[bank] = snp_rsp_load && snp_rsp_grant[bank];
     end
   end
 
@@ -563,12 +481,8 @@ module ntw_host_agent
   end
 
   always_ff @(posedge clk) begin
-    if (bank_rsp_load) begin
+    if (snp_rsp_load) begin
       snp_rsp_q <= bank_host_snp_rsp[bank_index(snp_rsp_grant)];
-    end else if (flushed_load) begin
-      snp_rsp_q <= '0;
-      snp_rsp_q.op <= SRSP_I;
-      snp_rsp_q.id <= flushed_id;
     end
   end
 

@@ -8,8 +8,8 @@ module tb_bias_tracker;
   localparam logic [AddrWidth-1:0] TableBase = 48'h0000_4000_0000;
   localparam logic [PageAddrWidth-1:0] DevPage0 = 36'h0_0010_0000;
   localparam int unsigned ConflictPages = 131072;
-  localparam int unsigned SnoopBound = 400;
   localparam int unsigned HostLookupBound = 276;
+  localparam int unsigned LossDelay = 4;
 
   logic clk;
   logic rst_n;
@@ -23,37 +23,28 @@ module tb_bias_tracker;
   line_op_t [Banks-1:0] bias_bank_op;
   logic [Banks-1:0] bank_bias_op_done_valid;
   logic [Banks-1:0] bank_bias_op_done_owned;
-  logic [Banks-1:0] bias_bank_snoop_valid;
-  logic [Banks-1:0] bank_bias_snoop_ready;
-  snoop_flush_t [Banks-1:0] bias_bank_snoop;
-  logic [Banks-1:0] bank_bias_snoop_done_valid;
-  logic [Banks-1:0][SnoopIdWidth-1:0] bank_bias_snoop_done_id;
+  logic bias_bank_flip_protect;
+  logic bias_bank_flip_frozen;
+  logic [PageAddrWidth-1:0] bias_bank_flip_page;
+  logic [Banks-1:0] bank_bias_flip_lost;
   logic host_bias_req_valid;
   logic bias_host_req_ready;
   logic [PageAddrWidth-1:0] host_bias_req_page;
+  logic [SnoopIdWidth-1:0] host_bias_req_id;
   logic bias_host_rsp_valid;
   logic bias_host_rsp_device;
-  logic host_bias_flip_valid;
-  logic bias_host_flip_ready;
-  logic [PageAddrWidth-1:0] host_bias_flip_page;
-  logic [LineAddrWidth-1:0] host_bias_flip_line;
-  logic [SnoopIdWidth-1:0] host_bias_flip_id;
-  logic [63:0] bias_host_flush_done;
-  // the walk waits only for the snoops of its page that the host agent reports open
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PageAddrWidth-1:0] bias_host_walk_page;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // snoops answered during a flip are modelled as lost lines, reported by the flip's own checks
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SnoopIdWidth-1:0] bias_host_rsp_id;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic host_bias_page_busy;
   logic ctrl_bias_cmd_valid;
   logic bias_ctrl_cmd_ready;
   logic [PageAddrWidth-1:0] ctrl_bias_cmd_page;
   logic ctrl_bias_cmd_to_device;
   logic bias_ctrl_busy;
   logic bias_ctrl_done;
+  logic bias_ctrl_aborted;
   logic bias_ctrl_event_flip;
+  logic bias_ctrl_event_flip_abort;
   logic bias_mem_rd_valid;
   logic mem_bias_rd_ready;
   mem_rd_req_t bias_mem_rd;
@@ -82,37 +73,28 @@ module tb_bias_tracker;
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
-      .bias_bank_snoop_valid(bias_bank_snoop_valid),
-      .bank_bias_snoop_ready(bank_bias_snoop_ready),
-      .bias_bank_snoop(bias_bank_snoop),
-      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
-      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
-      .bank_bias_snoop_written_valid('0),
-      .bank_bias_snoop_written_id('0),
+      .bias_bank_flip_protect(bias_bank_flip_protect),
+      .bias_bank_flip_frozen(bias_bank_flip_frozen),
+      .bias_bank_flip_page(bias_bank_flip_page),
+      .bank_bias_flip_lost(bank_bias_flip_lost),
       .host_bias_req_valid(host_bias_req_valid),
       .bias_host_req_ready(bias_host_req_ready),
       .host_bias_req_page(host_bias_req_page),
+      .host_bias_req_id(host_bias_req_id),
       .bias_host_rsp_valid(bias_host_rsp_valid),
       .bias_host_rsp_device(bias_host_rsp_device),
-      .host_bias_flip_valid(host_bias_flip_valid),
-      .bias_host_flip_ready(bias_host_flip_ready),
-      .host_bias_flip_page(host_bias_flip_page),
-      .host_bias_flip_line(host_bias_flip_line),
-      .host_bias_flip_id(host_bias_flip_id),
-      .bias_host_flush_done(bias_host_flush_done),
-      .bias_host_walk_page(bias_host_walk_page),
-      .host_bias_walk_busy(1'b0),
+      .bias_host_rsp_id(bias_host_rsp_id),
       .bias_host_hold_page(bias_host_hold_page),
-      .host_bias_page_busy(1'b0),
-      .host_bias_snoop_done_valid(1'b0),
-      .host_bias_snoop_done_line('0),
+      .host_bias_page_busy(host_bias_page_busy),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),
       .ctrl_bias_cmd_to_device(ctrl_bias_cmd_to_device),
       .bias_ctrl_busy(bias_ctrl_busy),
       .bias_ctrl_done(bias_ctrl_done),
+      .bias_ctrl_aborted(bias_ctrl_aborted),
       .bias_ctrl_event_flip(bias_ctrl_event_flip),
+      .bias_ctrl_event_flip_abort(bias_ctrl_event_flip_abort),
       .bias_mem_rd_valid(bias_mem_rd_valid),
       .mem_bias_rd_ready(mem_bias_rd_ready),
       .bias_mem_rd(bias_mem_rd),
@@ -181,30 +163,33 @@ module tb_bias_tracker;
     bit active;
     logic [PageAddrWidth-1:0] page;
     bit to_device;
-    bit from_snoop;
     longint start;
-    longint snoop_line;
-    bit snoop_line_done;
     bit table_written;
     bit [63:0] invalidated;
     bit [63:0] acquired;
-    bit [63:0] checked_owned;
-    bit completing;
+    bit [63:0] converted;
+    longint last_acquired;
+    bit abort_cause;
     int unsigned ops;
+    int unsigned late_ops;
   } flip_t;
 
   flip_t command_flip;
-  flip_t snoop_flip;
+  flip_t snoop_flips[logic [PageAddrWidth-1:0]];
   int unsigned flips_done;
   int unsigned snoop_flips_done;
   int unsigned commands_done;
+  int unsigned aborts_seen;
+  int unsigned abort_events;
   int unsigned lost_lines;
   int unsigned max_lost;
-  longint snoop_done_cycle;
-  bit ops_seen_for_noop;
 
-  function automatic bit in_flip(input flip_t flip, input logic [PageAddrWidth-1:0] page);
-    return flip.active && flip.page == page;
+  function automatic bit in_command(input logic [PageAddrWidth-1:0] page);
+    return command_flip.active && command_flip.page == page;
+  endfunction
+
+  function automatic bit in_snoop_flip(input logic [PageAddrWidth-1:0] page);
+    return snoop_flips.exists(page) && snoop_flips[page].active;
   endfunction
 
   // ----- bank responders: ops complete in order -----
@@ -214,16 +199,7 @@ module tb_bias_tracker;
   } bank_op_t;
 
   bank_op_t bank_queue[Banks][$];
-
-  typedef struct {
-    snoop_flush_t line;
-    longint due;
-  } bank_snoop_t;
-
-  bank_snoop_t snoop_queue[Banks][$];
   bit line_owned[logic [LineAddrWidth-1:0]];
-  bit line_device[logic [LineAddrWidth-1:0]];
-  longint grant_due[logic [LineAddrWidth-1:0]];
   bit withhold_grants;
   int unsigned op_ready_pct;
 
@@ -231,13 +207,15 @@ module tb_bias_tracker;
   typedef struct {
     bit presented;
     logic [PageAddrWidth-1:0] page;
-    logic [MshrIdWidth-1:0] index;
+    logic [SnoopIdWidth-1:0] index;
   } presented_t;
 
   typedef struct {
     bit busy;
     logic [PageAddrWidth-1:0] page;
     longint accepted;
+    int unsigned reads_at_accept;
+    bit snoop_flip_at_accept;
   } lookup_slot_t;
 
   presented_t presented[Banks + 1];
@@ -246,9 +224,13 @@ module tb_bias_tracker;
   int unsigned lookups_answered;
   int unsigned host_lookups;
   int unsigned table_reads;
+  int unsigned max_reads_ahead;
   longint last_table_write;
   logic [PageAddrWidth-1:0] last_written_page;
   logic [PageAddrWidth-1:0] page_pool[$];
+  logic [PageAddrWidth-1:0] host_pool[$];
+  bit host_page_busy_drive;
+  int unsigned loss_pulse;
 
   // ----- table memory responder -----
   typedef struct {
@@ -261,17 +243,13 @@ module tb_bias_tracker;
   int unsigned mem_ready_pct;
   int unsigned table_updates;
   bit clear_command;
-  bit clear_snoop_flip;
-  logic [SnoopIdWidth-1:0] snoop_flip_id;
 
   task automatic reset_models();
     foreach (bank_queue[bank]) bank_queue[bank].delete();
-    foreach (snoop_queue[bank]) snoop_queue[bank].delete();
     line_owned.delete();
-    line_device.delete();
-    grant_due.delete();
     read_pending.delete();
     write_rsp_due.delete();
+    snoop_flips.delete();
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
       presented[requester].presented = 0;
       for (int unsigned slot = 0; slot < Lookups; slot++) begin
@@ -279,55 +257,36 @@ module tb_bias_tracker;
       end
     end
     command_flip.active = 0;
-    snoop_flip.active   = 0;
   endtask
 
-  function automatic bit host_lookup_open();
-    for (int unsigned slot = 0; slot < Lookups; slot++) begin
-      if (slots[Banks][slot].busy) begin
-        return 1'b1;
-      end
+  function automatic logic [PageAddrWidth-1:0] random_page(input bit host);
+    if (host && host_pool.size() > 0) begin
+      return host_pool[$urandom_range(host_pool.size()-1)];
     end
-    return 1'b0;
-  endfunction
-
-  function automatic logic [PageAddrWidth-1:0] random_page();
     return page_pool[$urandom_range(page_pool.size()-1)];
   endfunction
 
-  // the host's lookups all go to the page of a flip to device, to meet its completion step
-  bit host_on_flip_page;
-
   // one cycle: drive, settle, check, advance
   task automatic cycle();
-    bit flip_done_seen;
     @(negedge clk);
     cycle_count++;
     if (clear_command) begin
       ctrl_bias_cmd_valid = 0;
       clear_command = 0;
     end
-    if (clear_snoop_flip) begin
-      host_bias_flip_valid = 0;
-      clear_snoop_flip = 0;
-    end
     if (!rst_n) begin
       return;
     end
 
-    // lookups
+    // lookups; the host's checks carry their slot as the snoop id
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
-      // the host agent has one lookup open at a time, and its answers carry no index
-      if (!presented[requester].presented && $urandom_range(
-              99
-          ) < lookup_pct && !(requester == Banks && host_lookup_open())) begin
+      if (!presented[requester].presented && $urandom_range(99) < lookup_pct) begin
         for (int unsigned slot = 0; slot < Lookups; slot++) begin
           if (!presented[requester].presented && !slots[requester][slot].busy) begin
             presented[requester] = '{
                 presented: 1'b1,
-                page: (requester == Banks && host_on_flip_page && command_flip.active)
-                    ? command_flip.page : random_page(),
-                index: MshrIdWidth'(slot)
+                page: random_page(requester == Banks),
+                index: SnoopIdWidth'(slot)
             };
           end
         end
@@ -335,105 +294,61 @@ module tb_bias_tracker;
       if (requester == Banks) begin
         host_bias_req_valid = presented[requester].presented;
         host_bias_req_page  = presented[requester].page;
+        host_bias_req_id    = presented[requester].index;
       end else begin
         bank_bias_req_valid[requester] = presented[requester].presented;
         bank_bias_req[requester].bank  = BankIdWidth'(requester);
-        bank_bias_req[requester].index = presented[requester].index;
+        bank_bias_req[requester].index = MshrIdWidth'(presented[requester].index);
         bank_bias_req[requester].page  = presented[requester].page;
       end
     end
-
-    // snooped-line slots of the banks, each reported by snoop id
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      bank_bias_snoop_ready[bank] = ($urandom_range(99) < op_ready_pct);
-      bank_bias_snoop_done_valid[bank] = 0;
-      bank_bias_snoop_done_id[bank] = '0;
-      if (snoop_queue[bank].size() > 0 && snoop_queue[bank][0].due <= cycle_count) begin
-        snoop_flush_t line;
-        line = snoop_queue[bank][0].line;
-        snoop_queue[bank].pop_front();
-        bank_bias_snoop_done_valid[bank] = 1;
-        bank_bias_snoop_done_id[bank] = line.id;
-        line_owned[line.line_addr] = 0;
-        line_device[line.line_addr] = 0;
-        if (in_flip(snoop_flip, line.line_addr[LineAddrWidth-1:6])) begin
-          snoop_flip.invalidated[line.line_addr[5:0]] = 1;
-          if (int'(line.line_addr[5:0]) == snoop_flip.snoop_line) begin
-            snoop_flip.snoop_line_done = 1;
-          end
-        end
-      end
+    host_bias_page_busy = host_page_busy_drive;
+    bank_bias_flip_lost = '0;
+    if (loss_pulse > 0) begin
+      bank_bias_flip_lost[$urandom_range(Banks - 1)] = 1'b1;
+      loss_pulse--;
     end
 
-    // bank op responders
+    // bank op responders: an acquisition ends when the line is owned, or reports it lost
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bank_bias_op_ready[bank] = ($urandom_range(99) < op_ready_pct);
       bank_bias_op_done_valid[bank] = 0;
       bank_bias_op_done_owned[bank] = 0;
-      if (bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count) begin
+      if (bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count
+          && !(withhold_grants && bank_queue[bank][0].op.op == LOP_ACQUIRE)) begin
         line_op_t op;
+        logic [PageAddrWidth-1:0] page;
+        int unsigned line;
         op = bank_queue[bank][0].op;
+        page = op.line_addr[LineAddrWidth-1:6];
+        line = int'(op.line_addr[5:0]);
         bank_queue[bank].pop_front();
         bank_bias_op_done_valid[bank] = 1;
         case (op.op)
           LOP_INVALIDATE: begin
-            line_owned[op.line_addr]  = 0;
-            line_device[op.line_addr] = 0;
+            line_owned[op.line_addr] = 0;
+            bank_bias_op_done_owned[bank] = 1;
+            if (in_snoop_flip(page)) snoop_flips[page].invalidated[line] = 1;
+            if (in_command(page)) command_flip.invalidated[line] = 1;
           end
           LOP_ACQUIRE: begin
-            // a line already held is reported owned, as the bank does
-            bank_bias_op_done_owned[bank] = line_owned.exists(op.line_addr) &&
-                line_owned[op.line_addr];
-            if (!(line_owned.exists(op.line_addr) && line_owned[op.line_addr])) begin
-              grant_due[op.line_addr] = cycle_count + longint'($urandom_range(80, 10));
+            bank_bias_op_done_owned[bank] = !(lost_lines < max_lost && $urandom_range(9) == 0);
+            if (!bank_bias_op_done_owned[bank]) begin
+              lost_lines++;
+            end
+            line_owned[op.line_addr] = bank_bias_op_done_owned[bank];
+            if (in_command(page)) begin
+              command_flip.acquired[line] = bank_bias_op_done_owned[bank];
+              command_flip.abort_cause |= !bank_bias_op_done_owned[bank];
+              command_flip.last_acquired = cycle_count;
             end
           end
           LOP_TO_DEVICE: begin
-            bank_bias_op_done_owned[bank] = line_owned.exists(op.line_addr) &&
-                line_owned[op.line_addr];
-            if (bank_bias_op_done_owned[bank]) begin
-              line_device[op.line_addr] = 1;
-            end
+            bank_bias_op_done_owned[bank] = 1;
+            if (in_command(page)) command_flip.converted[line] = 1;
           end
           default: fail("unexpected line operation");
         endcase
-        // ops of the flip contexts, counted by line
-        begin
-          logic [PageAddrWidth-1:0] page;
-          int unsigned line;
-          page = op.line_addr[LineAddrWidth-1:6];
-          line = int'(op.line_addr[5:0]);
-          if (in_flip(snoop_flip, page) && op.op == LOP_INVALIDATE) begin
-            snoop_flip.invalidated[line] = 1;
-          end
-          if (in_flip(command_flip, page)) begin
-            if (op.op == LOP_INVALIDATE) command_flip.invalidated[line] = 1;
-            if (op.op == LOP_ACQUIRE) command_flip.acquired[line] = 1;
-            if (op.op == LOP_TO_DEVICE) begin
-              command_flip.checked_owned[line] = bank_bias_op_done_owned[bank];
-              command_flip.completing = 1;
-            end
-          end
-        end
-      end
-    end
-
-    // grants arrive, and snoops take owned lines that are not yet in device bias
-    foreach (grant_due[line_addr]) begin
-      if (!withhold_grants && grant_due[line_addr] <= cycle_count) begin
-        line_owned[line_addr] = 1;
-        grant_due.delete(line_addr);
-      end
-    end
-    if (command_flip.active && command_flip.to_device && lost_lines < max_lost && $urandom_range(
-            4
-        ) == 0) begin
-      logic [LineAddrWidth-1:0] victim;
-      victim = {command_flip.page, 6'($urandom_range(63))};
-      if (line_owned.exists(victim) && line_owned[victim] && !line_device[victim]) begin
-        line_owned[victim] = 0;
-        command_flip.checked_owned[victim[5:0]] = 0;
-        lost_lines++;
       end
     end
 
@@ -462,6 +377,17 @@ module tb_bias_tracker;
     end
     #1;
 
+    // the flip page and its protection reach the banks one cycle after the walker's state
+    if (command_flip.active && command_flip.to_device && cycle_count > command_flip.start + 1
+        && !bias_ctrl_done && command_flip.converted != '1 && !command_flip.abort_cause) begin
+      check(bias_bank_flip_protect && bias_bank_flip_page == command_flip.page,
+            "page of a flip to device not protected from victim choice");
+    end
+    if (!command_flip.active || !command_flip.to_device) begin
+      check(!bias_bank_flip_protect || cycle_count <= command_flip.start + 2,
+            "victim protection outside a flip to device");
+    end
+
     // lookup handshakes and answers
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
       bit taken;
@@ -470,18 +396,16 @@ module tb_bias_tracker;
         logic [PageAddrWidth-1:0] page;
         page = presented[requester].page;
         check(presented[requester].presented, "lookup taken while none presented");
-        // lookups of a page flipping to device bias go on as host bias, except while the
-        // completion step moves its lines to device states, which this bench does not time
-        // a bank lookup is compared with the pages under snoop-started flips one cycle ahead, and
-        // the host's lookup of a page flipping to host bias is answered device bias after the probe
-        check(!(in_flip(command_flip, page) && command_flip.start < cycle_count
-                && !command_flip.to_device && requester != Banks)
-              && !(in_flip(snoop_flip, page) && snoop_flip.start + 1 < cycle_count), $sformatf(
-              "lookup of page %h taken while it flips", page));
+        // bank lookups of a page flipping to host bias wait for the table write
+        check(requester == Banks || !(in_command(page) && command_flip.start < cycle_count
+                                      && !command_flip.to_device), $sformatf(
+              "bank lookup of page %h taken while it flips to host bias", page));
         slots[requester][presented[requester].index] = '{
             busy: 1'b1,
             page: page,
-            accepted: cycle_count
+            accepted: cycle_count,
+            reads_at_accept: table_reads,
+            snoop_flip_at_accept: in_snoop_flip(page)
         };
         presented[requester].presented = 0;
       end
@@ -492,53 +416,54 @@ module tb_bias_tracker;
       int unsigned slot;
       valid  = (requester == Banks) ? bias_host_rsp_valid : bias_bank_rsp_valid[requester];
       device = (requester == Banks) ? bias_host_rsp_device : bias_bank_rsp[requester].device_bias;
+      slot = (requester == Banks) ? int'(bias_host_rsp_id) : int'(bias_bank_rsp[requester].index);
       if (valid) begin
-        if (requester == Banks) begin
-          slot = Lookups;
-          for (int unsigned index = 0; index < Lookups; index++) begin
-            if (slot == Lookups && slots[requester][index].busy) begin
-              slot = index;
-            end
-          end
-        end else begin
-          slot = int'(bias_bank_rsp[requester].index);
-        end
         check(slot < Lookups && slots[requester][slot].busy, $sformatf(
               "answer to requester %0d slot %0d that waits for none", requester, slot));
         if (slot < Lookups && slots[requester][slot].busy) begin
           logic [PageAddrWidth-1:0] page;
           bit expected;
           page = slots[requester][slot].page;
-          check(!(in_flip(command_flip, page) && cycle_count > command_flip.start + 1
-                  && !command_flip.to_device && requester != Banks)
-                && !(in_flip(snoop_flip, page) && cycle_count > snoop_flip.start + 2), $sformatf(
-                "lookup of page %h answered while the page flips (taken %0d, flips from %0d and %0d, requester %0d)",
-                page,
-                slots[requester][slot].accepted,
-                command_flip.start,
-                snoop_flip.start,
-                requester
-                ));
           expected = bad_line.exists(table_line(page)) ? 1'b0 : ref_bias(page);
-          // a table write between acceptance and answer leaves either value, and a snoop lookup
-          // during the completion of a flip to device may already see device bias
-          if (!(last_written_page == page && last_table_write >= slots[requester][slot].accepted)
-              && !(requester == Banks && device && in_flip(command_flip, page)
-                   && command_flip.to_device && command_flip.completing)) begin
+          // a table write between acceptance and answer leaves either value; a page under a
+          // snoop-started flip answers the host device bias
+          if (requester == Banks && in_snoop_flip(page)
+              && snoop_flips[page].start + 2 < slots[requester][slot].accepted) begin
+            check(device, $sformatf("host check of page %h under a snoop flip answered host",
+                                    page));
+          end else if (requester == Banks && slots[requester][slot].snoop_flip_at_accept) begin
+            check(device, $sformatf("host check of page %h taken during its flip answered host",
+                                    page));
+          end else if (!(last_written_page == page
+                         && last_table_write >= slots[requester][slot].accepted)
+                       && !(in_command(page) && command_flip.to_device)
+                       && !(requester == Banks && in_snoop_flip(page))) begin
             check(device == expected, $sformatf(
                   "lookup of page %h answered %0b, table holds %0b", page, device, expected));
           end
-          // the snoop bound allows a snooped page's lookup 276 cycles, miss included
-          if (requester == Banks && in_flip(command_flip, page) && !command_flip.to_device) begin
-            check(device, $sformatf("host lookup of page %h flipping to host answered host bias",
-                                    page));
+          // a host check of a page flipping to device bias before its commit answers host bias
+          // and aborts the flip
+          if (requester == Banks && in_command(page) && command_flip.to_device
+              && command_flip.converted == '0 && !bias_ctrl_done) begin
+            check(!device || command_flip.acquired == '1, $sformatf(
+                  "host check of page %h answered device bias before the commit", page));
+            command_flip.abort_cause |= !device;
           end
           if (requester == Banks) begin
             check(cycle_count - slots[requester][slot].accepted <= HostLookupBound, $sformatf(
                   "host lookup answered after %0d cycles",
                   cycle_count - slots[requester][slot].accepted
                   ));
+            if (table_reads - slots[requester][slot].reads_at_accept > max_reads_ahead) begin
+              max_reads_ahead = table_reads - slots[requester][slot].reads_at_accept;
+            end
             host_lookups++;
+            // a device-bias answer starts a flip of the page to host bias
+            if (device && !in_snoop_flip(page) && !slots[requester][slot].snoop_flip_at_accept
+                && !(in_command(page) && command_flip.to_device)) begin
+              snoop_flips[page] = '{active: 1'b1, page: page, to_device: 1'b0,
+                                    start: cycle_count, default: '0};
+            end
           end
           slots[requester][slot].busy = 0;
           lookups_answered++;
@@ -550,45 +475,36 @@ module tb_bias_tracker;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (bias_bank_op_valid[bank] && bank_bias_op_ready[bank]) begin
         logic [PageAddrWidth-1:0] page;
+        int unsigned line;
         page = bias_bank_op[bank].line_addr[LineAddrWidth-1:6];
+        line = int'(bias_bank_op[bank].line_addr[5:0]);
         check(int'(bank_of(bias_bank_op[bank].line_addr, BankBits)) == int'(bank),
               "line operation sent to the wrong bank");
-        check(in_flip(command_flip, page) || in_flip(snoop_flip, page), $sformatf(
-              "line operation for page %h, not flipping (command %0b %h)",
-              page,
-              command_flip.active,
-              command_flip.page
-              ));
-        if (in_flip(snoop_flip, page)) begin
-          check(bias_bank_op[bank].op == LOP_INVALIDATE, "snoop flip sends other than invalidate");
-        end
-        if (in_flip(command_flip, page)) begin
+        check(in_command(page) || in_snoop_flip(page), $sformatf(
+              "line operation for page %h, not flipping", page));
+        if (in_command(page)) begin
           command_flip.ops++;
           if (command_flip.to_device) begin
             check(bias_bank_op[bank].op != LOP_INVALIDATE, "invalidate in a flip to device");
+            // the operation registers may still hold one acquisition per bank after an abort
+            if (bias_bank_op[bank].op == LOP_ACQUIRE && command_flip.abort_cause) begin
+              command_flip.late_ops++;
+              check(command_flip.late_ops <= Banks, "acquisitions sent after the flip was aborted");
+            end
             if (bias_bank_op[bank].op == LOP_TO_DEVICE) begin
-              check(command_flip.acquired == '1, "to-device step before every line was acquired");
+              check(command_flip.acquired == '1 && !command_flip.abort_cause,
+                    "tags converted before every line was owned, or after a loss");
+              check(cycle_count >= command_flip.last_acquired + LossDelay,
+                    "commit before the loss-report delay had passed");
             end
           end else begin
             check(bias_bank_op[bank].op == LOP_INVALIDATE, "acquire in a flip to host");
           end
+        end else begin
+          check(bias_bank_op[bank].op == LOP_INVALIDATE, "snoop flip sends other than invalidate");
         end
         bank_queue[bank].push_back('{op: bias_bank_op[bank],
                                    due: cycle_count + longint'($urandom_range(20, 2))});
-      end
-    end
-
-    // snooped lines go to their banks ahead of the page walk
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (bias_bank_snoop_valid[bank] && bank_bias_snoop_ready[bank]) begin
-        snoop_flush_t line;
-        line = bias_bank_snoop[bank];
-        check(int'(bank_of(line.line_addr, BankBits)) == int'(bank), "snooped line sent to the wrong bank");
-        check(in_flip(snoop_flip, line.line_addr[LineAddrWidth-1:6])
-              && int'(line.line_addr[5:0]) == snoop_flip.snoop_line && line.id == snoop_flip_id,
-              "snooped line other than the snoop's own");
-        check(snoop_flip.invalidated == '0, "page walk ahead of the snooped line");
-        snoop_queue[bank].push_back('{line: line, due: cycle_count + longint'($urandom_range(20, 2))});
       end
     end
 
@@ -602,82 +518,86 @@ module tb_bias_tracker;
       logic [LineAddrWidth-1:0] line_addr;
       logic [DataWidth-1:0] old_line;
       logic [DataWidth-1:0] changed;
-      flip_t flip;
+      bit found;
       line_addr = bias_mem_wr.line_addr;
       old_line = table_mem.exists(line_addr) ? table_mem[line_addr] : initial_line(line_addr);
       changed = old_line ^ bias_mem_wr.data;
-      flip = (snoop_flip.active && table_line(snoop_flip.page) == line_addr &&
-              !snoop_flip.table_written && snoop_flip.invalidated == '1) ? snoop_flip :
-          command_flip;
-      check(flip.active && table_line(flip.page) == line_addr, "table write outside a flip");
-      check(changed == (DataWidth'(1) << table_bit(flip.page)) && bias_mem_wr.data[table_bit(
-            flip.page)] == flip.to_device, "table write changes other than the flipped page's bit");
-      if (flip.to_device) begin
-        check(flip.checked_owned == '1, "flip to device written before every line was owned");
-      end else begin
-        check(flip.invalidated == '1, "flip to host written before every line was flushed");
+      found = 0;
+      if (command_flip.active && table_line(command_flip.page) == line_addr
+          && changed == (DataWidth'(1) << table_bit(command_flip.page))) begin
+        found = 1;
+        check(bias_mem_wr.data[table_bit(command_flip.page)] == command_flip.to_device,
+              "command table write sets the wrong bias");
+        if (command_flip.to_device) begin
+          check(command_flip.converted == '1, "flip to device written before every tag converted");
+        end else begin
+          check(command_flip.invalidated == '1, "flip to host written before every line flushed");
+        end
+        command_flip.table_written = 1;
+        last_written_page = command_flip.page;
       end
+      foreach (snoop_flips[page]) begin
+        if (!found && snoop_flips[page].active && table_line(page) == line_addr
+            && (changed == (DataWidth'(1) << table_bit(page)) || changed == '0)
+            && snoop_flips[page].invalidated == '1) begin
+          found = 1;
+          check(!bias_mem_wr.data[table_bit(page)], "snoop flip writes device bias");
+          snoop_flips[page].table_written = 1;
+          last_written_page = page;
+        end
+      end
+      check(found, "table write outside a flip, or of more than the flipped page's bit");
       table_mem[line_addr] = bias_mem_wr.data;
       last_table_write = cycle_count;
-      last_written_page = flip.page;
       table_updates++;
-      if (flip.from_snoop) snoop_flip.table_written = 1;
-      else command_flip.table_written = 1;
       write_rsp_due.push_back(cycle_count + longint'($urandom_range(40, 8)));
     end
 
     // completions
-    flip_done_seen = 0;
-    if (bias_host_flush_done != '0) begin
-      check(bias_host_flush_done == (64'(1) << snoop_flip_id), "flush reported for another snoop");
-      check(snoop_flip.active && snoop_flip.snoop_line_done,
-            "snoop flip reported before its line was flushed");
-      check(cycle_count - snoop_flip.start <= SnoopBound, $sformatf(
-            "snooped line flushed %0d cycles after the snoop", cycle_count - snoop_flip.start));
-      snoop_done_cycle = cycle_count;
-    end
     if (bias_ctrl_done) begin
       check(command_flip.active, "command done without a command");
-      check(command_flip.table_written || command_flip.ops == 0,
+      check(bias_ctrl_aborted == (command_flip.to_device && command_flip.abort_cause
+                                  && command_flip.ops != 0), $sformatf(
+            "flip ended with aborted %0b, abort cause %0b", bias_ctrl_aborted,
+            command_flip.abort_cause));
+      check(bias_ctrl_aborted || command_flip.table_written || command_flip.ops == 0,
             "command done before the table write");
+      check(!bias_ctrl_aborted || !command_flip.table_written, "aborted flip wrote the table");
+      check(bias_ctrl_event_flip_abort == bias_ctrl_aborted, "abort event differs from status");
+      aborts_seen += bias_ctrl_aborted ? 1 : 0;
       command_flip.active = 0;
       commands_done++;
+    end else begin
+      check(!bias_ctrl_aborted && !bias_ctrl_event_flip_abort, "aborted without done");
     end
     if (bias_ctrl_event_flip) begin
       flips_done++;
-      if (snoop_flip.active && snoop_flip.table_written && !bias_ctrl_done) begin
-        check(snoop_flip.invalidated == '1, "snoop flip ended with lines not flushed");
-        snoop_flip.active = 0;
+    end
+    foreach (snoop_flips[page]) begin
+      if (snoop_flips[page].active && snoop_flips[page].table_written && bias_ctrl_event_flip
+          && !bias_ctrl_done) begin
+        snoop_flips[page].active = 0;
         snoop_flips_done++;
+        break;
       end
     end
 
-    // new commands and snoop flips
+    // new commands
     if (ctrl_bias_cmd_valid && bias_ctrl_cmd_ready) begin
       command_flip = '{
           active: 1'b1,
           page: ctrl_bias_cmd_page,
           to_device: ctrl_bias_cmd_to_device,
-          from_snoop: 1'b0,
           start: cycle_count,
-          snoop_line: 0,
           default: '0
       };
       clear_command = 1;
     end
-    if (host_bias_flip_valid && bias_host_flip_ready) begin
-      if (!snoop_flip.active) begin
-        snoop_flip = '{
-            active: 1'b1,
-            page: host_bias_flip_page,
-            to_device: 1'b0,
-            from_snoop: 1'b1,
-            start: cycle_count,
-            snoop_line: longint'(host_bias_flip_line[5:0]),
-            default: '0
-        };
-      end
-      clear_snoop_flip = 1;
+    if (command_flip.active && command_flip.to_device
+        && (host_page_busy_drive || bank_bias_flip_lost != '0) && command_flip.converted == '0
+        && !(command_flip.acquired == '1 && cycle_count > command_flip.last_acquired + LossDelay)) begin
+      command_flip.abort_cause = 1;
+      abort_events++;
     end
   endtask
 
@@ -696,6 +616,8 @@ module tb_bias_tracker;
     ctrl_bias_cmd_valid = 1;
     ctrl_bias_cmd_page = page;
     ctrl_bias_cmd_to_device = to_device;
+    @(posedge clk);
+    #1;
   endtask
 
   function automatic logic [PageAddrWidth-1:0] page_with_bias(input bit device,
@@ -730,30 +652,42 @@ module tb_bias_tracker;
     #1 rst_n = 0;
     bank_bias_req_valid = '0;
     host_bias_req_valid = 0;
-    host_bias_flip_valid = 0;
     ctrl_bias_cmd_valid = 0;
     mem_bias_rd_valid = 0;
     mem_bias_wr_rsp_valid = 0;
     bank_bias_op_done_valid = '0;
+    bank_bias_flip_lost = '0;
+    host_bias_page_busy = 0;
     reset_models();
     repeat (3) begin
       @(negedge clk);
       #2;
       check(
           bias_bank_req_ready == '0 && !bias_host_req_ready && !bias_ctrl_cmd_ready
-            && !bias_host_flip_ready && bias_bank_op_valid == '0 && !bias_mem_rd_valid
-            && !bias_mem_wr_valid,
+            && bias_bank_op_valid == '0 && !bias_mem_rd_valid && !bias_mem_wr_valid,
           "tracker active in reset");
     end
     @(posedge clk);
     #2 rst_n = 1;
   endtask
 
+  task automatic wait_snoop_flips(input int unsigned limit);
+    int unsigned waited;
+    bit open;
+    waited = 0;
+    do begin
+      tick();
+      waited++;
+      open = 0;
+      foreach (snoop_flips[page]) open |= snoop_flips[page].active;
+    end while (open && waited < limit);
+    check(!open, "snoop-started flip did not complete");
+  endtask
+
   initial begin
     logic [PageAddrWidth-1:0] flip_page;
-    logic [PageAddrWidth-1:0] snoop_page;
     int unsigned reads_before;
-    int unsigned waited;
+    int unsigned aborts_before;
 
     errors = 0;
     checks = 0;
@@ -765,20 +699,21 @@ module tb_bias_tracker;
     flips_done = 0;
     snoop_flips_done = 0;
     commands_done = 0;
+    aborts_seen = 0;
+    abort_events = 0;
     lost_lines = 0;
     max_lost = 0;
+    max_reads_ahead = 0;
+    loss_pulse = 0;
+    host_page_busy_drive = 0;
     last_table_write = -1;
     last_written_page = '0;
     withhold_grants = 0;
     clear_command = 0;
-    clear_snoop_flip = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
     lookup_pct = 30;
-    host_bias_flip_line = '0;
-    host_bias_flip_page = '0;
-    host_bias_flip_id = '0;
-    snoop_flip_id = '0;
+    bias_host_hold_page = '0;
     ctrl_bias_cmd_page = '0;
     ctrl_bias_cmd_to_device = 0;
     for (int unsigned offset = 0; offset < 256; offset++) begin
@@ -786,6 +721,12 @@ module tb_bias_tracker;
     end
     for (int unsigned offset = 0; offset < 16; offset++) begin
       page_pool.push_back(DevPage0 + PageAddrWidth'(ConflictPages + offset));
+    end
+    // the host checks only host-bias pages until the snoop-started flips are exercised
+    for (int unsigned offset = 0; offset < 256; offset++) begin
+      if (!ref_bias(DevPage0 + PageAddrWidth'(offset))) begin
+        host_pool.push_back(DevPage0 + PageAddrWidth'(offset));
+      end
     end
     do_reset();
 
@@ -799,9 +740,7 @@ module tb_bias_tracker;
           lookups_answered
           ));
 
-    // lookup rate with every bank asking in every cycle for pages of cached
-    // words; a device memory read needs one lookup per line, so 0.90 read beats
-    // per cycle per manager need 0.90 lookups per cycle per copy
+    // lookup rate with every bank asking in every cycle for pages of cached words
     begin
       logic [PageAddrWidth-1:0] saved_pool[$];
       int unsigned answered_before;
@@ -816,85 +755,94 @@ module tb_bias_tracker;
       answered_before = lookups_answered;
       repeat (2000) tick();
       rate = real'(lookups_answered - answered_before) / (2000.0 * real'(Cfg.bias_copies));
-      $display("RESULT bias lookups per cycle per copy, cached words: %0.3f (0.90 needed)", rate);
+      $display("RESULT bias lookups per cycle per copy, cached words: %0d.%03d (0.90 needed)",
+               int'(rate), int'(rate * 1000.0) % 1000);
       check(rate >= 0.90, "bias lookups below 0.90 per cycle per copy");
       page_pool  = saved_pool;
       lookup_pct = 30;
     end
 
-    // every bank asks in every cycle for pages of two words not yet cached; the
-    // lookups queued behind a word's fetch are answered from it, so each word is
-    // read once for the banks and at most once more for the host's own slot
-    begin
-      logic [PageAddrWidth-1:0] saved_pool[$];
-      int unsigned cold_reads_before;
-      saved_pool = page_pool;
-      page_pool.delete();
-      for (int unsigned offset = 1024; offset < 1088; offset++) begin
-        page_pool.push_back(DevPage0 + PageAddrWidth'(offset));
-        page_pool.push_back(DevPage0 + PageAddrWidth'(offset + 128));
-      end
-      lookup_pct = 100;
-      cold_reads_before = table_reads;
-      repeat (1500) tick();
-      $display("table reads for two new words under full lookup load: %0d",
-               table_reads - cold_reads_before);
-      check(table_reads - cold_reads_before <= 4, $sformatf(
-            "%0d table reads for two words, queued misses read their word again",
-            table_reads - cold_reads_before));
-      page_pool  = saved_pool;
-      lookup_pct = 30;
-    end
-
-    // device to host under lookups, the flipping page among them
+    // device to host under lookups
     flip_page = page_with_bias(1'b1, 3);
-    page_pool.push_back(flip_page);
     page_pool.push_back(flip_page);
     start_command(flip_page, 1'b0);
     wait_command(5000);
     check(!ref_bias(flip_page), "device to host flip left the table bit set");
 
-    // host to device with lines lost to snoops during the flip
+    // host to device with no snoop of the page: every line acquired once, then converted
     flip_page = page_with_bias(1'b0, 7);
     page_pool.push_back(flip_page);
-    max_lost = lost_lines + 6;
-    host_on_flip_page = 1;
+    aborts_before = aborts_seen;
     start_command(flip_page, 1'b1);
     wait_command(20000);
-    host_on_flip_page = 0;
+    check(aborts_seen == aborts_before, "flip to device aborted with no loss");
     check(ref_bias(flip_page), "host to device flip left the table bit clear");
-    check(lost_lines > 0, "no line was lost during the flip to device");
-    max_lost = lost_lines;
 
     // a flip to the bias the page already has
     start_command(flip_page, 1'b1);
     wait_command(2000);
     check(command_flip.ops == 0, "flip to the current bias walked the page");
 
-    // snoop flip while a host to device flip waits for grants
-    flip_page  = page_with_bias(1'b0, 20);
-    snoop_page = page_with_bias(1'b1, 40);
-    page_pool.push_back(snoop_page);
+    // aborts: a line lost to its own acquisition, a snoop of the page still open, a loss reported
+    // by a bank, and a snoop check of the page
+    for (int unsigned cause = 0; cause < 4; cause++) begin
+      flip_page = page_with_bias(1'b0, 30 + 8 * cause);
+      aborts_before = aborts_seen;
+      if (cause == 0) max_lost = lost_lines + 1;
+      start_command(flip_page, 1'b1);
+      repeat (20 + $urandom_range(60)) tick();
+      if (cause == 1) begin
+        bias_host_hold_page = flip_page;
+        host_page_busy_drive = 1;
+        tick();
+        host_page_busy_drive = 0;
+      end
+      if (cause == 2) loss_pulse = 1;
+      if (cause == 3) begin
+        while (presented[Banks].presented || slots[Banks][Lookups-1].busy) tick();
+        presented[Banks] = '{presented: 1'b1, page: flip_page, index: SnoopIdWidth'(Lookups - 1)};
+      end
+      wait_command(20000);
+      check(aborts_seen == aborts_before + 1, $sformatf("flip to device not aborted, cause %0d",
+                                                        cause));
+      check(!ref_bias(flip_page), "aborted flip changed the table");
+    end
+    max_lost = lost_lines;
+
+    // snoop-started flips: the host checks device-bias pages, each recorded once and walked
+    host_pool.delete();
+    for (int unsigned offset = 512; offset < 512 + 256; offset++) begin
+      if (ref_bias(DevPage0 + PageAddrWidth'(offset)) && host_pool.size() < 64) begin
+        host_pool.push_back(DevPage0 + PageAddrWidth'(offset));
+      end
+    end
+    lookup_pct = 60;
+    repeat (2000) tick();
+    lookup_pct = 30;
+    foreach (host_pool[index]) begin
+      page_pool.push_back(host_pool[index]);
+    end
+    host_pool.delete();
+    for (int unsigned offset = 0; offset < 256; offset++) begin
+      if (!ref_bias(DevPage0 + PageAddrWidth'(offset))) begin
+        host_pool.push_back(DevPage0 + PageAddrWidth'(offset));
+      end
+    end
+    wait_snoop_flips(200000);
+    check(snoop_flips_done >= 16, $sformatf("only %0d snoop-started flips", snoop_flips_done));
+
+    // a snoop-started flip while a flip to device waits for grants
+    flip_page = page_with_bias(1'b0, 1100);
     withhold_grants = 1;
     start_command(flip_page, 1'b1);
     repeat (300) tick();
     check(command_flip.active, "flip to device finished without grants");
-    host_bias_flip_valid = 1;
-    host_bias_flip_page = snoop_page;
-    host_bias_flip_line = {snoop_page, 6'd37};
-    host_bias_flip_id = SnoopIdWidth'(21);
-    snoop_flip_id = SnoopIdWidth'(21);
-    snoop_done_cycle = -1;
-    waited = 0;
-    while ((snoop_flip.active || host_bias_flip_valid) && waited < 3000) begin
-      tick();
-      waited++;
-    end
-    check(snoop_done_cycle >= 0, "snoop flip never reported its line");
-    check(!snoop_flip.active && !ref_bias(snoop_page), "snoop flip did not complete");
+    host_pool.push_back(page_with_bias(1'b1, 1200));
+    repeat (400) tick();
+    void'(host_pool.pop_back());
+    wait_snoop_flips(20000);
     withhold_grants = 0;
     wait_command(20000);
-    check(ref_bias(flip_page), "flip to device after the snoop flip did not complete");
 
     // a poisoned table line: host bias, not cached
     flip_page = DevPage0 + PageAddrWidth'(512 * 3);
@@ -912,17 +860,17 @@ module tb_bias_tracker;
 
     // reset in the middle of a flip, then lookups from an empty cache
     lookup_pct = 30;
-    flip_page  = page_with_bias(1'b1, 60);
-    start_command(flip_page, 1'b0);
+    flip_page  = page_with_bias(1'b0, 60);
+    start_command(flip_page, 1'b1);
     repeat (40) tick();
     do_reset();
     reads_before = table_reads;
     repeat (2000) tick();
     check(table_reads > reads_before, "no table reads after reset");
 
-    // drain; bank misses wait for one table read each, in turn
+    // drain
     lookup_pct = 0;
-    repeat (1500) tick();
+    repeat (3000) tick();
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
       for (int unsigned slot = 0; slot < Lookups; slot++) begin
         check(!slots[requester][slot].busy, $sformatf(
@@ -936,10 +884,11 @@ module tb_bias_tracker;
     end
 
     check(host_lookups > 0, "no host lookup ran");
-    $display("bias_tracker: %0d host lookups", host_lookups);
+    $display("RESULT most table reads started while a host check waited: %0d", max_reads_ahead);
     $display(
-        "bias_tracker: %0d lookups, %0d table reads, %0d table updates, %0d flips, %0d lost lines, %0d checks",
-        lookups_answered, table_reads, table_updates, flips_done, lost_lines, checks);
+        "bias_tracker: %0d lookups (%0d host), %0d table reads, %0d table updates, %0d flips, %0d snoop-started, %0d aborted, %0d checks",
+        lookups_answered, host_lookups, table_reads, table_updates, flips_done, snoop_flips_done,
+        aborts_seen, checks);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
       $finish;

@@ -39,20 +39,12 @@ module tb_host_agent;
   logic host_bias_req_valid;
   logic bias_host_req_ready;
   logic [PageAddrWidth-1:0] host_bias_req_page;
+  logic [SnoopIdWidth-1:0] host_bias_req_id;
   logic bias_host_rsp_valid;
   logic bias_host_rsp_device;
-  logic host_bias_flip_valid;
-  logic bias_host_flip_ready;
-  logic [PageAddrWidth-1:0] host_bias_flip_page;
-  logic [LineAddrWidth-1:0] host_bias_flip_line;
-  logic [SnoopIdWidth-1:0] host_bias_flip_id;
-  logic [63:0] bias_host_flush_done;
-  logic host_bias_walk_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SnoopIdWidth-1:0] bias_host_rsp_id;
+  logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
-  logic host_bias_snoop_done_valid;
-  logic [LineAddrWidth-1:0] host_bias_snoop_done_line;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic host_ctrl_err_valid;
   err_rec_t host_ctrl_err;
   logic host_ctrl_event_message;
@@ -92,20 +84,12 @@ module tb_host_agent;
       .host_bias_req_valid(host_bias_req_valid),
       .bias_host_req_ready(bias_host_req_ready),
       .host_bias_req_page(host_bias_req_page),
+      .host_bias_req_id(host_bias_req_id),
       .bias_host_rsp_valid(bias_host_rsp_valid),
       .bias_host_rsp_device(bias_host_rsp_device),
-      .host_bias_flip_valid(host_bias_flip_valid),
-      .bias_host_flip_ready(bias_host_flip_ready),
-      .host_bias_flip_page(host_bias_flip_page),
-      .host_bias_flip_line(host_bias_flip_line),
-      .host_bias_flip_id(host_bias_flip_id),
-      .bias_host_flush_done(bias_host_flush_done),
-      .bias_host_walk_page('0),
-      .host_bias_walk_busy(host_bias_walk_busy),
-      .bias_host_hold_page('0),
+      .bias_host_rsp_id(bias_host_rsp_id),
+      .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
-      .host_bias_snoop_done_valid(host_bias_snoop_done_valid),
-      .host_bias_snoop_done_line(host_bias_snoop_done_line),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
@@ -173,8 +157,9 @@ module tb_host_agent;
     bit open;
     host_snp_t snp;
     bit devmem;
-    bit needs_flip;
-    bit flip_done;
+    bit device_bias;
+    bit check_sent;
+    bit checked;
     bit delivered;
   } snoop_state_t;
 
@@ -187,8 +172,9 @@ module tb_host_agent;
   int unsigned snoops_sent;
   int unsigned snoop_events;
   int unsigned snoops_answered;
-  int unsigned flips;
+  int unsigned device_snoops;
   int unsigned duplicates;
+  int unsigned busy_seen;
 
   typedef struct {
     host_snp_rsp_t rsp;
@@ -198,11 +184,9 @@ module tb_host_agent;
   bit bank_answer_presented[Banks];
   host_snp_rsp_t host_answer_expect[$];
 
-  // ----- bias tracker model -----
-  int bias_answer_due;
-  bit bias_answer_device;
-  // flush of each snooped device-bias line, by snoop id
-  longint flush_due[64];
+  // ----- bias tracker model: checks answered by id, in any order -----
+  longint check_due[64];
+  bit busy_expect_q;
 
   function automatic int page_index(input logic [LineAddrWidth-1:0] line_addr);
     return int'((line_addr - DevBase) >> 6);
@@ -293,9 +277,10 @@ module tb_host_agent;
     delivered_expect.delete();
     error_expect.delete();
     host_answer_expect.delete();
-    snp_presented   = 0;
-    bias_answer_due = -1;
-    foreach (flush_due[slot]) flush_due[slot] = -1;
+    snp_presented = 0;
+    foreach (check_due[slot]) check_due[slot] = -1;
+    busy_expect_q = 0;
+    bias_host_hold_page = '0;
   endtask
 
   task automatic cycle();
@@ -415,15 +400,37 @@ module tb_host_agent;
       end
     end
 
-    // bias tracker model
-    bias_host_req_ready  = ($urandom_range(99) < 70);
-    bias_host_rsp_valid  = (bias_answer_due >= 0 && bias_answer_due <= cycle_count);
-    bias_host_rsp_device = bias_answer_device;
-    bias_host_flip_ready = ($urandom_range(99) < 70);
-    for (int unsigned slot = 0; slot < 64; slot++) begin
-      bias_host_flush_done[slot] = (flush_due[slot] >= 0 && flush_due[slot] <= cycle_count);
+    // the hold page moves to the page of a new device memory snoop now and then
+    if (host_snp_valid && is_devmem(host_snp.line_addr) && $urandom_range(99) < 20) begin
+      bias_host_hold_page = host_snp.line_addr[LineAddrWidth-1:6];
+    end
+
+    // bias tracker model: one answer per cycle, the lowest id that is due
+    bias_host_req_ready = ($urandom_range(99) < 70);
+    bias_host_rsp_valid = 0;
+    bias_host_rsp_id = '0;
+    bias_host_rsp_device = 0;
+    for (int slot = 63; slot >= 0; slot--) begin
+      if (check_due[slot] >= 0 && check_due[slot] <= cycle_count) begin
+        bias_host_rsp_valid = 1;
+        bias_host_rsp_id = SnoopIdWidth'(slot);
+        bias_host_rsp_device = snoops[slot].device_bias;
+      end
     end
     #1;
+
+    // a host-bias snoop of the hold page, from its check until its answer, shows in the busy
+    // output in the cycle after the model sees it
+    check(host_bias_page_busy == busy_expect_q, "page busy differs from the open snoops");
+    busy_seen += host_bias_page_busy ? 1 : 0;
+    busy_expect_q = 0;
+    for (int unsigned slot = 0; slot < 64; slot++) begin
+      if (snoops[slot].open && snoops[slot].devmem && snoops[slot].checked
+          && !snoops[slot].device_bias
+          && snoops[slot].snp.line_addr[LineAddrWidth-1:6] == bias_host_hold_page) begin
+        busy_expect_q = 1;
+      end
+    end
 
     // events
     message_events += host_ctrl_event_message ? 1 : 0;
@@ -505,32 +512,17 @@ module tb_host_agent;
       end
     end
 
-    if (host_bias_req_valid && bias_host_req_ready) begin
-      check(bias_answer_due < 0, "second bias lookup while one is open");
-      bias_answer_due = int'(cycle_count) + $urandom_range(8, 1);
-      bias_answer_device = page_device[page_index({host_bias_req_page, 6'd0})];
-    end
     if (bias_host_rsp_valid) begin
-      bias_answer_due = -1;
+      check_due[bias_host_rsp_id] = -1;
+      snoops[bias_host_rsp_id].checked = 1;
     end
-    if (host_bias_flip_valid && bias_host_flip_ready) begin
-      check(snoops[host_bias_flip_id].open && snoops[host_bias_flip_id].needs_flip
-            && snoops[host_bias_flip_id].snp.line_addr == host_bias_flip_line
-            && host_bias_flip_page == host_bias_flip_line[LineAddrWidth-1:6],
-            "flush for a line without a snoop to a device-bias page");
-      check(flush_due[host_bias_flip_id] < 0, "second flush for one snoop");
-      flush_due[host_bias_flip_id] = longint'(cycle_count) + longint'($urandom_range(40, 5));
-      flips++;
-    end
-    // a flushed device-bias snoop is answered by the agent itself, without data
-    for (int unsigned slot = 0; slot < 64; slot++) begin
-      if (bias_host_flush_done[slot]) begin
-        flush_due[slot] = -1;
-        snoops[slot].flip_done = 1;
-        snoops[slot].delivered = 1;
-        host_answer_expect.push_back('{op: SRSP_I, id: SnoopIdWidth'(slot), has_data: 1'b0,
-                                       poison: 1'b0, data: '0});
-      end
+    if (host_bias_req_valid && bias_host_req_ready) begin
+      check(snoops[host_bias_req_id].open && snoops[host_bias_req_id].devmem
+            && !snoops[host_bias_req_id].check_sent
+            && host_bias_req_page == snoops[host_bias_req_id].snp.line_addr[LineAddrWidth-1:6],
+            "bias check for a snoop that is not an open device memory snoop, or twice");
+      snoops[host_bias_req_id].check_sent = 1;
+      check_due[host_bias_req_id] = longint'(cycle_count) + longint'($urandom_range(40, 1));
     end
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (host_bank_snp_valid[bank] && bank_host_snp_ready[bank]) begin
@@ -539,8 +531,10 @@ module tb_host_agent;
         check(snoops[snp.id].open && !snoops[snp.id].delivered && snoops[snp.id].snp == snp,
               "snoop delivered that the host did not send, or twice");
         check(int'(bank_of(snp.line_addr, BankBits)) == int'(bank), "snoop sent to the wrong bank");
-        check(!snoops[snp.id].needs_flip, "snoop to a device-bias page delivered to its bank");
+        check(!snoops[snp.id].devmem || snoops[snp.id].checked,
+              "device memory snoop delivered before its bias check was answered");
         snoops[snp.id].delivered = 1;
+        device_snoops += snoops[snp.id].device_bias ? 1 : 0;
         bank_answers[bank].push_back('{
                                      rsp: '{
                                          op: SRSP_I,
@@ -589,8 +583,9 @@ module tb_host_agent;
             open: 1'b1,
             snp: snp_offer,
             devmem: devmem,
-            needs_flip: devmem && page_device[page_index(snp_offer.line_addr)],
-            flip_done: 1'b0,
+            device_bias: devmem && page_device[page_index(snp_offer.line_addr)],
+            check_sent: 1'b0,
+            checked: !devmem,
             delivered: 1'b0
         };
       end
@@ -623,7 +618,6 @@ module tb_host_agent;
     host_snp_valid = 0;
     bank_host_snp_rsp_valid = '0;
     bias_host_rsp_valid = 0;
-    bias_host_flush_done = '0;
     reset_models();
     repeat (3) begin
       @(negedge clk);
@@ -670,8 +664,9 @@ module tb_host_agent;
     snoops_sent = 0;
     snoop_events = 0;
     snoops_answered = 0;
-    flips = 0;
+    device_snoops = 0;
     duplicates = 0;
+    busy_seen = 0;
     for (int unsigned page = 0; page < DevPages; page++) begin
       page_device[page] = $urandom_range(1);
     end
@@ -715,10 +710,12 @@ module tb_host_agent;
 
     check(message_events == messages_seen, "message counter events differ from requests sent");
     check(snoop_events == snoops_sent, "snoop counter events differ from snoops sent");
-    check(bad_responses > 0 && duplicates > 0 && flips > 0, "error or flip cases never ran");
+    check(bad_responses > 0 && duplicates > 0 && device_snoops > 0 && busy_seen > 0,
+          "error, device-bias or busy cases never ran");
     $display(
-        "host_agent: %0d responses, %0d unexpected responses, %0d snoops, %0d duplicate snoops, %0d flips, %0d checks",
-        responses_delivered, bad_responses, snoops_answered, duplicates, flips, checks);
+        "host_agent: %0d responses, %0d unexpected responses, %0d snoops, %0d duplicate snoops, %0d device-bias snoops, %0d busy cycles, %0d checks",
+        responses_delivered, bad_responses, snoops_answered, duplicates, device_snoops, busy_seen,
+        checks);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
       $finish;
