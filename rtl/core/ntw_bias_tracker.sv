@@ -160,7 +160,6 @@ module ntw_bias_tracker
 
   typedef enum logic [2:0] {
     TU_OWN_FILL,
-    TU_OWN_HOST,
     TU_OWN_COMMAND,
     TU_OWN_SNOOP
   } table_owner_e;
@@ -217,6 +216,26 @@ module ntw_bias_tracker
   logic [HostCountWidth-1:0] host_open_q;
   logic host_answer;
   logic host_room;
+
+  // snoop table reads in flight and their answers
+  localparam int unsigned SnoopReads = 16;
+  localparam int unsigned SnoopReadIdxWidth = $clog2(SnoopReads);
+
+  typedef struct packed {
+    lookup_t lookup;
+    logic device;
+  } snoop_answer_t;
+
+  logic engine_empty;
+  logic engine_present;
+  logic table_present;
+  logic table_rsp;
+  logic answer_valid;
+  logic answer_take;
+  logic answer_device;
+  logic answer_pending_q;
+  logic answer_command_q;
+  snoop_answer_t answer_head_entry;
 
   // a host check is taken only while the pending-page list has room for every open check, so a
   // device-bias answer is always recorded
@@ -292,7 +311,7 @@ module ntw_bias_tracker
       candidate[HostRequester].requester = RequesterWidth'(HostRequester);
       candidate[HostRequester].index = IndexWidth'(host_bias_req_id);
       candidate[HostRequester].page = host_bias_req_page;
-      request[HostRequester] = (copy == 0) && host_bias_req_valid && host_room;
+      request[HostRequester] = (copy == 0) && host_bias_req_valid && host_room && !answer_valid;
     end
 
     // hits go on under misses, and nothing enters in the install cycle, so the answer of a
@@ -513,7 +532,6 @@ module ntw_bias_tracker
   logic table_take_snoop;
   logic table_take_command;
   logic table_take_fill;
-  logic table_take_host;
   logic fill_answer;
   logic [Copies-1:0] fill_grant;
   logic [CopyWidth-1:0] fill_copy;
@@ -526,8 +544,6 @@ module ntw_bias_tracker
   logic [LineAddrWidth-1:0] table_line_addr_q;
   logic [Copies-1:0] fill_recent;
   logic [TableWordBits-1:0] fill_recent_bits[Copies];
-  logic host_recent;
-  logic [TableWordBits-1:0] host_recent_bits;
   logic take_recent;
   logic [TableWordBits-1:0] take_recent_bits;
   logic [PageAddrWidth-1:0] take_recent_page;
@@ -579,23 +595,15 @@ module ntw_bias_tracker
         end
       end
     end
-    host_recent = 1'b0;
-    host_recent_bits = '0;
-    for (int unsigned slot = 0; slot < RecentWords; slot++) begin
-      if (recent_valid_q[slot] && (recent_word_q[slot] == word_of(host_miss_head.page))) begin
-        host_recent = 1'b1;
-        host_recent_bits = recent_bits_q[slot];
-      end
-    end
   end
 
-  // snoop reads first, then the walkers' table words, then bank misses
-  assign table_take_host = (table_state_q == TU_IDLE) && host_miss_valid;
-  assign table_take_snoop = (table_state_q == TU_IDLE) && !host_miss_valid && snoop_table_req;
-  assign table_take_command = (table_state_q == TU_IDLE) && !host_miss_valid && !snoop_table_req
-      && command_table_req;
-  assign table_take_fill = (table_state_q == TU_IDLE) && !host_miss_valid && !snoop_table_req
-      && !command_table_req && (fill_ready != '0);
+  // the walkers' table words first, then bank misses; a read-modify-write starts only with no
+  // snoop read in flight, so that no snoop read returns a line from before a write of it
+  assign table_take_snoop = (table_state_q == TU_IDLE) && snoop_table_req && engine_empty;
+  assign table_take_command = (table_state_q == TU_IDLE) && !snoop_table_req && command_table_req
+      && (!command_table_update || engine_empty);
+  assign table_take_fill = (table_state_q == TU_IDLE) && !snoop_table_req && !command_table_req
+      && (fill_ready != '0);
 
   // a bank fetch that a flip of its page overtook is dropped and made again after the flip, so
   // a lookup passed over by the walker never gets the old bias
@@ -604,7 +612,6 @@ module ntw_bias_tracker
   assign fill_page_open = (table_owner_q != TU_OWN_FILL)
       || (!page_flipping(table_lookup_q.page) && !table_pending_q);
   assign fill_answer = (table_state_q == TU_ANSWER) && fill_page_open;
-  assign host_miss_pop = fill_answer && (table_owner_q == TU_OWN_HOST);
 
   if (Copies > 1) begin : g_fill_arb
     ntw_rr_arb #(
@@ -630,18 +637,15 @@ module ntw_bias_tracker
     table_request_page = table_take_snoop ? snoop_page : command_page;
   end
 
-  assign take_recent = (table_take_fill && fill_recent[fill_copy])
-      || (table_take_host && host_recent);
-  assign take_recent_bits = table_take_host ? host_recent_bits : fill_recent_bits[fill_copy];
-  assign take_recent_page = table_take_host ? host_miss_head.page : miss_head[fill_copy].page;
+  assign take_recent = table_take_fill && fill_recent[fill_copy];
+  assign take_recent_bits = fill_recent_bits[fill_copy];
+  assign take_recent_page = miss_head[fill_copy].page;
 
   // the table line is found when a request is taken, so the base registers
   // reach no device memory port in the same cycle
   always_comb begin
     if (table_take_snoop || table_take_command) begin
       take_page = table_request_page;
-    end else if (table_take_host) begin
-      take_page = host_miss_head.page;
     end else begin
       take_page = miss_head[fill_copy].page;
     end
@@ -668,12 +672,7 @@ module ntw_bias_tracker
     end else begin
       unique case (table_state_q)
         TU_IDLE: begin
-          if (table_take_host) begin
-            table_state_q  <= take_recent ? TU_FINISH : TU_READ;
-            table_owner_q  <= TU_OWN_HOST;
-            table_update_q <= 1'b0;
-            table_bad_q    <= 1'b0;
-          end else if (table_take_snoop) begin
+          if (table_take_snoop) begin
             table_state_q   <= TU_READ;
             table_owner_q   <= TU_OWN_SNOOP;
             table_update_q  <= 1'b1;
@@ -692,12 +691,12 @@ module ntw_bias_tracker
           end
         end
         TU_READ: begin
-          if (mem_bias_rd_ready) begin
+          if (mem_bias_rd_ready && table_present) begin
             table_state_q <= TU_READ_WAIT;
           end
         end
         TU_READ_WAIT: begin
-          if (mem_bias_rd_valid) begin
+          if (table_rsp) begin
             table_bad_q <= mem_bias_rd.poison || mem_bias_rd.error;
             table_poison_q <= mem_bias_rd.poison;
             table_state_q <= table_update_q ? TU_WRITE : TU_FINISH;
@@ -729,8 +728,6 @@ module ntw_bias_tracker
       table_lookup_q.requester <= '0;
       table_lookup_q.index <= '0;
       table_lookup_q.page <= table_request_page;
-    end else if (table_take_host) begin
-      table_lookup_q <= host_miss_head;
     end else if (table_take_fill) begin
       table_lookup_q <= miss_head[fill_copy];
     end
@@ -738,7 +735,7 @@ module ntw_bias_tracker
       table_line_q[word_of(take_recent_page) [LineWordBits-1:0]*TableWordBits+:TableWordBits] <=
           take_recent_bits;
     end
-    if ((table_state_q == TU_READ_WAIT) && mem_bias_rd_valid) begin
+    if ((table_state_q == TU_READ_WAIT) && table_rsp) begin
       table_line_q <= mem_bias_rd.data;
       if (table_update_q) begin
         table_line_q[{
@@ -748,9 +745,7 @@ module ntw_bias_tracker
     end
   end
 
-  assign bias_mem_rd_valid = (table_state_q == TU_READ);
-  assign bias_mem_rd.index = TableSlot;
-  assign bias_mem_rd.line_addr = table_line_addr;
+  assign bias_mem_rd_valid = table_present || engine_present;
   assign bias_mem_wr_valid = (table_state_q == TU_WRITE);
   assign bias_mem_wr.index = TableSlot;
   assign bias_mem_wr.line_addr = table_line_addr;
@@ -779,12 +774,13 @@ module ntw_bias_tracker
     end
   end
 
-  // lookup answers: hits from the copies, missed lookups from the table unit
+  // lookup answers: hits from the copies, bank misses from the table unit and snoop misses
+  // from their own reads
   logic host_table_answer;
   logic host_table_device;
 
-  assign host_table_answer = fill_answer && (table_owner_q == TU_OWN_HOST);
-  assign host_table_device = table_device || table_pending_q;
+  assign host_table_answer = answer_take;
+  assign host_table_device = answer_device;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -799,27 +795,180 @@ module ntw_bias_tracker
     end
     bias_host_rsp_valid = host_hit_valid || host_table_answer;
     bias_host_rsp_device = host_hit_valid ? host_hit_device : host_table_device;
-    bias_host_rsp_id = host_hit_valid ? host_hit_id : table_lookup_q.index[SnoopIdWidth-1:0];
+    bias_host_rsp_id = host_hit_valid ? host_hit_id : answer_head_entry.lookup.index[SnoopIdWidth-1:0];
   end
 
   assign host_answer = bias_host_rsp_valid;
 
-  // a device-bias answer records its page for a flip to host bias, once; a host-bias answer for
-  // the page of a flip to device bias aborts that flip
+  // a device-bias answer records its page for a flip to host bias, once, unless a command is
+  // already flipping the page to host bias; a host-bias answer for the page of a flip to device
+  // bias aborts that flip
+  logic command_to_host_device;
+
+  assign command_to_host_device = command_device && !command_to_device;
+
   always_comb begin
     record_valid = 1'b0;
     record_page = host_hit_page;
     snoop_checked = 1'b0;
     if (host_hit_valid) begin
-      record_valid  = host_hit_record;
+      record_valid  = host_hit_record && !(host_hit_command && command_to_host_device);
       snoop_checked = host_hit_command;
     end else if (host_table_answer) begin
-      record_valid = table_device && !table_pending_q;
-      record_page = table_lookup_q.page;
-      snoop_checked = table_command_q;
+      record_valid = answer_device && !answer_pending_q
+          && !(answer_command_q && command_to_host_device);
+      record_page = answer_head_entry.lookup.page;
+      snoop_checked = answer_command_q;
     end
   end
 
+
+  // ----- snoop table reads, several in flight, each answered from its own line -----
+  typedef struct packed {
+    lookup_t lookup;
+    logic [LineWordBits+PageBitWidth-1:0] position;
+  } snoop_read_t;
+
+  logic [SnoopReads-1:0] read_busy_q;
+  snoop_read_t read_slot_q[SnoopReads];
+  logic [SnoopReadIdxWidth-1:0] read_free_slot;
+  logic read_free;
+  logic issue_valid_q;
+  logic [LineAddrWidth-1:0] issue_line_q;
+  logic [SnoopReadIdxWidth-1:0] issue_slot_q;
+  logic issue_load;
+  logic issue_fire;
+  logic table_hold_q;
+  logic table_updating;
+  logic read_rsp;
+  logic [SnoopReadIdxWidth-1:0] read_rsp_slot;
+  snoop_read_t read_rsp_entry;
+  logic read_rsp_device;
+
+  always_comb begin
+    read_free = 1'b0;
+    read_free_slot = '0;
+    for (int slot = int'(SnoopReads) - 1; slot >= 0; slot--) begin
+      if (!read_busy_q[slot]) begin
+        read_free = 1'b1;
+        read_free_slot = SnoopReadIdxWidth'(slot);
+      end
+    end
+  end
+
+  // a snoop read waits while a read-modify-write of the table is under way, and goes to the port
+  // ahead of the table unit unless the table unit's read is already waiting there
+  assign table_updating = table_update_q && (table_state_q inside {TU_READ, TU_READ_WAIT, TU_WRITE,
+                                                                   TU_WRITE_WAIT});
+  assign issue_load = host_miss_valid && read_free && (!issue_valid_q || issue_fire)
+      && !table_updating && !table_take_snoop && !(table_take_command && command_table_update);
+  assign engine_present = issue_valid_q && !table_hold_q;
+  assign table_present = (table_state_q == TU_READ) && !engine_present;
+  assign issue_fire = engine_present && mem_bias_rd_ready;
+  assign host_miss_pop = issue_load;
+  assign bias_mem_rd.index = engine_present ? MshrIdWidth'(SnoopReads + int'(issue_slot_q))
+                                            : TableSlot;
+  assign bias_mem_rd.line_addr = engine_present ? issue_line_q : table_line_addr;
+  assign engine_empty = (read_busy_q == '0) && !issue_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+      table_hold_q  <= 1'b0;
+      read_busy_q   <= '0;
+    end else begin
+      if (issue_load) begin
+        issue_valid_q <= 1'b1;
+      end else if (issue_fire) begin
+        issue_valid_q <= 1'b0;
+      end
+      table_hold_q <= table_present && !mem_bias_rd_ready;
+      if (read_rsp) begin
+        read_busy_q[read_rsp_slot] <= 1'b0;
+      end
+      if (issue_load) begin
+        read_busy_q[read_free_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // the table line and the page's bit in it are found as the read is loaded, so the base
+  // registers reach no device memory port in the same cycle
+  always_ff @(posedge clk) begin
+    if (issue_load) begin
+      issue_line_q <= ctrl_bias_table_base[AddrWidth-1:LineOffsetWidth]
+          + LineAddrWidth'(word_of(host_miss_head.page) [TableWordWidth-1:LineWordBits]);
+      issue_slot_q <= read_free_slot;
+      read_slot_q[read_free_slot].lookup <= host_miss_head;
+      read_slot_q[read_free_slot].position <= {
+        word_of(host_miss_head.page) [LineWordBits-1:0], bit_of(host_miss_head.page)
+      };
+    end
+  end
+
+  // a bad read answers host bias, as for the table unit
+  assign read_rsp = mem_bias_rd_valid && (mem_bias_rd.index >= MshrIdWidth'(SnoopReads));
+  assign read_rsp_slot = SnoopReadIdxWidth'(mem_bias_rd.index - MshrIdWidth'(SnoopReads));
+  assign read_rsp_entry = read_slot_q[read_rsp_slot];
+  assign read_rsp_device = !mem_bias_rd.poison && !mem_bias_rd.error
+      && mem_bias_rd.data[read_rsp_entry.position];
+  assign table_rsp = mem_bias_rd_valid && !read_rsp;
+
+  // answers queue in arrival order; the head's page is compared with the pending pages and the
+  // command page one cycle ahead, with a page recorded in that cycle bypassed in
+  snoop_answer_t answer_in;
+  logic [$clog2(SnoopReads + 1)-1:0] unused_answer_count;
+  logic unused_answer_room;
+  logic [PageAddrWidth-1:0] answer_page_q;
+  logic answer_checked;
+  logic answer_taken_q;
+
+  assign answer_in.lookup = read_rsp_entry.lookup;
+  assign answer_in.device = read_rsp_device;
+
+  ntw_fifo #(
+      .T(snoop_answer_t),
+      .Depth(SnoopReads)
+  ) u_answer_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(read_rsp),
+      .push_ready(unused_answer_room),
+      .push_data(answer_in),
+      .pop_valid(answer_valid),
+      .pop_ready(answer_take),
+      .pop_data(answer_head_entry),
+      .count(unused_answer_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_pending_q <= 1'b1;
+      answer_command_q <= 1'b0;
+    end else begin
+      answer_pending_q <= snoop_pending(answer_head_entry.lookup.page)
+          || (record_valid && (record_page == answer_head_entry.lookup.page));
+      answer_command_q <= (answer_head_entry.lookup.page == command_page);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    answer_page_q <= answer_head_entry.lookup.page;
+  end
+
+  assign answer_checked = (answer_page_q == answer_head_entry.lookup.page);
+  assign answer_take = answer_valid && answer_checked && !host_hit_valid && !answer_taken_q;
+  assign answer_device = answer_head_entry.device || answer_pending_q
+      || (answer_command_q && command_device);
+
+  // the head after a taken answer is new, and waits a cycle for its compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_taken_q <= 1'b0;
+    end else begin
+      answer_taken_q <= answer_take;
+    end
+  end
 
   // flip walkers
   ntw_bias_walker #(

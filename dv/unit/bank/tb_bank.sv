@@ -78,13 +78,10 @@ module tb_bank;
   range_op_t ctrl_bank_range;
   logic bank_bias_op_done_valid;
   logic bank_bias_op_done_owned;
-  logic bias_bank_snoop_valid;
-  logic bank_bias_snoop_ready;
-  snoop_flush_t bias_bank_snoop;
-  logic bank_bias_snoop_done_valid;
-  logic [SnoopIdWidth-1:0] bank_bias_snoop_done_id;
-  logic bank_bias_snoop_written_valid;
-  logic [SnoopIdWidth-1:0] bank_bias_snoop_written_id;
+  // the flip page's protection is exercised at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bank_bias_flip_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic bank_ctrl_range_ready;
   logic bank_ctrl_range_done;
   bank_events_t bank_ctrl_events;
@@ -139,13 +136,10 @@ module tb_bank;
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
-      .bias_bank_snoop_valid(bias_bank_snoop_valid),
-      .bank_bias_snoop_ready(bank_bias_snoop_ready),
-      .bias_bank_snoop(bias_bank_snoop),
-      .bank_bias_snoop_done_valid(bank_bias_snoop_done_valid),
-      .bank_bias_snoop_done_id(bank_bias_snoop_done_id),
-      .bank_bias_snoop_written_valid(bank_bias_snoop_written_valid),
-      .bank_bias_snoop_written_id(bank_bias_snoop_written_id),
+      .bias_bank_flip_protect(1'b0),
+      .bias_bank_flip_frozen(1'b0),
+      .bias_bank_flip_page('0),
+      .bank_bias_flip_lost(bank_bias_flip_lost),
       .ctrl_bank_range_valid(ctrl_bank_range_valid),
       .bank_ctrl_range_ready(bank_ctrl_range_ready),
       .ctrl_bank_range(ctrl_bank_range),
@@ -1382,23 +1376,12 @@ module tb_bank;
         @(negedge clk);
       end
       drain("line before invalidate");
-      // every third line goes through the snooped-line slot, reported by snoop id
-      if (index % 3 == 2) begin
-        snoop_flush_id = SnoopIdWidth'(index);
-        bias_bank_snoop = '{id: snoop_flush_id, line_addr: line};
-        bias_bank_snoop_valid = 1'b1;
-        operations_open++;
-        while (!bank_bias_snoop_ready) @(negedge clk);
-        @(negedge clk);
-        bias_bank_snoop_valid = 1'b0;
-      end else begin
-        bias_bank_op = '{op: LOP_INVALIDATE, line_addr: line};
-        bias_bank_op_valid = 1'b1;
-        operations_open++;
-        while (!bank_bias_op_ready) @(negedge clk);
-        @(negedge clk);
-        bias_bank_op_valid = 1'b0;
-      end
+      bias_bank_op = '{op: LOP_INVALIDATE, line_addr: line};
+      bias_bank_op_valid = 1'b1;
+      operations_open++;
+      while (!bank_bias_op_ready) @(negedge clk);
+      @(negedge clk);
+      bias_bank_op_valid = 1'b0;
       start = cycle;
       while (!line_done_seen) begin
         @(negedge clk);
@@ -1479,7 +1462,6 @@ module tb_bank;
   bit range_done_seen;
   bit line_done_seen;
   bit line_done_owned;
-  logic [SnoopIdWidth-1:0] snoop_flush_id;
 
   always @(posedge clk) begin
     if (rst_n && bank_ctrl_range_done) begin
@@ -1492,19 +1474,6 @@ module tb_bank;
       operations_open--;
       operations_done++;
       line_done_owned = bank_bias_op_done_owned;
-    end
-    // a snooped line is reported once, at its pass when clean and at its write when dirty
-    if (rst_n && (bank_bias_snoop_done_valid || bank_bias_snoop_written_valid)) begin
-      if (bank_bias_snoop_done_valid && bank_bias_snoop_written_valid) begin
-        fail("one snooped line reported twice in a cycle");
-      end
-      if ((bank_bias_snoop_done_valid ? bank_bias_snoop_done_id : bank_bias_snoop_written_id)
-          != snoop_flush_id) begin
-        fail("snooped line reported with another id");
-      end
-      line_done_seen = 1;
-      operations_open--;
-      operations_done++;
     end
   end
 
@@ -1846,9 +1815,6 @@ module tb_bank;
     line_done_seen = 0;
     bias_bank_op_valid = 1'b0;
     bias_bank_op = '0;
-    bias_bank_snoop_valid = 1'b0;
-    bias_bank_snoop = '0;
-    snoop_flush_id = '0;
     ctrl_bank_range_valid = 1'b0;
     ctrl_bank_range = '0;
     snoops_enabled = (snoop_percent != 0);

@@ -172,6 +172,7 @@ module tb_bias_tracker;
     bit abort_cause;
     int unsigned ops;
     int unsigned late_ops;
+    bit was_done;
   } flip_t;
 
   flip_t command_flip;
@@ -235,6 +236,7 @@ module tb_bias_tracker;
   // ----- table memory responder -----
   typedef struct {
     logic [LineAddrWidth-1:0] line_addr;
+    logic [MshrIdWidth-1:0] index;
     longint due;
   } mem_pending_t;
 
@@ -356,18 +358,28 @@ module tb_bias_tracker;
     mem_bias_rd_ready = ($urandom_range(99) < mem_ready_pct);
     mem_bias_wr_ready = ($urandom_range(99) < mem_ready_pct);
     mem_bias_rd_valid = 0;
-    if (read_pending.size() > 0 && read_pending[0].due <= cycle_count) begin
-      logic [LineAddrWidth-1:0] line_addr;
-      line_addr = read_pending[0].line_addr;
-      read_pending.pop_front();
-      if (!table_mem.exists(line_addr)) begin
-        table_mem[line_addr] = initial_line(line_addr);
+    // reads return in any order once due, each with its own index
+    begin
+      int pick;
+      pick = -1;
+      foreach (read_pending[index]) begin
+        if (pick < 0 && read_pending[index].due <= cycle_count && $urandom_range(3) != 0) begin
+          pick = index;
+        end
       end
-      mem_bias_rd_valid  = 1;
-      mem_bias_rd.index  = '0;
-      mem_bias_rd.data   = table_mem[line_addr];
-      mem_bias_rd.poison = bad_line.exists(line_addr);
-      mem_bias_rd.error  = 0;
+      if (pick >= 0) begin
+        logic [LineAddrWidth-1:0] line_addr;
+        line_addr = read_pending[pick].line_addr;
+        mem_bias_rd.index = read_pending[pick].index;
+        read_pending.delete(pick);
+        if (!table_mem.exists(line_addr)) begin
+          table_mem[line_addr] = initial_line(line_addr);
+        end
+        mem_bias_rd_valid = 1;
+        mem_bias_rd.data = table_mem[line_addr];
+        mem_bias_rd.poison = bad_line.exists(line_addr);
+        mem_bias_rd.error = 0;
+      end
     end
     mem_bias_wr_rsp_valid = 0;
     mem_bias_wr_rsp = '0;
@@ -510,7 +522,7 @@ module tb_bias_tracker;
 
     // table memory transfers
     if (bias_mem_rd_valid && mem_bias_rd_ready) begin
-      read_pending.push_back('{line_addr: bias_mem_rd.line_addr,
+      read_pending.push_back('{line_addr: bias_mem_rd.line_addr, index: bias_mem_rd.index,
                              due: cycle_count + longint'($urandom_range(40, 8))});
       table_reads++;
     end
@@ -520,6 +532,10 @@ module tb_bias_tracker;
       logic [DataWidth-1:0] changed;
       bit found;
       line_addr = bias_mem_wr.line_addr;
+      // no snoop read may be in flight across a table write
+      foreach (read_pending[index]) begin
+        check(read_pending[index].index == '0, "table write with a snoop table read in flight");
+      end
       old_line = table_mem.exists(line_addr) ? table_mem[line_addr] : initial_line(line_addr);
       changed = old_line ^ bias_mem_wr.data;
       found = 0;
@@ -557,7 +573,7 @@ module tb_bias_tracker;
     if (bias_ctrl_done) begin
       check(command_flip.active, "command done without a command");
       check(bias_ctrl_aborted == (command_flip.to_device && command_flip.abort_cause
-                                  && command_flip.ops != 0), $sformatf(
+                                  && !command_flip.was_done), $sformatf(
             "flip ended with aborted %0b, abort cause %0b", bias_ctrl_aborted,
             command_flip.abort_cause));
       check(bias_ctrl_aborted || command_flip.table_written || command_flip.ops == 0,
@@ -589,6 +605,7 @@ module tb_bias_tracker;
           page: ctrl_bias_cmd_page,
           to_device: ctrl_bias_cmd_to_device,
           start: cycle_count,
+          was_done: ref_bias(ctrl_bias_cmd_page) == ctrl_bias_cmd_to_device,
           default: '0
       };
       clear_command = 1;
@@ -772,6 +789,7 @@ module tb_bias_tracker;
     // host to device with no snoop of the page: every line acquired once, then converted
     flip_page = page_with_bias(1'b0, 7);
     page_pool.push_back(flip_page);
+    host_pool = host_pool.find(candidate) with (candidate != flip_page);
     aborts_before = aborts_seen;
     start_command(flip_page, 1'b1);
     wait_command(20000);
@@ -799,7 +817,12 @@ module tb_bias_tracker;
       end
       if (cause == 2) loss_pulse = 1;
       if (cause == 3) begin
-        while (presented[Banks].presented || slots[Banks][Lookups-1].busy) tick();
+        for (int unsigned waited = 0; waited < 5000
+             && (presented[Banks].presented || slots[Banks][Lookups-1].busy); waited++) begin
+          tick();
+        end
+        check(!presented[Banks].presented && !slots[Banks][Lookups-1].busy,
+              "host check never answered");
         presented[Banks] = '{presented: 1'b1, page: flip_page, index: SnoopIdWidth'(Lookups - 1)};
       end
       wait_command(20000);
@@ -831,8 +854,10 @@ module tb_bias_tracker;
     wait_snoop_flips(200000);
     check(snoop_flips_done >= 16, $sformatf("only %0d snoop-started flips", snoop_flips_done));
 
-    // a snoop-started flip while a flip to device waits for grants
+    // a snoop-started flip while a flip to device waits for grants; the walk shares each bank's
+    // line operation slot with the acquisitions, so it ends only after the grants
     flip_page = page_with_bias(1'b0, 1100);
+    host_pool = host_pool.find(candidate) with (candidate != flip_page);
     withhold_grants = 1;
     start_command(flip_page, 1'b1);
     repeat (300) tick();
@@ -840,8 +865,8 @@ module tb_bias_tracker;
     host_pool.push_back(page_with_bias(1'b1, 1200));
     repeat (400) tick();
     void'(host_pool.pop_back());
-    wait_snoop_flips(20000);
     withhold_grants = 0;
+    wait_snoop_flips(20000);
     wait_command(20000);
 
     // a poisoned table line: host bias, not cached
