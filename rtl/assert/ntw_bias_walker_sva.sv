@@ -43,10 +43,23 @@ module ntw_bias_walker_sva
     end
   end
 
+  // the freeze has lasted the loss-report delay when the commit is taken
+  logic [LossDelay:0] frozen_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_cycles_q <= '0;
+    end else if (!walker_command_frozen) begin
+      frozen_cycles_q <= '0;
+    end else if (frozen_cycles_q != '1) begin
+      frozen_cycles_q <= frozen_cycles_q + 1'b1;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       command_commit |-> (quiet_q == '1) && (bank_bias_lost == '0)
                          && !tracker_walker_snoop_checked && !host_walker_page_busy
-                         && walker_command_frozen);
+                         && walker_command_frozen && (frozen_cycles_q >= (LossDelay + 1)'(LossDelay)));
 
   // an aborted flip sends no more line operations, never answers device bias for its page and
   // ends aborted
