@@ -7,14 +7,6 @@ YOSYS ?= yosys
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-# verilator's generated makefiles compile through ccache where it is installed, and one cache
-# under build/ serves the product builds and the mutant copies of the tree
-ifneq ($(shell command -v ccache),)
-export OBJCACHE ?= ccache
-export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
-export CCACHE_BASEDIR ?= $(CURDIR)
-endif
-
 .PHONY: all lint elab test model synth pnr coverage formal mutants clean
 all: lint elab test
 

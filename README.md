@@ -133,10 +133,9 @@ can need more memory than the machine has. Each step writes its log to
 `build/ci/`, which is printed with the step's time when the step ends, and a
 failed step fails the run once every group has finished.
 The test runner makes each shared build once, before the tests that use it, and
-starts the tests with the longest time limits first. Verilator builds compile
-through ccache (Debian package `ccache`, installed by `.ci/run`) with its cache
-in `build/ccache/`, so each mutant recompiles only the generated files that its
-fault changes.
+starts the tests with the longest time limits first. Verilator builds do not go
+through ccache, because its cached objects met Verilator's precompiled headers
+as invalid in a rebuild of the host agent bench.
 
 ## Measured results
 
