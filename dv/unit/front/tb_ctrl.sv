@@ -37,6 +37,8 @@ module tb_ctrl;
   logic bias_ctrl_busy;
   logic bias_ctrl_done;
   logic bias_ctrl_event_flip;
+  logic bias_ctrl_aborted;
+  logic bias_ctrl_event_flip_abort;
   logic [Ports-1:0] router_ctrl_read;
   logic [Ports-1:0] router_ctrl_write;
   logic [Ports-1:0] router_ctrl_atomic;
@@ -84,6 +86,8 @@ module tb_ctrl;
     .bias_ctrl_busy(bias_ctrl_busy),
     .bias_ctrl_done(bias_ctrl_done),
     .bias_ctrl_event_flip(bias_ctrl_event_flip),
+    .bias_ctrl_aborted(bias_ctrl_aborted),
+    .bias_ctrl_event_flip_abort(bias_ctrl_event_flip_abort),
     .router_ctrl_read(router_ctrl_read),
     .router_ctrl_write(router_ctrl_write),
     .router_ctrl_atomic(router_ctrl_atomic),
@@ -135,7 +139,7 @@ module tb_ctrl;
     mapped = '{12'h000, 12'h004, 12'h040, 12'h044, 12'h058, 12'h05C, 12'h060, 12'h080,
                12'h084, 12'h088, 12'h08C, 12'h0F0};
     foreach (rw_regs[index]) mapped.push_back(rw_regs[index].offset);
-    for (int counter = 0; counter < 10; counter++) begin
+    for (int counter = 0; counter < 11; counter++) begin
       mapped.push_back(12'(12'h100 + 8 * counter));
       mapped.push_back(12'(12'h104 + 8 * counter));
     end
@@ -210,6 +214,8 @@ module tb_ctrl;
     bias_ctrl_busy = 0;
     bias_ctrl_done = 0;
     bias_ctrl_event_flip = 0;
+    bias_ctrl_aborted = 0;
+    bias_ctrl_event_flip_abort = 0;
     router_ctrl_read = '0;
     router_ctrl_write = '0;
     router_ctrl_atomic = '0;
@@ -422,7 +428,7 @@ module tb_ctrl;
   endtask
 
   // counters against event totals kept here
-  longint unsigned counter_model[23];
+  longint unsigned counter_model[24];
 
   function automatic int unsigned chain_bin(input int unsigned length);
     if (length >= 16) return 4;
@@ -462,9 +468,11 @@ module tb_ctrl;
       host_ctrl_event_message = 1'($urandom);
       host_ctrl_event_snoop = 1'($urandom);
       bias_ctrl_event_flip = 1'($urandom);
+      bias_ctrl_event_flip_abort = 1'($urandom);
       counter_model[5] += host_ctrl_event_message;
       counter_model[6] += host_ctrl_event_snoop;
       counter_model[7] += bias_ctrl_event_flip;
+      counter_model[23] += bias_ctrl_event_flip_abort;
       @(posedge clk);
       #0.1;
     end
@@ -476,6 +484,7 @@ module tb_ctrl;
     host_ctrl_event_message = 0;
     host_ctrl_event_snoop = 0;
     bias_ctrl_event_flip = 0;
+    bias_ctrl_event_flip_abort = 0;
     idle(4);
     for (int counter = 0; counter < 23; counter++) begin
       logic [11:0] offset;
@@ -485,6 +494,8 @@ module tb_ctrl;
       apb_read_check(offset, counter_model[counter][31:0]);
       apb_read_check(offset + 12'h4, counter_model[counter][63:32]);
     end
+    apb_read_check(12'h150, counter_model[23][31:0]);
+    apb_read_check(12'h154, counter_model[23][63:32]);
 
     // a high half read returns the last capture
     apb_read_check(12'h100, counter_model[0][31:0]);
@@ -606,6 +617,30 @@ module tb_ctrl;
     apb_write(12'h060, 32'h4);
     idle(2);
     check(!irq, "flip interrupt cleared");
+
+    // an aborted flip ends with done and aborted, cleared by the next go
+    apb_write(12'h058, 32'h3);
+    bias_ctrl_cmd_ready = 1;
+    idle(1);
+    bias_ctrl_cmd_ready = 0;
+    idle(4);
+    bias_ctrl_done = 1;
+    bias_ctrl_aborted = 1;
+    idle(1);
+    bias_ctrl_done = 0;
+    bias_ctrl_aborted = 0;
+    apb_read_check(12'h05C, 32'hA);
+    apb_write(12'h058, 32'h3);
+    apb_read_check(12'h05C, 32'h1);
+    bias_ctrl_cmd_ready = 1;
+    idle(1);
+    bias_ctrl_cmd_ready = 0;
+    idle(4);
+    bias_ctrl_done = 1;
+    idle(1);
+    bias_ctrl_done = 0;
+    apb_read_check(12'h05C, 32'h2);
+    apb_write(12'h060, 32'h4);
     apb_write(12'h064, 32'h0);
   endtask
 
