@@ -298,9 +298,10 @@ or fail only in a narrower case.
      - Closed by the redesign. A line lost before the commit aborts the flip
        instead of being acquired again, no flip holds a snoop check, and
        nothing after the commit waits for the host.
-     - Directed case (``top_*_flip_*``): a range invalidate of a line of the
-       page in the cycles before the commit, with a host that answers one line
-       at a time. Expect DONE with ABORTED and every snoop within the bound.
+     - ``top_*_flip_reacquire_range`` and ``top_*_flip_range_commit`` drop a
+       line of the page by a range invalidate while the last grant is held and
+       at 40-cycle steps around it. No test yet uses a host that answers one
+       line at a time.
    * - D2
      - The host has snoops outstanding to 64 device-bias pages. There is one
        snoop flip context, so the last page's snoop waits for 63 page flushes,
@@ -310,8 +311,10 @@ or fail only in a narrower case.
      - Closed by the redesign. A device-bias snoop is answered from its own
        line's state without a flush, pages started by snoops are recorded
        without loss, and no snoop waits for a walk.
-     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
-       pages with a cold bias cache.
+     - ``top_*_flip_snoop_table_reads`` (64 snoops to 64 device-bias pages with
+       a cold bias cache), and ``top_*_flip_snoop_walk`` and
+       ``top_*_flip_snoop_during_to_host`` (snoops to a page under a command
+       flip to host bias).
    * - D3
      - The bound's bias lookup term assumes 24 table reads ahead of a snoop's
        read, but the tracker's read queue has no stated limit. 63 snoops to
@@ -321,8 +324,8 @@ or fail only in a narrower case.
      - Fixed. Snoop bias checks are pipelined, a snoop's table read goes ahead
        of every miss table read, and the specification states the number of
        reads ahead.
-     - ``top_*_flip_snoop_table_reads``, which must reach the stated number of
-       table reads ahead of a snoop's read.
+     - ``top_*_flip_snoop_table_reads``, which expects the most table reads
+       ahead of a snoop's own read to equal the stated 64.
    * - D4
      - A host that keeps reading lines of a page flipping to device bias
        always has one SNP_SHARED to the page between its bias check and its
@@ -331,9 +334,10 @@ or fail only in a narrower case.
      - Fixed. A snoop to the page before the commit aborts the flip, which ends
        with DONE and ABORTED within the time of its own acquisitions, since
        nothing is acquired twice.
-     - ``top_*_flip_snoop_starve`` (ABORTED within the stated time and every
-       snoop within the bound). The message model checks that a flip never
-       acquires a line twice and that every flip can end (``make model``).
+     - ``top_*_flip_snoop_starve`` and ``top_*_flip_abort_traffic`` (ABORTED
+       within the stated time and every snoop within the bound). The message
+       model checks that a flip never acquires a line twice and that every flip
+       can end (``make model``).
    * - D5
      - The main bound table counts only the snoop pass for a device-bias
        page, while the held-snoop table counts the flush pass and the
@@ -342,8 +346,9 @@ or fail only in a narrower case.
      - Low
      - Closed by the redesign. No flush pass or walker dispatch lies on a
        snoop's path, and the bound is restated as one table per build.
-     - The snoop timer of the flip and snoop tests (``top_*_flip_*``,
-       ``top_*_snoop_*``).
+     - The host model times every snoop answer of the top-level tests against
+       the bound of its build while it takes answers at once, and the flip
+       tests (``top_*_flip_*``) time them again at the link ports.
    * - D6
      - The small build's held-snoop table uses 153 cycles for the completion
        row where its own rows sum to 157.
@@ -361,8 +366,10 @@ or fail only in a narrower case.
      - Fixed. Nothing is acquired again, so the two start conditions are gone,
        and two table writes of one table word must land in the order they were
        made.
-     - ``top_*_flip_table_order``, which must include a flip started by a
-       device-bias snoop.
+     - ``top_*_flip_table_order`` snoops a line of the page from 0 to 33
+       cycles after GO, 3 cycles later in each of 12 rounds. A snoop checked
+       after the commit starts a flip back to host bias, and the test checks
+       the final table bit against the order of the two flips.
    * - E1
      - A host-to-device flip is given up for ever: misses to one set keep
        evicting a clean E line of the page, or a host CPU keeps snooping a
@@ -372,9 +379,10 @@ or fail only in a narrower case.
      - Fixed. Victim choice skips the page while the flip runs, and a loss or a
        snoop before the commit aborts the flip, so every flip ends, with
        ABORTED when the page lost a line or was snooped.
-     - ``top_*_flip_snoop_starve`` for the snooping host. Directed case
-       (``top_*_flip_*``): the same flip under port traffic only, with misses
-       to the page's sets, ends DONE without ABORTED.
+     - ``top_*_flip_snoop_starve`` and ``top_*_flip_abort_traffic`` for the
+       snooping host. ``top_*_flip_abort_traffic``,
+       ``top_*_flip_reacquire_evict`` and ``top_*_flip_commit_misses`` miss in
+       the page's sets during the flip and expect DONE without ABORTED.
    * - E2
      - The specification tests ownership as E or M in the acquisition and in
        the step, so after a give-up the lines already in DC or DD, or a line
@@ -392,8 +400,10 @@ or fail only in a narrower case.
      - High
      - Closed by the redesign. No snoop is held by a flip, and no walk lies on
        a snoop's path.
-     - Directed case (``top_*_flip_*``): a snoop in the cycle of the commit,
-       one cycle before and one after.
+     - ``top_*_flip_commit_snoop`` snoops the page from 2 cycles before the
+       last grant to 40 cycles after it, in steps of 2 cycles.
+       ``top_*_flip_completion_bound`` snoops the page just after the last
+       grant while snoop-started flips of other pages take the walkers.
    * - E4
      - A DC or DD line left in a host-bias page after a give-up is evicted,
        refilled from the eviction buffer or met by a range operation, and the
@@ -412,8 +422,9 @@ or fail only in a narrower case.
      - Fixed. The commit is one cycle in the tracker, taken once the last line
        is owned and the banks' loss-report delay has passed with no loss, and
        an abort in the same cycle wins.
-     - Directed case (``top_*_flip_*``): a snoop in the cycle of the commit,
-       one cycle before and one after.
+     - ``top_*_flip_commit_snoop`` (a snoop from 2 cycles before the last grant
+       to 40 cycles after it, in steps of 2 cycles) and
+       ``top_*_flip_table_order``.
    * - E6
      - A snoop that arrives after the grant of a flip acquisition (ID kind 2)
        while its data is written to device memory has no stated wait or
@@ -423,8 +434,10 @@ or fail only in a narrower case.
      - Closed by the redesign. An acquired line is installed in the cache in E
        or M, and a snoop to it is a host-bias snoop that waits for the fill as
        for any grant and aborts the flip.
-     - Directed case (``top_*_flip_*``): a snoop with a fill and chain pending
-       on the line during a flip to device bias.
+     - ``top_*_flip_commit_snoop`` sends SNP_INV at a swept delay after the
+       grant of the flip's last acquisition, and in
+       ``top_*_flip_snoop_in_mshr`` a snoop waits in an MSHR for a slow fill
+       when the flip starts.
    * - E7
      - The number of snoop-started flip contexts is not given, and a second
        snoop to another device-bias page can wait for the first page's whole
@@ -432,17 +445,20 @@ or fail only in a narrower case.
      - Medium
      - Closed by the redesign. Pages started by snoops are recorded without
        loss and walked one after another, and no snoop waits for a walk.
-     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
-       pages with a cold bias cache.
+     - ``top_*_flip_snoop_table_reads`` (64 pages with a cold bias cache),
+       ``top_*_flip_snoop_pages`` (16 pages), ``top_*_flip_snoop_one_bank`` (48
+       pages) and ``top_*_flip_completion_bound`` (four pages beside a command
+       flip).
    * - E8
      - DC and DD are not defined in the specification, nor which of E and M
        maps to which, nor where DD data goes on SNP_SHARED.
      - Medium
      - Fixed. The line states are defined, and a device-bias snoop of either
        kind is answered RSP_I with the DD data, which the host keeps or writes.
-     - Directed case (``top_*_snoop_*``): SNP_SHARED and SNP_INV to DD lines of
-       a device-bias page. The message model finds the stale read without that
-       data as counterexample M12 (``make model``).
+     - ``top_*_flip_snoop_pages`` and ``top_*_flip_snoop_one_bank`` send
+       SNP_INV, and ``top_*_flip_snoop_chain_fill`` sends SNP_SHARED, to DD
+       lines of device-bias pages. The message model finds the stale read
+       without that data as counterexample M12 (``make model``).
    * - E9
      - The meeting-point row for a flip against traffic says misses wait for
        the end of the flip, while the flip text releases them at a give-up,
@@ -451,8 +467,10 @@ or fail only in a narrower case.
      - Closed by the redesign. Misses to a page flipping to device bias are
        host-bias misses until the commit, and misses to a page flipping to host
        bias wait until its flip ends.
-     - Directed case (``top_*_flip_*``): a miss to a page in the cycle its
-       snoop is checked.
+     - ``top_*_flip_miss_snoop_race`` sends a miss and a snoop to one line with
+       the snoop up to 3 cycles ahead or up to 6 cycles behind.
+       ``top_*_flip_chain_pending`` and ``top_*_flip_mixed_traffic`` send port
+       traffic to pages flipping in both directions.
    * - E10
      - The small build's held-snoop row adds to 236 where its terms give 240,
        so the total is 1,283 rather than 1,279, and the give-up path (1,291)
@@ -479,8 +497,8 @@ or fail only in a narrower case.
      - Fixed. Snoop bias checks are pipelined, so a check that misses in the
        bias cache starts its table read without holding the checks behind it,
        and snoop table reads go ahead of miss table reads.
-     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
-       pages with a cold bias cache, and ``top_*_flip_snoop_table_reads``.
+     - ``top_*_flip_snoop_table_reads`` (64 snoops to 64 device-bias pages with
+       a cold bias cache, behind one miss's table read).
    * - F2
      - A snoop's line is open to new misses until its bias check ends, up to
        782 cycles after its transfer. A miss to a host-bias line granted
@@ -492,8 +510,10 @@ or fail only in a narrower case.
      - Fixed. A snoop's wait for its line's own fill, chain and parked requests
        is a term of the restated bound, which is made of the block's own
        latencies.
-     - Directed case (``top_*_snoop_*``): a snoop with a fill and chain pending
-       on the line, and a miss to a page in the cycle its snoop is checked.
+     - ``top_*_flip_snoop_chain_fill``, ``top_*_snoop_fill_chain`` and
+       ``top_*_chain_snoop`` (a snoop with a fill and chain pending on its
+       line), and ``top_*_flip_miss_snoop_race``. The host model times every
+       answer against the bound.
    * - F3
      - A snoop to a device-bias line that a page walk dropped while its write
        to device memory is outstanding is answered RSP_I at once because the
@@ -504,8 +524,9 @@ or fail only in a narrower case.
      - Fixed. A snoop to a line with a device memory write in the eviction
        buffer, queued or issued, waits for that write's response. The message
        model finds the stale read as counterexample M14 (``make model``).
-     - Directed case (``top_*_snoop_*``): a snoop to a line whose device write
-       is in flight, and row G5.
+     - ``top_*_flip_snoop_victim_write`` (a snoop to a line whose device write
+       waits for AW or is in flight) and ``top_*_flip_snoop_walk`` (a snoop to
+       the last line of a page during its walk to host bias).
    * - F4
      - The flush of a dirty snooped line needs an eviction entry. A bank's
        12 entries can all hold host memory victims that wait for WB_ACK, so
@@ -515,8 +536,9 @@ or fail only in a narrower case.
      - Closed by the redesign. A snoop needs no eviction entry, since a
        device-bias snoop is answered from its line and nothing is flushed on
        its path.
-     - Directed case (``top_*_snoop_*``): snoops to dirty lines that all sit in
-       one bank.
+     - ``top_*_flip_snoop_one_bank`` snoops dirty device-bias lines of 48 pages
+       that all sit in one bank. No test yet fills that bank's eviction entries
+       with host victims at the same time.
    * - F5
      - A page keeps waiting after its snoop is answered until its walk and
        table update end, so a host that reuses its 64 snoop IDs can have
@@ -526,8 +548,9 @@ or fail only in a narrower case.
      - High
      - Fixed. Pages started by snoops are recorded without loss however many
        arrive, and their snoops do not wait for the walks.
-     - Directed case (``top_*_flip_snoop_*``): 64 snoops to 64 device-bias
-       pages with a cold bias cache, with the host reusing its snoop IDs.
+     - ``top_*_flip_snoop_table_reads`` sends 64 snoops to 64 device-bias pages
+       with a cold bias cache. No test yet reuses the snoop IDs while the
+       recorded pages wait.
    * - F6
      - A check held by a completion step holds every later check. With a
        flip command under snoop traffic the last of 62 snoops behind it
@@ -536,8 +559,9 @@ or fail only in a narrower case.
      - High
      - Closed by the redesign. No flip holds a snoop check, and snoop checks
        are pipelined.
-     - Directed case (``top_*_flip_*``): a snoop in the cycle of the commit,
-       one cycle before and one after.
+     - ``top_*_flip_commit_snoop`` and ``top_*_flip_completion_bound`` (snoops
+       around the commit of a flip command, the second beside snoop-started
+       flips).
    * - F7
      - A miss held by a completion step and a held snoop to the same page are
        released together. One rule says the miss uses device bias, the other
@@ -547,8 +571,9 @@ or fail only in a narrower case.
      - Closed by the redesign. No flip holds misses and snoops together. A miss
        to a page flipping to device bias is a host-bias miss until the commit,
        and one to a page flipping to host bias waits for the end of that flip.
-     - Directed case (``top_*_flip_*``): a miss to a page in the cycle its
-       snoop is checked.
+     - ``top_*_flip_miss_snoop_race`` (a miss and a snoop to one line of a cold
+       device-bias page, with the snoop up to 3 cycles ahead or up to 6 cycles
+       behind).
    * - F8
      - A snoop's bias check can wait behind a table update of the same table
        line (1,393 cycles, 1,397 small), and nothing orders a bias cache
@@ -557,8 +582,9 @@ or fail only in a narrower case.
      - Fixed. Snoop checks no longer wait in line behind another check, and a
        bias cache fill of a table line must not land after an update of that
        line.
-     - Directed case (``top_*_flip_snoop_*``): snoops to pages of a table line
-       whose update is in progress, with a cold bias cache.
+     - ``top_*_flip_snoop_pages`` and ``top_*_flip_snoop_one_bank`` snoop 16
+       and 48 neighbouring device-bias pages back to back, with their table
+       words cached. No test yet does this with a cold bias cache.
    * - F9
      - The outcome of a flush of a clean snooped line while an atomic group
        to it is still in the ALU is not stated. Evictions have a meeting-point
@@ -566,7 +592,8 @@ or fail only in a narrower case.
      - Medium
      - Closed by the redesign. No snooped line is flushed. A device-bias snoop
        meets an atomic group as a snoop to an M line does.
-     - ``top_*_snoop_fill_chain`` and ``top_*_chain_snoop``.
+     - ``top_*_snoop_fill_chain``, ``top_*_chain_snoop`` and
+       ``top_*_flip_snoop_chain_fill``.
    * - F10
      - A page's wait ends only when every snoop to it has been answered, so a
        host that always keeps one snoop to the page outstanding keeps misses
@@ -574,9 +601,7 @@ or fail only in a narrower case.
      - Medium
      - Closed by the redesign. A page's wait ends at its table write, which
        waits for its walk and device memory writes and for no snoop.
-     - Directed case (``top_*_flip_*``): a host that keeps one snoop to a page
-       in flight during its snoop-started flip. Expect the flip to end and
-       misses to the page to proceed.
+     - No test yet.
    * - F11
      - The headline bound still gives 1,299 and 1,307, which match none of
        the restated totals, the worst case named for the small build is not
@@ -605,8 +630,9 @@ or fail only in a narrower case.
        from the cache state, and walkers pass over such an MSHR. The message
        model finds the walker's deadlock as counterexample M7 and the snoop's
        as M16 (``make model``).
-     - Directed case (``top_*_snoop_*``): a miss and a snoop to one line of a
-       cold device-bias page one cycle apart, in both orders.
+     - ``top_*_flip_miss_snoop_race`` (an ADD and SNP_INV to one line of a cold
+       device-bias page, with the snoop up to 3 cycles ahead or up to 6 cycles
+       behind).
    * - G2
      - The last line of page P fills while SNP_INV X, checked as host bias
        before the flip to device bias started, waits in X's MSHR. The flip
@@ -617,10 +643,11 @@ or fail only in a narrower case.
        flip starts, or that is checked before the commit, aborts the flip, and
        the commit waits out the banks' loss-report delay. The message model
        finds the case as counterexamples M10, M11 and M17 (``make model``).
-     - Directed cases (``top_*_flip_*``): a snoop waiting in an MSHR when the
-       flip starts, a range invalidate of a line of the page in the cycles
-       before the commit, and a snoop in the cycle of the commit, one cycle
-       before and one after.
+     - ``top_*_flip_snoop_in_mshr`` (a snoop waiting in an MSHR when the flip
+       starts), ``top_*_flip_range_commit`` (a range invalidate at 40-cycle
+       steps from 800 cycles before the last grant to 80 cycles after it) and
+       ``top_*_flip_commit_snoop`` (a snoop from 2 cycles before the last grant
+       to 40 cycles after it, in steps of 2 cycles).
    * - G3
      - Line X of page P is still tagged M after the commit and is chosen as a
        victim. It leaves by the host-bias path with WRITEBACK, the host reads
@@ -629,8 +656,8 @@ or fail only in a narrower case.
      - The page's lines stay out of victim choice and range walks until a
        bounded walk has converted their tags to DC and DD. The message model
        finds the WRITEBACK as counterexample M15 (``make model``).
-     - Directed case (``top_*_flip_*``): misses to the page's sets in the
-       cycles after the commit.
+     - ``top_*_flip_commit_misses`` (misses to the page's sets from the last
+       grant to 40 cycles after it, in steps of 4 cycles).
    * - G4
      - Line X of a host-bias page is evicted in M, and its WRITEBACK waits on
        the writeback channel while a new miss to X sends RD_OWN on the request
@@ -640,8 +667,8 @@ or fail only in a narrower case.
      - A miss or a flip acquisition to a line whose WRITEBACK is queued or not
        yet acknowledged waits for its WB_ACK. The message model finds a stale
        grant in the same race as counterexample M13 (``make model``).
-     - Directed case (``top_*``): evict and then miss the same host-bias line
-       and the same host memory line with the writeback channel held not ready.
+     - ``top_*_writeback_held`` (evict and then miss a host-bias line and a
+       host memory line with the WRITEBACK held).
    * - G5
      - DD line Y is chosen as a victim while AW is held not ready. SNP_INV Y is
        answered with data, the host writes Y to device memory, and the queued
@@ -650,8 +677,8 @@ or fail only in a narrower case.
      - A snoop waits for the response of any device memory write of its line in
        the eviction buffer, queued or issued. The message model finds the
        same race on a walker's write as counterexample M14 (``make model``).
-     - Directed case (``top_*_snoop_*``): the same sequence with AW held not
-       ready.
+     - ``top_*_flip_snoop_victim_write`` (a snoop to a DD victim whose write
+       waits for AW, and to one whose write is in flight).
 
 The restated rules for bias flips, device-bias snoops and the snoop bound were
 read against the requirements by a reviewer who had no part in them, and the
@@ -682,13 +709,12 @@ as stated.
        started, so a snoop checked after that waits for its fill, which the
        fill row of the bound already covers. Only an MSHR whose lookup answers
        after the mark waits for the flip. The snoop section, the meeting-point
-       table and the note under the bound state the same rule.
-     - Directed case (``top_*_snoop_*``) with 48 reads in flight on the
-       manager and a 64-cycle memory model, an ADD to a line of a device-bias
-       page, and SNP_INV to that line in each of the next 20 cycles. Expect RSP_I
-       with the ADD's result as data when the snoop is checked after the
-       ADD's lookup, and otherwise RSP_I without data and an RD_OWN for the
-       ADD after the flip.
+       table and the note under the bound state the same rule. Open.
+     - ``top_*_flip_snoop_chain_fill`` snoops a line of a device-bias page
+       after the bias lookup of its ADDs has answered, and
+       ``top_*_flip_miss_snoop_race`` snoops around the lookup with a cold bias
+       cache. No test yet queues the read behind 48 others or sweeps the snoop
+       over 20 cycles.
    * - H2
      - Line Y of page P is held in M during a flip to device bias, and a
        range invalidate takes Y two cycles before the commit. Its loss report
@@ -704,10 +730,10 @@ as stated.
        cycles after that hold reaches the banks with no loss reported. An
        uncorrectable tag error reported after the commit counts as a loss
        after it, which drops the line as for any tag error and does not abort.
-     - Directed case (``top_*_flip_*``) that starts a range invalidate of an M
-       line of the page in each of the 8 cycles around the last grant. Expect
-       either ``ABORTED`` with the line's WRITEBACK, or ``DONE`` with no host
-       message for any line of the page.
+       Open.
+     - ``top_*_flip_range_commit`` starts the range invalidate at 40-cycle
+       steps from 800 cycles before the last grant to 80 cycles after it. No
+       test yet steps through the 8 cycles around the last grant.
    * - H3
      - The host keeps 64 snoops outstanding to absent lines of device-bias
        pages whose table words are cached, each snoop to a new page. The
@@ -722,12 +748,8 @@ as stated.
      - The specification gives the record a depth (for example 64 pages) and
        holds ``host_snp_ready`` low while it is full. The bound counts from the
        transfer and the walks need nothing from the host, so the wait always
-       ends.
-     - Directed case (``top_*_snoop_*``) in which the host snoops one line of
-       each of 1,000 device-bias pages with 64 snoops outstanding. Expect every
-       snoop answered within the bound from its transfer, every page host bias
-       in the table at the end, and every later miss to a snooped line sent to
-       the host.
+       ends. Open.
+     - No test yet.
    * - H4
      - Pages Q1 to Q63 and then P are device bias, the host snoops one line of
        each in that order, and software then writes ``FLIP_CMD`` with
@@ -742,9 +764,8 @@ as stated.
      - The bound of a command flip is counted from the end of any recorded
        flip of the same page, and the specification states how long a
        recorded flip can wait, which follows from the record depth of row H3
-       and the time of one walk.
-     - Directed case (``top_*_flip_*``) with the sequence above and the host
-       answering in one cycle. Expect ``DONE`` within the restated bound.
+       and the time of one walk. Open.
+     - No test yet.
    * - H5
      - Streaming misses keep manager 0 busy, so the tracker gets one read in
        five, and the host keeps 64 snoops outstanding to host-bias device
@@ -756,10 +777,8 @@ as stated.
      - A miss's table read that has been passed by 64 snoop table reads is
        presented next. The table-read row of the bound then counts 65 reads
        ahead (63 of snoops and two of misses), and the 66 reads still fit in
-       the 67 tracker slots of 7 rounds.
-     - Directed case (``top_*_bias_*``) with the traffic above for 20,000
-       cycles and one READ to a cold page. Expect the READ answered and every
-       snoop answered within the bound.
+       the 67 tracker slots of 7 rounds. Open.
+     - No test yet.
    * - H6
      - Line X of page P is still tagged M after the commit of a flip to device
        bias, before the walk converts it, and SNP_SHARED X is checked. The
@@ -770,6 +789,8 @@ as stated.
      - Low
      - From the commit a line of the page in E is answered as DC and a line in
        M as DD, so SNP_SHARED gets RSP_I with data and the line is dropped.
-     - Directed case (``top_*_flip_*``) sending SNP_SHARED to an M line of the
-       page in each cycle from the commit until the walk reaches the line.
-       Expect RSP_I with data.
+       Open.
+     - ``top_*_flip_commit_snoop`` sends SNP_INV to the last acquired line
+       after its grant, and ``top_*_flip_completion_bound`` sends SNP_SHARED to
+       a clean line shortly after the last grant. No test yet sends SNP_SHARED
+       to an M line between the commit and the walk.
