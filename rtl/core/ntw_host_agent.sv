@@ -551,11 +551,9 @@ module ntw_host_agent
   assign host_bias_page_busy = page_busy_q;
 
   // per-bank snoop registers
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      snp_out_free[bank] = !snp_out_valid_q[bank] || bank_host_snp_ready[bank];
-      snp_out_load[bank] = forward_load && open_bank_q[forward_id][bank];
-    end
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_snp_out_free
+    assign snp_out_free[bank] = !snp_out_valid_q[bank] || bank_host_snp_ready[bank];
+    assign snp_out_load[bank] = forward_load && open_bank_q[forward_id][bank];
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_snp_out

@@ -653,9 +653,11 @@ module ntw_mshr
           end
         end
 
-        // device memory read
+        // a device-bias read, once presented, holds the line as a grant does, so a snoop to
+        // the line waits for the fill rather than being answered from a state the fill replaces
         if (mem_fire && (mem_index == IndexWidth'(slot))) begin
           entry.state = MS_MEM_WAIT;
+          entry.granted = 1'b1;
         end
         if (mem_bank_rd_valid && (mem_rsp_index == IndexWidth'(slot))
             && (entry_q[slot].state == MS_MEM_WAIT)) begin

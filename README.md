@@ -64,16 +64,23 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   bank, merged misses, per-word chains of composed maps in a pool of 32 word
   maps, a 32-entry combining buffer applied by the fill pass, and a 32-entry
   replay buffer with in-order parking, replay at fill priority and re-arm
-  with UPGRADE or RD_OWN.
+  with UPGRADE or RD_OWN. Reads that reach a read miss before any write or
+  atomic are answered by its fill pass, one per port, and atomics behind them
+  join the chain, which a shared fill applies after its UPGRADE.
 * Eviction and writeback buffer (`ntw_evict_wb`): 12 entries per bank, one
   outstanding device write per line, snoops answered from the buffer.
-* Host coherence agent (`ntw_host_agent`): RD_SHARED, RD_OWN, UPGRADE and
-  WRITEBACK (with the keep flag of a range flush), snoop routing with a bias
-  check for device-memory lines.
+* Host coherence agent (`ntw_host_agent`): RD_SHARED, RD_OWN and UPGRADE on
+  the request channel, WRITEBACK (with the keep flag of a range flush) on a
+  writeback channel of its own, grants and WB_ACK on separate channels, and
+  snoop routing with pipelined bias checks for device-memory lines, answered
+  by snoop ID in any order.
 * Bias tracker (`ntw_bias_tracker`, `ntw_bias_walker`): one cache copy of the
-  page bias table per manager group, flips in both directions, and
-  snoop-started flips whose snooped lines are flushed from one queue, in a
-  slot of their own in each bank, ahead of the page walks.
+  page bias table per manager group, snoop table reads ahead of miss reads
+  (sixteen in flight), host-to-device flips that acquire each line once and
+  abort on any loss or snoop before a one-cycle commit, a walk that converts
+  the page's tags after the commit, and device-to-host flips by command or by
+  a snoop to a device-bias page, which is answered from the line's own state.
+  Up to 64 snoop-started pages are recorded and walked in turn.
 * Device memory ports (`ntw_devmem_port`): four 512-bit AXI4 managers in the
   large build and one in the small build, 48 reads in flight each.
 * Control (`ntw_ctrl`, `ntw_ctrl_log`, `ntw_ctrl_counters`): APB4 registers for
