@@ -116,7 +116,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
 | `make test` | Every unit and top-level test listed in `dv/**/tests.list` (`COVERAGE=1` runs them on line and branch coverage builds under `build/cov/`) |
 | `make elab` | Yosys elaboration of both builds, checking for latches, loops and undriven or multiply driven nets |
-| `make mutants` | The drawn one-line faults of `dv/mutants/mutants.tsv` (31 rows, deliberate test bugs), each on a copy of the tree (`MUTANT_IDS=M03,M07` picks rows) |
+| `make mutants` | The drawn one-line faults of `dv/mutants/mutants.tsv` (35 rows, deliberate test bugs, of which 4 have lost their line and report GONE), each on a copy of the tree (`MUTANT_IDS=M03,M07` picks rows) |
 | `make coverage` | Line, branch and cover-point figures for `rtl/`, per unit and in total, from the coverage files of the last `make test COVERAGE=1` |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
@@ -154,17 +154,19 @@ in its row.
 |---|---|---|---|
 | Hot word on a device-bias line, ADD64 / Boolean / signed clamp / unsigned clamp (`top_*_hot_add`, `_boolean`, `_sclamp`, `_uclamp`) | at least 7.5 completions per cycle (large) | 8.00 / 8.00 / 8.00 / 8.00 | 4.00 each (no target) |
 | The same on a host line held M (`top_*_hot_*_m`) | at least 7.5 (large) | 8.00 / 8.00 / 8.00 / 8.00 | 4.00 each (no target) |
-| Hot word, mixed families and 32-bit two-lane streams (`top_*_hot_mixed_lanes`) | printed | mixed 1.33, two-lane ADD32 8.00, two-lane mixed 1.31 | 1.28, 4.00, 1.27 |
+| Hot word, mixed families and 32-bit two-lane streams (`top_*_hot_mixed_lanes`) | printed | mixed 1.32, two-lane ADD32 8.00, two-lane mixed 1.31 | 1.27, 4.00, 1.27 |
 | Old values and final value fit one serial order per word | every run | passes | passes |
-| 64 atomics to one word across a miss (`top_*_chain_classes`): cold host line / host line held S / cold host-bias line / device-bias line | printed | 0.23 / 0.29 / 0.18 / 0.53 | 0.19 / 0.22 / 0.15 / 0.51 |
-| Uniform random hits (`top_*_perf_hits`) | at least 90% of port bandwidth | 97.8% | 92.1% |
-| Device memory reads at 100 ns, four streams on four managers (`top_*_perf_devmem`) | at least 90% of the AXI4 ports | 96.4% | 100% |
+| 64 atomics to one word across a miss (`top_*_chain_classes`): cold host line / host line held S / cold host-bias line / device-bias line | printed | 0.28 / 0.24 / 0.16 / 0.52 | 0.21 / 0.22 / 0.17 / 0.50 |
+| Uniform random hits (`top_*_perf_hits`) | at least 90% of port bandwidth | 97.5% | 91.4% |
+| Device memory reads at 100 ns, four streams on four managers (`top_*_perf_devmem`) | at least 90% of the AXI4 ports | 96.3% | 100% |
 | Host reads at 500 ns (`top_*_perf_host`) | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
-| Device reads over a dirty cache (`top_*_perf_dirty_device`) | at least 90% | 96.7% | 100% |
-| Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | not yet measured with WRITEBACK and WB_ACK on channels of their own (60.7% when they shared the request and response channels, missed) | 35.8% at the 8 GB/s link (no target) |
-| Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`) | 1,299 cycles (large), 1,307 (small) | 53 | 53 |
+| Device reads over a dirty cache (`top_*_perf_dirty_device`) | at least 90% | 96.6% | 100% |
+| Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 100% | 35.8% of 16 GB/s at the 8 GB/s link (no target) |
+| Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`, `_flip_snoop_starve`, `_flip_abort_traffic`) | 1,506 cycles (large), 1,514 (small) | 14 | 14 |
+| 64 snoops to 64 device-bias pages with a cold bias cache (`top_*_flip_snoop_table_reads`) | 1,506 cycles (large), 1,514 (small), 64 table reads ahead | 155 cycles, 64 reads ahead | 156 cycles, 64 reads ahead |
+| Flip to device bias under a host that keeps a snoop to the page (`top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
-| Protocol models, `make model` | pass | the message model passes at 372,823 states with the snooped line flushed ahead of its page; the pipeline model passes at 2,241,276 states | |
+| Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
 | Clock, `make syn-unit-<build>@<run>` before placement, drivers sized | 320 MHz at the slow corner | request ports, device memory ports, control block and router meet it; the bank (-220.7 ps, earlier source) and the bias tracker (earlier source) missed it and were changed, their runs on the current source and the host agent's had not finished (see `doc/implementation.rst`) | request ports, device memory port, control block and bias tracker (+215.2 ps) meet it; bank, router and host agent not finished |
 
 The device memory streams were moved so that each of the four sits on its own
@@ -175,3 +177,12 @@ Not yet measured: line and branch coverage over the whole suite (`make test
 COVERAGE=1` followed by `make coverage` has not finished a full run), every
 unit of the large build but the bank and the router, the small build and both
 whole blocks (`make synth`), and any finished layout (`make pnr`).
+
+Open faults, each with a failing test in `dv/known_issues.txt`: under a flip
+to device bias with misses to the page's sets, the large build answered
+READs of host lines with the data of an earlier read and reused an MSHR ID
+(`top_large_flip_abort_traffic`); a snoop-started flip to host bias can end
+its count before its walk has written the page's dirty lines and table word,
+and on the large build it hangs (`top_*_flip_snoop_during_to_host`,
+`top_large_flip_snoop_walk`); and a range invalidate of a held line before the
+commit does not release the line (`top_*_flip_reacquire_range`).
