@@ -26,7 +26,13 @@ the commit in one cycle or one cycle apart, in the link figure for a stream of
 dirty host victims, or in 64 snoops to 64 pages. Rows D1 to D7, E1 to E11
 and F1 to F12 end either fixed, with the test that covers them, or closed by
 the redesign, with the reason. Rows L1, C4, C7, C8 and C9 give fixes that the
-redesign replaced.
+redesign replaced. A row marked fixed names its tests, and a test that still
+fails on the design is listed in ``dv/known_issues.txt`` with what it saw. At
+the last full run those were ``top_*_flip_reacquire_range`` (D1, G2, H2),
+``top_*_flip_snoop_during_to_host`` and ``top_large_flip_snoop_walk`` (D2, F3),
+``top_large_flip_abort_traffic`` (D4, E1) and, before the change that holds a
+device-bias line from its device read, ``top_*_flip_snoop_chain_fill`` (E8,
+F2, F9, H1).
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
