@@ -1297,8 +1297,9 @@ The outcome of other breaches is not specified.
   are taken as grant first.
 * At most one snoop per line is outstanding, and snoop IDs are unique among
   outstanding snoops. An ID may be used again once its snoop is answered.
-* The host may hold ``host_req_ready`` or ``host_snp_rsp_ready`` low for any
-  number of cycles. The snoop bound assumes ``host_snp_rsp_ready`` is high.
+* The host may hold ``host_req_ready``, ``host_wb_ready`` or
+  ``host_snp_rsp_ready`` low for any number of cycles. The snoop bound assumes
+  ``host_snp_rsp_ready`` is high.
 * A snoop response with data for a device memory line carries the only current
   copy of the line. The host must keep that data, or write it to device memory,
   before it grants the line again or lets device memory be read for it. A grant
@@ -1603,7 +1604,7 @@ transfer on the snoop channel to the transfer of its response. The bound
 assumes that the host keeps the rules above and holds ``host_snp_rsp_ready``
 high, which is the host's only part in it, and that device memory returns every
 response within 64 cycles of the cycle the block presents the request. It holds
-whatever the request ports, ``host_req_ready``, the host's grant latency and
+whatever the request ports, ``host_req_ready``, ``host_wb_ready``, the host's grant latency and
 the flips in progress do. Each row is a wait on one of the block's own
 resources, and the rows are added although no single snoop meets all of them.
 
@@ -1748,8 +1749,8 @@ the line's serial order.
    * - Two writebacks of one line
      - The second waits for the B response or WB_ACK of the first
    * - Miss against a line being written back
-     - Waits for the write to complete, or refills a device-bias line from the
-       eviction buffer
+     - Waits for the write to complete and, for a line that sent WRITEBACK,
+       for its WB_ACK, or refills a device-bias line from the eviction buffer
    * - Flip against traffic
      - Misses to a page flipping to host bias wait for the end of the flip.
        Misses to a page flipping to device bias go to the host until the
