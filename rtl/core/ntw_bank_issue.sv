@@ -119,6 +119,10 @@ module ntw_bank_issue
   bank_entry_t request_entry;
   logic [Ports-1:0] request_ports;
   logic [1:0] reserve_in_flight;
+  logic walk_line_s1;
+  logic walk_line_s2_q;
+  logic [1:0] mshr_reserve_in_flight;
+  logic mshr_walk_free;
   logic resources_free;
   op_t op_s0;
 
@@ -301,9 +305,25 @@ module ntw_bank_issue
 
   // each queue entry in s1 or s2 may still need one mshr and one replay entry
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
-  assign resources_free = (32'(mshr_free_count) > 32'(reserve_in_flight))
+  assign resources_free = (32'(mshr_free_count) > 32'(mshr_reserve_in_flight))
       && (32'(replay_free_count) > 32'(reserve_in_flight))
       && ((request_ports & ~reply_issue_available) == '0);
+
+  // A bias line operation can allocate an mshr at s2 without passing the queue's check, and
+  // with none free the allocation would overwrite a live entry. It reserves one as a queue
+  // entry does.
+  assign walk_line_s1 = op_s1_q.valid && (op_s1_q.kind == OPK_WALK) && !op_s1_q.walk_range;
+  assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
+  assign mshr_walk_free = walk_issue_range
+      || (32'(mshr_free_count) > 32'(mshr_reserve_in_flight));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_line_s2_q <= 1'b0;
+    end else begin
+      walk_line_s2_q <= walk_line_s1;
+    end
+  end
 
   // the cycles after a group of several segments belong to its later segments in the alu
   assign take_snoop_defer = issue_enable && !segment_hold && defer_pop_valid
@@ -323,7 +343,7 @@ module ntw_bank_issue
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0)
       && !replay_blocked;
   assign take_walk = issue_enable && !segment_hold && !take_snoop && !take_fill && !take_replay
-      && walk_issue_valid && !walk_blocked;
+      && walk_issue_valid && !walk_blocked && mshr_walk_free;
   assign take_request = issue_enable && !segment_hold && !take_snoop && !take_fill
       && !take_replay && !take_walk && resources_free && !request_blocked
       && (window_reissue ? !window_hold_q
