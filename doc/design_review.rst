@@ -28,11 +28,8 @@ and F1 to F12 end either fixed, with the test that covers them, or closed by
 the redesign, with the reason. Rows L1, C4, C7, C8 and C9 give fixes that the
 redesign replaced. A row marked fixed names its tests, and a test that still
 fails on the design is listed in ``dv/known_issues.txt`` with what it saw. At
-the last full run those were ``top_*_flip_reacquire_range`` (D1, G2, H2),
-``top_*_flip_snoop_during_to_host`` and ``top_large_flip_snoop_walk`` (D2, F3),
-``top_large_flip_abort_traffic`` (D4, E1) and, before the change that holds a
-device-bias line from its device read, ``top_*_flip_snoop_chain_fill`` (E8,
-F2, F9, H1).
+the last full run those were ``top_*_flip_reacquire_range`` (D1, G2, H2) and
+``top_*_flip_snoop_during_to_host`` and ``top_large_flip_snoop_walk`` (D2, F3).
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target

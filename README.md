@@ -178,11 +178,9 @@ COVERAGE=1` followed by `make coverage` has not finished a full run), every
 unit of the large build but the bank and the router, the small build and both
 whole blocks (`make synth`), and any finished layout (`make pnr`).
 
-Open faults, each with a failing test in `dv/known_issues.txt`: under a flip
-to device bias with misses to the page's sets, the large build answered
-READs of host lines with the data of an earlier read and reused an MSHR ID
-(`top_large_flip_abort_traffic`); a snoop-started flip to host bias can end
-its count before its walk has written the page's dirty lines and table word,
-and on the large build it hangs (`top_*_flip_snoop_during_to_host`,
-`top_large_flip_snoop_walk`); and a range invalidate of a held line before the
-commit does not release the line (`top_*_flip_reacquire_range`).
+Open faults, each with a failing test in `dv/known_issues.txt`: a
+snoop-started flip to host bias can end its count before its walk has written
+the page's dirty lines and table word, and on the large build it hangs
+(`top_*_flip_snoop_during_to_host`, `top_large_flip_snoop_walk`), and a range
+invalidate of a held line before the commit does not release the line
+(`top_*_flip_reacquire_range`).
