@@ -122,7 +122,9 @@ module ntw_bank_issue
   logic walk_line_s1;
   logic walk_line_s2_q;
   logic [1:0] mshr_reserve_in_flight;
+  logic mshr_room;
   logic mshr_walk_free;
+  logic fill_lanes_free;
   logic resources_free;
   op_t op_s0;
 
@@ -305,7 +307,7 @@ module ntw_bank_issue
 
   // each queue entry in s1 or s2 may still need one mshr and one replay entry
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
-  assign resources_free = (32'(mshr_free_count) > 32'(mshr_reserve_in_flight))
+  assign resources_free = mshr_room
       && (32'(replay_free_count) > 32'(reserve_in_flight))
       && ((request_ports & ~reply_issue_available) == '0);
 
@@ -314,8 +316,8 @@ module ntw_bank_issue
   // entry does.
   assign walk_line_s1 = op_s1_q.valid && (op_s1_q.kind == OPK_WALK) && !op_s1_q.walk_range;
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
-  assign mshr_walk_free = walk_issue_range
-      || (32'(mshr_free_count) > 32'(mshr_reserve_in_flight));
+  assign mshr_room = (32'(mshr_free_count) > 32'(mshr_reserve_in_flight));
+  assign mshr_walk_free = walk_issue_range || mshr_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,11 +336,11 @@ module ntw_bank_issue
       && !mshr_issue_snoop_valid && defer_empty && host_bank_snp_valid
       && snoop_slot_available && !snoop_blocked;
   assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
+  assign fill_lanes_free = ((mshr_issue_fill_ports & ~reply_issue_available) == '0);
   assign take_fill = issue_enable && !segment_hold && !take_snoop && mshr_issue_fill_valid
-      && ((mshr_issue_fill_ports & ~reply_issue_available) == '0) && !fill_blocked;
+      && fill_lanes_free && !fill_blocked;
   // a fill whose read ports have no lane slot lets the next mshr's fill go first
-  assign skip_fill = mshr_issue_fill_valid && !take_fill
-      && ((mshr_issue_fill_ports & ~reply_issue_available) != '0);
+  assign skip_fill = mshr_issue_fill_valid && !take_fill && !fill_lanes_free;
   assign take_replay = issue_enable && !segment_hold && !take_snoop && !take_fill
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0)
       && !replay_blocked;

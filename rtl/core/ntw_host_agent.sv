@@ -279,6 +279,7 @@ module ntw_host_agent
   logic [AckSlots-1:0] ack_waiting_q;
   logic ack_valid_q;
   host_ack_t ack_q;
+  logic [AckSlotWidth-1:0] ack_slot_q;
   logic ack_good;
   logic ack_bad;
 
@@ -298,9 +299,9 @@ module ntw_host_agent
     end
   end
 
+  assign ack_slot_q = ack_slot(ack_q.id.bank, ack_q.id.index[EvictIdWidth-1:0]);
   assign ack_good = ack_valid_q && (ack_q.id.kind == HID_EVICT)
-      && (ack_q.id.index[MshrIdWidth-1:EvictIdWidth] == '0)
-      && ack_waiting_q[ack_slot(ack_q.id.bank, ack_q.id.index[EvictIdWidth-1:0])];
+      && (ack_q.id.index[MshrIdWidth-1:EvictIdWidth] == '0) && ack_waiting_q[ack_slot_q];
   assign ack_bad  = ack_valid_q && !ack_good;
 
   always_comb begin
@@ -315,7 +316,7 @@ module ntw_host_agent
       ack_waiting_q <= '0;
     end else begin
       if (ack_good) begin
-        ack_waiting_q[ack_slot(ack_q.id.bank, ack_q.id.index[EvictIdWidth-1:0])] <= 1'b0;
+        ack_waiting_q[ack_slot_q] <= 1'b0;
       end
       if (wb_load) begin
         ack_waiting_q[ack_slot(wb_next.id.bank, wb_next.id.index[EvictIdWidth-1:0])] <= 1'b1;
