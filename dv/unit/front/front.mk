@@ -5,7 +5,7 @@ FRONT_VFLAGS := --binary --build-jobs 2 --unroll-count 4 --timescale 1ns/1ps --a
   --x-initial unique --x-assign unique rtl/lint.vlt
 FRONT_RUN := +verilator+rand+reset+2 +verilator+seed+7
 
-FRONT_ROUTER := rtl/core/ntw_bank_queue.sv rtl/core/ntw_bank_router.sv \
+FRONT_ROUTER := rtl/common/ntw_ram_1r1w.sv rtl/core/ntw_bank_queue.sv rtl/core/ntw_bank_router.sv \
   rtl/assert/ntw_bank_queue_sva.sv rtl/assert/ntw_bank_router_sva.sv
 FRONT_CTRL := rtl/core/ntw_ctrl_log.sv rtl/core/ntw_ctrl_counters.sv rtl/core/ntw_ctrl.sv \
   rtl/assert/ntw_ctrl_sva.sv
