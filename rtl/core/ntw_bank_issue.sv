@@ -122,6 +122,8 @@ module ntw_bank_issue
   logic walk_line_s1;
   logic walk_line_s2_q;
   logic [1:0] mshr_reserve_in_flight;
+  logic [MshrCountWidth-1:0] mshr_free_q;
+  logic [ReplayCountWidth-1:0] replay_free_q;
   logic mshr_room;
   logic mshr_walk_free;
   logic fill_lanes_free;
@@ -308,15 +310,35 @@ module ntw_bank_issue
   // each queue entry in s1 or s2 may still need one mshr and one replay entry
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
   assign resources_free = mshr_room
-      && (32'(replay_free_count) > 32'(reserve_in_flight))
+      && (32'(replay_free_q) > 32'(reserve_in_flight))
       && ((request_ports & ~reply_issue_available) == '0);
+
+  // The free counts come from registers to keep the entry states off the router pop. Each
+  // holds last cycle's count less the entry that the operation then at s2 may have taken, so
+  // it never exceeds the true count. It is one low for a cycle after an s2 operation that took
+  // no entry, and it sees a freed entry one cycle late.
+  logic s2_may_alloc;
+
+  assign s2_may_alloc = queue_op_s2 || walk_line_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_free_q   <= MshrCountWidth'(Mshrs);
+      replay_free_q <= ReplayCountWidth'(Cfg.replay_entries);
+    end else begin
+      mshr_free_q   <= (s2_may_alloc && (mshr_free_count != '0))
+          ? mshr_free_count - 1'b1 : mshr_free_count;
+      replay_free_q <= (queue_op_s2 && (replay_free_count != '0))
+          ? replay_free_count - 1'b1 : replay_free_count;
+    end
+  end
 
   // A bias line operation can allocate an mshr at s2 without passing the queue's check, and
   // with none free the allocation would overwrite a live entry. It reserves one as a queue
   // entry does.
   assign walk_line_s1 = op_s1_q.valid && (op_s1_q.kind == OPK_WALK) && !op_s1_q.walk_range;
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
-  assign mshr_room = (32'(mshr_free_count) > 32'(mshr_reserve_in_flight));
+  assign mshr_room = (32'(mshr_free_q) > 32'(mshr_reserve_in_flight));
   assign mshr_walk_free = walk_issue_range || mshr_room;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,0 +1,32 @@
+module ntw_bank_issue_sva #(
+    parameter int unsigned MshrCountWidth   = 5,
+    parameter int unsigned ReplayCountWidth = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [MshrCountWidth-1:0] mshr_free_count,
+    input logic [MshrCountWidth-1:0] mshr_free_q,
+    input logic [ReplayCountWidth-1:0] replay_free_count,
+    input logic [ReplayCountWidth-1:0] replay_free_q
+);
+
+  // the registered counts may lag but never promise more than is free
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_free_q <= mshr_free_count);
+  assert property (@(posedge clk) disable iff (!rst_n) replay_free_q <= replay_free_count);
+
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_free_q < mshr_free_count);
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_free_q == '0);
+
+endmodule
+
+bind ntw_bank_issue ntw_bank_issue_sva #(
+    .MshrCountWidth  (MshrCountWidth),
+    .ReplayCountWidth(ReplayCountWidth)
+) u_bank_issue_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mshr_free_count(mshr_free_count),
+    .mshr_free_q(mshr_free_q),
+    .replay_free_count(replay_free_count),
+    .replay_free_q(replay_free_q)
+);
