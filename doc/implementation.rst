@@ -144,6 +144,114 @@ same sub-array with registered inputs, a tag array and an MSHR buffer with a
 reference for 20,000 random cycles (``make syn-ram-check``). It passed with 0
 errors.
 
+Storage arrays
+--------------
+
+The arrays of more than 4,096 bits in the request ports, the router, the host
+agent's tables and the bank's MSHR, replay, chain and eviction storage are
+listed below with the place they are kept. An array is behind a RAM wrapper
+when one read and one write per cycle serve it, or when it can be split into
+parts that each see one read and one write. Small fields that many entries
+compare or read in one cycle (valid bits, line addresses) stay in flops beside
+the wrapped payload. The macro counts follow from the wrappers' tiling rule and
+have not been confirmed by a synthesis run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Size (build)
+     - Accesses per cycle
+     - Wrapper and macro
+     - Macros
+   * - ``ntw_bank_router``
+     - Bank queue (``ntw_bank_queue``), two interleaved halves
+     - 4 banks x 2 halves x 8 x 761 (small)
+     - 1 write and 1 read per half
+     - ``ntw_ram_1r1w``, ``fakeregfile_32x46``, 1 deep, 17 wide
+     - 136
+   * - ``ntw_mshr_replay``
+     - Replay entry bodies
+     - 32 x 761 per bank
+     - 1 write, 1 read
+     - ``ntw_ram_1r1w``, ``fakeregfile_32x46``, 1 deep, 17 wide
+     - 17 per bank
+   * - ``ntw_mshr``
+     - Host and device memory line buffers
+     - 2 x 24 x 512 per bank
+     - 1 write, 1 read each
+     - ``ntw_ram_1r1w``, ``fakeregfile_32x46``, 1 deep, 12 wide
+     - 24 per bank
+   * - ``ntw_host_agent``
+     - Request table (operation and memory class per host id)
+     - 2,048 x 3
+     - 1 write, 1 read
+     - ``ntw_ram_1r1w``, ``fakeregfile_128x64``, 16 deep, 1 wide
+     - 16
+
+A queue takes up to two entries per cycle and gives up one, so entry *n* is
+kept in word *n*/2 of half *n* mod 2. The two entries of a push then always go
+to different halves, and so do the head and the entry behind it. Each cycle
+both halves read their candidate for the next cycle's head, so the read
+address does not depend on the bank's pop, and the head is the output of the
+half that holds it. The RAM returns the old word when one word is read and
+written in the same cycle, so an entry pushed into the head or the slot behind
+it is also caught in a bypass register of its half, one 761-bit register per
+half. The queue's timing at its ports is unchanged: an entry pushed in one
+cycle is the head in the next, as before. Each small-build queue keeps 1,522
+bits of bypass in place of 12,176 bits of storage. The halves use 8 of the
+macro's 32 rows, so the 136 macros (28,514 um\ :sup:`2` of footprint, halo
+included) are estimated to be larger than the 42,616 flops they replace, at
+about 0.37 um\ :sup:`2` a flop as in the large router's run. A queue whose
+halves would be 4,096 bits or less keeps one register per entry and no bypass,
+because the wrapper would build such halves from flops anyway.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Size (build)
+     - Kept in
+     - Reason
+   * - ``ntw_bank_router``
+     - Bank queue (``ntw_bank_queue``)
+     - 16 banks x 8 x 761 (large)
+     - Flops, one register per entry
+     - Two writes per cycle need two halves, and a half of 4 x 761 bits is
+       under the wrappers' 4,096-bit macro size. As ``fakeregfile_32x46`` it
+       would take 17 macros with 4 of 32 rows in use.
+   * - ``ntw_bank_router``
+     - Grouping register (``group_req_q``)
+     - 8 x 639 (large), 4 x 639 (small)
+     - Flops
+     - A pipeline register that every port writes in one cycle and every bank
+       slot of the crossbar reads in the next (32 reads in the large build).
+   * - ``ntw_mshr_chain``
+     - Buffer prefixes (``entry_prefix_q``)
+     - 32 x 134
+     - Flops
+     - A group's members are written together at S5 (up to 8 writes) and every
+       port drains an entry each cycle (up to 8 reads).
+   * - ``ntw_mshr_chain``
+     - Map pool (``pool_map_q``)
+     - 32 x 134
+     - Flops
+     - A fill pass reads the maps of all eight words of its line at S5, beside
+       the carry-in read at S4.
+   * - ``ntw_evict_wb``
+     - Line data (``data_q``)
+     - 12 x 512
+     - Flops
+     - Three reads in the cycle of use: the S1 match data, the device memory
+       write channel and the host writeback channel, each by its own entry.
+
+``ntw_req_port`` has no array over 4,096 bits (its input and skid registers
+hold 644 bits each and its error FIFO 2 x 524). The host agent's other tables
+(pending ids, acknowledgement slots, open snoops at 64 x 49 bits and their
+lines) are under that size and are compared or read by every entry.
+
 Make targets
 ============
 
@@ -590,6 +698,17 @@ clock is shown only by the block timing, which has not been run, and the
 bank's own run fails on it until the pop is decided earlier (known issue
 ``synth_bank_router_pop``).
 
+The bank now compares a queue entry's needs with MSHR and replay free counts
+held in registers, so the entry states no longer reach the pop through the
+population count. Each register holds the last cycle's count, less one when a
+queue entry or a bias line operation was at S2 and may have taken an entry.
+The registered count never exceeds the true one. It is one low for a cycle
+after an S2 operation that took no entry, and it sees a freed entry one cycle
+late, so a queue entry can wait one or two cycles more when the free entries
+are just enough for the operations in flight. The pop still passes the S0
+take order behind the snoop, fill, replay and walk selects. This change has
+not been synthesized.
+
 Flops by unit, counted from the instance names of the bank netlist:
 
 .. list-table::
@@ -642,10 +761,9 @@ and at 16 entries in the small build 48,704 bits for 4 banks. A queue takes up
 to two entries and gives up one per cycle, so a one-read one-write RAM would
 have to be split into two interleaved halves of 4 entries (large) or 8 entries
 (small). The large build's halves are 3,044 bits, under the size at which the
-wrappers use macros at all. As macros, the smallest one-read one-write macro
-(``fakeregfile_32x46``, 32 rows) would need 17 columns per half with 4 or 8 of
-its rows used, which is larger than the flops it replaces. The flops are
-therefore what this queue needs on this platform. The cost lies in the entry
+wrappers use macros at all, so its queues stay in flops. The small build's
+queues are in RAM halves (see Storage arrays), where the smallest one-read
+one-write macro (``fakeregfile_32x46``, 32 rows) has 8 of its rows used. The cost lies in the entry
 width, because reads and atomics carry the 576-bit payload slot although only
 writes and groups use it, and a narrower entry with the payload in a shared
 buffer is the change that would save area.
