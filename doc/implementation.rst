@@ -198,12 +198,13 @@ address does not depend on the bank's pop, and the head is the output of the
 half that holds it. The RAM returns the old word when one word is read and
 written in the same cycle, so an entry pushed into the head or the slot behind
 it is also caught in a bypass register of its half, one 761-bit register per
-half. The queue's timing at its ports is unchanged: an entry pushed in one
+half. The queue's timing at its ports is unchanged, and an entry pushed in one
 cycle is the head in the next, as before. Each small-build queue keeps 1,522
 bits of bypass in place of 12,176 bits of storage. The halves use 8 of the
 macro's 32 rows, so the 136 macros (28,514 um\ :sup:`2` of footprint, halo
 included) are estimated to be larger than the 42,616 flops they replace, at
-about 0.37 um\ :sup:`2` a flop as in the large router's run. A queue whose
+about 0.37 um\ :sup:`2` a flop as in the large router's run (``make
+syn-unit-ntw_large@ntw_bank_router``). A queue whose
 halves would be 4,096 bits or less keeps one register per entry and no bypass,
 because the wrapper would build such halves from flops anyway.
 
