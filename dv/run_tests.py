@@ -43,7 +43,9 @@ COV_TIMEOUT_FACTOR = 2
 TOP_COVER = "dv/coverage/ntw_bank_cover.sv dv/coverage/ntw_devmem_cover.sv " \
     "dv/coverage/ntw_bias_cover.sv dv/coverage/ntw_top_cover.sv"
 COVER_SOURCES = {"top_large_": TOP_COVER, "top_small_": TOP_COVER,
-                 "bank_": "dv/coverage/ntw_bank_cover.sv"}
+                 "bank_": "dv/coverage/ntw_bank_cover.sv",
+                 "mem_devmem_port": "dv/coverage/ntw_devmem_cover.sv",
+                 "mem_bias_tracker": "dv/coverage/ntw_bias_cover.sv"}
 
 
 def load_tests(pattern):

@@ -58,11 +58,12 @@ def collect(tests, known):
     """Returns the coverage files of the last run and the list of failures."""
     files = []
     failed = []
+    unrun = []
     for name, _, _, _ in tests:
         work = COV_RUNS / name
         verdict_path = work / "verdict.json"
         if not verdict_path.exists():
-            failed.append(f"no verdict from {name}; run make test COVERAGE=1 first")
+            unrun.append(name)
             continue
         verdict = json.loads(verdict_path.read_text())
         if not verdict["ok"]:
@@ -73,11 +74,20 @@ def collect(tests, known):
                               f"log build/cov/logs/{name}.log)")
         data = work / "coverage.dat"
         if data.exists():
-            files.append(data)
+            points, problems = parse_points(data)
+            failed += problems
+            if points:
+                files.append(data)
+            else:
+                failed.append(f"no coverage points in the coverage file of {name}")
         elif name in known:
             print(f"KNOWN no coverage file from {name}")
         else:
             failed.append(f"no coverage file from {name}")
+    if unrun:
+        shown = ", ".join(unrun[:5]) + (", ..." if len(unrun) > 5 else "")
+        failed.append(f"no verdict from {len(unrun)} of {len(tests)} tests ({shown}); "
+                      "run make test COVERAGE=1 first")
     return files, failed
 
 
@@ -106,7 +116,8 @@ def parse_points(path):
             continue
         match = POINT.match(line)
         if not match:
-            problems.append(f"{path.name}:{number}: cannot parse '{line[:80]}'")
+            where = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+            problems.append(f"{where}:{number}: cannot parse '{line[:80]}'")
             continue
         fields = {}
         for item in match.group(1).split("\x01")[1:]:
@@ -162,8 +173,11 @@ def report(merged, known, missed_path):
         page = point.get("page", "")
         kind = page.split("/", 1)[0]
         if kind == "v_user":
-            name = point.get("o", "").split(".")[-1]
-            covers[name] = covers.get(name, 0) + point["count"]
+            # the cover points of the test plan; the cover statements of the bound checkers
+            # in rtl/assert are not counted
+            if "dv/coverage/" in point.get("f", "").replace("\\", "/"):
+                name = point.get("o", "")
+                covers[name] = covers.get(name, 0) + point["count"]
             continue
         path = source_path(point.get("f", ""))
         if path is None:
@@ -243,10 +257,12 @@ def report(merged, known, missed_path):
         if value < TARGET:
             failed.append(f"total {label} coverage {value:.1f}% is under {TARGET:.0f}%")
 
+    listed = set()
     for line in COVER_POINTS.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
         name = line.split()[0]
+        listed.add(name)
         count = covers.get(name, 0)
         if count > 0:
             print(f"COVER {name}: {count}")
@@ -255,6 +271,8 @@ def report(merged, known, missed_path):
         else:
             failed.append(f"cover point {name} not hit"
                           + ("" if name in covers else " (not in the coverage data)"))
+    for name in sorted(set(covers) - listed):
+        print(f"COVER {name}: {covers[name]} (not a cover point of the test plan)")
     return failed
 
 
