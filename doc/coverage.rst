@@ -14,13 +14,15 @@ rules as a plain ``make test``. Each test's time limit is doubled for the
 slower builds, and a test whose command builds and runs in one step also gets
 the hour allowed to a separate build step.
 
-``make coverage`` then merges the coverage files with ``verilator_coverage``
-and reports the figures per file, per unit and in total. CI runs the two in
-turn in place of a plain ``make test``.
+``make coverage`` then reads every coverage file, merges them with
+``verilator_coverage`` and reports the figures per file, per unit and in total.
+Each file is read before the merge because ``verilator_coverage`` skips a line
+it cannot parse without an error. CI does not run coverage yet (see Results).
 
 The make rules call ``dv/coverage/verilator_cov.sh`` in place of Verilator. It
 adds the coverage options, the configuration ``dv/coverage/cover.vlt`` and, for
-the bank and top-level testbenches, the cover checkers of ``dv/coverage/``.
+the bank, device memory port, bias tracker and top-level testbenches, the cover
+checkers of ``dv/coverage/``.
 The configuration turns line coverage off in ``dv/`` and ``rtl/assert/``,
 because testbenches, models and bound checkers are verification code, and
 counting them would only make the builds larger. Coverage builds are made
@@ -40,9 +42,10 @@ The target is 90% of the lines and 90% of the branches of the RTL, in total
 and for each unit. ``make coverage`` fails in any of these cases:
 
 * A test of ``dv/**/tests.list`` has no verdict from the last
-  ``make test COVERAGE=1``.
+  ``make test COVERAGE=1``. The tests without one are counted on one line.
 * A test outside ``dv/known_issues.txt`` failed, or a test outside it left no
   coverage file.
+* A coverage file holds no points, or a line of it cannot be parsed.
 * The merged report is missing, or one of its lines cannot be parsed.
 * An exclusion has no reason, or matches no coverage point.
 * The total line or branch figure is under 90%.
@@ -149,7 +152,11 @@ The cover points of the test plan are ``cover property`` statements in the
 checkers of ``dv/coverage/``, bound into ``ntw_bank``, ``ntw_devmem_port``,
 ``ntw_bias_tracker`` and ``ntw_top``. Their names and meanings are listed in
 ``dv/coverage/cover_points.txt``. A cover point is hit when its property
-matched at least once in any test.
+matched at least once in any test. Only the cover statements of
+``dv/coverage/`` count, so the cover statements of the assertion checkers in
+``rtl/assert/`` are not read as cover points. A cover statement of
+``dv/coverage/`` that the list does not name (``flip_aborted``) is printed with
+its count and does not fail the run.
 
 .. list-table:: Cover checkers
    :header-rows: 1
