@@ -60,13 +60,13 @@ runner reads them, and each one that is used is printed.
 Units
 =====
 
-A unit is the set of files below. The figures are to be those of
+A unit is the set of files below. The figures of the target are those of
 ``make coverage`` after ``make test COVERAGE=1`` over the whole suite. No such
-run has finished yet, so the table holds no figures, and the cost of the
-coverage build of the large top level (memory and run time against the plain
-build) is not measured either.
+run has finished (see Results), so the table gives the figures of the unit
+tests alone. They count only the files that a unit testbench builds, so they
+are not the block's figures.
 
-.. list-table:: Units and their line and branch coverage
+.. list-table:: Units and their line and branch coverage in the unit tests
    :header-rows: 1
    :widths: 16 44 20 20
 
@@ -76,65 +76,65 @@ build) is not measured either.
      - Branches
    * - ``req_port``
      - ``ntw_req_port``
-     - not measured
-     - not measured
+     - 11/11 (100.0%)
+     - 18/18 (100.0%)
    * - ``router``
      - ``ntw_bank_router``, ``ntw_bank_queue``
-     - not measured
-     - not measured
+     - 46/46 (100.0%)
+     - 56/56 (100.0%)
    * - ``bank``
      - ``ntw_bank``, ``ntw_bank_issue``, ``ntw_bank_lookup``,
        ``ntw_bank_data``, ``ntw_bank_reply``, ``ntw_bank_walker``
-     - not measured
-     - not measured
+     - 131/140 (93.6%)
+     - 279/296 (94.3%)
    * - ``tag_pipe``
      - ``ntw_tag_pipe``
-     - not measured
-     - not measured
+     - 40/40 (100.0%)
+     - 58/58 (100.0%)
    * - ``data_array``
      - ``ntw_data_array``
-     - not measured
-     - not measured
+     - 34/34 (100.0%)
+     - 48/48 (100.0%)
    * - ``combine``
      - ``ntw_combine``, ``ntw_map_*``
-     - not measured
-     - not measured
+     - 89/89 (100.0%)
+     - 124/124 (100.0%)
    * - ``alu``
      - ``ntw_atomic_alu``, ``ntw_fp32_add``
-     - not measured
-     - not measured
+     - 40/40 (100.0%)
+     - 76/76 (100.0%)
    * - ``mshr``
      - ``ntw_mshr``, ``ntw_mshr_chain``, ``ntw_mshr_replay``
-     - not measured
-     - not measured
+     - 70/74 (94.6%)
+     - 158/158 (100.0%)
    * - ``evict_wb``
      - ``ntw_evict_wb``
-     - not measured
-     - not measured
+     - 25/25 (100.0%)
+     - 64/64 (100.0%)
    * - ``host_agent``
      - ``ntw_host_agent``
-     - not measured
-     - not measured
+     - 60/62 (96.8%)
+     - 70/70 (100.0%)
    * - ``bias``
      - ``ntw_bias_tracker``, ``ntw_bias_walker``
-     - not measured
-     - not measured
+     - 110/112 (98.2%)
+     - 158/160 (98.8%)
    * - ``devmem_port``
      - ``ntw_devmem_port``
-     - not measured
-     - not measured
+     - 27/27 (100.0%)
+     - 48/48 (100.0%)
    * - ``ctrl``
      - ``ntw_ctrl``, ``ntw_ctrl_log``, ``ntw_ctrl_counters``
-     - not measured
-     - not measured
+     - 92/92 (100.0%)
+     - 84/84 (100.0%)
    * - ``common``
      - ``rtl/common/``
-     - not measured
-     - not measured
+     - 14/14 (100.0%)
+     - 36/36 (100.0%)
    * - ``top``
      - ``ntw_top``, ``ntw_pkg``, ``rtl/builds/``
-     - not measured
-     - not measured
+     - 3/21 (14.3%)
+     - 1/8 (12.5%)
 
 Exclusions
 ==========
@@ -182,3 +182,211 @@ its count and does not fail the run.
 that already exists (``do_chain_s2`` without a new allocation), and
 ``fill_with_chain`` when a fill pass applies at least one chained entry (the
 ``chain_valid`` event of ``bank_ctrl_events``).
+
+Results
+=======
+
+``make test COVERAGE=1`` has not finished a run over the whole suite, so the
+line, branch and cover-point figures of the block are not measured and
+coverage is not in CI. The coverage builds of the top level were started ahead
+of the suite on a machine with 8 cores and 24 GB that other builds and a
+synthesis run shared, at load averages of 15 to 52 with its memory full for
+much of the time. The coverage build of the large top level stopped after 55
+minutes in its C++ compile without an error of its own (make reported that its
+compile jobs had gone), and the one of the small top level waited 76 minutes
+for a build slot, so no top-level test has run on a coverage build.
+
+The unit tests ran on their coverage builds at commit 841e3fa, one
+``python3 dv/run_tests.py --coverage --filter <area>`` for each unit test area
+and two at a time, in 69 minutes. ``make coverage`` then read them. All 54
+unit tests passed, and the run failed on the 168 top-level tests without a
+verdict, as it must. Over the files that the unit testbenches build, it counts
+792 of 827 lines (95.8%) and 1,278 of 1,304 branches (98.0%). The ``top`` row
+counts only the functions of ``ntw_pkg`` that the unit testbenches compile.
+The times of this run were set by the load and do not measure the cost of
+coverage. The coverage build of the eight-port bank testbench took about 50
+minutes, and one tag pipeline test took 32 minutes with its build.
+
+The cover points and their hits in the unit tests are below. Every point of
+the bank, device memory port and bias tracker is hit but ``tag_ce``,
+``tag_ue`` and ``data_ce``, because no unit testbench injects a tag error or a
+correctable data error. ``reset_mid_traffic`` is placed in ``ntw_top`` only.
+The top-level tests ``top_*_ecc_errors`` (tag and data errors) and
+``top_*_reset_traffic`` (a reset with traffic in flight) aim at these four, but
+have not run on a coverage build.
+
+.. list-table:: Cover points and their hits in the unit tests
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Cover point
+     - Case
+     - Hits
+   * - ``hit_s``
+     - Line in S at a hit
+     - 854
+   * - ``hit_e``
+     - Line in E at a hit
+     - 3,807
+   * - ``hit_m``
+     - Line in M at a hit
+     - 31,107
+   * - ``hit_dc``
+     - Line in DC at a hit
+     - 2,026
+   * - ``hit_dd``
+     - Line in DD at a hit
+     - 6,796
+   * - ``miss_victim_i``
+     - Miss allocating over an invalid way
+     - 918
+   * - ``miss_victim_s``
+     - Miss replacing a line in S
+     - 1,206
+   * - ``miss_victim_e``
+     - Miss replacing a line in E
+     - 989
+   * - ``miss_victim_m``
+     - Miss replacing a line in M
+     - 5,665
+   * - ``miss_victim_dc``
+     - Miss replacing a line in DC
+     - 574
+   * - ``miss_victim_dd``
+     - Miss replacing a line in DD
+     - 1,936
+   * - ``miss_upgrade_s``
+     - Write or atomic to a line in S, sent as UPGRADE
+     - 499
+   * - ``class_host_mem``
+     - Hit on a host memory line
+     - 21,490
+   * - ``class_host_bias``
+     - Hit on a host-bias device memory line
+     - 14,278
+   * - ``class_dev_bias``
+     - Hit on a device-bias line
+     - 8,822
+   * - ``snoop_inv_i``
+     - SNP_INV to a line not held
+     - 297
+   * - ``snoop_inv_s``
+     - SNP_INV to a line in S
+     - 50
+   * - ``snoop_inv_e``
+     - SNP_INV to a line in E
+     - 28
+   * - ``snoop_inv_m``
+     - SNP_INV to a line in M
+     - 373
+   * - ``snoop_shared_i``
+     - SNP_SHARED to a line not held
+     - 302
+   * - ``snoop_shared_s``
+     - SNP_SHARED to a line in S
+     - 49
+   * - ``snoop_shared_e``
+     - SNP_SHARED to a line in E
+     - 24
+   * - ``snoop_shared_m``
+     - SNP_SHARED to a line in M
+     - 423
+   * - ``group_1``
+     - Lone atomic
+     - 7,875
+   * - ``group_2``
+     - Group of two ports
+     - 915
+   * - ``group_3``
+     - Group of three ports
+     - 1,233
+   * - ``group_4``
+     - Group of four ports
+     - 3,710
+   * - ``group_5``
+     - Group of five ports
+     - 147
+   * - ``group_6``
+     - Group of six ports
+     - 168
+   * - ``group_7``
+     - Group of seven ports
+     - 99
+   * - ``group_8``
+     - Group of eight ports
+     - 30
+   * - ``chain_append``
+     - Atomic appended to the chain of an MSHR that already holds one
+     - 889
+   * - ``fill_with_chain``
+     - Fill that applies a chain
+     - 1,403
+   * - ``snoop_in_mshr``
+     - Snoop waiting in an MSHR
+     - 209
+   * - ``replay_rearm``
+     - Replay that re-arms its MSHR
+     - 649
+   * - ``fill_poison``
+     - Device memory read with poison
+     - 11
+   * - ``fill_error``
+     - Device memory read with an error response
+     - 2
+   * - ``host_poison``
+     - Host grant with poison
+     - 1
+   * - ``axi_read_slverr``
+     - AXI4 read with SLVERR
+     - 293
+   * - ``axi_read_decerr``
+     - AXI4 read with DECERR
+     - 302
+   * - ``axi_read_poison``
+     - AXI4 read with RUSER poison
+     - 824
+   * - ``axi_write_slverr``
+     - AXI4 write with SLVERR
+     - 203
+   * - ``axi_write_decerr``
+     - AXI4 write with DECERR
+     - 207
+   * - ``evict_host_mem_m``
+     - Dirty host memory line written back
+     - 3,875
+   * - ``evict_host_bias_m``
+     - Dirty host-bias device memory line written back
+     - 1,677
+   * - ``evict_dev_bias_dd``
+     - Dirty device-bias line written back
+     - 1,915
+   * - ``flip_to_device``
+     - Host-to-device flip
+     - 16
+   * - ``flip_to_host``
+     - Device-to-host flip
+     - 2
+   * - ``flip_by_snoop``
+     - Device-to-host flip started by a snoop
+     - 130
+   * - ``range_flush``
+     - Range flush
+     - 2
+   * - ``range_invalidate``
+     - Range invalidate
+     - 2
+   * - ``tag_ce``
+     - Correctable tag error
+     - not hit
+   * - ``tag_ue``
+     - Uncorrectable tag error
+     - not hit
+   * - ``data_ce``
+     - Correctable data error
+     - not hit
+   * - ``data_ue``
+     - Uncorrectable data error
+     - 1
+   * - ``reset_mid_traffic``
+     - Reset with requests or responses in flight
+     - not hit
