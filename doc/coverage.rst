@@ -63,10 +63,10 @@ Units
 A unit is the set of files below. The figures of the target are those of
 ``make coverage`` after ``make test COVERAGE=1`` over the whole suite. No such
 run has finished (see Results), so the table gives the figures of the unit
-tests alone. They count only the files that a unit testbench builds, so they
-are not the block's figures.
+tests and the small top-level tests. The tests of the large top level have not
+run on a coverage build, so these are not the block's figures.
 
-.. list-table:: Units and their line and branch coverage in the unit tests
+.. list-table:: Units and their line and branch coverage in the unit and small top-level tests
    :header-rows: 1
    :widths: 16 44 20 20
 
@@ -85,8 +85,8 @@ are not the block's figures.
    * - ``bank``
      - ``ntw_bank``, ``ntw_bank_issue``, ``ntw_bank_lookup``,
        ``ntw_bank_data``, ``ntw_bank_reply``, ``ntw_bank_walker``
-     - 131/140 (93.6%)
-     - 279/296 (94.3%)
+     - 137/140 (97.9%)
+     - 289/296 (97.6%)
    * - ``tag_pipe``
      - ``ntw_tag_pipe``
      - 40/40 (100.0%)
@@ -117,7 +117,7 @@ are not the block's figures.
      - 70/70 (100.0%)
    * - ``bias``
      - ``ntw_bias_tracker``, ``ntw_bias_walker``
-     - 110/112 (98.2%)
+     - 112/112 (100.0%)
      - 158/160 (98.8%)
    * - ``devmem_port``
      - ``ntw_devmem_port``
@@ -129,12 +129,12 @@ are not the block's figures.
      - 84/84 (100.0%)
    * - ``common``
      - ``rtl/common/``
-     - 14/14 (100.0%)
-     - 36/36 (100.0%)
+     - 15/15 (100.0%)
+     - 38/38 (100.0%)
    * - ``top``
      - ``ntw_top``, ``ntw_pkg``, ``rtl/builds/``
-     - 3/21 (14.3%)
-     - 1/8 (12.5%)
+     - 10/15 (66.7%)
+     - 3/4 (75.0%)
 
 Exclusions
 ==========
@@ -187,35 +187,39 @@ Results
 =======
 
 ``make test COVERAGE=1`` has not finished a run over the whole suite, so the
-line, branch and cover-point figures of the block are not measured and
-coverage is not in CI. The coverage builds of the top level were started ahead
-of the suite on a machine with 8 cores and 24 GB that other builds and a
-synthesis run shared, at load averages of 15 to 52 with its memory full for
-much of the time. The coverage build of the large top level stopped after 55
-minutes in its C++ compile without an error of its own (make reported that its
-compile jobs had gone), and the one of the small top level waited 76 minutes
-for a build slot, so no top-level test has run on a coverage build.
+figures of the target are not measured and coverage is not in CI. The machine
+(8 cores, 24 GB) was shared with other builds and a synthesis run, at load
+averages of 10 to 52 and with its memory full for much of the time. The
+coverage build of the large top level stopped after 55 minutes in its C++
+compile without an error of its own (make reported that its compile jobs had
+gone), so no test of the large top level has run on a coverage build, and
+neither has ``top_models_selftest``.
 
-The unit tests ran on their coverage builds at commit 841e3fa, one
+The other tests ran at commit 841e3fa, one
 ``python3 dv/run_tests.py --coverage --filter <area>`` for each unit test area
-and two at a time, in 69 minutes. ``make coverage`` then read them. All 54
-unit tests passed, and the run failed on the 168 top-level tests without a
-verdict, as it must. Over the files that the unit testbenches build, it counts
-792 of 827 lines (95.8%) and 1,278 of 1,304 branches (98.0%). The ``top`` row
-counts only the functions of ``ntw_pkg`` that the unit testbenches compile.
-The times of this run were set by the load and do not measure the cost of
-coverage. The coverage build of the eight-port bank testbench took about 50
-minutes, and one tag pipeline test took 32 minutes with its build.
+and for ``top_small_``, never more than two tests at a time. The coverage build
+of the small top level was made first through a build slot. It took 14 minutes
+and 1.7 GB at a load average of about 15, after 76 minutes spent waiting for the
+slot. All 54 unit tests and 81 of the 83 small top-level tests passed. The two
+that failed are known issues (``top_small_flip_reacquire_range`` and
+``top_small_flip_snoop_during_to_host``) and left no coverage file. The unit
+tests took 69 minutes with their builds, most of it the load, and the small
+top-level tests took 3.5 minutes on the finished build.
 
-The cover points and their hits in the unit tests are below. Every point of
-the bank, device memory port and bias tracker is hit but ``tag_ce``,
-``tag_ue`` and ``data_ce``, because no unit testbench injects a tag error or a
-correctable data error. ``reset_mid_traffic`` is placed in ``ntw_top`` only.
-The top-level tests ``top_*_ecc_errors`` (tag and data errors) and
-``top_*_reset_traffic`` (a reset with traffic in flight) aim at these four, but
-have not run on a coverage build.
+``make coverage`` then failed on the 85 tests without a verdict, as it must, and
+on the ``top`` unit. Over the files built, it counts 808 of 822 lines (98.3%)
+and 1,292 of 1,302 branches (99.2%), and every cover point is hit. The ``top``
+unit is under the target because its only points are the functions of
+``ntw_pkg`` (the continuous assignments of ``ntw_top`` and ``rtl/builds/`` give
+no line points), and the bank selection for a one-bank build and the segment
+keys of ``segment_key`` are never hit. The segment keys are reachable, and why
+no test reaches them has not been found.
 
-.. list-table:: Cover points and their hits in the unit tests
+The one exclusion is the SECDED constant functions of ``ntw_pkg``, which are
+called only in parameters and types, so the elaborator evaluates them and no
+simulation runs them.
+
+.. list-table:: Cover points and their hits in the unit and small top-level tests
    :header-rows: 1
    :widths: 25 55 20
 
@@ -224,85 +228,85 @@ have not run on a coverage build.
      - Hits
    * - ``hit_s``
      - Line in S at a hit
-     - 854
+     - 1,234
    * - ``hit_e``
      - Line in E at a hit
-     - 3,807
+     - 10,336
    * - ``hit_m``
      - Line in M at a hit
-     - 31,107
+     - 117,119
    * - ``hit_dc``
      - Line in DC at a hit
-     - 2,026
+     - 37,059
    * - ``hit_dd``
      - Line in DD at a hit
-     - 6,796
+     - 106,097
    * - ``miss_victim_i``
      - Miss allocating over an invalid way
-     - 918
+     - 49,409
    * - ``miss_victim_s``
      - Miss replacing a line in S
-     - 1,206
+     - 5,048
    * - ``miss_victim_e``
      - Miss replacing a line in E
-     - 989
+     - 2,274
    * - ``miss_victim_m``
      - Miss replacing a line in M
-     - 5,665
+     - 13,926
    * - ``miss_victim_dc``
      - Miss replacing a line in DC
-     - 574
+     - 688
    * - ``miss_victim_dd``
      - Miss replacing a line in DD
-     - 1,936
+     - 9,911
    * - ``miss_upgrade_s``
      - Write or atomic to a line in S, sent as UPGRADE
-     - 499
+     - 900
    * - ``class_host_mem``
      - Hit on a host memory line
-     - 21,490
+     - 90,662
    * - ``class_host_bias``
      - Hit on a host-bias device memory line
-     - 14,278
+     - 38,027
    * - ``class_dev_bias``
      - Hit on a device-bias line
-     - 8,822
+     - 143,156
    * - ``snoop_inv_i``
      - SNP_INV to a line not held
-     - 297
+     - 483
    * - ``snoop_inv_s``
      - SNP_INV to a line in S
-     - 50
+     - 77
    * - ``snoop_inv_e``
      - SNP_INV to a line in E
-     - 28
+     - 61
    * - ``snoop_inv_m``
      - SNP_INV to a line in M
-     - 373
+     - 542
    * - ``snoop_shared_i``
      - SNP_SHARED to a line not held
-     - 302
+     - 335
    * - ``snoop_shared_s``
      - SNP_SHARED to a line in S
-     - 49
+     - 81
    * - ``snoop_shared_e``
      - SNP_SHARED to a line in E
-     - 24
+     - 46
    * - ``snoop_shared_m``
      - SNP_SHARED to a line in M
-     - 423
+     - 581
    * - ``group_1``
      - Lone atomic
-     - 7,875
+     - 9,553
    * - ``group_2``
      - Group of two ports
-     - 915
+     - 1,114
    * - ``group_3``
      - Group of three ports
-     - 1,233
+     - 1,290
    * - ``group_4``
      - Group of four ports
-     - 3,710
+     - 133,258
    * - ``group_5``
      - Group of five ports
      - 147
@@ -317,76 +321,76 @@ have not run on a coverage build.
      - 30
    * - ``chain_append``
      - Atomic appended to the chain of an MSHR that already holds one
-     - 889
+     - 1,936
    * - ``fill_with_chain``
      - Fill that applies a chain
-     - 1,403
+     - 3,001
    * - ``snoop_in_mshr``
      - Snoop waiting in an MSHR
-     - 209
+     - 252
    * - ``replay_rearm``
      - Replay that re-arms its MSHR
-     - 649
+     - 751
    * - ``fill_poison``
      - Device memory read with poison
-     - 11
+     - 46
    * - ``fill_error``
      - Device memory read with an error response
-     - 2
+     - 26
    * - ``host_poison``
      - Host grant with poison
-     - 1
+     - 5
    * - ``axi_read_slverr``
      - AXI4 read with SLVERR
-     - 293
+     - 315
    * - ``axi_read_decerr``
      - AXI4 read with DECERR
      - 302
    * - ``axi_read_poison``
      - AXI4 read with RUSER poison
-     - 824
+     - 832
    * - ``axi_write_slverr``
      - AXI4 write with SLVERR
-     - 203
+     - 204
    * - ``axi_write_decerr``
      - AXI4 write with DECERR
      - 207
    * - ``evict_host_mem_m``
      - Dirty host memory line written back
-     - 3,875
+     - 12,164
    * - ``evict_host_bias_m``
      - Dirty host-bias device memory line written back
-     - 1,677
+     - 1,911
    * - ``evict_dev_bias_dd``
      - Dirty device-bias line written back
-     - 1,915
+     - 12,595
    * - ``flip_to_device``
      - Host-to-device flip
-     - 16
+     - 121
    * - ``flip_to_host``
      - Device-to-host flip
-     - 2
+     - 30
    * - ``flip_by_snoop``
      - Device-to-host flip started by a snoop
-     - 130
+     - 300
    * - ``range_flush``
      - Range flush
-     - 2
+     - 122
    * - ``range_invalidate``
      - Range invalidate
-     - 2
+     - 145
    * - ``tag_ce``
      - Correctable tag error
-     - not hit
+     - 17
    * - ``tag_ue``
      - Uncorrectable tag error
-     - not hit
+     - 14
    * - ``data_ce``
      - Correctable data error
-     - not hit
+     - 14
    * - ``data_ue``
      - Uncorrectable data error
-     - 1
+     - 14
    * - ``reset_mid_traffic``
      - Reset with requests or responses in flight
-     - not hit
+     - 121

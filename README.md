@@ -166,7 +166,7 @@ in its row.
 | 64 snoops to 64 device-bias pages with a cold bias cache (`top_*_flip_snoop_table_reads`) | 1,506 cycles (large), 1,514 (small), 64 table reads ahead | 155 cycles, 64 reads ahead | 156 cycles, 64 reads ahead |
 | Flip to device bias under a host that keeps a snoop to the page (`top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
-| Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` | 90% of lines and of branches, every cover point hit | not measured: no top-level test has run on a coverage build; the unit tests alone reach 95.8% of the lines and 98.0% of the branches of the files they build (`doc/coverage.rst`) | not measured |
+| Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` | 90% of lines and of branches, every cover point hit | not measured, because the large top level's coverage build has not finished | the unit and small top-level tests reach 98.3% of the lines and 99.2% of the branches of the files they build and hit every cover point, with the `top` unit under 90% (`doc/coverage.rst`) |
 | Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
 | Clock, `make syn-unit-<build>@<run>` before placement, drivers sized | 320 MHz at the slow corner | request ports, device memory ports, control block and router meet it; the bank (-220.7 ps, earlier source) and the bias tracker (earlier source) missed it and were changed, their runs on the current source and the host agent's had not finished (see `doc/implementation.rst`) | request ports, device memory port, control block and bias tracker (+215.2 ps) meet it; bank, router and host agent not finished |
 
@@ -175,7 +175,7 @@ AXI4 manager at every step; before that, all four shared one manager at each
 step and measured 81.9% and 86.8%.
 
 Not yet measured: line, branch and cover-point coverage over the whole suite
-(`make test COVERAGE=1` has run only the unit tests), every
+(`make test COVERAGE=1` has run every test but those of the large top level), every
 unit of the large build but the bank and the router, the small build and both
 whole blocks (`make synth`), and any finished layout (`make pnr`).
 
