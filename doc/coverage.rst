@@ -195,7 +195,7 @@ compile without an error of its own (make reported that its compile jobs had
 gone), so no test of the large top level has run on a coverage build, and
 neither has ``top_models_selftest``.
 
-The other tests ran at commit 841e3fa, one
+The other tests ran on the source of commit 841e3fa, one
 ``python3 dv/run_tests.py --coverage --filter <area>`` for each unit test area
 and for ``top_small_``, never more than two tests at a time. The coverage build
 of the small top level was made first through a build slot. It took 14 minutes
@@ -211,9 +211,12 @@ on the ``top`` unit. Over the files built, it counts 808 of 822 lines (98.3%)
 and 1,292 of 1,302 branches (99.2%), and every cover point is hit. The ``top``
 unit is under the target because its only points are the functions of
 ``ntw_pkg`` (the continuous assignments of ``ntw_top`` and ``rtl/builds/`` give
-no line points), and the bank selection for a one-bank build and the segment
-keys of ``segment_key`` are never hit. The segment keys are reachable, and why
-no test reaches them has not been found.
+no line points). The bank selection of ``bank_of`` for a one-bank build is
+never hit, because neither build has one bank. The arms of ``segment_key`` are
+reported as never hit, although the combine and group tests use every operation
+family, so the count of this package function is taken to be lost by the
+coverage build. Its cause has not been found, and the points stay in the
+figures.
 
 The one exclusion is the SECDED constant functions of ``ntw_pkg``, which are
 called only in parameters and types, so the elaborator evaluates them and no
