@@ -213,7 +213,7 @@ unit is under the target because its only points are the functions of
 ``ntw_pkg`` (the continuous assignments of ``ntw_top`` and ``rtl/builds/`` give
 no line points). The bank selection of ``bank_of`` for a one-bank build is
 never hit, because neither build has one bank. The arms of ``segment_key`` are
-reported as never hit, although the combine and group tests use every operation
+reported as never hit, although the hot-word tests (``top_small_hot_*``) use every operation
 family, so the count of this package function is taken to be lost by the
 coverage build. Its cause has not been found, and the points stay in the
 figures.
