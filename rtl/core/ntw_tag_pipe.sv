@@ -200,13 +200,11 @@ module ntw_tag_pipe
 
   assign scrub_code = '{check: scrub_check, entry: scrub_entry_q};
 
-  // tag ram; the state write and the scrub share the set, and the state write wins a way
+  // tag ram inputs; the state write and the scrub share the set, and the state write wins a way
   logic ram_write_enable;
   logic [SetWidth-1:0] ram_write_addr;
   logic [Ways-1:0] ram_write_mask;
   logic [RowWidth-1:0] ram_write_row;
-  logic [RowWidth-1:0] ram_write_data;
-  logic [RowWidth-1:0] ram_read_data;
 
   assign ram_write_enable = sweep_active_q || write_valid_q || scrub_valid_q;
 
@@ -238,7 +236,70 @@ module ntw_tag_pipe
     end
   end
 
-  assign ram_write_data = ram_write_row;
+  // macro input stage
+  //
+  // The select above is registered once more, so the address, mask and data pins of the tag
+  // macros are driven by flops. A write reaches the macros a cycle later than the write stage,
+  // and the s1 bypass covers this stage as well.
+  logic macro_enable_q;
+  logic [SetWidth-1:0] macro_addr_q;
+  logic [Ways-1:0] macro_mask_q;
+  logic [RowWidth-1:0] macro_row_q;
+  logic macro_write_valid_q;
+  logic macro_sweep_q;
+  logic [WayWidth-1:0] macro_write_way_q;
+  tag_entry_t macro_write_entry_q;
+  logic macro_scrub_valid_q;
+  logic [WayWidth-1:0] macro_scrub_way_q;
+  tag_entry_t macro_scrub_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      macro_enable_q <= 1'b0;
+      macro_write_valid_q <= 1'b0;
+      macro_sweep_q <= 1'b0;
+      macro_scrub_valid_q <= 1'b0;
+    end else begin
+      macro_enable_q <= ram_write_enable;
+      macro_write_valid_q <= write_valid_q || sweep_active_q;
+      macro_sweep_q <= sweep_active_q;
+      macro_scrub_valid_q <= scrub_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_write_enable) begin
+      macro_addr_q <= ram_write_addr;
+      macro_mask_q <= ram_write_mask;
+    end
+  end
+
+  for (genvar way_idx = 0; way_idx < Ways; way_idx++) begin : g_macro_row
+    always_ff @(posedge clk) begin
+      if (ram_write_enable && ram_write_mask[way_idx]) begin
+        macro_row_q[way_idx*CodeWidth+:CodeWidth] <= ram_write_row[way_idx*CodeWidth+:CodeWidth];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid_q || sweep_active_q) begin
+      macro_write_way_q   <= write_way_q;
+      macro_write_entry_q <= write_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_valid_q) begin
+      macro_scrub_way_q   <= scrub_way_q;
+      macro_scrub_entry_q <= scrub_entry_q;
+    end
+  end
+
+  logic [RowWidth-1:0] ram_write_data;
+  logic [RowWidth-1:0] ram_read_data;
+
+  assign ram_write_data = macro_row_q;
 
   ntw_ram_1r1w #(
       .Width  (RowWidth),
@@ -249,40 +310,53 @@ module ntw_tag_pipe
       .read_enable(s1_valid),
       .read_addr(s1_set_index),
       .read_data(ram_read_data),
-      .write_enable(ram_write_enable),
-      .write_addr(ram_write_addr),
-      .write_mask(ram_write_mask),
+      .write_enable(macro_enable_q),
+      .write_addr(macro_addr_q),
+      .write_mask(macro_mask_q),
       .write_data(ram_write_data)
   );
 
-  // s1 bypass of writes the ram read misses: the write stage's two and the incoming one
-  logic [Ways-1:0] s1_bypass_new;
-  logic [Ways-1:0] s1_bypass_old;
-  logic [Ways-1:0] s1_bypass_scrub;
-  logic s1_bypass_new_hit;
-  logic s1_bypass_old_hit;
-  logic s1_bypass_scrub_hit;
+  // s1 bypass of writes the ram read misses, newest first: the incoming write, the write stage's
+  // write and scrub, and the macro input stage's write and scrub
+  localparam int unsigned BypassSources = 5;
+
+  logic [BypassSources-1:0] bypass_valid;
+  logic [BypassSources-1:0][SetWidth-1:0] bypass_set;
+  logic [BypassSources-1:0][Ways-1:0] bypass_ways;
+  tag_entry_t [BypassSources-1:0] bypass_entry;
+  logic [BypassSources-1:0][Ways-1:0] s1_bypass;
+  logic [BypassSources-1:0] s1_bypass_hit;
+  logic [Ways-1:0] s1_bypass_taken;
 
   always_comb begin
-    s1_bypass_new   = '0;
-    s1_bypass_old   = '0;
-    s1_bypass_scrub = '0;
-    if (wr_valid && (wr_set_index == s1_set_index)) begin
-      s1_bypass_new[wr_way_index] = 1'b1;
+    bypass_valid = {macro_scrub_valid_q, macro_write_valid_q, scrub_valid_q, write_valid_q,
+                    wr_valid};
+    bypass_set = {macro_addr_q, macro_addr_q, scrub_set_q, write_set_q, wr_set_index};
+    bypass_entry = {macro_scrub_entry_q, macro_write_entry_q, scrub_entry_q, write_entry_q,
+                    tag_entry_t'{state: wr_state, tag: wr_tag}};
+    bypass_ways = '0;
+    bypass_ways[0][wr_way_index] = 1'b1;
+    bypass_ways[1][write_way_q] = 1'b1;
+    bypass_ways[2][scrub_way_q] = 1'b1;
+    bypass_ways[3][macro_write_way_q] = 1'b1;
+    bypass_ways[4][macro_scrub_way_q] = 1'b1;
+    if (macro_sweep_q) begin
+      bypass_ways[3] = '1;
     end
-    if (write_valid_q && (write_set_q == s1_set_index)) begin
-      s1_bypass_old[write_way_q] = 1'b1;
-    end
-    if (scrub_valid_q && (scrub_set_q == s1_set_index)) begin
-      s1_bypass_scrub[scrub_way_q] = 1'b1;
-    end
-    s1_bypass_old &= ~s1_bypass_new;
-    s1_bypass_scrub &= ~(s1_bypass_new | s1_bypass_old);
   end
 
-  assign s1_bypass_new_hit = (wr_tag == s1_tag) && (wr_state != LS_I);
-  assign s1_bypass_old_hit = (write_entry_q.tag == s1_tag) && (write_entry_q.state != LS_I);
-  assign s1_bypass_scrub_hit = (scrub_entry_q.tag == s1_tag) && (scrub_entry_q.state != LS_I);
+  always_comb begin
+    s1_bypass_taken = '0;
+    for (int unsigned source = 0; source < BypassSources; source++) begin
+      s1_bypass[source] = '0;
+      if (bypass_valid[source] && (bypass_set[source] == s1_set_index)) begin
+        s1_bypass[source] = bypass_ways[source] & ~s1_bypass_taken;
+      end
+      s1_bypass_taken |= s1_bypass[source];
+      s1_bypass_hit[source] = (bypass_entry[source].tag == s1_tag)
+          && (bypass_entry[source].state != LS_I);
+    end
+  end
 
   // lookup code word with a zero state, so that s2 compares whole code words
   logic [TagCheckWidth-1:0] s1_lookup_check;
@@ -321,15 +395,9 @@ module ntw_tag_pipe
   logic s2_valid_q;
   logic [SetWidth-1:0] s2_set_q;
   logic [LineTagWidth-1:0] s2_tag_q;
-  logic [Ways-1:0] s2_bypass_new_q;
-  logic [Ways-1:0] s2_bypass_old_q;
-  logic [Ways-1:0] s2_bypass_scrub_q;
-  tag_entry_t s2_bypass_new_entry_q;
-  tag_entry_t s2_bypass_old_entry_q;
-  tag_entry_t s2_bypass_scrub_entry_q;
-  logic s2_bypass_new_hit_q;
-  logic s2_bypass_old_hit_q;
-  logic s2_bypass_scrub_hit_q;
+  logic [BypassSources-1:0][Ways-1:0] s2_bypass_q;
+  tag_entry_t [BypassSources-1:0] s2_bypass_entry_q;
+  logic [BypassSources-1:0] s2_bypass_hit_q;
   logic [TagCheckWidth-1:0] s2_lookup_check_q;
   plru_row_t s2_plru_row_q;
 
@@ -345,15 +413,9 @@ module ntw_tag_pipe
     if (s1_valid) begin
       s2_set_q <= s1_set_index;
       s2_tag_q <= s1_tag;
-      s2_bypass_new_q <= s1_bypass_new;
-      s2_bypass_old_q <= s1_bypass_old;
-      s2_bypass_scrub_q <= s1_bypass_scrub;
-      s2_bypass_new_entry_q <= '{state: wr_state, tag: wr_tag};
-      s2_bypass_old_entry_q <= write_entry_q;
-      s2_bypass_scrub_entry_q <= scrub_entry_q;
-      s2_bypass_new_hit_q <= s1_bypass_new_hit;
-      s2_bypass_old_hit_q <= s1_bypass_old_hit;
-      s2_bypass_scrub_hit_q <= s1_bypass_scrub_hit;
+      s2_bypass_q <= s1_bypass;
+      s2_bypass_entry_q <= bypass_entry;
+      s2_bypass_hit_q <= s1_bypass_hit;
       s2_lookup_check_q <= s1_lookup_check;
       s2_plru_row_q <= s1_plru_row;
     end
@@ -377,7 +439,13 @@ module ntw_tag_pipe
   logic [Ways-1:0][StateWidth-1:0] s2_hit_state_bits;
 
   assign s2_code   = ram_read_data;
-  assign s2_bypass = s2_bypass_new_q | s2_bypass_old_q | s2_bypass_scrub_q;
+
+  always_comb begin
+    s2_bypass = '0;
+    for (int unsigned source = 0; source < BypassSources; source++) begin
+      s2_bypass |= s2_bypass_q[source];
+    end
+  end
 
   // check bits of each single state bit; the code is linear, so a flipped state bit shows as
   // exactly these bits in a way's check difference
@@ -434,19 +502,26 @@ module ntw_tag_pipe
     assign code_match = (near_match || (state_flip != '0)) && !s2_ue[way_idx]
         && (fixed_state != LS_I);
 
+    // at most one source holds a way, so the bypass is an and-or select
+    logic bypass_hit;
+    tag_entry_t bypass_entry_s2;
+
     always_comb begin
-      if (s2_bypass_new_q[way_idx]) begin
-        s2_way_hit[way_idx] = s2_bypass_new_hit_q;
-        s2_entry[way_idx] = s2_bypass_new_entry_q;
-        s2_hit_state_bits[way_idx] = s2_bypass_new_entry_q.state;
-      end else if (s2_bypass_old_q[way_idx]) begin
-        s2_way_hit[way_idx] = s2_bypass_old_hit_q;
-        s2_entry[way_idx] = s2_bypass_old_entry_q;
-        s2_hit_state_bits[way_idx] = s2_bypass_old_entry_q.state;
-      end else if (s2_bypass_scrub_q[way_idx]) begin
-        s2_way_hit[way_idx] = s2_bypass_scrub_hit_q;
-        s2_entry[way_idx] = s2_bypass_scrub_entry_q;
-        s2_hit_state_bits[way_idx] = s2_bypass_scrub_entry_q.state;
+      bypass_hit = 1'b0;
+      bypass_entry_s2 = '0;
+      for (int unsigned source = 0; source < BypassSources; source++) begin
+        if (s2_bypass_q[source][way_idx]) begin
+          bypass_hit |= s2_bypass_hit_q[source];
+          bypass_entry_s2 |= s2_bypass_entry_q[source];
+        end
+      end
+    end
+
+    always_comb begin
+      if (s2_bypass[way_idx]) begin
+        s2_way_hit[way_idx] = bypass_hit;
+        s2_entry[way_idx] = bypass_entry_s2;
+        s2_hit_state_bits[way_idx] = bypass_entry_s2.state;
       end else begin
         s2_way_hit[way_idx] = code_match;
         s2_entry[way_idx] = s2_corrected[way_idx];

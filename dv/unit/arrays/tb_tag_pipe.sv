@@ -167,10 +167,11 @@ module tb_tag_pipe
     return bits;
   endfunction
 
-  // test-only backdoor: flip code word bits of the write stage on their way into the ram
-  logic [CodeWidth-1:0] inject_flip;
-  int inject_cycle;
-  int inject_way;
+  // test-only backdoor: flip code word bits of the macro input stage on their way into the ram
+  // two slots, because a write's flip is applied two cycles after it is chosen
+  logic [CodeWidth-1:0] inject_flip[2];
+  int inject_cycle[2];
+  int inject_way[2];
   bit inject_forced;
 
   task automatic inject_step();
@@ -179,9 +180,9 @@ module tb_tag_pipe
       release dut.ram_write_data;
       inject_forced = 1'b0;
     end
-    if (inject_cycle == cycle) begin
+    if (inject_cycle[cycle%2] == cycle) begin
       corrupted = dut.ram_write_data
-          ^ ((Ways * CodeWidth)'(inject_flip) << (inject_way * CodeWidth));
+          ^ ((Ways * CodeWidth)'(inject_flip[cycle%2]) << (inject_way[cycle%2] * CodeWidth));
       force dut.ram_write_data = corrupted;
       inject_forced = 1'b1;
     end
@@ -364,21 +365,22 @@ module tb_tag_pipe
       corruption[set][way] = CLEAN;
       corrupt_until[set][way] = cycle;
       last_write[set][way] = cycle;
-      // the flipped code word reaches the ram two cycles on; the bypass covers it until then
+      // the flipped code word reaches the ram three cycles on, from the macro input stage; the
+      // bypass covers it until then
       if ($urandom_range(99) < inject_percent) begin
         int first = $urandom_range(CodeWidth - 1);
         int second = (first + 1 + $urandom_range(CodeWidth - 2)) % CodeWidth;
-        inject_flip = '0;
-        inject_flip[first] = 1'b1;
-        inject_cycle = cycle + 1;
-        inject_way = way;
-        corrupt_from[set][way] = cycle + 2;
+        inject_flip[cycle%2] = '0;
+        inject_flip[cycle%2][first] = 1'b1;
+        inject_cycle[cycle%2] = cycle + 2;
+        inject_way[cycle%2] = way;
+        corrupt_from[set][way] = cycle + 3;
         corrupt_until[set][way] = 1 << 30;
         if ($urandom_range(1) == 0) begin
           corruption[set][way] = SINGLE;
           singles++;
         end else begin
-          inject_flip[second]  = 1'b1;
+          inject_flip[cycle%2][second] = 1'b1;
           corruption[set][way] = DOUBLE;
           doubles++;
         end
@@ -459,7 +461,7 @@ module tb_tag_pipe
     idle_inputs();
 
     // the array starts from random contents, and the sweep must clear them
-    inject_cycle = -1;
+    inject_cycle = '{-1, -1};
     inject_forced = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
