@@ -397,11 +397,43 @@ module ntw_bank_lookup
     end
   end
 
+  // way of the work for s3
+  //
+  // The way is picked by the registered operation kind and, for a request or a line operation, by
+  // the hit alone, so that the tag result reaches the data array address through one and-or
+  // select instead of through the s2 decision. A request's victim is read only on the allocating
+  // branch, which a hit that may be used never reaches, and a line operation evicts only a line it
+  // found. Where the decision gives no work for s3 the way is not used.
+  logic use_fill_way_s2;
+  logic use_walk_way_s2;
+  logic use_hit_way_s2;
+  logic use_victim_way_s2;
+  logic [WayIdxWidth-1:0] late_way_s2;
+
+  always_comb begin
+    use_fill_way_s2 = (op_s2_q.kind == OPK_FILL);
+    use_walk_way_s2 = (op_s2_q.kind == OPK_WALK) && op_s2_q.walk_range;
+    unique case (op_s2_q.kind)
+      OPK_REQ: begin
+        use_hit_way_s2 = error_op_s2
+            || (state_ok_s2 && (op_s2_q.from_replay || !evict_live_s2));
+      end
+      OPK_WALK: use_hit_way_s2 = !op_s2_q.walk_range && hit_s2;
+      OPK_SNOOP: use_hit_way_s2 = 1'b1;
+      default: use_hit_way_s2 = 1'b0;
+    endcase
+    use_victim_way_s2 = !use_fill_way_s2 && !use_walk_way_s2 && !use_hit_way_s2;
+    late_way_s2 = ({WayIdxWidth{use_fill_way_s2}} & op_s2_q.fill_way)
+        | ({WayIdxWidth{use_walk_way_s2}} & walk_way_s2)
+        | ({WayIdxWidth{use_hit_way_s2}} & hit_way_s2)
+        | ({WayIdxWidth{use_victim_way_s2}} & victim_way_s2);
+  end
+
   // work for s3 and beyond
   always_comb begin
     late_s2 = '0;
     late_s2.set = set_s2_q;
-    late_s2.way = hit_way_s2;
+    late_s2.way = late_way_s2;
     late_s2.ports = op_s2_q.ports;
     late_s2.word = op_s2_q.entry.word_idx;
     late_s2.members = op_s2_q.entry.member[Ports-1:0];
@@ -425,24 +457,20 @@ module ntw_bank_lookup
       late_s2.valid = 1'b1;
       late_s2.read  = 1'b1;
       late_s2.evict = 1'b1;
-      late_s2.way   = victim_way_s2;
     end
     if (walk_evict_s2 || walk_flush_s2) begin
       late_s2.valid = 1'b1;
       late_s2.read  = 1'b1;
       late_s2.evict = 1'b1;
-      late_s2.way   = walk_way_s2;
     end
     if (do_fill_s2 && !op_s2_q.fill_has_data
         && (chain_mshr_mapped[op_s2_q.mshr] || (op_s2_q.ports != '0))) begin
       late_s2.valid = 1'b1;
       late_s2.read = 1'b1;
-      late_s2.way = op_s2_q.fill_way;
     end
     if (do_fill_s2 && op_s2_q.fill_has_data) begin
       late_s2.valid = 1'b1;
       late_s2.fill = 1'b1;
-      late_s2.way = op_s2_q.fill_way;
       late_s2.data = fill_data_s2_q;
       late_s2.poison = fill_poison_s2_q;
       late_s2.poison_in = fill_poison_in_s2_q;

@@ -1,0 +1,52 @@
+module ntw_bank_lookup_sva
+  import ntw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic late_valid_s2,
+    input logic [WayIdxWidth-1:0] late_way_s2,
+    input logic [WayIdxWidth-1:0] hit_way_s2,
+    input logic [WayIdxWidth-1:0] victim_way_s2,
+    input logic [WayIdxWidth-1:0] walk_way_s2,
+    input logic [WayIdxWidth-1:0] fill_way_s2,
+    input logic do_evict_alloc_s2,
+    input logic walk_evict_s2,
+    input logic fill_way_used_s2
+);
+
+  // the way each s3 work item takes, by the s2 decision
+  logic [WayIdxWidth-1:0] decided_way_s2;
+
+  always_comb begin
+    decided_way_s2 = hit_way_s2;
+    if (do_evict_alloc_s2) begin
+      decided_way_s2 = victim_way_s2;
+    end
+    if (walk_evict_s2) begin
+      decided_way_s2 = walk_way_s2;
+    end
+    if (fill_way_used_s2) begin
+      decided_way_s2 = fill_way_s2;
+    end
+  end
+
+  // the early way select agrees with the decision wherever there is work for s3
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_valid_s2 |-> (late_way_s2 == decided_way_s2));
+
+endmodule
+
+bind ntw_bank_lookup ntw_bank_lookup_sva u_bank_lookup_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .late_valid_s2(late_s2.valid),
+    .late_way_s2(late_s2.way),
+    .hit_way_s2(hit_way_s2),
+    .victim_way_s2(victim_way_s2),
+    .walk_way_s2(walk_way_s2),
+    .fill_way_s2(op_s2_q.fill_way),
+    .do_evict_alloc_s2(do_evict_alloc_s2),
+    .walk_evict_s2(walk_evict_s2 || walk_flush_s2),
+    .fill_way_used_s2(do_fill_s2
+        && (op_s2_q.fill_has_data || chain_mshr_mapped[op_s2_q.mshr] || (op_s2_q.ports != '0)))
+);
