@@ -133,8 +133,10 @@ module ntw_data_array
     end
   end
 
+  // the read address is taken for every s2 operation, because the read valid waits for the s2
+  // decision and would otherwise be the load enable of these flops
   always_ff @(posedge clk) begin
-    if (s2_rd_valid) begin
+    if (s2_op_valid) begin
       s3_set_q <= rd_set_index;
       s3_way_q <= rd_way_index;
     end
