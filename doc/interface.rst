@@ -1255,16 +1255,19 @@ WRITEBACK is dropped if it has not yet been presented. One already presented
 completes, and the host must accept a WRITEBACK and a snoop response with data
 for the same line in either order.
 
-A snoop to a line whose MSHR has sent nothing yet (its bias lookup or a flip of
-its page is still pending) or is still waiting for its first grant is answered
-at once from the state. Once a grant has arrived, GRANT_S included, a snoop to
-the line waits until that grant's fill has completed, together with the chain
+A snoop to a line whose MSHR has not started (its bias lookup or a flip of its
+page is still pending) or is still waiting for its first grant is answered at
+once from the state. Once a grant has arrived, GRANT_S included, a snoop to the
+line waits until that grant's fill has completed, together with the chain
 applied at the fill and the requests parked on the line before the snoop, and
-is then answered from the state. The same holds for an MSHR of a device-bias
-line once its device memory read has been presented. A snoop never waits for
-the grant of a later UPGRADE or RD_OWN. A parked request that needs more
-ownership re-arms the MSHR, which ends the snoop's wait, and a line held in S
-while its UPGRADE is outstanding is answered at once. Requests parked after the
+is then answered from the state. An MSHR of a device-bias line has started
+once its bias lookup has answered device bias, whether or not its device memory
+read has been presented, and a snoop checked after that waits for its fill in
+the same way. An MSHR whose bias lookup answers after the page is marked
+flipping waits for the flip instead. A snoop never waits for the grant of a
+later UPGRADE or RD_OWN. A parked request that needs more ownership re-arms the
+MSHR, which ends the snoop's wait, and a line held in S while its UPGRADE is
+outstanding is answered at once. Requests parked after the
 snoop take effect after it.
 
 A snoop to a line with a device memory write in the eviction buffer, queued or
@@ -1274,14 +1277,20 @@ later host write of the line can be overtaken by it.
 
 A snoop to a device memory line takes a bias check of its page. Checks are
 pipelined. A check that misses the bias cache starts a table read and the
-checks behind it go on, and the table reads of snoops are presented ahead of
-those of misses. On a host-bias page the snoop is handled as above. On a
-device-bias page the host no longer tracks the device's copy, so the line is
+checks behind it go on. The table reads of snoops are presented ahead of those
+of misses, except that a miss's table read that 64 snoop table reads have
+passed is presented next. On a host-bias page the snoop is handled as above. On
+a device-bias page the host no longer tracks the device's copy, so the line is
 answered from its own state as the last two rows of the table give, dropped
 from the cache and not written to device memory on the snoop's path. The snoop
 also starts a device-to-host flip of the page unless one is already recorded
 for it (see `Bias flips and the host`_). It never waits for that flip's walk.
 Every snoop is answered within the bound given in `Snoop bound`_.
+
+The line of a page whose flip to device bias has committed but whose walk has
+not yet converted the line is answered by its tag as a device-bias line. A line
+in E is answered as DC and a line in M as DD, so SNP_SHARED gets RSP_I, with
+data from M, and the line is dropped.
 
 Rules for the host
 ------------------
@@ -1505,13 +1514,18 @@ lines already acquired stay in E or M under the host's coherence, so a later
 snoop to them is answered as for any host-bias line. No line is acquired twice,
 so every flip to device bias ends.
 
-The commit is a single cycle, taken once every line of the page is held in E or
-M and the banks' loss-report delay of 4 cycles has passed with no loss. A loss
+From the cycle the tracker has seen every line of the page held in E or M,
+range operations skip the page's lines as victim choice does. The commit is a
+single cycle, taken once that hold has reached the banks and their loss-report
+delay of 4 cycles has passed with no loss reported. A loss
 or a snoop check in the cycle of the commit aborts the flip, because the abort
-wins. From the commit every bias check of the page answers device bias, and a
-snoop checked after it is a snoop to a device-bias page. A walk then converts
-the page's lines from E to DC and from M to DD, and until it has finished no
-line of the page is chosen as a victim or handled by a range operation. No
+wins. An uncorrectable tag error reported after the commit is a loss after it,
+which drops the line as for any tag error and does not abort the flip. From the
+commit every bias check of the page answers device bias, and a snoop checked
+after it is a snoop to a device-bias page. A line of the page in E then
+answers as DC and a line in M as DD (see `Snoops`_). A walk converts the
+page's lines from E to DC and from M to DD, and until it has finished no line
+of the page is chosen as a victim or handled by a range operation. No
 line of a device-bias page is ever written back to the host. The table word is
 then written in every bias cache copy and in device memory, and the flip
 completes with ``DONE``.
@@ -1527,13 +1541,60 @@ in every bias cache copy and in device memory, and only then is the page host
 bias. The flip sends no host message. A snoop to the page while it flips is
 answered as a snoop to a device-bias page and starts nothing else.
 
-Every page that a snoop starts flipping is recorded, however many snoops
-arrive and whether or not the host reuses their IDs, and the recorded pages
-are walked one after another in the order of their first snoops. Their snoops
-are answered without waiting for the walks. Flips started by snoops count in
-``CNT_FLIP`` but do not change ``FLIP_STATUS``. A command flip of a page with a
-recorded snoop-started flip waits until that flip has ended, so flips of one
-page take place in the order they start.
+Every page that a snoop starts flipping is recorded, whether or not the host
+reuses the snoop IDs, and the recorded pages are walked one after another in
+the order of their first snoops. The record holds 64 pages. A snoop to a device
+memory line holds a place in it from its transfer until its bias check has
+answered, and keeps the place when the check finds a device-bias page that is
+not yet recorded. The place is freed when that page's flip ends, with the B
+response of its table write. ``host_snp_ready`` is low while every place is
+held. The snoop bound counts from the transfer and the walks need nothing from
+the host, so the wait always ends. Snoops are answered without waiting for the
+walks. Flips started by snoops count in ``CNT_FLIP`` but do not change
+``FLIP_STATUS``.
+
+A command flip of a page with a recorded snoop-started flip waits until that
+flip has ended, so flips of one page take place in the order they start. A
+recorded flip waits for at most the 63 walks recorded ahead of it, and one walk
+ends within the time in the table below, so a recorded flip ends within 64
+walk times of its snoop's transfer (94,144 cycles on the small build and
+93,888 on the large). The walk time assumes, as the snoop bound does, that
+device memory returns every response within 64 cycles.
+
+.. list-table:: Walk of a flip to host bias, in cycles
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Step
+     - Large
+     - Small
+     - Basis
+   * - Fills, chains and parked requests of the page's lines
+     - 540
+     - 544
+     - The fill, fill pass and parked-request rows of the snoop bound
+       (272, 12 or 16, and 256). Lines wait for their MSHRs together.
+   * - Line operations
+     - 64
+     - 64
+     - 64 lines, one per cycle even when one bank holds them all
+   * - Device memory writes of DD lines
+     - 191
+     - 191
+     - 64 writes behind 59 of the manager group, presented one per cycle,
+       then 64 in memory and 4 in the loop
+   * - Table read
+     - 544
+     - 544
+     - As the table-read row of the snoop bound
+   * - Table write
+     - 128
+     - 128
+     - As the device memory write row of the snoop bound
+   * - Walk
+     - 1,467
+     - 1,471
+     -
 
 Requests that hit lines of a flipping page before the flip reaches them
 complete normally, and otherwise the order between a request and a flip is
@@ -1541,9 +1602,10 @@ free.
 
 A flip to device bias ends within 4,096 cycles plus three times the longest
 time the host takes to answer one of the block's requests or WRITEBACKs,
-counted from the ``GO`` write, provided the host keeps ``host_req_ready``
-high. This holds whatever snoops the host sends, and an aborted flip ends
-within the same time. A flip to host bias needs nothing from the host.
+counted from the ``GO`` write, or from the end of a recorded flip of the same
+page when the command waited for one, provided the host keeps
+``host_req_ready`` high. This holds whatever snoops the host sends, and an
+aborted flip ends within the same time. A flip to host bias needs nothing from the host.
 
 A reset ends a flip in progress. ``FLIP_STATUS`` reads zero afterwards, and
 the page's table word in device memory holds its old or its new value. Lines
@@ -1631,11 +1693,12 @@ resources, and the rows are added although no single snoop meets all of them.
    * - Table read on a bias cache miss
      - 544
      - 544
-     - At most 64 table reads ahead of its own (63 of other snoops and one
-       miss read already presented). Manager 0 takes at least 48 reads per
-       68-cycle round and gives the tracker one in every five of them, so
-       the 65 reads are presented within 7 rounds and the last returns in
-       the eighth.
+     - At most 65 table reads ahead of its own (63 of other snoops and two
+       of misses, one already presented and one passed by 64 snoop reads).
+       Manager 0 takes at least 48 reads per 68-cycle round and gives the
+       tracker one in every five of them, 67 slots in 7 rounds, so the 66
+       reads are presented within 7 rounds and the last returns in the
+       eighth.
    * - Device memory write of the line already in the eviction buffer
      - 128
      - 128
@@ -1677,12 +1740,19 @@ resources, and the rows are added although no single snoop meets all of them.
      - 1,514
      - 4.71 us and 4.73 us at 320 MHz
 
-A snoop to a host-bias line skips the table read when the bias cache holds its
-word, and a snoop to a host memory line takes no bias check. A snoop to a
-device-bias line never meets a fill of its line with an ownership grant, but it
-may meet the fill of an MSHR whose device memory read was presented before the
-page was marked flipping. No row depends on a flip, a walk or another snoop's
-page, because a snoop waits for none of them.
+The rows add up to 1,506 cycles on the large build and 1,514 on the small
+build. A snoop to a host-bias line skips the table read when the bias cache
+holds its word, and a snoop to a host memory line takes no bias check. A snoop
+to a device-bias line never meets a fill of its line with an ownership grant,
+but it may meet the fill of an MSHR whose bias lookup answered device bias
+before the page was marked flipping. That fill's read may still wait behind
+the 119 reads of the fill row. No row depends on a flip, a walk or another snoop's
+page, because a snoop waits for none of them. The wait for a free place in the
+record of snoop-started pages comes before the transfer and is not counted.
+
+A miss's table read is presented after at most 64 snoop table reads that pass
+it and returns within the 544 cycles of the table-read row, counted from its
+bias lookup.
 
 Meeting points
 ==============
@@ -1738,11 +1808,12 @@ the line's serial order.
        and the pages are walked one after another in the order of their first
        snoops.
    * - Miss and snoop to one line of a device-bias page
-     - A snoop to a line whose MSHR has sent nothing yet is answered at once
-       from the cache state. If the miss's bias lookup comes before the
-       snoop's check, the miss reads device memory and the snoop waits for
-       that fill, and if it comes after, the miss waits for the flip and asks
-       the host. Either order gives one serial order per line.
+     - A snoop to a line whose MSHR has not started is answered at once from
+       the cache state. If the miss's bias lookup answers before the snoop's
+       check, the MSHR has started, the miss reads device memory even when
+       its read is still queued, and the snoop waits for that fill. If it
+       answers after, the miss waits for the flip and asks the host. Either
+       order gives one serial order per line.
    * - Eviction against a group in the ALU
      - The victim's written-back data includes every update that was answered
        before or is being applied in the same pass.
@@ -1766,12 +1837,14 @@ the line's serial order.
        and its answer when the flip starts, aborts the flip and is answered
        as a host-bias snoop. A snoop checked in the cycle of the commit also
        aborts it. A snoop checked after the commit is a snoop to a
-       device-bias page.
+       device-bias page, and a line not yet converted answers as DC from E
+       and as DD from M.
    * - Line loss against a host-to-device flip
      - A line of the page lost before the commit to a range invalidate or an
-       uncorrectable tag error aborts the flip. After the commit the page's
-       lines are skipped by range operations and victim choice until their
-       tags are converted.
+       uncorrectable tag error aborts the flip. Range operations and victim
+       choice skip the page's lines from the cycle the tracker has seen every
+       line held until their tags are converted. An uncorrectable tag error
+       after the commit drops the line and does not abort.
    * - Flip against a pending chain
      - The flip's flush or acquisition of the line waits for the line's MSHR,
        chain and parked requests. In a flip to host bias, an MSHR that has
