@@ -73,6 +73,8 @@ module ntw_tb_host
 `endif
   bit bound_applies = 1'b1;
   int unsigned snoop_on_grant_delay = 0;
+  // snoops outstanding at once, at most the 64 snoop ids
+  int unsigned snoop_window = 60;
   real lines_per_cycle = 0.78125;
   bit check_rsp_ready = 1'b0;
   logic [AddrWidth-1:0] devmem_base;
@@ -540,7 +542,7 @@ module ntw_tb_host
         pick = -1;
         foreach (snoop_list[i]) begin
           if (pick < 0 && snoop_list[i].due <= cycle && !snooping_line.exists(snoop_list[i].line_addr)
-              && !grant_waiting(snoop_list[i].line_addr) && snoop_out.size() < 60) begin
+              && !grant_waiting(snoop_list[i].line_addr) && snoop_out.size() < snoop_window) begin
             pick = i;
           end
         end
