@@ -716,8 +716,12 @@ as stated.
      - ``top_*_flip_snoop_chain_fill`` snoops a line of a device-bias page
        after the bias lookup of its ADDs has answered, and
        ``top_*_flip_miss_snoop_race`` snoops around the lookup with a cold bias
-       cache. No test yet queues the read behind 48 others or sweeps the snoop
-       over 20 cycles.
+       cache. ``top_*_flip_queued_fill_snoop`` queues the ADD's device read
+       behind 48 reads of its manager and transfers SNP_INV in each of 20
+       cycles around its bias lookup, expecting either RSP_I with the ADD's
+       data and no host request, or RSP_I without data, unchanged device
+       memory and one RD_OWN. It fails on the current design (see
+       ``dv/known_issues.txt``).
    * - H2
      - Line Y of page P is held in M during a flip to device bias, and a
        range invalidate takes Y two cycles before the commit. Its loss report
@@ -735,8 +739,12 @@ as stated.
        after it, which drops the line as for any tag error and does not abort.
        Open.
      - ``top_*_flip_range_commit`` starts the range invalidate at 40-cycle
-       steps from 800 cycles before the last grant to 80 cycles after it. No
-       test yet steps through the 8 cycles around the last grant.
+       steps from 800 cycles before the last grant to 80 cycles after it.
+       ``top_*_flip_range_grant_steps`` writes the range command for an M line
+       of the page in each of the 8 cycles from 4 before the last grant to 3
+       after it and expects an abort with the line's WRITEBACK, or completion
+       with the line kept and no WRITEBACK, changing at most once. It fails on
+       the current design, whose outcome changes twice.
    * - H3
      - The host keeps 64 snoops outstanding to absent lines of device-bias
        pages whose table words are cached, each snoop to a new page. The
@@ -751,8 +759,13 @@ as stated.
      - The specification gives the record a depth (for example 64 pages) and
        holds ``host_snp_ready`` low while it is full. The bound counts from the
        transfer and the walks need nothing from the host, so the wait always
-       ends. Open.
-     - No test yet.
+       ends. The specification gives 64 pages. Open.
+     - ``top_*_flip_snoop_record_full`` keeps 64 snoops outstanding to absent
+       lines of 128 device-bias pages with cached table words and checks that
+       no snoop is taken while 64 pages are recorded, that
+       ``host_snp_ready`` is low only then, and that every snoop meets the
+       bound. It fails on the current design, which takes every snoop and
+       answers the slowest after 9,239 cycles.
    * - H4
      - Pages Q1 to Q63 and then P are device bias, the host snoops one line of
        each in that order, and software then writes ``FLIP_CMD`` with
@@ -767,8 +780,14 @@ as stated.
      - The bound of a command flip is counted from the end of any recorded
        flip of the same page, and the specification states how long a
        recorded flip can wait, which follows from the record depth of row H3
-       and the time of one walk. Open.
-     - No test yet.
+       and the time of one walk. The specification states a walk time of
+       1,467 cycles (large) and 1,471 (small), so a recorded flip ends within
+       64 walk times of its snoop. Open.
+     - ``top_*_flip_command_behind_record`` snoops 63 device-bias pages and
+       then P, writes ``FLIP_CMD`` with ``TO_DEVICE`` for P, and checks that
+       P's recorded flip ends within 64 walk times and the command within the
+       stated time from that end. It fails on the current design, where
+       neither ends.
    * - H5
      - Streaming misses keep manager 0 busy, so the tracker gets one read in
        five, and the host keeps 64 snoops outstanding to host-bias device
@@ -780,8 +799,14 @@ as stated.
      - A miss's table read that has been passed by 64 snoop table reads is
        presented next. The table-read row of the bound then counts 65 reads
        ahead (63 of snoops and two of misses), and the 66 reads still fit in
-       the 67 tracker slots of 7 rounds. Open.
-     - No test yet.
+       the 67 tracker slots of 7 rounds. The rows still add up to 1,506
+       cycles (large) and 1,514 (small). Open.
+     - ``top_*_flip_miss_table_read`` streams misses on manager 0 while the
+       host keeps 64 snoops outstanding to host-bias lines with uncached
+       table words, and checks that a READ's own table read is passed by at
+       most 64 others and presented within 544 cycles. It passes on the small
+       build (22 reads passed it), so the current design does not starve the
+       READ in this case.
    * - H6
      - Line X of page P is still tagged M after the commit of a flip to device
        bias, before the walk converts it, and SNP_SHARED X is checked. The
@@ -795,5 +820,11 @@ as stated.
        Open.
      - ``top_*_flip_commit_snoop`` sends SNP_INV to the last acquired line
        after its grant, and ``top_*_flip_completion_bound`` sends SNP_SHARED to
-       a clean line shortly after the last grant. No test yet sends SNP_SHARED
-       to an M line between the commit and the walk.
+       a clean line shortly after the last grant, both at 2-cycle steps.
+       ``top_*_flip_commit_shared`` transfers SNP_SHARED to the last acquired
+       line, in M and then in E, in every cycle from its grant until four
+       offsets in a row complete the flip, so one snoop is checked in the
+       cycle of the commit, one before and one after. It expects RSP_S and an
+       abort up to the commit, and RSP_I, with data from M, and completion
+       after it, changing once. It fails on the current design, which answers
+       RSP_S after the commit.
