@@ -24,7 +24,7 @@
   longint unsigned table_writes_done;
   longint unsigned last_table_done;
   longint unsigned writeback_at[line_addr_t];
-  int unsigned read_depth[line_addr_t];
+  int unsigned read_order[line_addr_t];
   longint unsigned snoop_transfer_at[line_addr_t];
   bit record_watch_on;
   int unsigned record_places;
@@ -45,7 +45,7 @@
           table_read_list.push_back(cycle);
           table_read_addr.push_back(addr);
         end else begin
-          read_depth[addr >> LineOffsetWidth] = g_mem[0].u_mem.reads_in_flight;
+          read_order[addr >> LineOffsetWidth] = g_mem[0].u_mem.reads_in_flight;
         end
       end
       if (host_snp_valid && host_snp_ready) snoop_transfer_at[host_snp.line_addr] = cycle;
@@ -93,7 +93,7 @@
     table_writes_done = 0;
     last_table_done = 0;
     writeback_at.delete();
-    read_depth.delete();
+    read_order.delete();
     snoop_transfer_at.delete();
     record_watch_on = 1'b0;
     end_watch_cycle = 0;
@@ -116,7 +116,9 @@
     rounds = 0;
     with_data = 0;
     deepest = 0;
-    for (int offset = -6; offset < 14; offset++) begin
+    // the fillers avoid the ADD's bank, so its lookup answers within a few cycles of its acceptance
+    // and its read then waits for one of the 48 slots of its manager
+    for (int offset = 0; offset < 20; offset++) begin
       logic [AddrWidth-1:0] page;
       logic [AddrWidth-1:0] filler;
       logic [AddrWidth-1:0] addr;
@@ -135,10 +137,15 @@
       send(1 % Ports, make_read(page_line(filler, 0)));
       drain();
       old_line = model.read(line_addr);
-      for (int i = 1; i < LinesPerPage; i++) send(1 + i % (Ports - 1), make_read(page_line(filler, i)));
-      for (int i = 0; i < LinesPerPage; i++) send(1 + i % (Ports - 1), make_read(page_line(filler + 4096, i)));
-      read_depth.delete(line_addr);
-      while (g_mem[0].u_mem.reads_in_flight < 44 && cycle < flip_deadline) @(posedge clk);
+      for (int i = 1; i < 2 * LinesPerPage; i++) begin
+        logic [AddrWidth-1:0] other;
+        other = page_line(filler + 48'(4096 * (i / LinesPerPage)), i % LinesPerPage);
+        if (bank_of(other >> LineOffsetWidth, BankBits) != bank_of(line_addr, BankBits)) begin
+          send(1 + i % (Ports - 1), make_read(other));
+        end
+      end
+      read_order.delete(line_addr);
+      while (queued() != 0 && cycle < flip_deadline) @(posedge clk);
       if (offset >= 0) begin
         send(0, make_atomic(OP_ADD, 1'b1, addr, 64'd1));
         u_host.snoop(line_addr, SNP_INV, offset);
@@ -148,14 +155,14 @@
         send(0, make_atomic(OP_ADD, 1'b1, addr, 64'd1));
       end
       drain();
-      ahead = read_depth.exists(line_addr) ? read_depth[line_addr] : 0;
-      if (ahead > deepest) deepest = ahead;
+      ahead = read_order.exists(line_addr) ? int'(read_order[line_addr]) - 1 : 0;
       wait_snoops();
       rounds++;
       expect_counters(flips + rounds, aborts, flip_stage);
       data_seen = u_host.snoop_data_seen.exists(line_addr) && u_host.snoop_data_seen[line_addr];
       owns = host_ops(addr, HREQ_RD_OWN);
-      $display("offset %0d: snoop answered %s data after %0d cycles, %0d RD_OWN, %0d reads outstanding at the ADD's read",
+      if (owns == 0 && ahead > deepest) deepest = ahead;
+      $display("offset %0d: snoop answered %s data after %0d cycles, %0d RD_OWN, %0d other reads in flight at the ADD's read",
                offset, data_seen ? "with" : "without", snoop_time(addr), owns, ahead);
       if (data_seen) begin
         with_data++;
@@ -171,10 +178,11 @@
       end
       check(!table_bit(page), $sformatf("offset %0d: page still device bias after its snoop", offset));
     end
-    $display("%0d of %0d snoops answered with the ADD's data, at most %0d reads outstanding at the ADD's read",
+    $display("%0d of %0d snoops answered with the ADD's data, at most %0d other reads in flight at a device read of the ADD's",
              with_data, rounds, deepest);
     check(with_data != 0 && with_data != rounds, "the sweep did not reach both sides of the bias answer");
-    check(deepest >= 47, $sformatf("the ADD's read met at most %0d reads of its manager", deepest));
+    check(deepest >= 46, $sformatf("at most %0d other reads in flight when the ADD's own device read was presented",
+                                   deepest));
     set_memory_latency(32);
     read_back();
     flip_test_end();
