@@ -720,8 +720,9 @@ as stated.
        behind 48 reads of its manager and transfers SNP_INV in each of 20
        cycles around its bias lookup, expecting either RSP_I with the ADD's
        data and no host request, or RSP_I without data, unchanged device
-       memory and one RD_OWN. It fails on the current design (see
-       ``dv/known_issues.txt``).
+       memory and one RD_OWN. Every round gives one of the two, but the test
+       fails its own check that 48 reads are in flight at the ADD's device
+       read (at most 42 are seen).
    * - H2
      - Line Y of page P is held in M during a flip to device bias, and a
        range invalidate takes Y two cycles before the commit. Its loss report
