@@ -1295,6 +1295,12 @@ The outcome of other breaches is not specified.
 * A grant is delivered before any snoop to the same line that the host issued
   after the grant. A grant and a snoop to one line delivered in the same cycle
   are taken as grant first.
+* A snoop issued before a grant to the same line may be answered from the
+  state before that grant or after its fill, so an answer without data that
+  arrives after the grant leaves the line recorded as granted (after GRANT_M
+  the device always holds it so). A grant to an UPGRADE of a host memory line
+  carries the data while a snoop of the line is unanswered, because that snoop
+  may have dropped the S copy.
 * At most one snoop per line is outstanding, and snoop IDs are unique among
   outstanding snoops. An ID may be used again once its snoop is answered.
 * The host may hold ``host_req_ready``, ``host_wb_ready`` or

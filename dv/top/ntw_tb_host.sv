@@ -51,6 +51,8 @@ module ntw_tb_host
     dir_e state;
     longint unsigned sent;
     bit modified_after;
+    bit crossed;
+    host_rsp_op_e crossing_grant;
     bit late;
   } snoop_out_t;
 
@@ -89,6 +91,8 @@ module ntw_tb_host
   bit writeback_keep[line_addr_t];
   host_req_op_e last_request[line_addr_t];
   host_rsp_op_e last_grant[line_addr_t];
+  // lines granted E across a snoop answer, which the device may hold E or as the answer left them
+  bit crossed_line[line_addr_t];
   // a line-serial host: no grant to a line while a snoop to it is queued or outstanding
   bit serial_lines = 1'b0;
   snoop_op_e snoop_on_request[line_addr_t];
@@ -181,7 +185,9 @@ module ntw_tb_host
       end
       default: begin
         message.op = chance(modified_pct) ? HRSP_GRANT_M : HRSP_GRANT_E;
+        // the S copy may already be gone when a snoop of the line is unanswered
         with_data = (!device_line && state_of(entry.line_addr) == DIR_I)
+                 || (!device_line && snooping_line.exists(entry.line_addr))
                  || (!device_line && chance(device_data_pct));
       end
     endcase
@@ -236,7 +242,7 @@ module ntw_tb_host
       HREQ_UPGRADE: begin
         // an UPGRADE can overtake the answer to a snoop that left the line shared
         check(state == DIR_S || wb_snooped.exists(message.line_addr) || state == DIR_I
-              || snooping_line.exists(message.line_addr),
+              || snooping_line.exists(message.line_addr) || crossed_line.exists(message.line_addr),
               $sformatf("host: UPGRADE of line %h that the device holds writable (last grant %s)",
                         message.line_addr, last_grant.exists(message.line_addr) ?
                         last_grant[message.line_addr].name() : "none"));
@@ -272,6 +278,7 @@ module ntw_tb_host
       host_store.set_poison(message.line_addr, message.poison);
     end
     wb_snooped.delete(message.line_addr);
+    crossed_line.delete(message.line_addr);
     writeback_keep[message.line_addr] = message.keep;
     set_state(message.line_addr, message.keep ? DIR_E : DIR_I);
     entry.op = HREQ_RD_SHARED;
@@ -327,9 +334,16 @@ module ntw_tb_host
       check(out.state != DIR_I || line_busy.exists(out.line_addr),
             $sformatf("host: RSP_S for line %h the device never held", out.line_addr));
     end
-    // an answer without data to a snoop that a GRANT_M followed was made before that grant,
-    // because the granted line is dirty, so the line stays held writable
-    if (!(out.modified_after && !message.has_data)) set_state(out.line_addr, message.op == SRSP_S ? DIR_S : DIR_I);
+    // a grant that followed the snoop's transfer is the newer state when the answer has no data
+    // an answer made after a GRANT_M fill carries data, so one without data came before the grant
+    // after GRANT_E it may have come from either side of the fill, so the line may also be S or I
+    crossed_line.delete(out.line_addr);
+    if (out.crossed && !message.has_data) begin
+      set_state(out.line_addr, out.crossing_grant == HRSP_GRANT_S ? DIR_S : DIR_E);
+      if (out.crossing_grant == HRSP_GRANT_E) crossed_line[out.line_addr] = 1'b1;
+    end else begin
+      set_state(out.line_addr, message.op == SRSP_S ? DIR_S : DIR_I);
+    end
   endfunction
 
   // the snoop bound runs from the transfer, so the clock starts when the block takes it
@@ -353,6 +367,8 @@ module ntw_tb_host
     out.state = state_of(line_addr);
     out.sent = '1;
     out.modified_after = 1'b0;
+    out.crossed = 1'b0;
+    out.crossing_grant = HRSP_GRANT_S;
     out.late = 1'b0;
     snoop_out[message.id] = out;
     snooping_line[line_addr] = 1'b1;
@@ -380,6 +396,7 @@ module ntw_tb_host
       snoop_on_upgrade.delete();
       snoop_on_request.delete();
       hold_line.delete();
+      crossed_line.delete();
       directory.delete();
       known_lines.delete();
       tokens = 0.0;
@@ -465,6 +482,7 @@ module ntw_tb_host
         line_busy.delete(line_addr);
         id_busy.delete(rsp.id);
         wb_snooped.delete(line_addr);
+        crossed_line.delete(line_addr);
         last_grant[line_addr] = rsp.op;
         if (rsp.has_data) data_grants++;
         unique case (rsp.op)
@@ -474,11 +492,13 @@ module ntw_tb_host
         endcase
         // a snoop issued before this grant may meet the line after the grant, and is then
         // answered from the granted state, with data once the line is dirty
-        if (rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M}) begin
-          foreach (snoop_out[id]) begin
-            if (snoop_out[id].line_addr == line_addr) begin
-              snoop_out[id].state = DIR_E;
-              if (snoop_out[id].sent != '1 && rsp.op == HRSP_GRANT_M) snoop_out[id].modified_after = 1'b1;
+        foreach (snoop_out[id]) begin
+          if (snoop_out[id].line_addr == line_addr) begin
+            if (rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M}) snoop_out[id].state = DIR_E;
+            if (snoop_out[id].sent != '1) begin
+              snoop_out[id].crossed = 1'b1;
+              snoop_out[id].crossing_grant = rsp.op;
+              if (rsp.op == HRSP_GRANT_M) snoop_out[id].modified_after = 1'b1;
             end
           end
         end
