@@ -876,6 +876,7 @@ module ntw_tb;
   `include "ntw_tb_tests_flip.svh"
   `include "ntw_tb_tests_flip2.svh"
   `include "ntw_tb_tests_flip3.svh"
+  `include "ntw_tb_tests_hot.svh"
 
   // test selection
 

@@ -10,6 +10,7 @@ TOP_DEPENDS += dv/top/ntw_tb_tests_chain.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_flip.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_flip2.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_flip3.svh
+TOP_DEPENDS += dv/top/ntw_tb_tests_hot.svh
 TOP_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module ntw_tb -Idv/top --build-jobs $(TOP_BUILD_JOBS) --unroll-count 8 --output-split-cfuncs 3000 -o Vntw_tb
 TOP_RUN_FLAGS := +verilator+rand+reset+2
