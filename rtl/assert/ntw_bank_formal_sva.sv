@@ -14,6 +14,13 @@ module ntw_bank_formal_sva
     input logic [LineTagWidth-1:0] tag_s2_q,
     input logic do_hit_s2,
     input logic own_s2,
+    // the proof's reachability points read these
+    /* verilator lint_off UNUSEDSIGNAL */
+    input line_state_e hit_state_s2,
+    input logic do_upgrade_s2,
+    input logic do_fill_s2,
+    input logic do_chain_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
     // the checker reads a few fields of each bus
     /* verilator lint_off UNUSEDSIGNAL */
     input logic bank_host_req_valid,
@@ -138,6 +145,42 @@ module ntw_bank_formal_sva
       if (bias_bank_rsp_valid && watch_lookup_q[bias_bank_rsp.index[LookupBits-1:0]]) begin
         device_q <= bias_bank_rsp.device_bias;
       end
+    end
+  end
+
+  // reachability of the cases the depth must cover: an upgrade of a shared fill that is then
+  // written E or M, a second owning grant after a snoop took the line, and an atomic hit and a
+  // chain's fill on a device-bias line
+  logic shared_fill_q;
+  logic upgrade_q;
+  logic snooped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_fill_q <= 1'b0;
+      upgrade_q <= 1'b0;
+      snooped_q <= 1'b0;
+    end else begin
+      if (do_fill_s2 && (tag_wr_state_s2 == LS_S) && (write_line_s2 == watch_line_q)) begin
+        shared_fill_q <= 1'b1;
+      end
+      if (shared_fill_q && do_upgrade_s2 && (hit_line_s2 == watch_line_q)) begin
+        upgrade_q <= 1'b1;
+      end
+      if (owned_q && snoop_rsp_fire && watch_snoop_q[bank_host_snp_rsp.id[0]]) begin
+        snooped_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (upgrade_q && host_write_s2 && (write_line_s2 == watch_line_q));
+      cover (snooped_q && grant_owned && watch_request_q[key_of(host_bank_rsp.id)]);
+      cover (device_q && apply_s2 && (hit_line_s2 == watch_line_q));
+      cover (device_q && do_fill_s2 && (tag_wr_state_s2 == LS_DD)
+             && (write_line_s2 == watch_line_q));
+      cover (device_q && do_chain_s2 && (hit_line_s2 == watch_line_q));
     end
   end
 

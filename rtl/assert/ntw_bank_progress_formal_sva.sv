@@ -4,7 +4,8 @@ module ntw_bank_progress_formal_sva
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
-    localparam int unsigned MshrIndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1
+    localparam int unsigned MshrIndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
+    localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,19 +25,52 @@ module ntw_bank_progress_formal_sva
     input logic [MshrIndexWidth-1:0] mshr_alloc_index_s2,
     input logic [Mshrs-1:0] chain_mshr_busy,
     input logic [Ports-1:0] chain_reply_valid,
-    input logic [Ports-1:0] chain_reply_ready
+    input logic [Ports-1:0] chain_reply_ready,
+    input logic [MshrCountWidth-1:0] mshr_free_count,
+    input logic window_hold_q,
+    // the bank's requests to its environment and their answers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic bank_host_req_valid,
+    input logic host_bank_req_ready,
+    input host_req_t bank_host_req,
+    input logic bank_host_wb_valid,
+    input logic host_bank_wb_ready,
+    input host_wb_t bank_host_wb,
+    input logic host_bank_rsp_valid,
+    input host_rsp_t host_bank_rsp,
+    input logic host_bank_ack_valid,
+    input logic [EvictIdWidth-1:0] host_bank_ack_entry,
+    input logic bank_mem_rd_valid,
+    input logic mem_bank_rd_ready,
+    input mem_rd_req_t bank_mem_rd,
+    input logic mem_bank_rd_valid,
+    input mem_rd_rsp_t mem_bank_rd,
+    input logic bank_mem_wr_valid,
+    input logic mem_bank_wr_ready,
+    input mem_wr_req_t bank_mem_wr,
+    input logic mem_bank_wr_rsp_valid,
+    input mem_wr_rsp_t mem_bank_wr_rsp,
+    input logic bank_bias_req_valid,
+    input logic bias_bank_req_ready,
+    input bias_req_t bank_bias_req,
+    input logic bias_bank_rsp_valid,
+    input bias_rsp_t bias_bank_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Ports-1:0] bank_port_rsp_valid,
+    input logic [Ports-1:0] port_bank_rsp_ready
 );
 
-  // bounds in cycles. The proof wrapper answers every request within the latencies given in
-  // doc/formal.rst; the unit testbench has random latencies without a bound, so there the
-  // same counters only catch a stall.
+  // Every bound counts only the cycles in which the bank waits on nothing outside it: no
+  // request, writeback, device memory access or bias lookup is unanswered and no channel of the
+  // bank is held by its receiver. The environment's latencies therefore add to a wait but never
+  // enter a bound, and the bounds hold for any latency, in simulation too.
 `ifdef FORMAL
-  localparam int unsigned QueueBound = 12;
+  localparam int unsigned QueueBound = 16;
   localparam int unsigned SnoopTakeBound = 8;
-  localparam int unsigned SnoopBound = 12;
-  localparam int unsigned MshrBound = 16;
-  localparam int unsigned ChainBound = 16;
-  localparam int unsigned ReplyBound = 4;
+  localparam int unsigned SnoopBound = 24;
+  localparam int unsigned MshrBound = 24;
+  localparam int unsigned ChainBound = 24;
+  localparam int unsigned ReplyBound = 8;
   localparam int unsigned SnoopIds = 2;
 `else
   localparam int unsigned QueueBound = 5000;
@@ -49,14 +83,83 @@ module ntw_bank_progress_formal_sva
 `endif
   localparam int unsigned AgeWidth = 16;
   localparam int unsigned SnoopSlotWidth = (SnoopIds > 1) ? $clog2(SnoopIds) : 1;
+  localparam int unsigned Indices = 1 << MshrIdWidth;
+  localparam int unsigned Entries = 1 << EvictIdWidth;
 
   typedef logic [AgeWidth-1:0] age_t;
 
-  function automatic age_t step(input age_t age, input logic waiting);
-    return waiting ? ((age == '1) ? age : age + 1'b1) : '0;
+  // a wait restarts when it ends and gains a cycle only while the bank waits on nothing outside
+  function automatic age_t step(input age_t age, input logic waiting, input logic counted);
+    if (!waiting) begin
+      return '0;
+    end
+    return (counted && (age != '1)) ? age + 1'b1 : age;
   endfunction
 
-  // queue head and snoop intake
+  // answers the bank waits for
+  logic [Indices-1:0] host_open_q;
+  logic [Entries-1:0] writeback_open_q;
+  logic [Indices-1:0] read_open_q;
+  logic [Indices-1:0] write_open_q;
+  logic [Indices-1:0] lookup_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_open_q <= '0;
+      writeback_open_q <= '0;
+      read_open_q <= '0;
+      write_open_q <= '0;
+      lookup_open_q <= '0;
+    end else begin
+      if (host_bank_rsp_valid && (host_bank_rsp.id.kind == HID_MSHR)) begin
+        host_open_q[host_bank_rsp.id.index] <= 1'b0;
+      end
+      if (bank_host_req_valid && host_bank_req_ready && (bank_host_req.id.kind == HID_MSHR)) begin
+        host_open_q[bank_host_req.id.index] <= 1'b1;
+      end
+      if (host_bank_ack_valid) begin
+        writeback_open_q[host_bank_ack_entry] <= 1'b0;
+      end
+      if (bank_host_wb_valid && host_bank_wb_ready) begin
+        writeback_open_q[EvictIdWidth'(bank_host_wb.id.index)] <= 1'b1;
+      end
+      if (mem_bank_rd_valid) begin
+        read_open_q[mem_bank_rd.index] <= 1'b0;
+      end
+      if (bank_mem_rd_valid && mem_bank_rd_ready) begin
+        read_open_q[bank_mem_rd.index] <= 1'b1;
+      end
+      if (mem_bank_wr_rsp_valid) begin
+        write_open_q[mem_bank_wr_rsp.index] <= 1'b0;
+      end
+      if (bank_mem_wr_valid && mem_bank_wr_ready) begin
+        write_open_q[bank_mem_wr.index] <= 1'b1;
+      end
+      if (bias_bank_rsp_valid) begin
+        lookup_open_q[bias_bank_rsp.index] <= 1'b0;
+      end
+      if (bank_bias_req_valid && bias_bank_req_ready) begin
+        lookup_open_q[bank_bias_req.index] <= 1'b1;
+      end
+    end
+  end
+
+  logic outside_wait;
+  logic counted;
+
+  assign outside_wait = (host_open_q != '0) || (writeback_open_q != '0) || (read_open_q != '0)
+      || (write_open_q != '0) || (lookup_open_q != '0)
+      || (bank_host_req_valid && !host_bank_req_ready)
+      || (bank_host_wb_valid && !host_bank_wb_ready)
+      || (bank_mem_rd_valid && !mem_bank_rd_ready)
+      || (bank_mem_wr_valid && !mem_bank_wr_ready)
+      || (bank_bias_req_valid && !bias_bank_req_ready)
+      || (bank_host_snp_rsp_valid && !host_bank_snp_rsp_ready)
+      || ((bank_port_rsp_valid & ~port_bank_rsp_ready) != '0);
+  assign counted = !outside_wait;
+
+  // queue head, counted while an mshr is free and the issue window is not held; the waits for
+  // an mshr are bounded by the mshr bound
   age_t head_age_q;
   age_t snoop_take_age_q;
 
@@ -65,8 +168,10 @@ module ntw_bank_progress_formal_sva
       head_age_q <= '0;
       snoop_take_age_q <= '0;
     end else begin
-      head_age_q <= step(head_age_q, router_bank_valid && !bank_router_pop);
-      snoop_take_age_q <= step(snoop_take_age_q, host_bank_snp_valid && !bank_host_snp_ready);
+      head_age_q <= step(head_age_q, router_bank_valid && !bank_router_pop,
+                         counted && (mshr_free_count != '0) && !window_hold_q);
+      snoop_take_age_q <= step(snoop_take_age_q, host_bank_snp_valid && !bank_host_snp_ready,
+                               counted);
     end
   end
 
@@ -85,7 +190,7 @@ module ntw_bank_progress_formal_sva
       snoop_age_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SnoopIds; slot++) begin
-        snoop_age_q[slot] <= step(snoop_age_q[slot], snoop_open_q[slot]);
+        snoop_age_q[slot] <= step(snoop_age_q[slot], snoop_open_q[slot], counted);
       end
       if (bank_host_snp_rsp_valid && host_bank_snp_rsp_ready) begin
         snoop_open_q[snoop_out_slot] <= 1'b0;
@@ -110,15 +215,15 @@ module ntw_bank_progress_formal_sva
       reply_age_q <= '0;
     end else begin
       for (int unsigned mshr = 0; mshr < Mshrs; mshr++) begin
-        mshr_age_q[mshr] <= step(mshr_age_q[mshr], mshr_valid[mshr]);
+        mshr_age_q[mshr] <= step(mshr_age_q[mshr], mshr_valid[mshr], counted);
         if (do_alloc_s2 && (mshr_alloc_index_s2 == MshrIndexWidth'(mshr))) begin
           mshr_age_q[mshr] <= '0;
         end
-        chain_age_q[mshr] <= step(chain_age_q[mshr], chain_mshr_busy[mshr]);
+        chain_age_q[mshr] <= step(chain_age_q[mshr], chain_mshr_busy[mshr], counted);
       end
       for (int unsigned port = 0; port < Ports; port++) begin
         reply_age_q[port] <= step(reply_age_q[port], chain_reply_valid[port]
-                                  && !chain_reply_ready[port]);
+                                  && !chain_reply_ready[port], counted);
       end
     end
   end

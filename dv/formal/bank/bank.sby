@@ -1,21 +1,37 @@
 [tasks]
 own
 progress
+reach
 
 [options]
-mode bmc
-vcd off
-own: depth 17
-progress: depth 20
+own: mode bmc
+progress: mode bmc
+reach: mode cover
+reach: depth 30
+own: depth 30
+progress: depth 36
 
 [engines]
-smtbmc bitwuzla
+own: abc bmc3
+progress: abc bmc3
+reach: smtbmc bitwuzla
 
 [script]
 own: read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
+reach: read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
 progress: read_slang -D FORMAL -D BANK_PROGRESS --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_progress_formal_sva.sv ntw_bank_formal.sv
 prep -top ntw_bank_formal
 async2sync
+flatten
+select -set line_data t:$*ff* r:WIDTH=512 %i t:$mem_v2 r:WIDTH=512 %i %u
+cutpoint @line_data
+opt_clean
+memory_map -formal
+own: techmap
+progress: techmap
+setundef -undriven -anyseq
+setundef -anyseq
+opt_clean
 
 [files]
 ../../../rtl/ntw_pkg.sv
