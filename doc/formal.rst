@@ -114,8 +114,14 @@ set bits and two tag bits, the upper two tags in device memory). The data
 array is replaced in the proof by ``ntw_data_array_stub.sv``, which keeps the
 real read timing (data at S4, two cycles after the S2 read) but returns zero
 data without check-bit errors, and whose write buffer never reports
-``wb_almost_full``. Data from the host and device memory is zero as well, so the
-data path adds no free bits. The environment keeps these rules:
+``wb_almost_full``. Data from the host and device memory is zero as well. The
+script in ``bank.sby`` then cuts the data path: every register and memory word
+of 512 bits (line data) is replaced by a free value in every cycle (Yosys
+``cutpoint``), and the logic that only fed them is removed, which takes the
+model from about 14,800 flop bits to about 8,800. The cut can only add
+behaviour, so a property that passes with it also passes without it, and a
+failure must be checked against the uncut design. The environment keeps these
+rules:
 
 * A host answer names a request that is waiting and has a kind the grant table
   allows: WB_ACK for WRITEBACK, GRANT_S or GRANT_E for RD_SHARED, GRANT_E or
@@ -155,7 +161,30 @@ answered for them.
        ownership) happens while the line is owned or its page is device bias.
 
 A chain is applied only at its fill pass, whose tag write is M or DD, so the
-first two properties cover chains. Note that read_slang ignores the
+first two properties cover chains.
+
+The task is set to depth 30. The checker also states the cases that the
+depth must reach as cover points, and the ``reach`` task (cover mode) reports
+the first step at which each is reached:
+
+* a fill of the line in S, an upgrade of it at S2 and then a tag write of E or
+  M,
+* a snoop response that takes an owned line, followed by a second owning
+  grant for it,
+* an atomic or write hit applied at S2 to a line of a device-bias page,
+* a fill that writes DD, which a chain's fill does, on a device-bias page,
+* a request that joins or starts a chain at S2 on a device-bias page.
+
+The ``reach`` task reached the chain on a device-bias page at step 10, the DD
+fill at step 14 and the atomic hit on a device-bias line at step 16, and had
+not reached the upgrade of a shared fill or the second grant after a snoop by
+step 16, when it was stopped after 18 minutes. The ``own`` task found no
+failure up to step 16 in 7 minutes (abc ``bmc3``, 3 minutes of them model
+preparation) and was then stopped to free its core. Its checked steps
+therefore cover the three device-bias cases but not the other two, and the
+proof is bounded at step 16 until a run reaches depth 30.
+
+Note that read_slang ignores the
 ``anyconst`` attribute and leaves such a signal undriven, so it is free in every
 cycle. The free choices of the checker and the wrapper are therefore flops that
 keep their free initial value and are never written.
@@ -177,43 +206,111 @@ adds the environment's latencies as assumptions:
   being snooped waits for the snoop response first, and its count starts
   again after that response.
 
-The checker ``rtl/assert/ntw_bank_progress_formal_sva.sv`` counts the cycles of
-each wait and checks these bounds:
+A bound that counts every cycle of a wait would have to include these
+latencies, the snoops that hold a grant back and every miss ahead of a
+request. For a queue head that comes to far more cycles than a bounded proof
+reaches (see below). The checker ``rtl/assert/ntw_bank_progress_formal_sva.sv``
+therefore counts a wait only in the cycles in which the bank waits on nothing
+outside it: no host request, writeback, device memory read or write, or bias
+lookup of the bank is unanswered, and none of its output channels (host
+request, writeback, device memory read and write, bias lookup, snoop response,
+response lanes) is held by its receiver. In such a cycle only the bank decides
+whether the wait ends. The environment's latencies lengthen a wait but never
+enter its bound, so the bounds hold for any latency. Because the environment
+answers within its latencies, a counted bound also bounds the wait in time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 18 10 72
 
    * - Property
-     - Statement
+     - Bound
+     - Statement and basis
    * - Queue head
-     - A queue head is popped within 12 cycles.
+     - 16
+     - A queue head is popped within 16 counted cycles in which an MSHR is free
+       and the issue window is not held after a cancel. A head that waits for
+       an MSHR waits for the entries ahead of it, which the MSHR bound covers.
+       Otherwise it waits for the tag sweep after reset (5 cycles) or for work
+       that S0 takes first: the two queue entries in S1 and S2 that hold an
+       MSHR reservation, the fill of each MSHR and the replays of the 4 replay
+       entries.
    * - Snoop intake
-     - A presented snoop is taken within 8 cycles.
+     - 8
+     - A presented snoop is taken within 8 counted cycles. It waits for a snoop
+       response slot (2) and for the MSHR snoops and deferred snoops that S0
+       takes first.
    * - Snoop answer
-     - A taken snoop is answered within 12 cycles.
-   * - Parked requests
-     - An MSHR is freed within 16 cycles of its allocation. Requests parked on
-       an MSHR replay before it is freed (see `MSHR file`_), so this bounds
-       them.
-   * - Chains
-     - An MSHR's chain is busy for at most 16 cycles in a row, and a chain
-       reply is taken by its response lane within 4 cycles.
+     - 24
+     - A taken snoop is answered within 24 counted cycles: the snoop pass from
+       S0 to the response register (8), and for a snoop parked in a granted
+       MSHR, the fill pass and the replays ahead of it.
+   * - MSHR
+     - 24
+     - An MSHR is freed within 24 counted cycles of its allocation: the
+       presentation of its host request or device memory read, the fill pass
+       (S0 to S2), the replay of each parked request (4 replay entries, S0 to
+       S2 each), a parked snoop, and its chain replies. Requests parked on an
+       MSHR replay before it is freed (see `MSHR file`_), so this bounds them.
+   * - Chain
+     - 24
+     - An MSHR's chain is busy for at most 24 counted cycles in a row, from its
+       first member at S2 to its last reply.
+   * - Chain reply
+     - 8
+     - A chain reply is taken into its response lane within 8 counted cycles.
+       It waits while S7 holds a reply for its port and until its lane has two
+       free slots.
 
-The task is bounded, so a wait is checked only when it starts early enough to
-pass its bound within the depth. At depth 20 this holds for queue heads that
-start in the first few cycles after the tag sweep. It does not hold for the
-MSHR and chain bounds, because the first MSHR is allocated near step 8, and a
-copy of the bank that never sends a snoop response still passed at depth 19,
-so the snoop bounds are not checked in practice either.
+Analysis of the earlier failure
+-------------------------------
 
-The task fails. Steps 0 to 18 pass, and at step 19 a queue head has waited 12
-cycles. The counterexample has not been analysed, so it is open whether 12
-cycles is too short for a head that waits out a miss at these latencies or
-whether the head is starved.
+With bounds that counted every cycle, the task failed at step 19 on the queue
+head. In the counterexample an ADD (step 5) and a WRITE (step 6) to two lines
+of set 2 missed, allocated both MSHRs at S2 (steps 7 and 8) and parked on
+them. The next head, a READ presented at step 7, could not issue, because a
+queue entry reserves an MSHR at issue and none was free. The host took the two
+requests within 2 cycles each and granted them at steps 11 and 13, a snoop of
+the first line parked in its granted MSHR at step 14, the fills passed S2 at
+steps 15 and 16, and the first replay issued at step 18. At step 19 the head
+had waited 12 cycles, all of them with both MSHRs busy. The head was not
+starved: the bound was shorter than the MSHR waits it includes. Counting every
+cycle, a head's bound must include the MSHR lifetimes ahead of it (with a full
+issue window, more than one round of both MSHRs) and the environment's
+latencies (a host, device memory or bias round trip of up to 7 cycles each,
+and a snoop that holds a grant back). That is more than the 30 or so steps a
+bmc run of this bank reaches, which is the reason for the counted form above.
 
-In simulation the testbench's latencies are random and have no bound, so the
-same counters run with a bound of 5,000 cycles and catch a stall only.
+Depth
+-----
+
+A bounded task checks a wait only when it can start early enough to pass its
+bound within the depth. The tag sweep ends at step 5, a snoop is taken from
+step 5, and the first MSHR is allocated at step 7. The progress task runs to
+depth 36, so a snoop taken at step 5 can exceed its bound of 24 counted
+cycles at step 30, and an MSHR allocated at step 7 can exceed its 24 counted
+cycles at step 33, with a host or device memory round trip of 2 cycles (the
+shortest the environment allows) uncounted in between. Later waits, and waits
+stretched by longer latencies, are checked only up to the depth.
+
+A first run with a chain reply bound of 2 counted cycles failed at step 22. A
+chain reply of port 0 became valid while S7 held a reply for the same port in
+two cycles in a row, and the reply register takes S7's reply first. Both
+cycles were counted, so the bound was too short for the replies that S7 may
+have in flight; it is now 8. The wait is not bounded when S7 keeps producing
+replies for the port, which the known issues list.
+
+With the bounds in the table, abc ``bmc3`` found no failure up to step 29
+before the run was stopped at 36 minutes, at a load average between 15 and 45.
+The task therefore has not passed at depth 36. Within step 29 the queue head,
+snoop intake and chain reply bounds are checked (their faults fail at steps
+17, 9 and 25), but the snoop answer, MSHR and chain bounds, which can first be
+exceeded at steps 30, 33 and 33, are not yet checked on the bank without
+faults.
+
+In simulation the testbench has more snoop ids and MSHRs and random latencies,
+and the same counters run with a bound of 5,000 counted cycles, so they catch a
+stall only.
 
 Results
 =======
@@ -275,32 +372,41 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
      - Pass, 53 s
      - ``formal-mshr``
    * - ``ntw_bank``
-     - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in
+     - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in, line data cut
      - host ownership, device ownership, writes applied
-     - smtbmc bitwuzla
-     - 17
-     - Pass, 20 min
+     - abc bmc3
+     - 30
+     - No failure to step 16, stopped after 7 minutes, not a pass
      - ``formal-bank``
    * - ``ntw_bank``
-     - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in
-     - queue head, snoops, MSHRs, chains within their bounds
-     - smtbmc bitwuzla
-     - 20
-     - Fail at step 19 (queue head), 21 min
+     - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in, line data cut
+     - reachability of the ownership cases
+     - smtbmc bitwuzla (cover)
+     - 30
+     - 3 of 5 reached (steps 10, 14, 16), stopped at step 16, not a pass
+     - ``formal-bank``
+   * - ``ntw_bank``
+     - 2 ports, 2 ways, 4 sets, 2 MSHRs, data array stand-in, line data cut
+     - queue head, snoop intake and answer, MSHRs, chains and chain replies
+       within their counted bounds
+     - abc bmc3
+     - 36
+     - No failure to step 29, stopped after 36 minutes, not a pass
      - ``formal-bank``
 
-The two bank rows come from one run of each task at depth 20 (the ownership
-row taken once depth 17 had passed), on a machine at a load average between 25 and 35. The
-times are the solver's. The ownership task passed step 12 in under 2 minutes,
-and steps 14 to 16 took 5 to 6 minutes each. Model preparation took 2 minutes
-for the progress task and 20 minutes for the ownership task, which ran while
-the machine was swapping.
+The bank rows were measured with ``make formal-bank`` task by task, on the
+same machine at a load average between 15 and 45. Model preparation took 3 to
+7 minutes for the bmc tasks, whose script maps the bank to gates for abc, and
+22 seconds for the cover task. The rest is the solver, whose time per step
+grows quickly past step 25. With ``smtbmc bitwuzla`` and the line data kept,
+the ownership task took 20 minutes to depth 17 and the progress task 21
+minutes to depth 20 at a similar load.
 
 ``make formal`` runs in CI. Its proofs are the router bmc task, both replay
 buffer tasks, the three MSHR tasks and the combining unit tasks, each under
-``PROOF_TIMEOUT``. The bank tasks (``make formal-bank``) are not part of
-``make formal``, because their run times at the depths above are well past a
-few minutes (see `Not proved`_).
+``PROOF_TIMEOUT``. The bank tasks (``make formal-bank``, with a time-out of an
+hour per task) are not part of ``make formal``, because each took more than 15
+minutes on the loaded machine (see `Not proved`_).
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs three bank tests
@@ -370,13 +476,46 @@ fault planted in a copy of the RTL outside the repository:
    * - Writes applied
      - S allowed for a write hit (other bank assertions removed)
      - not reached at depth 16
+   * - Queue head
+     - S0 never takes a queue entry
+     - 17
+   * - Snoop intake
+     - S0 never takes a host snoop
+     - 9
+   * - Snoop answer
+     - the snoop response register never presents its head
+     - 30
+   * - MSHR
+     - an MSHR is never freed
+     - 33
+   * - Chain
+     - the response lanes never take a chain reply
+     - 33
+   * - Chain reply
+     - the response lanes never take a chain reply
+     - 25
 
 For the faults that other properties catch first, the other assertions were
 removed from the scratch copy, so that the failure shows the property under
 test. The writes-applied fault needs a fill in S and a later write hit on the
-same line, which takes more than 16 cycles after reset, so that property has
-not been shown to fail in the proof. The progress properties and the
-concurrent forms of the bank properties have not been shown to fail either.
+same line, which takes more than 16 cycles after reset, and it was not run
+again at the ownership task's new depth, so that property has not been shown
+to fail in the proof.
+
+The progress faults were planted together in one scratch copy of the bank,
+each switched on by its own flop that keeps a free initial value, and one run
+of abc ``bmc3 -a`` to depth 36 reported every assertion that fails and the
+first step at which it does. Each property failed, at the step in the table,
+in a trace that the solver chose, so a trace may have more than one fault
+switched on. The MSHR and chain properties fail only in the last few steps of
+the depth, since an MSHR allocated at step 7 needs 24 counted cycles and at
+least one host or device memory round trip besides.
+
+In simulation, the bank testbench built with a GRANT_S fill written E (the
+host ownership fault above) and run as ``one_set`` stopped at 2,935 ns on the
+concurrent host ownership assertion of ``ntw_bank_formal_sva``, before any
+check of the testbench. The other concurrent forms have not been shown to
+fail.
 
 Not proved
 ==========
@@ -390,12 +529,15 @@ checked by simulation:
 * Snoops held in an MSHR (``ntw_mshr``), and replies still waiting in the
   combining buffer when an MSHR is freed, which the bank tracks outside the
   unit.
-* Exclusive ownership in ``ntw_bank`` beyond the depth of its task (see
-  `Bank ownership`_), and with line operations, range operations, flips, snoops
-  to device-bias pages and data array errors, none of which the wrapper
-  drives.
-* Bounded completion in ``ntw_bank`` (see `Bank progress`_), whose task fails
-  at step 19 on the queue head bound, and beyond the depth of its task. Note that a wait is counted from the cycle it starts, so a wait
-  that starts late in the run is checked only up to the depth. The write
-  buffer of the data array, which can stall the bank, is left out by the
-  stand-in.
+* Exclusive ownership in ``ntw_bank`` beyond step 16, the last step its
+  task reached (see `Bank ownership`_), and with line operations, range
+  operations, flips, snoops to device-bias pages and data array errors, none of
+  which the wrapper drives.
+* Bounded completion in ``ntw_bank`` beyond step 29, the last step its
+  task reached (see `Bank progress`_). The MSHR and chain bounds are therefore
+  not checked on the bank without faults. Every bound counts only the cycles in
+  which the bank waits on nothing outside it, so a wait in time is bounded only
+  through the latencies of the wrapper. A wait is counted from the cycle it
+  starts, so a wait that starts late in the run is checked only up to the
+  depth. The write buffer of the data array, which can stall the bank, is left
+  out by the stand-in.

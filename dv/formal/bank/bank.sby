@@ -23,6 +23,8 @@ progress: read_slang -D FORMAL -D BANK_PROGRESS --top ntw_bank_formal ntw_pkg.sv
 prep -top ntw_bank_formal
 async2sync
 flatten
+# line data is cut to free values. No opt pass runs before SymbiYosys's own preparation, which
+# would fold the flops that keep a free initial value into constants.
 select -set line_data t:$*ff* r:WIDTH=512 %i t:$mem_v2 r:WIDTH=512 %i %u
 cutpoint @line_data
 opt_clean
