@@ -36,7 +36,7 @@ formal-mshr:
 	$(call proof_run,mshr,mshr.sby,cover bmc prove)
 
 # the same router properties as concurrent assertions, in the router testbench of both builds
-SVA_ROUTER_SOURCES := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
+SVA_ROUTER_SOURCES := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv rtl/common/ntw_ram_1r1w.sv \
   rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv rtl/core/ntw_bank_queue.sv \
   rtl/core/ntw_bank_router.sv rtl/assert/ntw_bank_queue_sva.sv rtl/assert/ntw_bank_router_sva.sv \
   rtl/assert/ntw_bank_router_formal_sva.sv dv/unit/front/tb_router.sv
