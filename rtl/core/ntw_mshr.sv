@@ -620,6 +620,7 @@ module ntw_mshr
             entry.line_class = LC_DEV_BIAS;
             entry.fill_state = LS_DC;
             entry.state = MS_MEM_REQ;
+            entry.granted = 1'b1;
           end else begin
             entry.line_class = LC_HOST_BIAS;
             entry.state = MS_HOST_REQ;
@@ -653,8 +654,9 @@ module ntw_mshr
           end
         end
 
-        // a device-bias read, once presented, holds the line as a grant does, so a snoop to
-        // the line waits for the fill rather than being answered from a state the fill replaces
+        // a device-bias miss holds the line as a grant does from its bias answer, so a snoop
+        // checked after it waits for the fill rather than being answered from a state the fill
+        // replaces, and the read can wait behind others of its manager without losing the line
         if (mem_fire && (mem_index == IndexWidth'(slot))) begin
           entry.state = MS_MEM_WAIT;
           entry.granted = 1'b1;
