@@ -165,6 +165,7 @@ module ntw_top
   logic [SnoopIdWidth-1:0] bias_host_rsp_id;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
+  logic [SnoopIdWidth:0] bias_host_record_free;
 
   // device memory
   logic [Banks-1:0] bank_mem_rd_valid;
@@ -201,6 +202,7 @@ module ntw_top
   logic [Banks-1:0] bank_bias_op_done_owned;
   logic bias_bank_flip_protect;
   logic bias_bank_flip_frozen;
+  logic bias_bank_flip_committed;
   logic [PageAddrWidth-1:0] bias_bank_flip_page;
   logic [Banks-1:0] bank_bias_flip_lost;
 
@@ -352,6 +354,7 @@ module ntw_top
         .bank_bias_op_done_owned(bank_bias_op_done_owned[bank]),
         .bias_bank_flip_protect(bias_bank_flip_protect),
         .bias_bank_flip_frozen(bias_bank_flip_frozen),
+        .bias_bank_flip_committed(bias_bank_flip_committed),
         .bias_bank_flip_page(bias_bank_flip_page),
         .bank_bias_flip_lost(bank_bias_flip_lost[bank]),
         .ctrl_bank_range_valid(ctrl_bank_range_valid[bank]),
@@ -500,6 +503,7 @@ module ntw_top
       .bias_host_rsp_id(bias_host_rsp_id),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
+      .bias_host_record_free(bias_host_record_free),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
@@ -525,6 +529,7 @@ module ntw_top
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
+      .bias_bank_flip_committed(bias_bank_flip_committed),
       .bias_bank_flip_page(bias_bank_flip_page),
       .bank_bias_flip_lost(bank_bias_flip_lost),
       .host_bias_req_valid(host_bias_req_valid),
@@ -536,6 +541,7 @@ module ntw_top
       .bias_host_rsp_id(bias_host_rsp_id),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
+      .bias_host_record_free(bias_host_record_free),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),

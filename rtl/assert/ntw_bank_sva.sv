@@ -40,7 +40,13 @@ module ntw_bank_sva
     input host_wb_t bank_host_wb,
     input logic bank_host_snp_rsp_valid,
     input logic host_bank_snp_rsp_ready,
-    input host_snp_rsp_t bank_host_snp_rsp
+    input host_snp_rsp_t bank_host_snp_rsp,
+    input logic do_snoop_answer_s2,
+    input logic do_snoop_from_evict_s2,
+    input logic hit_s2,
+    input logic hit_converted_s2,
+    input logic tag_wr_valid_s2,
+    input line_state_e tag_wr_state_s2
 );
 
   // the queue head is popped only when presented
@@ -98,7 +104,14 @@ module ntw_bank_sva
       bank_host_snp_rsp
   ));
 
+  // a snoop to an unconverted line of a committed flip page drops it, as for DC and DD
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_snoop_answer_s2 && !do_snoop_from_evict_s2 && hit_s2 && hit_converted_s2
+        |-> tag_wr_valid_s2 && (tag_wr_state_s2 == LS_I));
+
   cover property (@(posedge clk) disable iff (!rst_n) cancel_s2);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    do_snoop_answer_s2 && hit_s2 && hit_converted_s2);
   cover property (@(posedge clk) disable iff (!rst_n) do_snoop_defer_s2);
   cover property (@(posedge clk) disable iff (!rst_n) do_evict_alloc_s2);
 
@@ -142,5 +155,11 @@ bind ntw_bank ntw_bank_sva #(
     .bank_host_wb(bank_host_wb),
     .bank_host_snp_rsp_valid(bank_host_snp_rsp_valid),
     .host_bank_snp_rsp_ready(host_bank_snp_rsp_ready),
-    .bank_host_snp_rsp(bank_host_snp_rsp)
+    .bank_host_snp_rsp(bank_host_snp_rsp),
+    .do_snoop_answer_s2(do_snoop_answer_s2),
+    .do_snoop_from_evict_s2(do_snoop_from_evict_s2),
+    .hit_s2(hit_s2),
+    .hit_converted_s2(hit_converted_s2),
+    .tag_wr_valid_s2(tag_wr_valid_s2),
+    .tag_wr_state_s2(tag_wr_state_s2)
 );

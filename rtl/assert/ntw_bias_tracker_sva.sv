@@ -41,7 +41,9 @@ module ntw_bias_tracker_sva
     input logic command_flipping,
     input logic command_to_device,
     input logic command_device,
-    input logic [PageAddrWidth-1:0] command_page
+    input logic [PageAddrWidth-1:0] command_page,
+    input logic host_room,
+    input logic table_reading
 );
 
   // pages under snoop-started flips, as they stood in the previous cycle
@@ -91,6 +93,29 @@ module ntw_bias_tracker_sva
       host_bias_req_valid && bias_host_req_ready |-> !host_open_ids_q[host_bias_req_id]);
   assert property (@(posedge clk) disable iff (!rst_n)
       bias_host_req_ready |-> (PendingCountWidth'(host_open_q) < pending_free));
+
+  // the snoop channel's flow control keeps a place in the record for every check, so a check
+  // never waits for room
+  assert property (@(posedge clk) disable iff (!rst_n) host_bias_req_valid |-> host_room);
+
+  // a table unit read is passed by at most 64 snoop table reads
+  localparam int unsigned PassLimit = 64;
+  localparam int unsigned PassWidth = $clog2(PassLimit + 2);
+  logic [PassWidth-1:0] passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else if (!table_reading) begin
+      passed_q <= '0;
+    end else if (bias_mem_rd_valid && mem_bias_rd_ready && (bias_mem_rd.index != '0)
+                 && (passed_q <= PassWidth'(PassLimit))) begin
+      passed_q <= passed_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) passed_q <= PassWidth'(PassLimit));
+  cover property (@(posedge clk) disable iff (!rst_n) passed_q == PassWidth'(PassLimit));
 
   // the committed page answers device bias to every snoop check taken from the commit on
   assert property (@(posedge clk) disable iff (!rst_n)

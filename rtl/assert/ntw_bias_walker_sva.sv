@@ -43,8 +43,9 @@ module ntw_bias_walker_sva
     end
   end
 
-  // the freeze has lasted the loss-report delay when the commit is taken
-  logic [LossDelay:0] frozen_cycles_q;
+  // the banks have held the freeze for the loss-report delay when the commit is taken; they
+  // see it one cycle after the walker
+  logic [LossDelay+1:0] frozen_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,7 +60,8 @@ module ntw_bias_walker_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       command_commit |-> (quiet_q == '1) && (bank_bias_lost == '0)
                          && !tracker_walker_snoop_checked && !host_walker_page_busy
-                         && walker_command_frozen && (frozen_cycles_q >= (LossDelay + 1)'(LossDelay)));
+                         && walker_command_frozen
+                         && (frozen_cycles_q >= (LossDelay + 2)'(LossDelay + 1)));
 
   // an aborted flip sends no more line operations, never answers device bias for its page and
   // ends aborted

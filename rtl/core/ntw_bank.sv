@@ -66,6 +66,7 @@ module ntw_bank
     output logic bank_bias_op_done_owned,
     input logic bias_bank_flip_protect,
     input logic bias_bank_flip_frozen,
+    input logic bias_bank_flip_committed,
     input logic [PageAddrWidth-1:0] bias_bank_flip_page,
     output logic bank_bias_flip_lost,
 
@@ -240,6 +241,7 @@ module ntw_bank
 
   // walkers
   logic [Ways-1:0] protect_ways_s2;
+  logic hit_converted_s2;
   logic walk_issue_valid;
   logic walk_issue_range;
   line_op_e walk_issue_op;
@@ -484,6 +486,7 @@ module ntw_bank
       .hit_s2(hit_s2),
       .hit_way_s2(hit_way_s2),
       .hit_state_s2(hit_state_s2),
+      .hit_converted_s2(hit_converted_s2),
       .victim_valid_s2(victim_valid_s2),
       .victim_way_s2(victim_way_s2),
       .victim_tag_s2(victim_tag_s2),
@@ -538,6 +541,15 @@ module ntw_bank
       .reply_release_s2(reply_release_s2),
       .snoop_release_s2(snoop_release_s2)
   );
+
+  // a hit on a line of the committed flip page, before the walk converts its tag
+  always_comb begin
+    hit_converted_s2 = 1'b0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      hit_converted_s2 |= bias_bank_flip_committed && protect_ways_s2[way]
+          && (hit_way_s2 == WayIdxWidth'(way));
+    end
+  end
 
   // walker passes
   ntw_bank_walker #(

@@ -67,6 +67,7 @@ module ntw_bank_lookup
     input logic hit_s2,
     input logic [WayIdxWidth-1:0] hit_way_s2,
     input line_state_e hit_state_s2,
+    input logic hit_converted_s2,
     input logic victim_valid_s2,
     input logic [WayIdxWidth-1:0] victim_way_s2,
     input logic [LineTagWidth-1:0] victim_tag_s2,
@@ -264,9 +265,10 @@ module ntw_bank_lookup
       && ((mshr_read_ports[mshr_match_index_s2_q] & op_s2_q.ports) == '0);
 
   // a snoop takes a device-bias line as it would an E or M line, and drops it: its page is on
-  // its way to host bias
+  // its way to host bias. An E or M line of a committed flip page not yet converted is taken as
+  // DC or DD.
   assign snoop_line_held_s2 = hit_s2 && (hit_state_s2 inside {LS_S, LS_E, LS_M, LS_DC, LS_DD});
-  assign snoop_line_device_s2 = hit_state_s2 inside {LS_DC, LS_DD};
+  assign snoop_line_device_s2 = (hit_state_s2 inside {LS_DC, LS_DD}) || hit_converted_s2;
   assign snoop_line_dirty_s2 = hit_state_s2 inside {LS_M, LS_DD};
   assign victim_dirty_s2 = victim_state_s2 inside {LS_M, LS_DD};
   assign victim_line_s2 = line_of(top_bank_id, set_s2_q, victim_tag_s2, BankBits);

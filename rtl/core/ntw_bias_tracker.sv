@@ -25,6 +25,7 @@ module ntw_bias_tracker
     // page of a flip to device bias, for victim choice, range walks and loss reports
     output logic bias_bank_flip_protect,
     output logic bias_bank_flip_frozen,
+    output logic bias_bank_flip_committed,
     output logic [PageAddrWidth-1:0] bias_bank_flip_page,
     input logic [Cfg.num_banks-1:0] bank_bias_flip_lost,
 
@@ -38,6 +39,7 @@ module ntw_bias_tracker
     output logic [SnoopIdWidth-1:0] bias_host_rsp_id,
     output logic [PageAddrWidth-1:0] bias_host_hold_page,
     input logic host_bias_page_busy,
+    output logic [SnoopIdWidth:0] bias_host_record_free,
 
     // flip commands from control
     input logic ctrl_bias_cmd_valid,
@@ -123,6 +125,7 @@ module ntw_bias_tracker
   logic command_device;
   logic command_protect;
   logic command_frozen;
+  logic command_committed;
   logic [PageAddrWidth-1:0] snoop_page;
   logic [PendingPages-1:0] pending_valid;
   logic [PendingPages-1:0][PageAddrWidth-1:0] pending_page;
@@ -131,6 +134,12 @@ module ntw_bias_tracker
   logic [PageAddrWidth-1:0] record_page;
   logic snoop_checked;
   logic rst_n_active_q;
+  logic [PageAddrWidth-1:0] command_next_page;
+
+  // page the command holds in the next cycle, so a check compared with it in one stage meets a
+  // command started in that stage
+  assign command_next_page = (ctrl_bias_cmd_valid && bias_ctrl_cmd_ready) ? ctrl_bias_cmd_page
+                                                                           : command_page;
 
   // pages under snoop-started flips; the compare is registered wherever a lookup can wait
   function automatic logic snoop_pending(input logic [PageAddrWidth-1:0] page);
@@ -221,6 +230,10 @@ module ntw_bias_tracker
   localparam int unsigned SnoopReads = 16;
   localparam int unsigned SnoopReadIdxWidth = $clog2(SnoopReads);
 
+  // snoop table reads that may pass a waiting table unit read before it goes first
+  localparam int unsigned SnoopPassLimit = 64;
+  localparam int unsigned SnoopPassWidth = $clog2(SnoopPassLimit + 1);
+
   typedef struct packed {
     lookup_t lookup;
     logic device;
@@ -238,9 +251,10 @@ module ntw_bias_tracker
   snoop_answer_t answer_head_entry;
 
   // a host check is taken only while the pending-page list has room for every open check, so a
-  // device-bias answer is always recorded
+  // device-bias answer is always recorded; the host agent holds snoops off the channel to keep
+  // this true for every check it presents
   assign host_room = (PendingCountWidth'(host_open_q) < pending_free)
-      && (host_open_q < HostCountWidth'(HostDepth - 1));
+      && (host_open_q < HostCountWidth'(HostDepth));
 
   // a bank lookup enters one cycle after its page was compared with the pending pages
   logic [Banks-1:0][PageAddrWidth-1:0] bank_page_q;
@@ -375,7 +389,7 @@ module ntw_bias_tracker
           entry_valid_b_q <= entry_valid_q[entry_idx_a];
           pending_b_q <= host_a && (snoop_pending(lookup_a.page)
                                     || (record_valid && (record_page == lookup_a.page)));
-          command_b_q <= (lookup_a.page == command_page);
+          command_b_q <= (lookup_a.page == command_next_page);
         end
       end
     end
@@ -801,22 +815,22 @@ module ntw_bias_tracker
   assign host_answer = bias_host_rsp_valid;
 
   // a device-bias answer records its page for a flip to host bias, once, unless a command is
-  // already flipping the page to host bias; a host-bias answer for the page of a flip to device
-  // bias aborts that flip
-  logic command_to_host_device;
+  // flipping the page to host bias, from its probe on; a host-bias answer for the page of a
+  // flip to device bias aborts that flip
+  logic command_to_host;
 
-  assign command_to_host_device = command_device && !command_to_device;
+  assign command_to_host = command_flipping && !command_to_device;
 
   always_comb begin
     record_valid = 1'b0;
     record_page = host_hit_page;
     snoop_checked = 1'b0;
     if (host_hit_valid) begin
-      record_valid  = host_hit_record && !(host_hit_command && command_to_host_device);
+      record_valid  = host_hit_record && !(host_hit_command && command_to_host);
       snoop_checked = host_hit_command;
     end else if (host_table_answer) begin
       record_valid = answer_device && !answer_pending_q
-          && !(answer_command_q && command_to_host_device);
+          && !(answer_command_q && command_to_host);
       record_page = answer_head_entry.lookup.page;
       snoop_checked = answer_command_q;
     end
@@ -840,6 +854,8 @@ module ntw_bias_tracker
   logic issue_fire;
   logic table_hold_q;
   logic table_updating;
+  logic [SnoopPassWidth-1:0] table_passed_q;
+  logic table_due;
   logic read_rsp;
   logic [SnoopReadIdxWidth-1:0] read_rsp_slot;
   snoop_read_t read_rsp_entry;
@@ -862,7 +878,7 @@ module ntw_bias_tracker
                                                                    TU_WRITE_WAIT});
   assign issue_load = host_miss_valid && read_free && (!issue_valid_q || issue_fire)
       && !table_updating && !table_take_snoop && !(table_take_command && command_table_update);
-  assign engine_present = issue_valid_q && !table_hold_q;
+  assign engine_present = issue_valid_q && !table_hold_q && !table_due;
   assign table_present = (table_state_q == TU_READ) && !engine_present;
   assign issue_fire = engine_present && mem_bias_rd_ready;
   assign host_miss_pop = issue_load;
@@ -870,6 +886,22 @@ module ntw_bias_tracker
                                             : TableSlot;
   assign bias_mem_rd.line_addr = engine_present ? issue_line_q : table_line_addr;
   assign engine_empty = (read_busy_q == '0) && !issue_valid_q;
+
+  // a table unit read passed by the limit of snoop reads is presented next
+  logic table_reading;
+
+  assign table_reading = (table_state_q == TU_READ);
+  assign table_due = table_reading && (table_passed_q == SnoopPassWidth'(SnoopPassLimit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_passed_q <= '0;
+    end else if (!table_reading) begin
+      table_passed_q <= '0;
+    end else if (issue_fire) begin
+      table_passed_q <= table_passed_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -948,7 +980,7 @@ module ntw_bias_tracker
     end else begin
       answer_pending_q <= snoop_pending(answer_head_entry.lookup.page)
           || (record_valid && (record_page == answer_head_entry.lookup.page));
-      answer_command_q <= (answer_head_entry.lookup.page == command_page);
+      answer_command_q <= (answer_head_entry.lookup.page == command_next_page);
     end
   end
 
@@ -1000,6 +1032,7 @@ module ntw_bias_tracker
       .walker_command_device(command_device),
       .walker_command_protect(command_protect),
       .walker_command_frozen(command_frozen),
+      .walker_command_committed(command_committed),
       .walker_pending_valid(pending_valid),
       .walker_pending_page(pending_page),
       .walker_table_command_req(command_table_req),
@@ -1014,15 +1047,18 @@ module ntw_bias_tracker
   // the flip page reaches the banks through a register
   logic flip_protect_q;
   logic flip_frozen_q;
+  logic flip_committed_q;
   logic [PageAddrWidth-1:0] flip_page_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flip_protect_q <= 1'b0;
       flip_frozen_q  <= 1'b0;
+      flip_committed_q <= 1'b0;
     end else begin
       flip_protect_q <= command_protect;
       flip_frozen_q  <= command_frozen;
+      flip_committed_q <= command_committed;
     end
   end
 
@@ -1032,8 +1068,10 @@ module ntw_bias_tracker
 
   assign bias_bank_flip_protect = flip_protect_q;
   assign bias_bank_flip_frozen = flip_frozen_q;
+  assign bias_bank_flip_committed = flip_committed_q;
   assign bias_bank_flip_page = flip_page_q;
   assign bias_host_hold_page = command_page;
+  assign bias_host_record_free = pending_free;
 
   assign bias_ctrl_event_flip = bias_ctrl_done || table_done_snoop;
   assign bias_ctrl_event_flip_abort = bias_ctrl_aborted;

@@ -41,6 +41,7 @@ module ntw_bias_walker
     output logic walker_command_device,
     output logic walker_command_protect,
     output logic walker_command_frozen,
+    output logic walker_command_committed,
     output logic [PendingPages-1:0] walker_pending_valid,
     output logic [PendingPages-1:0][PageAddrWidth-1:0] walker_pending_page,
     output logic walker_table_command_req,
@@ -60,10 +61,13 @@ module ntw_bias_walker
   localparam int unsigned OutstandingWidth = $clog2(Banks * OpDepth + 1);
   localparam int unsigned PendingIdxWidth = $clog2(PendingPages);
 
-  // cycles from the freeze until every bank's report of a line lost before it has arrived:
-  // one for the bank's copy of the freeze, one for its loss flop, and two to spare
+  // the freeze reaches the banks through the tracker's register, and the commit waits the
+  // banks' loss-report delay after that, so a range pass or snoop that took a line just before
+  // the freeze reached its bank is reported in time to abort
+  localparam int unsigned FreezeReach = 1;
   localparam int unsigned LossDelay = 4;
-  localparam int unsigned LossCountWidth = $clog2(LossDelay + 1);
+  localparam int unsigned CommitDelay = FreezeReach + LossDelay;
+  localparam int unsigned LossCountWidth = $clog2(CommitDelay + 1);
 
   typedef enum logic {
     CTX_COMMAND = 1'b0,
@@ -230,11 +234,34 @@ module ntw_bias_walker
   logic command_walk_end;
   logic command_walking;
   logic command_page_pending;
+  logic command_start;
+  logic command_start_pending;
+  logic command_wait_q;
+  logic command_waiting;
 
   always_comb begin
     command_page_pending = 1'b0;
+    command_start_pending = tracker_walker_record_valid
+        && (tracker_walker_record_page == ctrl_bias_cmd_page);
     for (int unsigned slot = 0; slot < PendingPages; slot++) begin
       command_page_pending |= pending_valid_q[slot] && (pending_page_q[slot] == command_page_q);
+      command_start_pending |= pending_valid_q[slot]
+          && (pending_page_q[slot] == ctrl_bias_cmd_page);
+    end
+  end
+
+  // a command waits only for the snoop-started flips of its page recorded by its start; a page
+  // recorded later is walked after the command, so neither waits for the other
+  assign command_start = (command_state_q == CMD_IDLE) && ctrl_bias_cmd_valid && rst_n_active_q;
+  assign command_waiting = command_wait_q && command_page_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_wait_q <= 1'b0;
+    end else if (command_start) begin
+      command_wait_q <= command_start_pending;
+    end else if (!command_page_pending) begin
+      command_wait_q <= 1'b0;
     end
   end
 
@@ -245,7 +272,7 @@ module ntw_bias_walker
       || (bank_bias_lost != '0) || command_line_lost;
   assign command_abort = command_abort_open && (command_aborted_q || command_abort_event);
   assign command_commit = (command_state_q == CMD_FREEZE)
-      && (command_freeze_count_q == LossCountWidth'(LossDelay)) && !command_abort;
+      && (command_freeze_count_q == LossCountWidth'(CommitDelay)) && !command_abort;
 
   assign command_walk_end = command_line_q[LineIdxWidth];
   assign command_walking = command_state_q inside {CMD_ACQUIRE, CMD_CONVERT, CMD_INVALIDATE};
@@ -260,7 +287,7 @@ module ntw_bias_walker
   assign command_op.line_addr = line_of_page(command_page_q, command_line_q[LineIdxWidth-1:0]);
   assign command_op_bank = bank_of(command_op.line_addr, BankBits);
 
-  assign walker_table_command_req = ((command_state_q == CMD_PROBE) && !command_page_pending)
+  assign walker_table_command_req = ((command_state_q == CMD_PROBE) && !command_waiting)
       || (command_state_q == CMD_UPDATE);
   assign walker_table_command_update = (command_state_q == CMD_UPDATE);
 
@@ -287,14 +314,14 @@ module ntw_bias_walker
 
       if (command_state_q == CMD_FREEZE) begin
         command_freeze_count_q <= command_freeze_count_q + LossCountWidth'(
-            command_freeze_count_q != LossCountWidth'(LossDelay));
+            command_freeze_count_q != LossCountWidth'(CommitDelay));
       end else begin
         command_freeze_count_q <= '0;
       end
 
       unique case (command_state_q)
         CMD_IDLE: begin
-          if (ctrl_bias_cmd_valid && rst_n_active_q) begin
+          if (command_start) begin
             command_state_q <= CMD_PROBE;
             command_page_q <= ctrl_bias_cmd_page;
             command_to_device_q <= ctrl_bias_cmd_to_device;
@@ -385,6 +412,11 @@ module ntw_bias_walker
   assign walker_command_frozen = command_to_device_q && !command_aborted_q
       && (command_state_q inside {CMD_FREEZE, CMD_CONVERT, CMD_WALK_DRAIN});
 
+  // from the commit until the walk has converted every tag, E and M lines of the page are
+  // device-bias lines to a snoop
+  assign walker_command_committed = command_to_device_q && !command_aborted_q
+      && (command_state_q inside {CMD_CONVERT, CMD_WALK_DRAIN});
+
   // pending pages, pushed by the tracker only for pages not yet in the list
   logic pending_push;
 
@@ -420,7 +452,8 @@ module ntw_bias_walker
   assign walker_pending_valid = pending_valid_q;
   assign walker_pending_page = pending_page_q;
 
-  // walk of the oldest pending page; a page the command context holds is walked after it
+  // walk of the oldest pending page; a page recorded while the command context holds it is
+  // walked after the command
   snoop_state_e snoop_state_q;
   logic [PageAddrWidth-1:0] snoop_page_q;
   logic [LineIdxWidth:0] snoop_line_q;
@@ -428,7 +461,7 @@ module ntw_bias_walker
   logic snoop_walk_end;
   logic snoop_head_held;
 
-  assign snoop_head_held = (command_state_q != CMD_IDLE)
+  assign snoop_head_held = (command_state_q != CMD_IDLE) && !command_waiting
       && (command_page_q == pending_page_q[pending_head_q]);
   assign snoop_walk_end = snoop_line_q[LineIdxWidth];
   assign snoop_op_want = (snoop_state_q == SNP_WALK) && !snoop_walk_end;

@@ -57,6 +57,7 @@ module ntw_host_agent
     input logic [SnoopIdWidth-1:0] bias_host_rsp_id,
     input logic [PageAddrWidth-1:0] bias_host_hold_page,
     output logic host_bias_page_busy,
+    input logic [SnoopIdWidth:0] bias_host_record_free,
 
     // errors and counters
     output logic host_ctrl_err_valid,
@@ -377,7 +378,25 @@ module ntw_host_agent
   logic [SnoopIdWidth-1:0] forward_id;
   host_snp_t forward_snp;
 
-  assign host_snp_ready = ctrl_host_enable && (!snp_valid_q || snp_advance);
+  // the record of snoop-started pages keeps a place for every snoop from its transfer to its
+  // bias check's answer, so a check never waits for room and no device-bias page is missed
+  logic [SnoopIdWidth:0] record_claim_q;
+  logic [SnoopIdWidth:0] record_claim;
+  logic record_full;
+
+  assign record_claim = record_claim_q + (SnoopIdWidth + 1)'(snp_valid_q);
+  assign record_full = (record_claim >= bias_host_record_free);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_claim_q <= '0;
+    end else begin
+      record_claim_q <= record_claim_q + (SnoopIdWidth + 1)'(snp_enter && snp_devmem)
+          - (SnoopIdWidth + 1)'(bias_host_rsp_valid);
+    end
+  end
+
+  assign host_snp_ready = ctrl_host_enable && (!snp_valid_q || snp_advance) && !record_full;
   assign host_ctrl_event_snoop = host_snp_valid && host_snp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

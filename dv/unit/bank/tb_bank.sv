@@ -148,6 +148,7 @@ module tb_bank;
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
       .bias_bank_flip_protect(1'b0),
       .bias_bank_flip_frozen(1'b0),
+      .bias_bank_flip_committed(1'b0),
       .bias_bank_flip_page('0),
       .bank_bias_flip_lost(bank_bias_flip_lost),
       .ctrl_bank_range_valid(ctrl_bank_range_valid),

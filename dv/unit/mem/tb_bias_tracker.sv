@@ -25,6 +25,7 @@ module tb_bias_tracker;
   logic [Banks-1:0] bank_bias_op_done_owned;
   logic bias_bank_flip_protect;
   logic bias_bank_flip_frozen;
+  logic bias_bank_flip_committed;
   logic [PageAddrWidth-1:0] bias_bank_flip_page;
   logic [Banks-1:0] bank_bias_flip_lost;
   logic host_bias_req_valid;
@@ -36,6 +37,7 @@ module tb_bias_tracker;
   logic [SnoopIdWidth-1:0] bias_host_rsp_id;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
+  logic [SnoopIdWidth:0] bias_host_record_free;
   logic ctrl_bias_cmd_valid;
   logic bias_ctrl_cmd_ready;
   logic [PageAddrWidth-1:0] ctrl_bias_cmd_page;
@@ -75,6 +77,7 @@ module tb_bias_tracker;
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
+      .bias_bank_flip_committed(bias_bank_flip_committed),
       .bias_bank_flip_page(bias_bank_flip_page),
       .bank_bias_flip_lost(bank_bias_flip_lost),
       .host_bias_req_valid(host_bias_req_valid),
@@ -86,6 +89,7 @@ module tb_bias_tracker;
       .bias_host_rsp_id(bias_host_rsp_id),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
+      .bias_host_record_free(bias_host_record_free),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),

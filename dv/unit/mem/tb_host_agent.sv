@@ -56,6 +56,7 @@ module tb_host_agent;
   logic [SnoopIdWidth-1:0] bias_host_rsp_id;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
+  logic [SnoopIdWidth:0] bias_host_record_free;
   logic host_ctrl_err_valid;
   err_rec_t host_ctrl_err;
   logic host_ctrl_event_message;
@@ -112,6 +113,7 @@ module tb_host_agent;
       .bias_host_rsp_id(bias_host_rsp_id),
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
+      .bias_host_record_free(bias_host_record_free),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
@@ -325,6 +327,7 @@ module tb_host_agent;
     foreach (check_due[slot]) check_due[slot] = -1;
     busy_expect_q = 0;
     bias_host_hold_page = '0;
+    bias_host_record_free = (SnoopIdWidth + 1)'(2 ** SnoopIdWidth);
   endtask
 
   task automatic cycle();
