@@ -712,7 +712,7 @@ as stated.
        started, so a snoop checked after that waits for its fill, which the
        fill row of the bound already covers. Only an MSHR whose lookup answers
        after the mark waits for the flip. The snoop section, the meeting-point
-       table and the note under the bound state the same rule. Open.
+       table and the note under the bound state the same rule. Fixed.
      - ``top_*_flip_snoop_chain_fill`` snoops a line of a device-bias page
        after the bias lookup of its ADDs has answered, and
        ``top_*_flip_miss_snoop_race`` snoops around the lookup with a cold bias
@@ -733,7 +733,7 @@ as stated.
        cycles after that hold reaches the banks with no loss reported. An
        uncorrectable tag error reported after the commit counts as a loss
        after it, which drops the line as for any tag error and does not abort.
-       Open.
+       Fixed.
      - ``top_*_flip_range_commit`` starts the range invalidate at 40-cycle
        steps from 800 cycles before the last grant to 80 cycles after it. No
        test yet steps through the 8 cycles around the last grant.
@@ -792,7 +792,7 @@ as stated.
      - Low
      - From the commit a line of the page in E is answered as DC and a line in
        M as DD, so SNP_SHARED gets RSP_I with data and the line is dropped.
-       Open.
+       Fixed.
      - ``top_*_flip_commit_snoop`` sends SNP_INV to the last acquired line
        after its grant, and ``top_*_flip_completion_bound`` sends SNP_SHARED to
        a clean line shortly after the last grant. No test yet sends SNP_SHARED
