@@ -260,7 +260,8 @@
     wait_snoops();
     drain();
     check(table_bit(page) == !by_range, $sformatf("table bit %0d after the flip", table_bit(page)));
-    check(lines_held_by_device(page) == (by_range ? LinesPerPage - 1 : LinesPerPage),
+    // line 1 is held E, and a range invalidate drops a clean line without a message
+    check(lines_held_by_device(page) == LinesPerPage,
           $sformatf("host records %0d of the page's lines as held by the device after the flip",
                     lines_held_by_device(page)));
 

@@ -147,6 +147,7 @@ module ntw_bank_formal
       .bias_bank_rsp(bias_bank_rsp),
       .bias_bank_flip_protect(1'b0),
       .bias_bank_flip_frozen(1'b0),
+      .bias_bank_flip_committed(1'b0),
       .bias_bank_flip_page('0),
       .bank_bias_flip_lost(),
       .bias_bank_op_valid(1'b0),
