@@ -13,10 +13,16 @@ export DESIGN_NICKNAME = $(NTW_TOP)
 # the top file and the package are read explicitly and every other module is
 # loaded by name from the library folders, so a unit elaborates even while
 # files it does not use are being edited
+#
+# A part of a split design (NTW_PART=1) is read from the elaborated netlist that
+# the make rules place as the flow's canonical netlist, so it has no top file.
+NTW_PART ?=
+ifeq ($(NTW_PART),)
 NTW_TOP_FILE := $(firstword $(wildcard $(addsuffix /$(NTW_TOP).sv,\
   $(NTW_ROOT)/rtl/core $(NTW_ROOT)/rtl/builds $(NTW_ROOT)/rtl)))
 ifeq ($(NTW_TOP_FILE),)
   $(error no source file for design top $(NTW_TOP))
+endif
 endif
 
 export VERILOG_FILES = $(NTW_ROOT)/rtl/ntw_pkg.sv $(NTW_TOP_FILE)

@@ -63,7 +63,8 @@ ntw_stem_params = Cfg $(NTW_CFG_$(call ntw_stem_build,$(1))) \
 # summary check of top $(1), parameters $(2), stage $(3), variant $(4)
 #
 # Every figure must be present and numeric, every slack at least 0 and
-# finite, and the summary complete. An unknown line fails the check too.
+# finite, and the summary complete. An unknown line fails the check too, and
+# so does a path report without paths or with a line that does not parse.
 define ntw_check
 awk -v stage=$(3) ' \
   BEGIN { need["setup_slack_WC"]; need["hold_slack_WC"]; need["setup_slack_BC"]; \
@@ -79,6 +80,11 @@ awk -v stage=$(3) ' \
   END { for (name in need) if (!(name in seen)) { print "missing: " name; bad = 1 } \
         if (!complete) { print "summary incomplete"; bad = 1 } \
         exit bad }' $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3).rpt
+awk 'NR == 1 { if ($$0 != "slack_ps levels startpoint endpoint") { print "unparsed path header: " $$0; bad = 1 } next } \
+  NF != 4 || $$1 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$2 !~ /^[0-9]+$$/ { print "unparsed path: " $$0; bad = 1; next } \
+  NR == 2 { printf "  worst path       %s to %s, %s ps\n", $$3, $$4, $$1 } \
+  END { if (NR < 2) { print "no path in the path report"; bad = 1 } exit bad }' \
+  $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3)_paths.rpt
 endef
 
 .PHONY: syn-ram-check
@@ -86,7 +92,7 @@ endef
 synth: $(addprefix syn-build-,$(NTW_SYNTH_BUILDS))
 
 syn-build-%:
-	$(MAKE) --no-print-directory $(foreach run,$(NTW_RUNS_$*),syn-unit-$*@$(run)) \
+	$(MAKE) --no-print-directory $(foreach run,$(NTW_RUNS_$*),$(call ntw_run_target,$*,$(run))) \
 	  $(if $(filter $*,$(NTW_BLOCK_BUILDS)),syn-block-$*)
 	@echo "synth $*: every unit$(if $(filter $*,$(NTW_BLOCK_BUILDS)), and the whole block,) met 3.125 ns"
 
@@ -99,7 +105,7 @@ syn-unit-%:
 # the timing step alone, on a unit run's existing synthesis result
 syn-time-%:
 	rm -f $(call ntw_reports,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))/ntw_synth.rpt
-	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth NTW_STAGE=synth NTW_MODEL_CELL=$(call ntw_model_cell,$*))
+	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),$(call ntw_timing_args,$(call ntw_model_cell,$*)))
 	@echo "synth $*:"
 	@$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth)
 
@@ -117,8 +123,12 @@ syn-check-%:
 # (sixteen large banks would not fit in memory), and the block's cells, flops
 # and macros are summed over the unit instances.
 ntw_model_cell = $(subst .,_,$(call ntw_stem_run,$(1)))
-ntw_unit_results = $(call ntw_results,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1)))
-ntw_unit_summary = $(call ntw_reports,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1)))/ntw_synth.rpt
+ntw_timing_args = run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth \
+  NTW_STAGE=synth NTW_MODEL_CELL=$(1)
+ntw_split_run = $(and $(filter ntw_bank,$(call ntw_stem_run,$(1))),$(filter $(call ntw_stem_build,$(1)),$(NTW_BANK_SPLIT_BUILDS)))
+ntw_unit_results = $(if $(call ntw_split_run,$(1)),$(call ntw_bank_results,$(call ntw_stem_build,$(1))),$(call ntw_results,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1))))
+ntw_unit_summary = $(if $(call ntw_split_run,$(1)),$(call ntw_bank_reports,$(call ntw_stem_build,$(1))),$(call ntw_reports,$(call ntw_stem_top,$(1)),$(call ntw_stem_params,$(1))))/ntw_synth.rpt
+ntw_run_target = $(if $(call ntw_split_run,$(1)@$(2)),syn-bank-$(1),syn-unit-$(1)@$(2))
 ntw_unit_models = $(foreach run,$(NTW_RUNS_$(1)),$(call ntw_unit_results,$(1)@$(run))/ntw_model_$(2).lib)
 ntw_unit_files = $(call ntw_unit_models,$(1),WC) $(call ntw_unit_models,$(1),BC) \
   $(foreach run,$(NTW_RUNS_$(1)),$(call ntw_unit_summary,$(1)@$(run)))
@@ -146,6 +156,81 @@ syn-block-%:
 	  sta -no_splash -exit $(abspath $(NTW_SYN_BUILD)/$*/block/timing_run.tcl)
 	@echo "synth $* whole block:"
 	@$(call ntw_check,$*,,synth,block)
+
+# bank split at its sub-units
+#
+# The bank of each build in NTW_BANK_SPLIT_BUILDS is synthesized part by part
+# in make synth, because the flat run of the large bank needs up to 14 GB. The
+# bank is elaborated once with the build's Cfg, and syn/split.tcl cuts the
+# elaborated netlist at the bank's instances, so each part is synthesized with
+# exactly the parameters the bank gives it. Each part is sized and timed at its
+# ports like a unit. The bank's glue is then timed in OpenSTA with every part
+# as its sized netlist, which gives the paths across parts exactly.
+#
+# Parts write no timing models, because write_timing_model takes minutes per
+# thousand input bits and the bank's parts have up to 4,214. The bank's own
+# model is written only for a build whose whole block is timed. The flat run
+# stays as syn-unit-<build>@ntw_bank.
+NTW_BANK_SPLIT_BUILDS ?= ntw_large ntw_small
+NTW_BANK_PARTS = ntw_bank_issue ntw_bank_lookup ntw_bank_walker ntw_fifo_snoop_defer \
+  ntw_mshr_chain ntw_combine ntw_bank_data ntw_atomic_alu ntw_bank_reply \
+  ntw_fifo_snoop_rsp ntw_tag_pipe ntw_data_array ntw_mshr ntw_evict_wb
+NTW_SYNTH_FLOW_ARGS_ntw_evict_wb = SYNTH_MEMORY_MAX_BITS=8192
+
+ntw_part_variant = bank_$(NTW_CFG_$(1))
+ntw_split_dir = $(NTW_SYN_BUILD)/ntw_bank/split/$(1)
+ntw_bank_results = $(call ntw_results,ntw_bank,,split_$(NTW_CFG_$(1)))
+ntw_bank_reports = $(call ntw_reports,ntw_bank,,split_$(NTW_CFG_$(1)))
+ntw_part_results = $(call ntw_results,$(2),,$(call ntw_part_variant,$(1)))
+ntw_part_reports = $(call ntw_reports,$(2),,$(call ntw_part_variant,$(1)))
+ntw_part_netlists = $(foreach part,$(NTW_BANK_PARTS),$(call ntw_part_results,$(1),$(part))/ntw_sized.v)
+ntw_part_files = $(call ntw_part_netlists,$(1)) \
+  $(foreach part,$(NTW_BANK_PARTS),$(call ntw_part_reports,$(1),$(part))/ntw_synth.rpt)
+
+syn-bank-%:
+	rm -f $(call ntw_bank_reports,$*)/ntw_synth.rpt
+	$(call ntw_flow,ntw_bank,Cfg $(NTW_CFG_$*),clean_synth do-yosys-canonicalize,elab_$(NTW_CFG_$*))
+	rm -rf $(call ntw_split_dir,$*)
+	mkdir -p $(call ntw_split_dir,$*)
+	ulimit -v $(NTW_FLOW_MEMORY) && NTW_SPLIT_TOP=ntw_bank NTW_SPLIT_DIR=$(call ntw_split_dir,$*) \
+	  NTW_SPLIT_INPUT=$(call ntw_results,ntw_bank,,elab_$(NTW_CFG_$*))/1_1_yosys_canonicalize.rtlil \
+	  NTW_SPLIT_PARTS="$(NTW_BANK_PARTS)" \
+	  $(YOSYS) -q -l $(call ntw_split_dir,$*)/split.log -c $(abspath syn/split.tcl)
+	$(MAKE) --no-print-directory -k $(foreach part,$(NTW_BANK_PARTS),syn-part-$*@$(part)); \
+	  parts=$$?; $(MAKE) --no-print-directory syn-bank-glue-$* && exit $$parts
+
+# one part of a split bank, build@part, from the split netlist
+syn-part-%:
+	rm -f $(call ntw_part_reports,$(call ntw_stem_build,$*),$(call ntw_stem_run,$*))/ntw_synth.rpt
+	$(call ntw_flow,$(call ntw_stem_run,$*),,NTW_PART=1 clean_synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))
+	mkdir -p $(call ntw_part_results,$(call ntw_stem_build,$*),$(call ntw_stem_run,$*))
+	cp $(call ntw_split_dir,$(call ntw_stem_build,$*))/$(call ntw_stem_run,$*).rtlil \
+	  $(call ntw_part_results,$(call ntw_stem_build,$*),$(call ntw_stem_run,$*))/1_1_yosys_canonicalize.rtlil
+	$(call ntw_flow,$(call ntw_stem_run,$*),,NTW_PART=1 $(NTW_SYNTH_FLOW_ARGS_$(call ntw_stem_run,$*)) do-yosys do-1_synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))
+	$(call ntw_flow,$(call ntw_stem_run,$*),,NTW_PART=1 NTW_WRITE_MODEL=0 $(call ntw_timing_args,$(call ntw_stem_run,$*)),$(call ntw_part_variant,$(call ntw_stem_build,$*)))
+	@echo "synth $(call ntw_stem_build,$*) bank part $(call ntw_stem_run,$*):"
+	@$(call ntw_check,$(call ntw_stem_run,$*),,synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))
+
+# the bank's glue with every part as its sized netlist
+syn-bank-glue-%:
+	rm -f $(call ntw_bank_reports,$*)/ntw_synth.rpt
+	$(call ntw_flow,ntw_bank,,NTW_PART=1 clean_synth,split_$(NTW_CFG_$*))
+	mkdir -p $(call ntw_bank_results,$*) $(call ntw_bank_reports,$*)
+	cp $(call ntw_split_dir,$*)/glue.rtlil $(call ntw_bank_results,$*)/1_1_yosys_canonicalize.rtlil
+	$(call ntw_flow,ntw_bank,,NTW_PART=1 do-yosys,split_$(NTW_CFG_$*))
+	$(foreach file,$(call ntw_part_files,$*),test -f $(file) || { echo "missing: $(file)"; exit 1; };)
+	$(call ntw_flow,ntw_bank,,NTW_PART=1 vars,split_$(NTW_CFG_$*))
+	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/ntw_bank/objects/asap7/ntw_bank/split_$(NTW_CFG_$*)/vars.tcl) \
+	  $(abspath syn/timing.tcl) > $(call ntw_split_dir,$*)/timing_run.tcl
+	cd $(FLOW_HOME) && ulimit -v $(NTW_FLOW_MEMORY) && NTW_STAGE=bank \
+	  $(if $(filter $*,$(NTW_BLOCK_BUILDS)),NTW_MODEL_CELL=ntw_bank,NTW_WRITE_MODEL=0) \
+	  NTW_GLUE_NETLIST=$(abspath $(call ntw_bank_results,$*)/1_2_yosys.v) \
+	  NTW_PART_NETLISTS="$(abspath $(call ntw_part_netlists,$*))" \
+	  sta -no_splash -exit $(abspath $(call ntw_split_dir,$*)/timing_run.tcl) \
+	  > $(abspath $(call ntw_split_dir,$*)/timing.log) 2>&1 \
+	  || { tail -20 $(abspath $(call ntw_split_dir,$*)/timing.log); exit 1; }
+	@echo "synth $* bank from its parts:"
+	@$(call ntw_check,ntw_bank,,synth,split_$(NTW_CFG_$*))
 
 # Modules loaded from the library folders are not dependencies of the flow's
 # synthesis step, so every run starts from a clean result.

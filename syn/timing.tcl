@@ -2,9 +2,10 @@
 # "complete 1". The make rules read only the summary, so one cut short by an
 # error fails them.
 set stage $::env(NTW_STAGE)
-# the block is timed in OpenSTA alone, which has no database and no flow
-# scripts
-if {$stage ne "block"} {
+# the block and a split bank are timed in OpenSTA alone, which has no database
+# and no flow scripts
+set sta_only [expr {$stage in {block bank}}]
+if {!$sta_only} {
   source $::env(SCRIPTS_DIR)/load.tcl
 }
 if {$stage eq "synth"} {
@@ -28,6 +29,21 @@ if {$stage eq "synth"} {
     foreach lib [concat $::env(${corner}_LIB_FILES) $::env(NTW_UNIT_MODELS_$corner)] {
       read_liberty -corner $corner $lib
     }
+  }
+  read_verilog $::env(NTW_GLUE_NETLIST)
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(SDC_FILE)
+  set sta_recovery_removal_checks_enabled 0
+} elseif {$stage eq "bank"} {
+  # glue netlist with every part as its sized netlist
+  define_corners {*}$::env(CORNERS)
+  foreach corner $::env(CORNERS) {
+    foreach lib $::env(${corner}_LIB_FILES) {
+      read_liberty -corner $corner $lib
+    }
+  }
+  foreach netlist $::env(NTW_PART_NETLISTS) {
+    read_verilog $netlist
   }
   read_verilog $::env(NTW_GLUE_NETLIST)
   link_design $::env(DESIGN_NAME)
@@ -76,9 +92,36 @@ if {$stage eq "block"} {
       incr cells
     }
   }
+} elseif {$stage eq "bank"} {
+  # a macro is a cell of the macro libraries, and it is not counted as a flop
+  foreach lib $::env(ADDITIONAL_LIBS) {
+    set macro_cell([file rootname [file tail $lib]]) 1
+  }
+  set flops 0
+  foreach inst [all_registers -edge_triggered -cells] {
+    if {![info exists macro_cell([get_property $inst ref_name])]} {
+      incr flops
+    }
+  }
+  foreach inst [get_cells -hierarchical *] {
+    if {[get_property $inst is_hierarchical]} {
+      continue
+    }
+    if {[info exists macro_cell([get_property $inst ref_name])]} {
+      incr macros
+    } else {
+      incr cells
+    }
+  }
 } else {
-  set flops [llength [all_registers -edge_triggered]]
   set block [ord::get_db_block]
+  # macros have clock arcs, so they are among the registers too
+  set flops 0
+  foreach inst [all_registers -edge_triggered -cells] {
+    if {![[[$block findInst [get_full_name $inst]] getMaster] isBlock]} {
+      incr flops
+    }
+  }
   foreach inst [$block getInsts] {
     set master [$inst getMaster]
     if {[$master isBlock]} {
@@ -134,29 +177,61 @@ report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
 #
 # With both corners loaded, write_timing_model -scene BC gives the BC slews but
 # delays close to WC (415 ps in place of 197 ps for a flop to port arc), so
-# each model is written by an OpenSTA run that loads only its own corner.
-if {$stage eq "synth"} {
+# each model is written by an OpenSTA run that loads only its own corner. A
+# glue timed from its parts' models (a split bank) writes a model when it is
+# given a model cell.
+set write_model [expr {$stage eq "synth" || ($sta_only && [info exists ::env(NTW_MODEL_CELL)])}]
+if {[info exists ::env(NTW_WRITE_MODEL)] && !$::env(NTW_WRITE_MODEL)} {
+  set write_model 0
+}
+if {$write_model} {
   set model_cell $::env(DESIGN_NAME)
   if {[info exists ::env(NTW_MODEL_CELL)]} {
     set model_cell $::env(NTW_MODEL_CELL)
   }
-  set sized_netlist $::env(RESULTS_DIR)/ntw_sized.v
-  write_verilog $sized_netlist
+  if {$stage eq "synth"} {
+    set model_netlist $::env(RESULTS_DIR)/ntw_sized.v
+    set model_sdc $::env(RESULTS_DIR)/1_synth.sdc
+    write_verilog $model_netlist
+  } elseif {$stage eq "bank"} {
+    set model_netlist [concat $::env(NTW_PART_NETLISTS) $::env(NTW_GLUE_NETLIST)]
+    set model_sdc $::env(SDC_FILE)
+  } else {
+    set model_netlist $::env(NTW_GLUE_NETLIST)
+    set model_sdc $::env(SDC_FILE)
+  }
   foreach corner $::env(CORNERS) {
     set model_script $::env(RESULTS_DIR)/ntw_model_$corner.tcl
     set script [open $model_script w]
     puts $script "define_corners $corner"
-    foreach lib $::env(${corner}_LIB_FILES) {
+    set model_libs $::env(${corner}_LIB_FILES)
+    if {$stage eq "block"} {
+      lappend model_libs {*}$::env(NTW_UNIT_MODELS_$corner)
+    }
+    foreach lib $model_libs {
       puts $script "read_liberty -corner $corner $lib"
     }
-    puts $script "read_verilog $sized_netlist"
+    foreach netlist $model_netlist {
+      puts $script "read_verilog $netlist"
+    }
     puts $script "link_design $::env(DESIGN_NAME)"
-    puts $script "read_sdc $::env(RESULTS_DIR)/1_synth.sdc"
+    puts $script "read_sdc $model_sdc"
+    if {$sta_only} {
+      puts $script "set sta_recovery_removal_checks_enabled 0"
+    }
     puts $script "write_timing_model -library_name ${model_cell}_$corner\
       -cell_name $model_cell $::env(RESULTS_DIR)/ntw_model_$corner.lib"
     close $script
     file delete $::env(RESULTS_DIR)/ntw_model_$corner.lib
-    exec sta -no_splash -exit $model_script >& $::env(RESULTS_DIR)/ntw_model_$corner.log
+  }
+  # the corners run side by side, since each takes minutes per thousand inputs
+  set model_runs {}
+  foreach corner $::env(CORNERS) {
+    append model_runs "sta -no_splash -exit $::env(RESULTS_DIR)/ntw_model_$corner.tcl\
+      > $::env(RESULTS_DIR)/ntw_model_$corner.log 2>&1 & "
+  }
+  exec sh -c "${model_runs}wait"
+  foreach corner $::env(CORNERS) {
     if {![file exists $::env(RESULTS_DIR)/ntw_model_$corner.lib]} {
       error "no timing model for $corner, see ntw_model_$corner.log"
     }
