@@ -30,9 +30,11 @@ Flow settings
      - ``NTW_ASAP7_MACROS``, which maps the RAM wrappers to macros
    * - Synthesis
      - ``SYNTH_ARGS = -noabc -nofsm`` and an empty ``ADDER_MAP_FILE``, so adders
-       use the flow's Kogge-Stone mapping. FSM extraction is off because it
-       ran for nine minutes on ``ntw_bank`` without finishing, and the state
-       machines are encoded by hand.
+       use the flow's Kogge-Stone mapping. ``-noabc`` applies to Yosys's own
+       synth script only, and the flow maps the flattened netlist with abc
+       afterwards. FSM extraction is off because it ran for nine minutes on
+       ``ntw_bank`` without finishing, and the state machines are encoded by
+       hand.
    * - Corners
      - WC (0.63 V, 100 C) for synthesis and optimization, WC and BC (0.77 V,
        25 C) for timing
@@ -154,12 +156,21 @@ Make targets
      - Work
    * - ``make synth``
      - Both full-size builds (``ntw_large``, ``ntw_small``) are synthesized
-       unit by unit, and every unit is timed at its ports at both corners. The
-       whole block of each build in ``NTW_BLOCK_BUILDS`` is then timed from
-       its glue and the units' timing models.
+       unit by unit, the bank split at its instances, and every unit and part
+       is timed at its ports at both corners. The whole block of each build in
+       ``NTW_BLOCK_BUILDS`` is then timed from its glue and the units' timing
+       models.
    * - ``make syn-unit-<build>@<run>``
-     - One unit run of a build, such as ``syn-unit-ntw_large@ntw_bank`` or
-       ``syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``.
+     - One unit run of a build, such as ``syn-unit-ntw_large@ntw_bank`` (the
+       flat bank) or ``syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``.
+   * - ``make syn-bank-<build>``
+     - The bank of a build split at its instances: elaboration, the split,
+       every part and the glue.
+   * - ``make syn-part-<build>@<part>``
+     - One part of a split bank, such as ``syn-part-ntw_large@ntw_mshr``, from
+       the split of the last ``syn-bank-<build>``.
+   * - ``make syn-bank-glue-<build>``
+     - The bank's glue timed with the parts already made.
    * - ``make syn-time-<build>@<run>``
      - The timing step and timing models alone, on a unit run already
        synthesized.
@@ -184,16 +195,24 @@ report folder under ``build/syn``, with the worst 20 setup paths in
 ``ntw_synth_paths.rpt`` and full reports of the worst three in
 ``ntw_synth_worst.rpt``. The target fails when the summary is missing,
 incomplete or has an unparsed line, when a slack at either corner is negative
-or no path is timed, and for ``pnr`` when a net is unrouted, the router's DRC
-report is missing or has a violation. Layout runs ``ntw_combine`` at
+or no path is timed, when the path report is missing, empty or has a line that
+does not parse, and for ``pnr`` when a net is unrouted, the router's DRC
+report is missing or has a violation. The check prints the figures and the
+worst path. A unit's flop count leaves out its macros, which have clock pins
+too. Layout runs ``ntw_combine`` at
 ``Width 16`` and ``ntw_atomic_alu`` at full size. Every flow step runs under a
 virtual memory limit of 14 GB (``NTW_FLOW_MEMORY``, in KiB) on two cores
 (``NTW_NUM_CORES``).
 
-The summary check was run on hand-made summaries to show that it fails. It
-failed on a missing summary, a negative setup slack, a slack written as
-``INF`` or ``1e+30``, a missing figure and a summary without its ``complete``
-line, and passed on a complete summary with positive slack.
+The check was shown to fail with ``make syn-check-ntw_small@ntw_req_port`` on
+copies of that run's reports, each with one fault: a missing summary, a
+summary without its ``complete`` line, a line with a third field, a negative
+setup slack, a missing figure, a slack of ``1e+30``, a missing path report, a
+path report with its header only and a path line whose level count is a word.
+It failed on each and passed on the unchanged copy. A hold slack written as
+``INF`` had failed the same way on an earlier hand-made summary. The rule of
+``make syn-bank-glue-<build>`` stopped with ``missing:`` when a part's results
+were absent, in the first run of the split.
 
 Hierarchical synthesis
 ======================
@@ -256,6 +275,77 @@ block. No flat netlist of
 the block is built, because sixteen large banks at about a million cells each
 do not fit in the build machine's memory. The block's cells, flops and macros
 are the sums over its unit instances and the glue.
+
+The bank split at its instances
+-------------------------------
+
+A flat run of the large bank needs up to 14 GB, so ``make synth`` synthesizes
+the bank of each build in ``NTW_BANK_SPLIT_BUILDS`` (both, by default) part by
+part with ``make syn-bank-<build>``. The flat run stays as
+``make syn-unit-<build>@ntw_bank`` for comparison.
+
+Several of the bank's instances take type parameters (``op_t``, ``late_t``
+and the FIFOs' ``T``) that are declared inside ``ntw_bank``, so a part cannot
+be given its parameters at the top of a run of its own. The bank is therefore
+elaborated once by the flow's front end with the build's ``Cfg``. The
+elaborated netlist holds one module per instance, with every parameter
+applied, and ``syn/split.tcl`` writes each instance of ``ntw_bank`` with the
+modules below it as a design of its own. A part is named after its module, or
+after its module and instance where the bank has two instances of the module
+(``ntw_fifo_snoop_defer`` and ``ntw_fifo_snoop_rsp``). The split stops with an
+error when the parts it finds differ from ``NTW_BANK_PARTS`` in
+``syn/syn.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instance
+   * - ``ntw_bank_issue``
+     - ``u_issue``
+   * - ``ntw_bank_lookup``
+     - ``u_lookup``
+   * - ``ntw_bank_walker``
+     - ``u_walker``
+   * - ``ntw_fifo_snoop_defer``
+     - ``u_snoop_defer``
+   * - ``ntw_mshr_chain``
+     - ``u_chain``
+   * - ``ntw_combine``
+     - ``u_combine``
+   * - ``ntw_bank_data``
+     - ``u_data``
+   * - ``ntw_atomic_alu``
+     - ``u_alu``
+   * - ``ntw_bank_reply``
+     - ``u_reply``, with the response lane FIFOs
+   * - ``ntw_fifo_snoop_rsp``
+     - ``u_snoop_rsp``
+   * - ``ntw_tag_pipe``
+     - ``u_tag_pipe``
+   * - ``ntw_data_array``
+     - ``u_data_array``
+   * - ``ntw_mshr``
+     - ``u_mshr``, with the replay buffer
+   * - ``ntw_evict_wb``
+     - ``u_evict``
+
+Each part is synthesized from its elaborated netlist by the flow's synthesis
+step, sized, and timed at its ports like a unit. The glue of the bank is the
+elaborated ``ntw_bank`` with every part as a black box, synthesized the same
+way. It is then timed in OpenSTA with every part as its sized netlist, so the
+paths that cross parts are timed whole, from the launching flop in one part
+through the glue to the capturing flop in the next. The glue itself is not
+sized, because the flow cannot build a database around parts that have no
+abstract. The bank's cells, flops and macros are counted over the glue and the
+parts' netlists.
+
+Timing models are not written for the parts. With ``write_timing_model``, the
+model of ``ntw_bank_issue`` (20,269 cells, 1,181 input bits) took 2.5 minutes
+for one corner, and the parts have up to 4,214 input bits, so models would
+take longer than the parts' synthesis. The bank's own model, which the whole
+block needs, is written from the glue and the parts' netlists only for a build
+in ``NTW_BLOCK_BUILDS``.
 
 Timing at synthesis
 -------------------

@@ -35,8 +35,11 @@ export SDC_FILE = $(NTW_ROOT)/syn/constraint.sdc
 
 # synthesis
 #
-# adders are left to the flow's Kogge-Stone mapping and abc is skipped, which
-# keeps wide adders from becoming ripple chains
+# adders are left to the flow's Kogge-Stone mapping, which keeps wide adders
+# from becoming ripple chains
+#
+# -noabc only keeps Yosys's own synth script from mapping with abc. The flow
+# maps the flattened netlist with abc and its speed script afterwards.
 #
 # FSM extraction is skipped because on ntw_bank it ran for nine minutes
 # without finishing. The state machines are encoded by hand, so it has nothing
