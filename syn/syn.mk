@@ -207,6 +207,11 @@ syn-part-%:
 	cp $(call ntw_split_dir,$(call ntw_stem_build,$*))/$(call ntw_stem_run,$*).rtlil \
 	  $(call ntw_part_results,$(call ntw_stem_build,$*),$(call ntw_stem_run,$*))/1_1_yosys_canonicalize.rtlil
 	$(call ntw_flow,$(call ntw_stem_run,$*),,NTW_PART=1 $(NTW_SYNTH_FLOW_ARGS_$(call ntw_stem_run,$*)) do-yosys do-1_synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))
+	$(MAKE) --no-print-directory syn-part-time-$*
+
+# the timing step alone, on a part's existing synthesis result
+syn-part-time-%:
+	rm -f $(call ntw_part_reports,$(call ntw_stem_build,$*),$(call ntw_stem_run,$*))/ntw_synth.rpt
 	$(call ntw_flow,$(call ntw_stem_run,$*),,NTW_PART=1 NTW_WRITE_MODEL=0 $(call ntw_timing_args,$(call ntw_stem_run,$*)),$(call ntw_part_variant,$(call ntw_stem_build,$*)))
 	@echo "synth $(call ntw_stem_build,$*) bank part $(call ntw_stem_run,$*):"
 	@$(call ntw_check,$(call ntw_stem_run,$*),,synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))

@@ -63,8 +63,14 @@ proc figure {name value} {
 }
 
 # size
+#
+# A macro is a cell of the macro libraries. It has clock arcs, so it is among
+# the registers, but it is not counted as a flop.
 set cells 0
 set macros 0
+foreach lib $::env(ADDITIONAL_LIBS) {
+  set macro_cell([file rootname [file tail $lib]]) 1
+}
 if {$stage eq "block"} {
   # each unit instance adds the figures of its unit run
   foreach entry $::env(NTW_UNIT_SUMMARIES) {
@@ -93,10 +99,6 @@ if {$stage eq "block"} {
     }
   }
 } elseif {$stage eq "bank"} {
-  # a macro is a cell of the macro libraries, and it is not counted as a flop
-  foreach lib $::env(ADDITIONAL_LIBS) {
-    set macro_cell([file rootname [file tail $lib]]) 1
-  }
   set flops 0
   foreach inst [all_registers -edge_triggered -cells] {
     if {![info exists macro_cell([get_property $inst ref_name])]} {
@@ -115,10 +117,9 @@ if {$stage eq "block"} {
   }
 } else {
   set block [ord::get_db_block]
-  # macros have clock arcs, so they are among the registers too
   set flops 0
   foreach inst [all_registers -edge_triggered -cells] {
-    if {![[[$block findInst [get_full_name $inst]] getMaster] isBlock]} {
+    if {![info exists macro_cell([get_property $inst ref_name])]} {
       incr flops
     }
   }
