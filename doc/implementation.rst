@@ -173,7 +173,8 @@ Make targets
      - The bank's glue timed with the parts already made.
    * - ``make syn-time-<build>@<run>``
      - The timing step and timing models alone, on a unit run already
-       synthesized.
+       synthesized. ``NTW_WRITE_MODEL=0`` skips the models here and in
+       ``syn-unit``.
    * - ``make syn-block-<build>``
      - The whole block of a build, from unit runs already made.
    * - ``make syn-check-<build>@<run>``, ``make syn-check-<build>``

@@ -66,7 +66,7 @@ ntw_stem_params = Cfg $(NTW_CFG_$(call ntw_stem_build,$(1))) \
 # finite, and the summary complete. An unknown line fails the check too, and
 # so does a path report without paths or with a line that does not parse.
 define ntw_check
-awk -v stage=$(3) ' \
+status=0; awk -v stage=$(3) ' \
   BEGIN { need["setup_slack_WC"]; need["hold_slack_WC"]; need["setup_slack_BC"]; \
           need["hold_slack_BC"]; need["cells"]; need["macros"]; need["flops"]; \
           if (stage == "route") need["unrouted_nets"]; bad = 0 } \
@@ -79,12 +79,13 @@ awk -v stage=$(3) ' \
   $$1 == "unrouted_nets" && $$2 != 0 { print "failed: unrouted nets"; bad = 1 } \
   END { for (name in need) if (!(name in seen)) { print "missing: " name; bad = 1 } \
         if (!complete) { print "summary incomplete"; bad = 1 } \
-        exit bad }' $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3).rpt
+        exit bad }' $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3).rpt || status=1; \
 awk 'NR == 1 { if ($$0 != "slack_ps levels startpoint endpoint") { print "unparsed path header: " $$0; bad = 1 } next } \
   NF != 4 || $$1 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$2 !~ /^[0-9]+$$/ { print "unparsed path: " $$0; bad = 1; next } \
   NR == 2 { printf "  worst path       %s to %s, %s ps\n", $$3, $$4, $$1 } \
   END { if (NR < 2) { print "no path in the path report"; bad = 1 } exit bad }' \
-  $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3)_paths.rpt
+  $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3)_paths.rpt || status=1; \
+exit $$status
 endef
 
 .PHONY: syn-ram-check
@@ -123,6 +124,8 @@ syn-check-%:
 # (sixteen large banks would not fit in memory), and the block's cells, flops
 # and macros are summed over the unit instances.
 ntw_model_cell = $(subst .,_,$(call ntw_stem_run,$(1)))
+# NTW_WRITE_MODEL=0 on the command line skips a unit's timing models, which
+# only the block run reads
 ntw_timing_args = run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth \
   NTW_STAGE=synth NTW_MODEL_CELL=$(1)
 ntw_split_run = $(and $(filter ntw_bank,$(call ntw_stem_run,$(1))),$(filter $(call ntw_stem_build,$(1)),$(NTW_BANK_SPLIT_BUILDS)))
