@@ -369,6 +369,140 @@ array becomes flops.
 Results
 =======
 
+Units and bank parts on 17c06c8
+-------------------------------
+
+The figures in this section were measured on the source of commit 17c06c8,
+whose ``rtl/`` the flow changes of this section leave as it is. They are the
+figures before the bank's storage arrays move into RAM macros and before the
+failing paths named in the known issues are changed. Each run was made alone,
+on two cores and under a memory limit of 8 GB (``NTW_FLOW_MEMORY=8000000``),
+and names its make target. Slack is after sizing, with ideal clocks and no
+wires, and a unit's ports carry the budgets of the constraint file. Where a
+worst path starts at a flop, the flop is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``syn-unit-ntw_small@ntw_req_port``
+     - 9,559
+     - 1,840
+     - 0
+     - 961.2 / 84.8
+     - 1,110.7 / 39.4
+     - ``bank_port_rsp_valid[0]`` to ``port_bank_rsp_ready[2]``
+   * - ``syn-unit-ntw_small@ntw_devmem_port``
+     - 9,680
+     - 1,168
+     - 0
+     - 929.4 / 80.5
+     - 1,098.1 / 37.3
+     - ``axi_aw_ready`` to ``mem_bank_wr_ready[1]``
+
+Both runs gave the figures that the same units gave on earlier sources, whose
+request port and device memory port are unchanged. The other units of both
+builds were queued behind the bank and were not run (see Not run).
+
+The small bank, split at its instances, gave the parts below
+(``make syn-bank-ntw_small``, parts with ``make syn-part-ntw_small@<part>``).
+The small build's ``Cfg`` sets every parameter, so a part's netlist is that of
+its instance in the small bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (``syn-part-ntw_small@<part>``)
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``ntw_bank_issue``
+     - 20,269
+     - 3,975
+     - 0
+     - 511.4 / 80.3
+     - 895.7 / 38.5
+     - ``mshr_issue_snoop_valid`` to ``take_walk``
+   * - ``ntw_bank_lookup``
+     - 12,303
+     - 1,934
+     - 0
+     - 732.3 / 80.3
+     - 1,003.4 / 38.5
+     - ``mshr_valid[3]`` to ``late_s2[1180]``
+   * - ``ntw_bank_walker``
+     - 4,516
+     - 167
+     - 0
+     - 20.5 / 69.6
+     - 665.9 / 33.5
+     - ``set_s2[6]`` to ``walk_class_s2[0]``
+   * - ``ntw_fifo_snoop_defer``
+     - 1,102
+     - 207
+     - 0
+     - 1,869.8 / 93.9
+     - 2,037.4 / 43.3
+     - ``head_q[0]$_DFFE_PN0P_`` to ``pop_data[10]``
+   * - ``ntw_mshr_chain``
+     - 256,883
+     - 14,845
+     - 0
+     - -70.8 / 67.2
+     - 625.1 / 30.8
+     - ``data_chain_base_s5[192]`` to ``chain_data_write_s5[255]``
+   * - ``ntw_combine``
+     - 41,379
+     - 3,222
+     - 0
+     - 330.2 / 80.3
+     - 802.3 / 38.5
+     - ``s1_op[9]`` to ``s1_lead_family[1]``
+   * - ``ntw_bank_data``
+     - 33,587
+     - 6,624
+     - 0
+     - 525.8 / 67.2
+     - 900.1 / 30.8
+     - ``alu_write_s6`` to ``bank_ctrl_err[3]``
+   * - ``ntw_atomic_alu``
+     - 14,122
+     - 1,036
+     - 0
+     - 770.6 / 80.3
+     - 1,499.3 / 38.5
+     - ``s5_word_key[4]`` to ``g_fadd.u_fp32_add.smaller_1_q[0]$_DFFE_PP_/D``
+   * - ``ntw_bank_reply``
+     - 113,911
+     - 21,024
+     - 0
+     - 1,053.9 / 104.0
+     - 1,156.1 / 50.7
+     - ``pipe_reply_valid_s7[2]`` to ``reply_chain_ready[2]``
+   * - ``ntw_fifo_snoop_rsp``
+     - 4,545
+     - 1,046
+     - 0
+     - 1,888.6 / 104.0
+     - 2,047.0 / 50.9
+     - ``head_q$_DFFE_PN0P_`` to ``pop_data[411]``
+   * - ``ntw_tag_pipe``
+     - 23,119
+     - 2,095
+     - 12
+     - 751.3 / 78.0
+     - 1,007.1 / 35.9
+     - ``s2_pending_ways[5]`` to ``s2_victim_tag[11]``
+
 Synthesis and timing of the units
 ---------------------------------
 
@@ -493,10 +627,11 @@ keep one register per slot with its own write enable, so no memory is
 inferred. The router figure above predates that change and was run with
 ``SYNTH_MEMORY_MAX_BITS=16384``.
 
-Full-size units
----------------
+Full-size units on earlier sources
+----------------------------------
 
-Figures from ``make syn-unit-<build>@<run>``, with drivers sized before timing.
+Figures from ``make syn-unit-<build>@<run>``, with drivers sized before timing,
+on sources before 17c06c8. They are kept for the changes they led to.
 
 .. list-table::
    :header-rows: 1
@@ -797,15 +932,18 @@ stage reports, at WC with placement or global routing parasitics.
 Not run
 -------
 
-The bank has not been synthesized on the current source. A run of the large
-bank on the merged data array change was started and had not finished when
-this was written, and the small bank was not started. ``ntw_host_agent``
-(both builds), the small ``ntw_bank_router`` and the large bias tracker run
-on the current source had not finished either. A first timing run of the large
-host agent spent over an hour in OpenSTA after sizing without writing its
-figures and was stopped. The large router's timing models were written with
-the earlier two-corner method and have to be written again with ``make
-syn-time-ntw_large@ntw_bank_router``, whose first attempt was stopped by the
-out-of-memory killer. So neither whole block has been timed. ``make pnr`` of
-``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
-been run.
+Only the runs in the tables of the section on 17c06c8 were made on that
+source. The units of the large build, the small build's control block, bias
+tracker, host agent and router, and the large bank split (``make
+syn-bank-ntw_large``) were not run, so the router and the whole blocks have no
+figures on 17c06c8, and neither whole block has been timed. A flat run of the
+large bank on 17c06c8 (``make syn-unit-ntw_large@ntw_bank``) was stopped in
+abc, before it wrote a netlist.
+
+A first timing run of the large host agent, on an earlier source, spent over
+an hour in OpenSTA after sizing without writing its figures and was stopped.
+The step writes the unit's timing models, which take minutes per thousand
+input bits, and whether they were the cause has not been checked.
+``NTW_WRITE_MODEL=0`` skips them where the block run is not wanted. ``make
+pnr`` of ``ntw_atomic_alu`` and the gate-level simulation of a routed netlist
+have not been run.

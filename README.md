@@ -120,7 +120,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make coverage` | Line, branch and cover-point figures for `rtl/`, per unit and in total, from the coverage files of the last `make test COVERAGE=1` |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
-| `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
+| `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, with the bank split at its instances, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
 | `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make
@@ -167,7 +167,7 @@ in its row.
 | Flip to device bias under a host that keeps a snoop to the page (`top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
-| Clock, `make syn-unit-<build>@<run>` before placement, drivers sized | 320 MHz at the slow corner | request ports, device memory ports, control block and router meet it; the bank (-220.7 ps, earlier source) and the bias tracker (earlier source) missed it and were changed, their runs on the current source and the host agent's had not finished (see `doc/implementation.rst`) | request ports, device memory port, control block and bias tracker (+215.2 ps) meet it; bank, router and host agent not finished |
+| Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized, source 17c06c8 | 320 MHz at the slow corner | not run on 17c06c8 | request port (+961.2 ps) and device memory port (+929.4 ps) meet it; small bank parts (`make syn-part-ntw_small@<part>`) meet it but for `ntw_mshr_chain` (-70.8 ps, an input to output path), the rest of the bank and its glue pending; control block, bias tracker, host agent and router not run (see `doc/implementation.rst`) |
 
 The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
@@ -175,8 +175,8 @@ step and measured 81.9% and 86.8%.
 
 Not yet measured: line and branch coverage over the whole suite (`make test
 COVERAGE=1` followed by `make coverage` has not finished a full run), every
-unit of the large build but the bank and the router, the small build and both
-whole blocks (`make synth`), and any finished layout (`make pnr`).
+units of the large build, most units of the small build and both whole blocks
+on the current source (`make synth`), and any finished layout (`make pnr`).
 
 Open faults, each with a failing test in `dv/known_issues.txt`: a
 snoop-started flip to host bias can end its count before its walk has written
