@@ -181,6 +181,11 @@ report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
 # each model is written by an OpenSTA run that loads only its own corner. A
 # glue timed from its parts' models (a split bank) writes a model when it is
 # given a model cell.
+# sized netlist, which the model and a split bank's glue run read
+if {$stage eq "synth"} {
+  write_verilog $::env(RESULTS_DIR)/ntw_sized.v
+}
+
 set write_model [expr {$stage eq "synth" || ($sta_only && [info exists ::env(NTW_MODEL_CELL)])}]
 if {[info exists ::env(NTW_WRITE_MODEL)] && !$::env(NTW_WRITE_MODEL)} {
   set write_model 0
@@ -193,7 +198,6 @@ if {$write_model} {
   if {$stage eq "synth"} {
     set model_netlist $::env(RESULTS_DIR)/ntw_sized.v
     set model_sdc $::env(RESULTS_DIR)/1_synth.sdc
-    write_verilog $model_netlist
   } elseif {$stage eq "bank"} {
     set model_netlist [concat $::env(NTW_PART_NETLISTS) $::env(NTW_GLUE_NETLIST)]
     set model_sdc $::env(SDC_FILE)
