@@ -169,6 +169,8 @@ Make targets
    * - ``make syn-part-<build>@<part>``
      - One part of a split bank, such as ``syn-part-ntw_large@ntw_mshr``, from
        the split of the last ``syn-bank-<build>``.
+   * - ``make syn-part-time-<build>@<part>``
+     - The timing step alone, on a part already synthesized.
    * - ``make syn-bank-glue-<build>``
      - The bank's glue timed with the parts already made.
    * - ``make syn-time-<build>@<run>``
@@ -412,8 +414,9 @@ builds were queued behind the bank and were not run (see Not run).
 
 The small bank, split at its instances, gave the parts below
 (``make syn-bank-ntw_small``, parts with ``make syn-part-ntw_small@<part>``).
-The small build's ``Cfg`` sets every parameter, so a part's netlist is that of
-its instance in the small bank.
+Each part was elaborated with the parameters of its instance in the small
+bank. A part's ports carry the same budgets as a unit's, so a path that
+crosses parts is judged whole only by the glue run.
 
 .. list-table::
    :header-rows: 1
@@ -502,6 +505,48 @@ its instance in the small bank.
      - 751.3 / 78.0
      - 1,007.1 / 35.9
      - ``s2_pending_ways[5]`` to ``s2_victim_tag[11]``
+   * - ``ntw_data_array``
+     - 65,139
+     - 8,583
+     - 192
+     - 1,049.8 / 54.8
+     - 1,531.7 / 1.4
+     - ``g_sub[0].u_ram.g_macro.g_row[1].g_granule[2].g_column[1].g_256x32.u_macro/clk`` to ``s4_rd_data[132]``
+   * - ``ntw_mshr``
+     - 47,902
+     - 5,149
+     - 41
+     - 722.2 / 79.0
+     - 1,004.9 / 36.5
+     - ``pipe_mshr_line_s1[6]`` to ``mshr_pipe_match_index_s1[0]``
+   * - ``ntw_evict_wb``
+     - 65,005
+     - 6,970
+     - 0
+     - 544.7 / 81.8
+     - 914.2 / 38.4
+     - ``bank_evict_match_line_s1[39]`` to ``evict_bank_match_data_s1[452]``
+
+``ntw_mshr_chain`` is the largest part and the only one that fails. Its worst
+path runs from the bank data unit's S5 line, an input, through the map apply
+of a fill word to the chain's write data, an output, in 29 cells, and misses
+the two port budgets by 70.8 ps (known issue ``synth_bank_chain_write``).
+``ntw_bank_walker`` meets its budgets by 20.5 ps on a 28-cell path from the S2
+set to the walk class. ``ntw_tag_pipe`` was 26.3 ps from failing as mapped,
+and 751.3 ps after its drivers were sized. The BC hold slack
+of ``ntw_data_array`` is 1.4 ps, before any clock tree. The macros are 192
+``fakeram7_256x32`` in the data array, 12 in the tag array and 41 in the MSHR
+line buffers and the replay buffer.
+
+The bank's glue has not been timed on 17c06c8. The parts were run with their
+timing models skipped, and the timing step then wrote the sized netlist
+only together with the models, so ``make syn-bank-glue-ntw_small``
+stopped with ``missing:`` at the first part's netlist. The step now writes
+the netlist in every run. ``make syn-part-time-ntw_small@<part>`` for each
+part followed by ``make syn-bank-glue-ntw_small`` gives the glue's figures and
+the whole of the chain's failing path, and has not been run. The bank's
+cells, flops and macros are therefore not summed yet. The parts alone hold
+703,782 cells, 76,877 flops and 245 macros.
 
 Synthesis and timing of the units
 ---------------------------------
@@ -934,9 +979,9 @@ Not run
 
 Only the runs in the tables of the section on 17c06c8 were made on that
 source. The units of the large build, the small build's control block, bias
-tracker, host agent and router, and the large bank split (``make
-syn-bank-ntw_large``) were not run, so the router and the whole blocks have no
-figures on 17c06c8, and neither whole block has been timed. A flat run of the
+tracker, host agent and router, the small bank's glue and the large bank split
+(``make syn-bank-ntw_large``) were not run, so the router and the whole blocks
+have no figures on 17c06c8, and neither whole block has been timed. A flat run of the
 large bank on 17c06c8 (``make syn-unit-ntw_large@ntw_bank``) was stopped in
 abc, before it wrote a netlist.
 
