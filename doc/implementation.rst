@@ -393,6 +393,20 @@ worst path starts at a flop, the flop is named.
      - WC setup / hold (ps)
      - BC setup / hold (ps)
      - Worst setup path (WC)
+   * - ``syn-unit-ntw_large@ntw_req_port``
+     - 19,297
+     - 1,856
+     - 0
+     - 805.6 / 86.4
+     - 1,032.5 / 40.5
+     - ``bank_port_rsp_valid[4]`` to ``port_bank_rsp_ready[14]``
+   * - ``syn-unit-ntw_large@ntw_devmem_port``
+     - 9,680
+     - 1,168
+     - 0
+     - 929.4 / 80.5
+     - 1,098.1 / 37.3
+     - ``axi_aw_ready`` to ``mem_bank_wr_ready[1]``
    * - ``syn-unit-ntw_small@ntw_req_port``
      - 9,559
      - 1,840
@@ -407,10 +421,19 @@ worst path starts at a flop, the flop is named.
      - 929.4 / 80.5
      - 1,098.1 / 37.3
      - ``axi_aw_ready`` to ``mem_bank_wr_ready[1]``
+   * - ``syn-unit-ntw_small@ntw_ctrl``
+     - 20,340
+     - 3,101
+     - 0
+     - 647.3 / 79.2
+     - 961.9 / 37.0
+     - ``apb_paddr[4]`` to ``apb_prdata[21]``
 
-Both runs gave the figures that the same units gave on earlier sources, whose
-request port and device memory port are unchanged. The other units of both
-builds were queued behind the bank and were not run (see Not run).
+The request ports and device memory ports gave the figures they gave
+on earlier sources, where their RTL was the same. The small control block has
+more flops than on its earlier run (3,101 against 3,035) and meets the clock
+by 647.3 ps, on a path from the APB address to the read data. The other units
+were not run (see Not run).
 
 The small bank, split at its instances, gave the parts below
 (``make syn-bank-ntw_small``, parts with ``make syn-part-ntw_small@<part>``).
@@ -978,10 +1001,11 @@ Not run
 -------
 
 Only the runs in the tables of the section on 17c06c8 were made on that
-source. The units of the large build, the small build's control block, bias
-tracker, host agent and router, the small bank's glue and the large bank split
-(``make syn-bank-ntw_large``) were not run, so the router and the whole blocks
-have no figures on 17c06c8, and neither whole block has been timed. A flat run of the
+source. The large build's device memory manager 1, control block, bias
+tracker, host agent and router, the small build's bias tracker, host agent and router, the small
+bank's glue and the large bank split (``make syn-bank-ntw_large``) were not
+run, so the router and the whole blocks have no figures on 17c06c8, and
+neither whole block has been timed. A flat run of the
 large bank on 17c06c8 (``make syn-unit-ntw_large@ntw_bank``) was stopped in
 abc, before it wrote a netlist.
 
