@@ -374,10 +374,9 @@ Results
 Units and bank parts on 17c06c8
 -------------------------------
 
-The figures in this section were measured on the source of commit 17c06c8,
-whose ``rtl/`` the flow changes of this section leave as it is. They are the
-figures before the bank's storage arrays move into RAM macros and before the
-failing paths named in the known issues are changed. Each run was made alone,
+The figures in this section were measured on the RTL of commit 17c06c8. They
+are the figures before the bank's storage arrays move into RAM macros and
+before the failing paths named in the known issues are changed. Each run was made alone,
 on two cores and under a memory limit of 8 GB (``NTW_FLOW_MEMORY=8000000``),
 and names its make target. Slack is after sizing, with ideal clocks and no
 wires, and a unit's ports carry the budgets of the constraint file. Where a
