@@ -406,6 +406,13 @@ worst path starts at a flop, the flop is named.
      - 929.4 / 80.5
      - 1,098.1 / 37.3
      - ``axi_aw_ready`` to ``mem_bank_wr_ready[1]``
+   * - ``syn-unit-ntw_large@ntw_ctrl``
+     - 41,598
+     - 5,161
+     - 0
+     - 625.6 / 79.8
+     - 951.7 / 37.6
+     - ``apb_paddr[4]`` to ``apb_prdata[2]``
    * - ``syn-unit-ntw_small@ntw_req_port``
      - 9,559
      - 1,840
@@ -430,8 +437,9 @@ worst path starts at a flop, the flop is named.
 
 The request ports and device memory ports gave the figures they gave
 on earlier sources, where their RTL was the same. The small control block has
-more flops than on its earlier run (3,101 against 3,035) and meets the clock
-by 647.3 ps, on a path from the APB address to the read data. The other units
+more flops than on its earlier run (3,101 against 3,035), and the large one
+(5,161 against 5,095). They meet the clock by 647.3 ps (small) and 625.6 ps
+(large), each on a path from the APB address to the read data. The other units
 were not run (see Not run).
 
 The small bank, split at its instances, gave the parts below
@@ -1000,8 +1008,8 @@ Not run
 -------
 
 Only the runs in the tables of the section on 17c06c8 were made on that
-source. The large build's device memory manager 1, control block, bias
-tracker, host agent and router, the small build's bias tracker, host agent and router, the small
+source. The large build's device memory manager 1, bias tracker, host agent
+and router, the small build's bias tracker, host agent and router, the small
 bank's glue and the large bank split (``make syn-bank-ntw_large``) were not
 run, so the router and the whole blocks have no figures on 17c06c8, and
 neither whole block has been timed. A flat run of the
