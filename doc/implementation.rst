@@ -30,9 +30,11 @@ Flow settings
      - ``NTW_ASAP7_MACROS``, which maps the RAM wrappers to macros
    * - Synthesis
      - ``SYNTH_ARGS = -noabc -nofsm`` and an empty ``ADDER_MAP_FILE``, so adders
-       use the flow's Kogge-Stone mapping. FSM extraction is off because it
-       ran for nine minutes on ``ntw_bank`` without finishing, and the state
-       machines are encoded by hand.
+       use the flow's Kogge-Stone mapping. ``-noabc`` applies to Yosys's own
+       synth script only, and the flow maps the flattened netlist with abc
+       afterwards. FSM extraction is off because it ran for nine minutes on
+       ``ntw_bank`` without finishing, and the state machines are encoded by
+       hand.
    * - Corners
      - WC (0.63 V, 100 C) for synthesis and optimization, WC and BC (0.77 V,
        25 C) for timing
@@ -263,15 +265,27 @@ Make targets
      - Work
    * - ``make synth``
      - Both full-size builds (``ntw_large``, ``ntw_small``) are synthesized
-       unit by unit, and every unit is timed at its ports at both corners. The
-       whole block of each build in ``NTW_BLOCK_BUILDS`` is then timed from
-       its glue and the units' timing models.
+       unit by unit, the bank split at its instances, and every unit and part
+       is timed at its ports at both corners. The whole block of each build in
+       ``NTW_BLOCK_BUILDS`` is then timed from its glue and the units' timing
+       models.
    * - ``make syn-unit-<build>@<run>``
-     - One unit run of a build, such as ``syn-unit-ntw_large@ntw_bank`` or
-       ``syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``.
+     - One unit run of a build, such as ``syn-unit-ntw_large@ntw_bank`` (the
+       flat bank) or ``syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``.
+   * - ``make syn-bank-<build>``
+     - The bank of a build split at its instances: elaboration, the split,
+       every part and the glue.
+   * - ``make syn-part-<build>@<part>``
+     - One part of a split bank, such as ``syn-part-ntw_large@ntw_mshr``, from
+       the split of the last ``syn-bank-<build>``.
+   * - ``make syn-part-time-<build>@<part>``
+     - The timing step alone, on a part already synthesized.
+   * - ``make syn-bank-glue-<build>``
+     - The bank's glue timed with the parts already made.
    * - ``make syn-time-<build>@<run>``
      - The timing step and timing models alone, on a unit run already
-       synthesized.
+       synthesized. ``NTW_WRITE_MODEL=0`` skips the models here and in
+       ``syn-unit``.
    * - ``make syn-block-<build>``
      - The whole block of a build, from unit runs already made.
    * - ``make syn-check-<build>@<run>``, ``make syn-check-<build>``
@@ -293,16 +307,24 @@ report folder under ``build/syn``, with the worst 20 setup paths in
 ``ntw_synth_paths.rpt`` and full reports of the worst three in
 ``ntw_synth_worst.rpt``. The target fails when the summary is missing,
 incomplete or has an unparsed line, when a slack at either corner is negative
-or no path is timed, and for ``pnr`` when a net is unrouted, the router's DRC
-report is missing or has a violation. Layout runs ``ntw_combine`` at
+or no path is timed, when the path report is missing, empty or has a line that
+does not parse, and for ``pnr`` when a net is unrouted, the router's DRC
+report is missing or has a violation. The check prints the figures and the
+worst path. A unit's flop count leaves out its macros, which have clock pins
+too. Layout runs ``ntw_combine`` at
 ``Width 16`` and ``ntw_atomic_alu`` at full size. Every flow step runs under a
 virtual memory limit of 14 GB (``NTW_FLOW_MEMORY``, in KiB) on two cores
 (``NTW_NUM_CORES``).
 
-The summary check was run on hand-made summaries to show that it fails. It
-failed on a missing summary, a negative setup slack, a slack written as
-``INF`` or ``1e+30``, a missing figure and a summary without its ``complete``
-line, and passed on a complete summary with positive slack.
+The check was shown to fail with ``make syn-check-ntw_small@ntw_req_port`` on
+copies of that run's reports, each with one fault: a missing summary, a
+summary without its ``complete`` line, a line with a third field, a negative
+setup slack, a missing figure, a slack of ``1e+30``, a missing path report, a
+path report with its header only and a path line whose level count is a word.
+It failed on each and passed on the unchanged copy. A hold slack written as
+``INF`` had failed the same way on an earlier hand-made summary. The rule of
+``make syn-bank-glue-<build>`` stopped with ``missing:`` when a part's results
+were absent, in the first run of the split.
 
 Hierarchical synthesis
 ======================
@@ -366,6 +388,77 @@ the block is built, because sixteen large banks at about a million cells each
 do not fit in the build machine's memory. The block's cells, flops and macros
 are the sums over its unit instances and the glue.
 
+The bank split at its instances
+-------------------------------
+
+A flat run of the large bank needs up to 14 GB, so ``make synth`` synthesizes
+the bank of each build in ``NTW_BANK_SPLIT_BUILDS`` (both, by default) part by
+part with ``make syn-bank-<build>``. The flat run stays as
+``make syn-unit-<build>@ntw_bank`` for comparison.
+
+Several of the bank's instances take type parameters (``op_t``, ``late_t``
+and the FIFOs' ``T``) that are declared inside ``ntw_bank``, so a part cannot
+be given its parameters at the top of a run of its own. The bank is therefore
+elaborated once by the flow's front end with the build's ``Cfg``. The
+elaborated netlist holds one module per instance, with every parameter
+applied, and ``syn/split.tcl`` writes each instance of ``ntw_bank`` with the
+modules below it as a design of its own. A part is named after its module, or
+after its module and instance where the bank has two instances of the module
+(``ntw_fifo_snoop_defer`` and ``ntw_fifo_snoop_rsp``). The split stops with an
+error when the parts it finds differ from ``NTW_BANK_PARTS`` in
+``syn/syn.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instance
+   * - ``ntw_bank_issue``
+     - ``u_issue``
+   * - ``ntw_bank_lookup``
+     - ``u_lookup``
+   * - ``ntw_bank_walker``
+     - ``u_walker``
+   * - ``ntw_fifo_snoop_defer``
+     - ``u_snoop_defer``
+   * - ``ntw_mshr_chain``
+     - ``u_chain``
+   * - ``ntw_combine``
+     - ``u_combine``
+   * - ``ntw_bank_data``
+     - ``u_data``
+   * - ``ntw_atomic_alu``
+     - ``u_alu``
+   * - ``ntw_bank_reply``
+     - ``u_reply``, with the response lane FIFOs
+   * - ``ntw_fifo_snoop_rsp``
+     - ``u_snoop_rsp``
+   * - ``ntw_tag_pipe``
+     - ``u_tag_pipe``
+   * - ``ntw_data_array``
+     - ``u_data_array``
+   * - ``ntw_mshr``
+     - ``u_mshr``, with the replay buffer
+   * - ``ntw_evict_wb``
+     - ``u_evict``
+
+Each part is synthesized from its elaborated netlist by the flow's synthesis
+step, sized, and timed at its ports like a unit. The glue of the bank is the
+elaborated ``ntw_bank`` with every part as a black box, synthesized the same
+way. It is then timed in OpenSTA with every part as its sized netlist, so the
+paths that cross parts are timed whole, from the launching flop in one part
+through the glue to the capturing flop in the next. The glue itself is not
+sized, because the flow cannot build a database around parts that have no
+abstract. The bank's cells, flops and macros are counted over the glue and the
+parts' netlists.
+
+Timing models are not written for the parts. With ``write_timing_model``, the
+model of ``ntw_bank_issue`` (20,269 cells, 1,181 input bits) took 2.5 minutes
+for one corner, and the parts have up to 4,214 input bits, so models would
+take longer than the parts' synthesis. The bank's own model, which the whole
+block needs, is written from the glue and the parts' netlists only for a build
+in ``NTW_BLOCK_BUILDS``.
+
 Timing at synthesis
 -------------------
 
@@ -386,6 +479,213 @@ array becomes flops.
 
 Results
 =======
+
+Units and bank parts on 17c06c8
+-------------------------------
+
+The figures in this section were measured on the RTL of commit 17c06c8. They
+are the figures before the bank's storage arrays move into RAM macros and
+before the failing paths named in the known issues are changed. Each run was made alone,
+on two cores and under a memory limit of 8 GB (``NTW_FLOW_MEMORY=8000000``),
+and names its make target. Slack is after sizing, with ideal clocks and no
+wires, and a unit's ports carry the budgets of the constraint file. Where a
+worst path starts at a flop, the flop is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``syn-unit-ntw_large@ntw_req_port``
+     - 19,297
+     - 1,856
+     - 0
+     - 805.6 / 86.4
+     - 1,032.5 / 40.5
+     - ``bank_port_rsp_valid[4]`` to ``port_bank_rsp_ready[14]``
+   * - ``syn-unit-ntw_large@ntw_devmem_port``
+     - 9,680
+     - 1,168
+     - 0
+     - 929.4 / 80.5
+     - 1,098.1 / 37.3
+     - ``axi_aw_ready`` to ``mem_bank_wr_ready[1]``
+   * - ``syn-unit-ntw_large@ntw_ctrl``
+     - 41,598
+     - 5,161
+     - 0
+     - 625.6 / 79.8
+     - 951.7 / 37.6
+     - ``apb_paddr[4]`` to ``apb_prdata[2]``
+   * - ``syn-unit-ntw_small@ntw_req_port``
+     - 9,559
+     - 1,840
+     - 0
+     - 961.2 / 84.8
+     - 1,110.7 / 39.4
+     - ``bank_port_rsp_valid[0]`` to ``port_bank_rsp_ready[2]``
+   * - ``syn-unit-ntw_small@ntw_devmem_port``
+     - 9,680
+     - 1,168
+     - 0
+     - 929.4 / 80.5
+     - 1,098.1 / 37.3
+     - ``axi_aw_ready`` to ``mem_bank_wr_ready[1]``
+   * - ``syn-unit-ntw_small@ntw_ctrl``
+     - 20,340
+     - 3,101
+     - 0
+     - 647.3 / 79.2
+     - 961.9 / 37.0
+     - ``apb_paddr[4]`` to ``apb_prdata[21]``
+
+The request ports and device memory ports gave the figures they gave
+on earlier sources, where their RTL was the same. The small control block has
+more flops than on its earlier run (3,101 against 3,035), and the large one
+(5,161 against 5,095). They meet the clock by 647.3 ps (small) and 625.6 ps
+(large), each on a path from the APB address to the read data. The other units
+were not run (see Not run).
+
+The small bank, split at its instances, gave the parts below
+(``make syn-bank-ntw_small``, parts with ``make syn-part-ntw_small@<part>``).
+Each part was elaborated with the parameters of its instance in the small
+bank. A part's ports carry the same budgets as a unit's, so a path that
+crosses parts is judged whole only by the glue run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (``syn-part-ntw_small@<part>``)
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``ntw_bank_issue``
+     - 20,269
+     - 3,975
+     - 0
+     - 511.4 / 80.3
+     - 895.7 / 38.5
+     - ``mshr_issue_snoop_valid`` to ``take_walk``
+   * - ``ntw_bank_lookup``
+     - 12,303
+     - 1,934
+     - 0
+     - 732.3 / 80.3
+     - 1,003.4 / 38.5
+     - ``mshr_valid[3]`` to ``late_s2[1180]``
+   * - ``ntw_bank_walker``
+     - 4,516
+     - 167
+     - 0
+     - 20.5 / 69.6
+     - 665.9 / 33.5
+     - ``set_s2[6]`` to ``walk_class_s2[0]``
+   * - ``ntw_fifo_snoop_defer``
+     - 1,102
+     - 207
+     - 0
+     - 1,869.8 / 93.9
+     - 2,037.4 / 43.3
+     - ``head_q[0]$_DFFE_PN0P_`` to ``pop_data[10]``
+   * - ``ntw_mshr_chain``
+     - 256,883
+     - 14,845
+     - 0
+     - -70.8 / 67.2
+     - 625.1 / 30.8
+     - ``data_chain_base_s5[192]`` to ``chain_data_write_s5[255]``
+   * - ``ntw_combine``
+     - 41,379
+     - 3,222
+     - 0
+     - 330.2 / 80.3
+     - 802.3 / 38.5
+     - ``s1_op[9]`` to ``s1_lead_family[1]``
+   * - ``ntw_bank_data``
+     - 33,587
+     - 6,624
+     - 0
+     - 525.8 / 67.2
+     - 900.1 / 30.8
+     - ``alu_write_s6`` to ``bank_ctrl_err[3]``
+   * - ``ntw_atomic_alu``
+     - 14,122
+     - 1,036
+     - 0
+     - 770.6 / 80.3
+     - 1,499.3 / 38.5
+     - ``s5_word_key[4]`` to ``g_fadd.u_fp32_add.smaller_1_q[0]$_DFFE_PP_/D``
+   * - ``ntw_bank_reply``
+     - 113,911
+     - 21,024
+     - 0
+     - 1,053.9 / 104.0
+     - 1,156.1 / 50.7
+     - ``pipe_reply_valid_s7[2]`` to ``reply_chain_ready[2]``
+   * - ``ntw_fifo_snoop_rsp``
+     - 4,545
+     - 1,046
+     - 0
+     - 1,888.6 / 104.0
+     - 2,047.0 / 50.9
+     - ``head_q$_DFFE_PN0P_`` to ``pop_data[411]``
+   * - ``ntw_tag_pipe``
+     - 23,119
+     - 2,095
+     - 12
+     - 751.3 / 78.0
+     - 1,007.1 / 35.9
+     - ``s2_pending_ways[5]`` to ``s2_victim_tag[11]``
+   * - ``ntw_data_array``
+     - 65,139
+     - 8,583
+     - 192
+     - 1,049.8 / 54.8
+     - 1,531.7 / 1.4
+     - ``g_sub[0].u_ram.g_macro.g_row[1].g_granule[2].g_column[1].g_256x32.u_macro/clk`` to ``s4_rd_data[132]``
+   * - ``ntw_mshr``
+     - 47,902
+     - 5,149
+     - 41
+     - 722.2 / 79.0
+     - 1,004.9 / 36.5
+     - ``pipe_mshr_line_s1[6]`` to ``mshr_pipe_match_index_s1[0]``
+   * - ``ntw_evict_wb``
+     - 65,005
+     - 6,970
+     - 0
+     - 544.7 / 81.8
+     - 914.2 / 38.4
+     - ``bank_evict_match_line_s1[39]`` to ``evict_bank_match_data_s1[452]``
+
+``ntw_mshr_chain`` is the largest part and the only one that fails. Its worst
+path runs from the bank data unit's S5 line, an input, through the map apply
+of a fill word to the chain's write data, an output, in 29 cells, and misses
+the two port budgets by 70.8 ps (known issue ``synth_bank_chain_write``).
+``ntw_bank_walker`` meets its budgets by 20.5 ps on a 28-cell path from the S2
+set to the walk class. ``ntw_tag_pipe`` was 26.3 ps from failing as mapped,
+and 751.3 ps after its drivers were sized. The BC hold slack
+of ``ntw_data_array`` is 1.4 ps, before any clock tree. The macros are 192
+``fakeram7_256x32`` in the data array, 12 in the tag array and 41 in the MSHR
+line buffers and the replay buffer.
+
+The bank's glue has not been timed on 17c06c8. The parts were run with their
+timing models skipped, and the timing step then wrote the sized netlist
+only together with the models, so ``make syn-bank-glue-ntw_small``
+stopped with ``missing:`` at the first part's netlist. The step now writes
+the netlist in every run. ``make syn-part-time-ntw_small@<part>`` for each
+part followed by ``make syn-bank-glue-ntw_small`` gives the glue's figures and
+the whole of the chain's failing path, and has not been run. The bank's
+cells, flops and macros are therefore not summed yet. The parts alone hold
+703,782 cells, 76,877 flops and 245 macros.
 
 Synthesis and timing of the units
 ---------------------------------
@@ -511,10 +811,11 @@ keep one register per slot with its own write enable, so no memory is
 inferred. The router figure above predates that change and was run with
 ``SYNTH_MEMORY_MAX_BITS=16384``.
 
-Full-size units
----------------
+Full-size units on earlier sources
+----------------------------------
 
-Figures from ``make syn-unit-<build>@<run>``, with drivers sized before timing.
+Figures from ``make syn-unit-<build>@<run>``, with drivers sized before timing,
+on sources before 17c06c8. They are kept for the changes they led to.
 
 .. list-table::
    :header-rows: 1
@@ -825,15 +1126,19 @@ stage reports, at WC with placement or global routing parasitics.
 Not run
 -------
 
-The bank has not been synthesized on the current source. A run of the large
-bank on the merged data array change was started and had not finished when
-this was written, and the small bank was not started. ``ntw_host_agent``
-(both builds), the small ``ntw_bank_router`` and the large bias tracker run
-on the current source had not finished either. A first timing run of the large
-host agent spent over an hour in OpenSTA after sizing without writing its
-figures and was stopped. The large router's timing models were written with
-the earlier two-corner method and have to be written again with ``make
-syn-time-ntw_large@ntw_bank_router``, whose first attempt was stopped by the
-out-of-memory killer. So neither whole block has been timed. ``make pnr`` of
-``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
-been run.
+Only the runs in the tables of the section on 17c06c8 were made on that
+source. The large build's device memory manager 1, bias tracker, host agent
+and router, the small build's bias tracker, host agent and router, the small
+bank's glue and the large bank split (``make syn-bank-ntw_large``) were not
+run, so the router and the whole blocks have no figures on 17c06c8, and
+neither whole block has been timed. A flat run of the
+large bank on 17c06c8 (``make syn-unit-ntw_large@ntw_bank``) was stopped in
+abc, before it wrote a netlist.
+
+A first timing run of the large host agent, on an earlier source, spent over
+an hour in OpenSTA after sizing without writing its figures and was stopped.
+The step writes the unit's timing models, which take minutes per thousand
+input bits, and whether they were the cause has not been checked.
+``NTW_WRITE_MODEL=0`` skips them where the block run is not wanted. ``make
+pnr`` of ``ntw_atomic_alu`` and the gate-level simulation of a routed netlist
+have not been run.

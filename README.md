@@ -120,7 +120,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make coverage` | Line, branch and cover-point figures for `rtl/`, per unit and in total, from the coverage files of the last `make test COVERAGE=1` |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
-| `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
+| `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, with the bank split at its instances, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
 | `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make
@@ -168,15 +168,15 @@ in its row.
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` | 90% of lines and of branches, every cover point hit | not measured, because the large top level's coverage build has not finished | the unit and small top-level tests reach 98.3% of the lines and 99.2% of the branches of the files they build and hit every cover point, with the `top` unit under 90% (`doc/coverage.rst`) |
 | Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
-| Clock, `make syn-unit-<build>@<run>` before placement, drivers sized | 320 MHz at the slow corner | request ports, device memory ports, control block and router meet it; the bank (-220.7 ps, earlier source) and the bias tracker (earlier source) missed it and were changed, their runs on the current source and the host agent's had not finished (see `doc/implementation.rst`) | request ports, device memory port, control block and bias tracker (+215.2 ps) meet it; bank, router and host agent not finished |
+| Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized, source 17c06c8 | 320 MHz at the slow corner | request port (+805.6 ps), device memory port (+929.4 ps) and control block (+625.6 ps) meet it; bank, bias tracker, host agent and router not run | request port (+961.2 ps), device memory port (+929.4 ps) and control block (+647.3 ps) meet it; 13 of the 14 parts of the split bank meet it and `ntw_mshr_chain` misses it by 70.8 ps on an input to output path (`make syn-bank-ntw_small`), the bank's glue not timed; bias tracker, host agent and router not run (see `doc/implementation.rst`) |
 
 The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
 step and measured 81.9% and 86.8%.
 
 Not yet measured: line, branch and cover-point coverage over the whole suite
-(`make test COVERAGE=1` has run every test but those of the large top level), every
-unit of the large build but the bank and the router, the small build and both
+(`make test COVERAGE=1` has run every test but those of the large top level), the
+large bank, the bias trackers, host agents and routers of both builds and both
 whole blocks (`make synth`), and any finished layout (`make pnr`).
 
 Open faults, each with a failing test in `dv/known_issues.txt`: a
