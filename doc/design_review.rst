@@ -28,8 +28,9 @@ and F1 to F12 end either fixed, with the test that covers them, or closed by
 the redesign, with the reason. Rows L1, C4, C7, C8 and C9 give fixes that the
 redesign replaced. A row marked fixed names its tests, and a test that still
 fails on the design is listed in ``dv/known_issues.txt`` with what it saw. At
-the last full run those were ``top_*_flip_reacquire_range`` (D1, G2, H2) and
-``top_*_flip_snoop_during_to_host`` and ``top_large_flip_snoop_walk`` (D2, F3).
+the last full run those were ``top_small_flip_range_grant_steps`` (H2) and
+``top_*_flip_queued_fill_snoop`` (H1, which fails its own check of the reads
+in flight).
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -738,14 +739,17 @@ as stated.
        cycles after that hold reaches the banks with no loss reported. An
        uncorrectable tag error reported after the commit counts as a loss
        after it, which drops the line as for any tag error and does not abort.
-       Fixed.
+       Built, but open while ``top_small_flip_range_grant_steps`` fails.
      - ``top_*_flip_range_commit`` starts the range invalidate at 40-cycle
        steps from 800 cycles before the last grant to 80 cycles after it.
        ``top_*_flip_range_grant_steps`` writes the range command for an M line
        of the page in each of the 8 cycles from 4 before the last grant to 3
        after it and expects an abort with the line's WRITEBACK, or completion
-       with the line kept and no WRITEBACK, changing at most once. It fails on
-       the current design, whose outcome changes twice.
+       with the line kept and no WRITEBACK, changing at most once. It passes
+       on the large build and fails on the small one, whose outcome changes
+       twice (a command 2 cycles
+       before the last grant completes the flip, one 1 cycle before aborts it,
+       and later ones complete it).
    * - H3
      - The host keeps 64 snoops outstanding to absent lines of device-bias
        pages whose table words are cached, each snoop to a new page. The
@@ -760,13 +764,12 @@ as stated.
      - The specification gives the record a depth (for example 64 pages) and
        holds ``host_snp_ready`` low while it is full. The bound counts from the
        transfer and the walks need nothing from the host, so the wait always
-       ends. The specification gives 64 pages. Open.
+       ends. The specification gives 64 pages. Fixed.
      - ``top_*_flip_snoop_record_full`` keeps 64 snoops outstanding to absent
        lines of 128 device-bias pages with cached table words and checks that
        no snoop is taken while 64 pages are recorded, that
        ``host_snp_ready`` is low only then, and that every snoop meets the
-       bound. It fails on the current design, which takes every snoop and
-       answers the slowest after 9,239 cycles.
+       bound.
    * - H4
      - Pages Q1 to Q63 and then P are device bias, the host snoops one line of
        each in that order, and software then writes ``FLIP_CMD`` with
@@ -783,12 +786,12 @@ as stated.
        recorded flip can wait, which follows from the record depth of row H3
        and the time of one walk. The specification states a walk time of
        1,467 cycles (large) and 1,471 (small), so a recorded flip ends within
-       64 walk times of its snoop. Open.
+       64 walk times of its snoop. Fixed, with a command flip that waits
+       only for flips of its page recorded before its ``GO`` write.
      - ``top_*_flip_command_behind_record`` snoops 63 device-bias pages and
        then P, writes ``FLIP_CMD`` with ``TO_DEVICE`` for P, and checks that
        P's recorded flip ends within 64 walk times and the command within the
-       stated time from that end. It fails on the current design, where
-       neither ends.
+       stated time from that end.
    * - H5
      - Streaming misses keep manager 0 busy, so the tracker gets one read in
        five, and the host keeps 64 snoops outstanding to host-bias device
@@ -801,7 +804,8 @@ as stated.
        presented next. The table-read row of the bound then counts 65 reads
        ahead (63 of snoops and two of misses), and the 66 reads still fit in
        the 67 tracker slots of 7 rounds. The rows still add up to 1,506
-       cycles (large) and 1,514 (small). Open.
+       cycles (large) and 1,514 (small). Built, but no test yet has 64 snoop
+       table reads pass a miss's read, so the row stays open.
      - ``top_*_flip_miss_table_read`` streams misses on manager 0 while the
        host keeps 64 snoops outstanding to host-bias lines with uncached
        table words, and checks that a READ's own table read is passed by at
@@ -827,5 +831,4 @@ as stated.
        offsets in a row complete the flip, so one snoop is checked in the
        cycle of the commit, one before and one after. It expects RSP_S and an
        abort up to the commit, and RSP_I, with data from M, and completion
-       after it, changing once. It fails on the current design, which answers
-       RSP_S after the commit.
+       after it, changing once.
