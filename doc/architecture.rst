@@ -160,7 +160,11 @@ S1 sees older state writes through a bypass. A victim's data is read in the
 same pass that allocates over it, so an update still in the ALU for that line
 is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
-issued again in order.
+issued again in order. A request that hits a line whose range-flush writeback
+or device memory write is still in the eviction buffer is cancelled in the same
+way and issued again when that entry is released. The line stays cached
+during the flush, so allocating an MSHR for it would fill a second copy into
+another way of the set.
 
 The data array decides in S2 what each sub-array does in S3, and registers the
 address, selects, write mask and write data at the end of S2, so every macro

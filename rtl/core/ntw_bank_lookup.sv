@@ -319,6 +319,10 @@ module ntw_bank_lookup
         do_park_s2 = 1'b1;
       end else if (state_ok_s2 && !evict_live_s2) begin
         do_hit_s2 = 1'b1;
+      end else if (hit_s2 && evict_live_s2) begin
+        // a range-flushed line stays cached while its writeback is in the buffer, and allocating
+        // over it would fill a second copy into another way, so the entry waits for the release
+        cancel_s2 = 1'b1;
       end else if (hit_s2 && own_s2 && (hit_state_s2 == LS_S)) begin
         do_alloc_s2 = 1'b1;
         do_upgrade_s2 = 1'b1;
