@@ -179,10 +179,10 @@ Not yet measured: line, branch and cover-point coverage over the whole suite
 large bank, the bias trackers, host agents and routers of both builds and both
 whole blocks (`make synth`), and any finished layout (`make pnr`).
 
-Open faults, each with a failing test in `dv/known_issues.txt`: hits, reads
-and atomics of a line raced against a range flush and a range invalidate of
-it return POISON and old data (`top_*_hot_range_race`), and on the small build
-a range invalidate of an M line of a flipping page changes the flip's outcome
-twice over the 8 cycles around the last grant
-(`top_small_flip_range_grant_steps`). `top_*_flip_queued_fill_snoop` fails
-its own check of the reads in flight, not the design's answers.
+Open faults, each with a failing test in `dv/known_issues.txt`: on the small
+build a range invalidate of an M line of a flipping page changes the flip's
+outcome twice over the 8 cycles around the last grant
+(`top_small_flip_range_grant_steps`). `top_*_flip_queued_fill_snoop` and
+`top_*_hot_range_race` fail their own checks of the stimulus (the reads in
+flight, and a race window that straddles the range invalidate), while every
+check of the design's answers passes.
