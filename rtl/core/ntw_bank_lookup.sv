@@ -313,7 +313,7 @@ module ntw_bank_lookup
         do_chain_s2 = 1'b1;
       end else if (mshr_live_s2 && merge_ok_s2) begin
         do_merge_s2 = 1'b1;
-      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD})) begin
+      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_E, LS_M, LS_DC, LS_DD})) begin
         // the line is filled and its mshr only drains replays and replies. Parking here would
         // keep a hot line behind its replays for good, so the entry waits for the mshr to free.
         cancel_s2 = 1'b1;
