@@ -1,5 +1,7 @@
   // a line raced by every port against a range operation
-  localparam int unsigned RaceWindow = 48;
+  localparam int unsigned RaceWindow = 96;
+  // passes whose burst starts up to this many cycles ahead of the range command
+  localparam int unsigned RaceLead = 64;
   localparam int unsigned RaceBurst = 6;
   localparam int unsigned RaceSet = 1;
 
@@ -42,7 +44,8 @@
   endfunction
 
   // hits, writes and atomics to one line, started one cycle later in each pass, against a
-  // range invalidate or flush of that line
+  // range invalidate or flush of that line; the first passes send the burst ahead of the
+  // range command, so that it ends before the range operation takes the line
   task automatic test_hot_range_race();
     longint unsigned fetched_again[2][3];
     longint unsigned passes;
@@ -64,9 +67,12 @@
 
           fetches_before = u_host.requests_seen - u_host.writebacks_seen + axi_read_beats();
           fork
-            range_start(line_base, line_base + 64, invalidate[0]);
             begin
-              wait_cycles(delay);
+              if (delay < RaceLead) wait_cycles(RaceLead - delay);
+              range_start(line_base, line_base + 64, invalidate[0]);
+            end
+            begin
+              if (delay > RaceLead) wait_cycles(delay - RaceLead);
               race_burst(line_base, delay);
             end
           join
