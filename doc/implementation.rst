@@ -677,15 +677,17 @@ of ``ntw_data_array`` is 1.4 ps, before any clock tree. The macros are 192
 ``fakeram7_256x32`` in the data array, 12 in the tag array and 41 in the MSHR
 line buffers and the replay buffer.
 
-The bank's glue has not been timed on 17c06c8. The parts were run with their
-timing models skipped, and the timing step then wrote the sized netlist
-only together with the models, so ``make syn-bank-glue-ntw_small``
-stopped with ``missing:`` at the first part's netlist. The step now writes
-the netlist in every run. ``make syn-part-time-ntw_small@<part>`` for each
-part followed by ``make syn-bank-glue-ntw_small`` gives the glue's figures and
-the whole of the chain's failing path, and has not been run. The bank's
-cells, flops and macros are therefore not summed yet. The parts alone hold
-703,782 cells, 76,877 flops and 245 macros.
+The bank's glue was not timed on 17c06c8, because the timing step then wrote
+a part's sized netlist only together with its timing models. A later run of
+the whole split, ``make syn-bank-ntw_small`` on cbe6c32 (which has the RAM
+queues and the timing changes, but not the range flush fix), timed the glue
+against all 14 sized parts. The bank holds 706,609 cells, 77,453 flops and 245
+macros, and it fails 3.125 ns by 559.9 ps at WC (hold +54.9 ps, BC setup
++973.1 ps, BC hold +1.3 ps). The worst path runs from the input
+``bias_bank_flip_page[17]`` through the walker's flip page compare and victim
+choice to the replay list count of the MSHR replay unit
+(``u_mshr/u_replay.replay_list_count``). The glue is not sized, and the paths
+behind the worst one have not been read.
 
 Synthesis and timing of the units
 ---------------------------------
