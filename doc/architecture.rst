@@ -362,11 +362,10 @@ has been applied, and its data then holds the chain's result. A snoop that
 waits on a GRANT_S under a chain is released when the shared fill pass arms
 the UPGRADE, and is answered from the S copy.
 
-A queue entry that meets a live MSHR on a device-bias line (DC or DD) is also
-cancelled, and it is issued again when an MSHR frees. Such an MSHR has its
-fill done and only drains replays and replies, so parking behind it would keep
-a hot word on the replay path for as long as new requests arrive. Host lines
-held in E or M still park behind their MSHR.
+A queue entry that meets a live MSHR on a line already filled in E, M, DC or
+DD is also cancelled, and it is issued again when an MSHR frees. Such an MSHR
+has its fill done and only drains replays and replies, so parking behind it
+would keep a hot word on the replay path for as long as new requests arrive.
 
 Combining unit and atomic ALU
 =============================
