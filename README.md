@@ -182,7 +182,6 @@ whole blocks (`make synth`), and any finished layout (`make pnr`).
 Open faults, each with a failing test in `dv/known_issues.txt`: on the small
 build a range invalidate of an M line of a flipping page changes the flip's
 outcome twice over the 8 cycles around the last grant
-(`top_small_flip_range_grant_steps`). `top_*_flip_queued_fill_snoop` and
-`top_*_hot_range_race` fail their own checks of the stimulus (the reads in
-flight, and a race window that straddles the range invalidate), while every
-check of the design's answers passes.
+(`top_small_flip_range_grant_steps`). `top_*_flip_queued_fill_snoop` fails
+its own check of the reads in flight, while every check of the design's
+answers passes.
