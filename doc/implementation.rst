@@ -689,6 +689,43 @@ choice to the replay list count of the MSHR replay unit
 (``u_mshr/u_replay.replay_list_count``). The glue is not sized, and the paths
 behind the worst one have not been read.
 
+The same source (cbe6c32) was then run for three more units of the small
+build, each of which meets 3.125 ns at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst path
+   * - ``make syn-unit-ntw_small@ntw_bias_tracker``
+     - 104,765
+     - 10,591
+     - 32
+     - 142.0 / 80.3
+     - 871.2 / 38.5
+     - ``ctrl_bias_devmem_base[6]`` to ``recent_word_q[3][11]``
+   * - ``make syn-unit-ntw_small@ntw_host_agent``
+     - 64,228
+     - 10,245
+     - 16
+     - 620.6 / 77.4
+     - 948.0 / 35.9
+     - ``ctrl_host_devmem_base[0]`` to ``host_ctrl_event_snoop``
+   * - ``make syn-unit-ntw_small@ntw_bank_router``
+     - 97,477
+     - 8,266
+     - 136
+     - 511.7 / 80.3
+     - 903.9 / 33.5
+     - ``port_router_req[621]`` to ``router_port_ready[1]``
+
+The router's 136 macros are the ``fakeregfile_32x46`` of its bank queues.
+
 Synthesis and timing of the units
 ---------------------------------
 
