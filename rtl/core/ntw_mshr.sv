@@ -613,7 +613,9 @@ module ntw_mshr
           entry.state = entry_q[slot].devmem ? MS_BIAS_REQ : MS_HOST_REQ;
         end
 
-        // bias answer
+        // bias answer; a device-bias miss holds the line as a grant does from here, so a snoop
+        // checked after it waits for the fill rather than being answered from a state the fill
+        // replaces, and the read can wait behind others of its manager without losing the line
         if (bias_bank_rsp_valid && (bias_rsp_index == IndexWidth'(slot))
             && (entry_q[slot].state == MS_BIAS_WAIT)) begin
           if (bias_bank_rsp.device_bias) begin
@@ -654,12 +656,9 @@ module ntw_mshr
           end
         end
 
-        // a device-bias miss holds the line as a grant does from its bias answer, so a snoop
-        // checked after it waits for the fill rather than being answered from a state the fill
-        // replaces, and the read can wait behind others of its manager without losing the line
+        // every entry that reaches the device read already holds its grant
         if (mem_fire && (mem_index == IndexWidth'(slot))) begin
           entry.state = MS_MEM_WAIT;
-          entry.granted = 1'b1;
         end
         if (mem_bank_rd_valid && (mem_rsp_index == IndexWidth'(slot))
             && (entry_q[slot].state == MS_MEM_WAIT)) begin
