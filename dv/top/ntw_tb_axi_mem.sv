@@ -35,6 +35,7 @@ module ntw_tb_axi_mem
   int unsigned w_ready_pct = 100;
   int unsigned ar_ready_pct = 100;
   bit reorder = 1'b1;
+  bit read_hold = 1'b0;
   bit read_error_line[line_addr_t];
   bit write_error_line[line_addr_t];
 
@@ -74,7 +75,7 @@ module ntw_tb_axi_mem
       write_busy.delete();
       read_id_busy.delete();
       write_id_busy.delete();
-      reads_in_flight <= 0;
+      reads_in_flight = 0;
       aw_ready <= 1'b0;
       w_ready <= 1'b0;
       ar_ready <= 1'b0;
@@ -107,7 +108,10 @@ module ntw_tb_axi_mem
         read_id_busy.delete(r.id);
         reads_in_flight = reads_in_flight - 1;
       end
-      if (!r_valid || r_ready) begin
+      // a held channel presents no new beat, and one already presented still waits for ready
+      if (read_hold && (!r_valid || r_ready)) begin
+        r_valid <= 1'b0;
+      end else if (!r_valid || r_ready) begin
         int pick;
         int due_count;
         pick = -1;

@@ -24,7 +24,6 @@
   longint unsigned table_writes_done;
   longint unsigned last_table_done;
   longint unsigned writeback_at[line_addr_t];
-  int unsigned read_order[line_addr_t];
   longint unsigned snoop_transfer_at[line_addr_t];
   bit record_watch_on;
   int unsigned record_places;
@@ -44,8 +43,6 @@
           table_reads[addr] = cycle;
           table_read_list.push_back(cycle);
           table_read_addr.push_back(addr);
-        end else begin
-          read_order[addr >> LineOffsetWidth] = g_mem[0].u_mem.reads_in_flight;
         end
       end
       if (host_snp_valid && host_snp_ready) snoop_transfer_at[host_snp.line_addr] = cycle;
@@ -93,19 +90,84 @@
     table_writes_done = 0;
     last_table_done = 0;
     writeback_at.delete();
-    read_order.delete();
     snoop_transfer_at.delete();
     record_watch_on = 1'b0;
     end_watch_cycle = 0;
     table_watch_on = 1'b1;
   endtask
 
+  // read channel of one manager, for tests that fill its 48 reads in flight
+  function automatic int unsigned manager_of(line_addr_t line_addr);
+    /*verilator no_inline_task*/
+    return bank_of(line_addr, BankBits) / 4;
+  endfunction
+
+  function automatic int unsigned reads_in_flight_of(int unsigned m);
+    case (m)
+      0: return g_mem[0].u_mem.reads_in_flight;
+`ifndef NTW_SMALL
+      1: return g_mem[1].u_mem.reads_in_flight;
+      2: return g_mem[2].u_mem.reads_in_flight;
+      3: return g_mem[3].u_mem.reads_in_flight;
+`endif
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void hold_reads(int unsigned m, bit hold);
+    case (m)
+      0: g_mem[0].u_mem.read_hold = hold;
+`ifndef NTW_SMALL
+      1: g_mem[1].u_mem.read_hold = hold;
+      2: g_mem[2].u_mem.read_hold = hold;
+      3: g_mem[3].u_mem.read_hold = hold;
+`endif
+      default: ;
+    endcase
+  endfunction
+
+  localparam int unsigned ManagerReads = 48;
+  localparam int unsigned FillerReads = 64;
+  // covers the ADD's lookup and the last snoop offset of the sweep
+  localparam int unsigned HoldAfterAccept = 40;
+
+  // a line's device reads on its manager, and that manager's reads in flight while a test holds
+  // its read channel; an AR seen at the falling edge transfers at the next rising edge, before
+  // the memory model counts it, so the count read here leaves the read itself out
+  bit fill_watch_on;
+  bit fill_hold_on;
+  int unsigned fill_watch_manager;
+  line_addr_t fill_watch_line;
+  longint unsigned fill_read_at;
+  int unsigned fill_read_others;
+  int unsigned fill_hold_least;
+  int unsigned fill_hold_most;
+
+  always @(negedge clk) begin
+    if (rst_n && fill_watch_on) begin
+      int unsigned flight;
+      flight = reads_in_flight_of(fill_watch_manager);
+      if (fill_hold_on) begin
+        if (flight < fill_hold_least) fill_hold_least = flight;
+        if (flight > fill_hold_most) fill_hold_most = flight;
+      end
+      for (int m = 0; m < Managers; m++) begin
+        if (m == fill_watch_manager && axi_ar_valid[m] && axi_ar_ready[m]
+            && axi_ar[m].addr[AddrWidth-1:LineOffsetWidth] == fill_watch_line && fill_read_at == '1) begin
+          fill_read_at = cycle + 1;
+          fill_read_others = flight;
+        end
+      end
+    end
+  end
+
   // the read of a device-bias ADD waits behind 48 reads of its manager while a snoop to its
   // line is placed in each cycle around the ADD's bias lookup
   task automatic test_flip_queued_fill_snoop();
     int unsigned rounds;
     int unsigned with_data;
-    int unsigned deepest;
+    int unsigned filler_page;
+    int unsigned least_full;
     longint unsigned flips;
     longint unsigned aborts;
     flip4_start(16 * FlipLimit);
@@ -115,55 +177,89 @@
     flip_counters(flips, aborts);
     rounds = 0;
     with_data = 0;
-    deepest = 0;
-    // the fillers avoid the ADD's bank, so its lookup answers within a few cycles of its acceptance
-    // and its read then waits for one of the 48 slots of its manager
+    filler_page = 440;
+    least_full = ManagerReads;
     for (int offset = 0; offset < 20; offset++) begin
       logic [AddrWidth-1:0] page;
-      logic [AddrWidth-1:0] filler;
       logic [AddrWidth-1:0] addr;
+      logic [AddrWidth-1:0] fillers[$];
       line_addr_t line_addr;
       line_t old_line;
       bit data_seen;
       int unsigned owns;
-      int unsigned ahead;
+      int unsigned manager;
+      int unsigned bank;
+      longint unsigned released;
+      longint unsigned give_up;
       page = class_addr(CLASS_DEV_BIAS, 64 * (400 + rounds));
-      filler = class_addr(CLASS_DEV_BIAS, 64 * (440 + 2 * rounds));
       addr = page_line(page, 20);
       line_addr = addr >> LineOffsetWidth;
+      bank = bank_of(line_addr, BankBits);
+      manager = manager_of(line_addr);
       flip_stage = $sformatf("queued fill at offset %0d", offset);
+
+      // fillers in the other banks of the ADD's manager, so the ADD's own bank stays idle and
+      // its lookup answers within a few cycles of its acceptance
+      while (fillers.size() < FillerReads) begin
+        logic [AddrWidth-1:0] filler;
+        filler = class_addr(CLASS_DEV_BIAS, 64 * filler_page);
+        send(1 % Ports, make_read(page_line(filler, 0)));
+        for (int i = 1; i < LinesPerPage && fillers.size() < FillerReads; i++) begin
+          int unsigned other;
+          other = bank_of(page_line(filler, i) >> LineOffsetWidth, BankBits);
+          if (other / 4 == manager && other != bank) fillers.push_back(page_line(filler, i));
+        end
+        filler_page++;
+      end
+
       // the page's table word is cached, so the ADD's lookup answers at once
       send(0, make_read(page_line(page, 21)));
-      send(1 % Ports, make_read(page_line(filler, 0)));
       drain();
       old_line = model.read(line_addr);
-      for (int i = 1; i < 2 * LinesPerPage; i++) begin
-        logic [AddrWidth-1:0] other;
-        other = page_line(filler + 48'(4096 * (i / LinesPerPage)), i % LinesPerPage);
-        if (bank_of(other >> LineOffsetWidth, BankBits) != bank_of(line_addr, BankBits)) begin
-          send(1 + i % (Ports - 1), make_read(other));
-        end
-      end
-      read_order.delete(line_addr);
-      while (queued() != 0 && cycle < flip_deadline) @(posedge clk);
-      if (offset >= 0) begin
-        send(0, make_atomic(OP_ADD, 1'b1, addr, 64'd1));
-        u_host.snoop(line_addr, SNP_INV, offset);
-      end else begin
-        u_host.snoop(line_addr, SNP_INV, 0);
-        wait_cycles(-offset);
-        send(0, make_atomic(OP_ADD, 1'b1, addr, 64'd1));
-      end
+
+      // the manager's read channel is held until the ADD's lookup has answered, so the ADD's
+      // device read finds all 48 reads of its manager in flight
+      fill_watch_manager = manager;
+      fill_watch_line = line_addr;
+      fill_read_at = '1;
+      fill_hold_on = 1'b0;
+      fill_watch_on = 1'b1;
+      hold_reads(manager, 1'b1);
+      foreach (fillers[i]) send(1 + i % (Ports - 1), make_read(fillers[i]));
+      give_up = cycle + 2000;
+      while (reads_in_flight_of(manager) < ManagerReads && cycle < give_up) @(posedge clk);
+      wait_cycles(8);
+      fill_hold_least = ManagerReads + 1;
+      fill_hold_most = 0;
+      fill_hold_on = 1'b1;
+      accept_cycle[0] = 0;
+      send(0, make_atomic(OP_ADD, 1'b1, addr, 64'd1));
+      u_host.snoop(line_addr, SNP_INV, offset);
+      while (accept_cycle[0] == 0 && cycle < give_up) @(posedge clk);
+      wait_cycles(HoldAfterAccept);
+      fill_hold_on = 1'b0;
+      hold_reads(manager, 1'b0);
+      released = cycle;
       drain();
-      ahead = read_order.exists(line_addr) ? int'(read_order[line_addr]) - 1 : 0;
       wait_snoops();
+      fill_watch_on = 1'b0;
       rounds++;
+
       expect_counters(flips + rounds, aborts, flip_stage);
       data_seen = u_host.snoop_data_seen.exists(line_addr) && u_host.snoop_data_seen[line_addr];
       owns = host_ops(addr, HREQ_RD_OWN);
-      if (owns == 0 && ahead > deepest) deepest = ahead;
-      $display("offset %0d: snoop answered %s data after %0d cycles, %0d RD_OWN, %0d other reads in flight at the ADD's read",
-               offset, data_seen ? "with" : "without", snoop_time(addr), owns, ahead);
+      if (fill_hold_least < least_full) least_full = fill_hold_least;
+      $display("offset %0d: snoop answered %s data after %0d cycles, %0d RD_OWN, %0d to %0d reads of manager %0d in flight from 8 cycles before the ADD to %0d cycles after its acceptance, %0d others at the ADD's device read %0d cycles after the release",
+               offset, data_seen ? "with" : "without", snoop_time(addr), owns, fill_hold_least, fill_hold_most,
+               manager, HoldAfterAccept, fill_read_others, fill_read_at == '1 ? 0 : fill_read_at - released);
+      check(fill_hold_least == ManagerReads,
+            $sformatf("offset %0d: only %0d reads of manager %0d in flight while the ADD's read waited, the case needs %0d",
+                      offset, fill_hold_least, manager, ManagerReads));
+      check(fill_hold_most <= ManagerReads,
+            $sformatf("offset %0d: %0d reads of manager %0d in flight", offset, fill_hold_most, manager));
+      check(fill_read_at == '1 || fill_read_at > released,
+            $sformatf("offset %0d: the ADD's device read was presented at cycle %0d while the channel was held",
+                      offset, fill_read_at));
       if (data_seen) begin
         with_data++;
         check(u_host.snoop_data[line_addr] === model.read(line_addr),
@@ -178,11 +274,9 @@
       end
       check(!table_bit(page), $sformatf("offset %0d: page still device bias after its snoop", offset));
     end
-    $display("%0d of %0d snoops answered with the ADD's data, at most %0d other reads in flight at a device read of the ADD's",
-             with_data, rounds, deepest);
+    $display("%0d of %0d snoops answered with the ADD's data, at least %0d reads of the ADD's manager in flight while its read waited",
+             with_data, rounds, least_full);
     check(with_data != 0 && with_data != rounds, "the sweep did not reach both sides of the bias answer");
-    check(deepest >= 46, $sformatf("at most %0d other reads in flight when the ADD's own device read was presented",
-                                   deepest));
     set_memory_latency(32);
     read_back();
     flip_test_end();
@@ -497,6 +591,340 @@
     minimum_checks = 60;
   endtask
 
+  // a READ whose table word is not cached waits while snoop table reads keep passing it, until 64
+  // have passed; the READ's bank has no other traffic, so its lookup follows its acceptance closely
+  localparam int unsigned LookupAfterAccept = 12;
+  localparam int unsigned PassedStreamReads = 3072;
+  localparam int unsigned SnoopPileUp = 200;
+  logic [AddrWidth-1:0] target_table_line;
+  logic [7:0] target_table_id;
+  longint unsigned target_table_return;
+
+  function automatic bit is_snoop_table_line(logic [AddrWidth-1:0] addr);
+    /*verilator no_inline_task*/
+    return is_table_line(addr) && (addr - BiasBase) / TableWordBytes >= StreamFirstWord;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && table_watch_on) begin
+      if (axi_ar_valid[0] && axi_ar_ready[0] && axi_ar[0].id[7]
+          && {axi_ar[0].addr[AddrWidth-1:LineOffsetWidth], 6'b0} == target_table_line) begin
+        target_table_id = axi_ar[0].id;
+        target_table_return = '1;
+      end
+      if (axi_r_valid[0] && axi_r_ready[0] && axi_r[0].id == target_table_id && target_table_return == '1) begin
+        target_table_return = cycle + 1;
+      end
+    end
+  end
+
+  task automatic test_flip_table_read_passed();
+    logic [AddrWidth-1:0] target;
+    logic [AddrWidth-1:0] stream[$];
+    int unsigned target_bank;
+    int unsigned stream_page;
+    longint unsigned accepted;
+    longint unsigned presented;
+    longint unsigned completed;
+    int unsigned passed;
+    int unsigned passed_all;
+    int unsigned snoops_open;
+    int unsigned reads_at_hold;
+    int unsigned reads_before;
+    flip4_start(16 * FlipLimit);
+    set_memory_latency(SlowMemory);
+    target = page_line(word_page(1001, 7), 3);
+    target_bank = bank_of(target >> LineOffsetWidth, BankBits);
+    target_table_line = (BiasBase + 48'(TableWordBytes * 1001)) & ~48'h3F;
+    target_table_id = '1;
+    target_table_return = 0;
+
+    // misses on manager 0 outside the READ's bank, with their table words cached first
+    stream_page = 1400;
+    while (stream.size() < PassedStreamReads) begin
+      logic [AddrWidth-1:0] page;
+      page = class_addr(CLASS_DEV_BIAS, 64 * stream_page);
+      send(1 % Ports, make_read(page_line(page, 0)));
+      for (int i = 1; i < LinesPerPage; i++) begin
+        int unsigned bank;
+        bank = bank_of(page_line(page, i) >> LineOffsetWidth, BankBits);
+        if (bank / 4 == 0 && bank != target_bank) stream.push_back(page_line(page, i));
+      end
+      stream_page++;
+    end
+    drain();
+
+    u_host.snoop_window = 64;
+    u_host.device_data_pct = 0;
+    flip_stage = "stream";
+    foreach (stream[i]) send(1 + i % (Ports - 1), make_read(stream[i]));
+    table_stream_next = 0;
+    table_stream_on = 1'b1;
+    while (u_host.snoop_out.size() < 64 && cycle < flip_deadline) @(posedge clk);
+    wait_cycles(300);
+
+    // manager 0 is held full while the snoops' checks queue their table reads, and the READ's
+    // own lookup comes just before the release, so the hold adds at most a few cycles to its wait
+    flip_stage = "snoop table reads piling up";
+    reads_at_hold = table_read_list.size();
+    hold_reads(0, 1'b1);
+    while (reads_in_flight_of(0) < ManagerReads && cycle < flip_deadline) @(posedge clk);
+    wait_cycles(SnoopPileUp);
+    snoops_open = u_host.snoop_out.size();
+    reads_before = table_read_list.size();
+
+    flip_stage = "READ behind snoop table reads";
+    accept_cycle[0] = 0;
+    send(0, make_read(target));
+    while (accept_cycle[0] == 0 && cycle < flip_deadline) @(posedge clk);
+    accepted = accept_cycle[0];
+    while (cycle < accepted + LookupAfterAccept) @(posedge clk);
+    hold_reads(0, 1'b0);
+    while (!table_reads.exists(target_table_line) && cycle < accepted + 8 * TableReadRow) @(posedge clk);
+    presented = table_reads.exists(target_table_line) ? table_reads[target_table_line] : '1;
+    passed = 0;
+    passed_all = 0;
+    foreach (table_read_list[i]) begin
+      if (table_read_list[i] > accepted && table_read_list[i] < presented
+          && is_snoop_table_line(table_read_addr[i])) begin
+        passed_all++;
+        if (table_read_list[i] > accepted + LookupAfterAccept) passed++;
+      end
+    end
+    while (target_table_return == '1 && cycle < accepted + 8 * TableReadRow) @(posedge clk);
+    while (in_flight[0].size() != 0 && cycle < flip_deadline) @(posedge clk);
+    completed = cycle;
+    table_stream_on = 1'b0;
+    u_host.snoop_window = 60;
+
+    $display("%0d snoops outstanding and %0d table reads presented while manager 0 was held",
+             snoops_open, reads_before - reads_at_hold);
+    $display("READ accepted at %0d, its table read presented %0d cycles later after %0d snoop table reads (%0d of them more than %0d cycles after the READ), returned after %0d cycles, READ completed after %0d cycles",
+             accepted, presented - accepted, passed_all, passed, LookupAfterAccept,
+             target_table_return - accepted, completed - accepted);
+    check(presented != '1, "the READ's table read was never presented");
+    check(passed_all >= MissReadsPassed,
+          $sformatf("only %0d snoop table reads passed the READ's own, so the case of %0d was not reached", passed_all,
+                    MissReadsPassed));
+    check(passed <= MissReadsPassed, $sformatf("%0d snoop table reads passed the READ's own after its lookup, stated %0d",
+                                               passed, MissReadsPassed));
+    check(target_table_return != 0 && target_table_return != '1
+          && target_table_return - accepted <= TableReadRow + LookupAfterAccept,
+          $sformatf("the READ's table read returned %0d cycles after the READ was accepted, stated %0d from its lookup",
+                    target_table_return - accepted, TableReadRow));
+    drain();
+    wait_snoops();
+    set_memory_latency(32);
+    read_back();
+    flip_test_end();
+    minimum_checks = 60;
+  endtask
+
+  // a port holds its response channel not ready while the fill of a host memory line answers
+  // the reads the MSHR recorded for it, and a snoop of the line waits for that fill
+  localparam int unsigned LaneHits = 32;
+
+  task automatic test_flip_fill_lane_wait();
+    logic [AddrWidth-1:0] target;
+    logic [AddrWidth-1:0] hits[$];
+    line_addr_t line_addr;
+    int unsigned bank;
+    int unsigned held_port;
+    int unsigned other_port;
+    int unsigned index;
+    longint unsigned released;
+    longint unsigned answered;
+    flip4_start(8 * FlipLimit);
+    held_port = 1 % Ports;
+    other_port = 2 % Ports;
+    target = class_addr(CLASS_HOST, 64 * 900 + 5);
+    line_addr = target >> LineOffsetWidth;
+    bank = bank_of(line_addr, BankBits);
+
+    // device-bias lines of the target's bank, brought in so the held port's reads of them hit
+    index = 0;
+    while (hits.size() < LaneHits) begin
+      logic [AddrWidth-1:0] addr;
+      addr = class_addr(CLASS_DEV_BIAS, 64 * 1700 + index);
+      if (bank_of(addr >> LineOffsetWidth, BankBits) == bank) hits.push_back(addr);
+      index++;
+    end
+    foreach (hits[i]) send(0, make_read(hits[i]));
+    drain();
+
+    flip_stage = "reads recorded in the MSHR";
+    u_host.exclusive_pct = 0;
+    u_host.hold_line[line_addr] = 1'b1;
+    send(held_port, make_read(target));
+    send(other_port, make_read(target));
+    wait_request(target, HREQ_RD_SHARED, 1, 2000);
+    wait_cycles(16);
+
+    flip_stage = "held response channel";
+    rsp_ready_pct[held_port] = 0;
+    foreach (hits[i]) send(held_port, make_read(hits[i]));
+    wait_cycles(200);
+    u_host.snoop_on_grant[line_addr] = SNP_INV;
+    u_host.snoop_on_grant_delay = 4;
+    u_host.hold_line.delete(line_addr);
+    released = cycle;
+    while (u_host.snoop_cycles.exists(line_addr) == 0 && cycle < released + FlipSnoopBound + 400) @(posedge clk);
+    answered = cycle;
+    rsp_ready_pct[held_port] = 100;
+    wait_answer(target, 4 * FlipSnoopBound);
+    u_host.snoop_on_grant_delay = 0;
+    $display("response channel of port %0d held %0d cycles from the grant's release, snoop answered %0d cycles after its transfer",
+             held_port, answered - released, snoop_time(target));
+    check_snoop_time(target, FlipSnoopBound, "snoop held in an MSHR whose fill answers a held port");
+    check(u_host.snoop_data_seen.exists(line_addr) && !u_host.snoop_data_seen[line_addr],
+          "SNP_INV of a line granted shared not answered RSP_I without data");
+    drain();
+    read_back();
+    flip_test_end();
+    minimum_checks = 2 * LaneHits;
+  endtask
+
+  // the record of snoop-started pages fills while the host keeps sending snoops of three kinds,
+  // and then a host holds a grant of a command flip until its next snoop is taken
+  localparam int unsigned FullPages = RecordPages + 16;
+
+  bit places_watch_on;
+  int unsigned snoop_kind[line_addr_t];
+  int unsigned new_page_taken;
+  int unsigned new_page_answered;
+  int unsigned host_bias_open;
+  longint unsigned places_low_cycles;
+  longint unsigned places_low_full;
+  longint unsigned places_taken_full;
+
+  always @(negedge clk) begin
+    if (rst_n && places_watch_on) begin
+      int held_most;
+      int held_least;
+      // every place that may be held, and those that surely are
+      held_most = int'(new_page_taken) - int'(table_writes_done) + int'(host_bias_open);
+      held_least = int'(new_page_answered) - int'(table_writes_done);
+      if (!host_snp_ready) begin
+        places_low_cycles++;
+        if (held_least >= int'(RecordPages)) places_low_full++;
+        check(held_most >= int'(RecordPages) || cycle - last_table_done <= ReadyFreeSlack,
+              $sformatf("host_snp_ready low at cycle %0d with at most %0d places held", cycle, held_most));
+      end
+      if (host_snp_valid && host_snp_ready) begin
+        int unsigned kind;
+        kind = snoop_kind.exists(host_snp.line_addr) ? snoop_kind[host_snp.line_addr] : 0;
+        if (held_least >= int'(RecordPages)) places_taken_full++;
+        check(held_least < int'(RecordPages) || cycle - last_table_done <= ReadyFreeSlack,
+              $sformatf("snoop of line %h taken at cycle %0d with at least %0d places held",
+                        {host_snp.line_addr, 6'b0}, cycle, held_least));
+        if (kind == 2) new_page_taken++;
+        if (kind == 1) host_bias_open++;
+      end
+      if (host_snp_rsp_valid && host_snp_rsp_ready && u_host.snoop_out.exists(host_snp_rsp.id)) begin
+        line_addr_t line_addr;
+        line_addr = u_host.snoop_out[host_snp_rsp.id].line_addr;
+        if (snoop_kind.exists(line_addr) && snoop_kind[line_addr] == 2) new_page_answered++;
+        if (snoop_kind.exists(line_addr) && snoop_kind[line_addr] == 1) host_bias_open--;
+      end
+    end
+  end
+
+  task automatic test_flip_pending_pages_full();
+    logic [AddrWidth-1:0] first_page;
+    logic [AddrWidth-1:0] host_bias_page;
+    logic [AddrWidth-1:0] flip_page;
+    logic [AddrWidth-1:0] held;
+    logic [AddrWidth-1:0] last;
+    logic [31:0] status;
+    longint unsigned flips;
+    longint unsigned aborts;
+    longint unsigned first_sent;
+    longint unsigned give_up;
+    bit taken;
+    flip4_start(16 * FlipLimit);
+    first_page = class_addr(CLASS_DEV_BIAS, 64 * 2048);
+    host_bias_page = class_addr(CLASS_HOST_BIAS, 64 * 40);
+    // one line of each table word, so every bias check hits the bias cache
+    send(0, make_read(page_line(first_page, 0)));
+    send(0, make_read(page_line(first_page + 48'(4096 * 64), 0)));
+    send(0, make_read(page_line(first_page + 48'(4096 * 128), 0)));
+    send(0, make_read(page_line(host_bias_page, 0)));
+    drain();
+    flip_counters(flips, aborts);
+
+    flip_stage = "snoops of three kinds";
+    u_host.snoop_window = 64;
+    snoop_kind.delete();
+    new_page_taken = 0;
+    new_page_answered = 0;
+    host_bias_open = 0;
+    places_low_cycles = 0;
+    places_low_full = 0;
+    places_taken_full = 0;
+    table_writes_done = 0;
+    last_table_done = 0;
+    places_watch_on = 1'b1;
+    for (int p = 0; p < FullPages; p++) begin
+      line_addr_t line_addr;
+      line_addr = page_line(first_page + 48'(4096 * p), 9 + p % 32) >> LineOffsetWidth;
+      snoop_kind[line_addr] = 2;
+      quiet_line[line_addr] = 1'b1;
+      u_host.snoop(line_addr, SNP_INV, 0);
+      if (p % 2 == 0 && p / 2 + 1 < LinesPerPage) begin
+        line_addr = page_line(host_bias_page, p / 2 + 1) >> LineOffsetWidth;
+        snoop_kind[line_addr] = 1;
+        u_host.snoop(line_addr, SNP_SHARED, 0);
+      end
+      if (p % 4 == 1) u_host.snoop(class_addr(CLASS_HOST, 64 * 3000 + p) >> LineOffsetWidth, SNP_INV, 0);
+    end
+    wait_snoops();
+    while (table_writes_done < FullPages && cycle < flip_deadline) @(posedge clk);
+    places_watch_on = 1'b0;
+    $display("%0d new pages snooped, host_snp_ready low in %0d cycles, %0d of them with every place surely held, %0d snoops taken with every place held, %0d flips ended",
+             new_page_taken, places_low_cycles, places_low_full, places_taken_full, table_writes_done);
+    check(places_low_full != 0, "host_snp_ready never low with every place of the record held");
+    expect_counters(flips + FullPages, aborts, "snoop-started flips of the new pages");
+
+    // a command flip to device bias waits for a grant that the host sends only once its next
+    // snoop is taken; the walks of a full record need nothing from the host, so that snoop is
+    // taken within 64 walk times
+    flip_stage = "grant held for a snoop behind a full record";
+    flip_page = class_addr(CLASS_HOST_BIAS, 64 * 60);
+    held = page_line(flip_page, 17);
+    u_host.exclusive_pct = 100;
+    u_host.modified_pct = 0;
+    u_host.hold_line[held >> LineOffsetWidth] = 1'b1;
+    flip_counters(flips, aborts);
+    flip_arm(flip_page);
+    flip_fire(flip_page, 1'b1);
+    wait_request(held, HREQ_RD_OWN, 1, 4000);
+    wait_cycles(u_host.latency + 16);
+    first_sent = cycle;
+    for (int p = 0; p < RecordPages; p++) begin
+      line_addr_t line_addr;
+      line_addr = page_line(first_page + 48'(4096 * (FullPages + p)), 9 + p % 32) >> LineOffsetWidth;
+      quiet_line[line_addr] = 1'b1;
+      u_host.snoop(line_addr, SNP_INV, 0);
+    end
+    last = class_addr(CLASS_HOST, 64 * 3200);
+    u_host.snoop(last >> LineOffsetWidth, SNP_INV, 0);
+    give_up = first_sent + 64 * WalkTime;
+    while (!snoop_transfer_at.exists(last >> LineOffsetWidth) && cycle < give_up) @(posedge clk);
+    taken = snoop_transfer_at.exists(last >> LineOffsetWidth);
+    $display("snoop behind %0d snoops to new pages %s %0d cycles after the first of them",
+             RecordPages, taken ? "taken" : "still not taken", cycle - first_sent);
+    check(taken, $sformatf("snoop not taken %0d cycles after 64 snoops to new pages while a command flip waits for a grant held for it",
+                           cycle - first_sent));
+    u_host.hold_line.delete(held >> LineOffsetWidth);
+    flip_poll(64 * WalkTime + FlipLimit, status);
+    check(status[3:0] == 4'b0010, $sformatf("command flip after the held grant: status %b", status[3:0]));
+    wait_snoops();
+    expect_counters(flips + RecordPages + 1, aborts, "command flip and the 64 snoop-started flips");
+    read_back();
+    flip_test_end();
+    minimum_checks = 3 * FullPages;
+  endtask
+
   // SNP_SHARED to the last acquired line, in M or in E, in each cycle from its
   // grant on, so snoops are checked one cycle before the commit, in its cycle and one after
   task automatic test_flip_commit_shared();
@@ -625,6 +1053,33 @@
     if (test_name == "flip_commit_shared") begin
       test_matched = 1'b1;
       test_flip_commit_shared();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "flip_table_read_passed") begin
+      test_matched = 1'b1;
+      test_flip_table_read_passed();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "flip_fill_lane_wait") begin
+      test_matched = 1'b1;
+      test_flip_fill_lane_wait();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "flip_pending_pages_full") begin
+      test_matched = 1'b1;
+      test_flip_pending_pages_full();
       test_done = 1'b1;
     end
   end
