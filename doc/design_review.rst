@@ -27,10 +27,7 @@ dirty host victims, or in 64 snoops to 64 pages. Rows D1 to D7, E1 to E11
 and F1 to F12 end either fixed, with the test that covers them, or closed by
 the redesign, with the reason. Rows L1, C4, C7, C8 and C9 give fixes that the
 redesign replaced. A row marked fixed names its tests, and a test that still
-fails on the design is listed in ``dv/known_issues.txt`` with what it saw. At
-the last full run those were ``top_small_flip_range_grant_steps`` (H2) and
-``top_*_flip_queued_fill_snoop`` (H1, which fails its own check of the reads
-in flight).
+fails on the design is listed in ``dv/known_issues.txt`` with what it saw.
 
 Severity is high where the plan as first written would corrupt data, lose a
 response, break coherence or deadlock, and medium where it would miss a target
@@ -717,13 +714,14 @@ as stated.
      - ``top_*_flip_snoop_chain_fill`` snoops a line of a device-bias page
        after the bias lookup of its ADDs has answered, and
        ``top_*_flip_miss_snoop_race`` snoops around the lookup with a cold bias
-       cache. ``top_*_flip_queued_fill_snoop`` queues the ADD's device read
-       behind 48 reads of its manager and transfers SNP_INV in each of 20
-       cycles around its bias lookup, expecting either RSP_I with the ADD's
-       data and no host request, or RSP_I without data, unchanged device
-       memory and one RD_OWN. Every round gives one of the two, but the test
-       fails its own check that 48 reads are in flight at the ADD's device
-       read (at most 42 are seen).
+       cache. ``top_*_flip_queued_fill_snoop`` sends 64 reads to the other
+       banks of the ADD's manager and holds the manager's read channel from
+       before the ADD until 40 cycles after its acceptance, and transfers
+       SNP_INV in each of 20 cycles around the ADD's bias lookup. It checks
+       that the manager has its 48 reads in flight throughout the hold and
+       that the ADD's device read is presented only after it, and expects
+       either RSP_I with the ADD's data and no host request, or RSP_I without
+       data, unchanged device memory and one RD_OWN.
    * - H2
      - Line Y of page P is held in M during a flip to device bias, and a
        range invalidate takes Y two cycles before the commit. Its loss report
@@ -745,11 +743,11 @@ as stated.
        ``top_*_flip_range_grant_steps`` writes the range command for an M line
        of the page in each of the 8 cycles from 4 before the last grant to 3
        after it and expects an abort with the line's WRITEBACK, or completion
-       with the line kept and no WRITEBACK, changing at most once. It passes
-       on the large build and fails on the small one, whose outcome changes
-       twice (a command 2 cycles
-       before the last grant completes the flip, one 1 cycle before aborts it,
-       and later ones complete it).
+       with the line kept and no WRITEBACK, changing at most once. On the
+       large build every one of the 8 cycles completes the flip and the test
+       passes. On the small build the outcome changes twice (a command 2
+       cycles before the last grant completes the flip, one 1 cycle before
+       aborts it, and later ones complete it), so the test fails.
    * - H3
      - The host keeps 64 snoops outstanding to absent lines of device-bias
        pages whose table words are cached, each snoop to a new page. The
@@ -764,12 +762,19 @@ as stated.
      - The specification gives the record a depth (for example 64 pages) and
        holds ``host_snp_ready`` low while it is full. The bound counts from the
        transfer and the walks need nothing from the host, so the wait always
-       ends. The specification gives 64 pages. Fixed.
+       ends. The specification gives 64 pages. Built, but open while
+       ``top_*_flip_pending_pages_full`` fails.
      - ``top_*_flip_snoop_record_full`` keeps 64 snoops outstanding to absent
        lines of 128 device-bias pages with cached table words and checks that
        no snoop is taken while 64 pages are recorded, that
        ``host_snp_ready`` is low only then, and that every snoop meets the
-       bound.
+       bound. ``top_*_flip_pending_pages_full`` mixes snoops to 80 new
+       device-bias pages with snoops to host-bias and host memory lines and
+       checks that ``host_snp_ready`` is low only while every place may be
+       held. It then holds the grant of a command flip's acquisition until
+       the host's next snoop is taken, behind 64 snoops to new pages. On the
+       small build that snoop is still not taken after 64 walk times,
+       because the walks wait for the held grant.
    * - H4
      - Pages Q1 to Q63 and then P are device bias, the host snoops one line of
        each in that order, and software then writes ``FLIP_CMD`` with
@@ -804,14 +809,19 @@ as stated.
        presented next. The table-read row of the bound then counts 65 reads
        ahead (63 of snoops and two of misses), and the 66 reads still fit in
        the 67 tracker slots of 7 rounds. The rows still add up to 1,506
-       cycles (large) and 1,514 (small). Built, but no test yet has 64 snoop
-       table reads pass a miss's read, so the row stays open.
-     - ``top_*_flip_miss_table_read`` streams misses on manager 0 while the
-       host keeps 64 snoops outstanding to host-bias lines with uncached
-       table words, and checks that a READ's own table read is passed by at
-       most 64 others and presented within 544 cycles. It passes on the small
-       build (22 reads passed it), so the current design does not starve the
-       READ in this case.
+       cycles (large) and 1,514 (small). Fixed.
+     - ``top_*_flip_table_read_passed`` streams misses on manager 0 outside
+       the READ's bank while the host keeps 64 snoops outstanding to
+       host-bias lines with uncached table words. It holds the manager's read
+       channel until the snoops' table reads have queued and sends a READ to a
+       page whose table word is not cached just before the release. It checks
+       that 64 snoop table reads are presented between the READ's acceptance
+       and its own table read, no more than 64 of them after its lookup, and
+       that its table read returns within 544 cycles. On the small build
+       exactly 64 pass it and its table read returns 337 cycles after the
+       READ is accepted. ``top_*_flip_miss_table_read`` runs similar streams
+       without the hold, and fewer snoop reads pass (22 on the small
+       build).
    * - H6
      - Line X of page P is still tagged M after the commit of a flip to device
        bias, before the walk converts it, and SNP_SHARED X is checked. The
