@@ -772,9 +772,9 @@ as stated.
        device-bias pages with snoops to host-bias and host memory lines and
        checks that ``host_snp_ready`` is low only while every place may be
        held. It then holds the grant of a command flip's acquisition until
-       the host's next snoop is taken, behind 64 snoops to new pages. On the
-       small build that snoop is still not taken after 64 walk times,
-       because the walks wait for the held grant.
+       the host's next snoop is taken, behind 64 snoops to new pages. On both
+       builds that snoop is still not taken after 64 walk times, because the
+       walks wait for the held grant.
    * - H4
      - Pages Q1 to Q63 and then P are device bias, the host snoops one line of
        each in that order, and software then writes ``FLIP_CMD`` with
@@ -817,9 +817,9 @@ as stated.
        page whose table word is not cached just before the release. It checks
        that 64 snoop table reads are presented between the READ's acceptance
        and its own table read, no more than 64 of them after its lookup, and
-       that its table read returns within 544 cycles. On the small build
-       exactly 64 pass it and its table read returns 337 cycles after the
-       READ is accepted. ``top_*_flip_miss_table_read`` runs similar streams
+       that its table read returns within 544 cycles. Exactly 64 pass it on
+       both builds, and its table read returns 337 cycles (small) and 406
+       cycles (large) after the READ is accepted. ``top_*_flip_miss_table_read`` runs similar streams
        without the hold, and fewer snoop reads pass (22 on the small
        build).
    * - H6
