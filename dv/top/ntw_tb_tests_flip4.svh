@@ -96,7 +96,7 @@
     table_watch_on = 1'b1;
   endtask
 
-  // read channel of one manager, for tests that fill its 48 reads in flight
+  // one manager's read channel
   function automatic int unsigned manager_of(line_addr_t line_addr);
     /*verilator no_inline_task*/
     return bank_of(line_addr, BankBits) / 4;
@@ -131,9 +131,9 @@
   // covers the ADD's lookup and the last snoop offset of the sweep
   localparam int unsigned HoldAfterAccept = 40;
 
-  // a line's device reads on its manager, and that manager's reads in flight while a test holds
-  // its read channel; an AR seen at the falling edge transfers at the next rising edge, before
-  // the memory model counts it, so the count read here leaves the read itself out
+  // device reads of one line and its manager's reads in flight
+  // An AR seen at the falling edge transfers at the next rising edge, before the memory model
+  // counts it, so the count read here leaves that read itself out.
   bit fill_watch_on;
   bit fill_hold_on;
   int unsigned fill_watch_manager;
@@ -591,8 +591,8 @@
     minimum_checks = 60;
   endtask
 
-  // a READ whose table word is not cached waits while snoop table reads keep passing it, until 64
-  // have passed; the READ's bank has no other traffic, so its lookup follows its acceptance closely
+  // A READ whose table word is not cached waits while snoop table reads pass it, until 64 have
+  // passed. The READ's bank has no other traffic, so its lookup follows its acceptance closely.
   localparam int unsigned LookupAfterAccept = 12;
   localparam int unsigned PassedStreamReads = 3072;
   localparam int unsigned SnoopPileUp = 200;
@@ -741,7 +741,7 @@
     line_addr = target >> LineOffsetWidth;
     bank = bank_of(line_addr, BankBits);
 
-    // device-bias lines of the target's bank, brought in so the held port's reads of them hit
+    // hits in the target's bank
     index = 0;
     while (hits.size() < LaneHits) begin
       logic [AddrWidth-1:0] addr;
@@ -885,9 +885,9 @@
     check(places_low_full != 0, "host_snp_ready never low with every place of the record held");
     expect_counters(flips + FullPages, aborts, "snoop-started flips of the new pages");
 
-    // a command flip to device bias waits for a grant that the host sends only once its next
-    // snoop is taken; the walks of a full record need nothing from the host, so that snoop is
-    // taken within 64 walk times
+    // A command flip to device bias waits for a grant that the host sends only once its next
+    // snoop is taken. The walks of a full record need nothing from the host, so that snoop must
+    // be taken within 64 walk times.
     flip_stage = "grant held for a snoop behind a full record";
     flip_page = class_addr(CLASS_HOST_BIAS, 64 * 60);
     held = page_line(flip_page, 17);
