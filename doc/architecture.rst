@@ -161,10 +161,13 @@ same pass that allocates over it, so an update still in the ALU for that line
 is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
 issued again in order. A request that hits a line whose range-flush writeback
-or device memory write is still in the eviction buffer is cancelled in the same
-way and issued again when that entry is released. The line stays cached
-during the flush, so allocating an MSHR for it would fill a second copy into
-another way of the set.
+or device memory write is still in the eviction buffer parks in an MSHR placed
+on the line's own way. That MSHR sends nothing. It waits for the entry's
+release and then replays its requests against the line, and later requests to
+the line park behind it meanwhile, so the rest of the bank's queue goes on. The
+line stays cached during the flush, so a miss there would fill a second copy
+into another way of the set. A replay that finds the line taken by a snoop in
+the meantime asks for it again as a miss does.
 
 The data array decides in S2 what each sub-array does in S3, and registers the
 address, selects, write mask and write data at the end of S2, so every macro

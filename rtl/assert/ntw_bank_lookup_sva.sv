@@ -11,7 +11,16 @@ module ntw_bank_lookup_sva
     input logic [WayIdxWidth-1:0] fill_way_s2,
     input logic do_evict_alloc_s2,
     input logic walk_evict_s2,
-    input logic fill_way_used_s2
+    input logic fill_way_used_s2,
+    input logic req_s2,
+    input logic hit_s2,
+    input logic evict_live_s2,
+    input logic do_alloc_s2,
+    input logic do_upgrade_s2,
+    input logic do_hold_s2,
+    input logic do_park_s2,
+    input logic tag_wr_valid_s2,
+    input logic [WayIdxWidth-1:0] tag_wr_way_s2
 );
 
   // the way each s3 work item takes, by the s2 decision
@@ -34,6 +43,17 @@ module ntw_bank_lookup_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     late_valid_s2 |-> (late_way_s2 == decided_way_s2));
 
+  // a request that allocates over a victim never finds its line cached, so no second copy is
+  // filled into another way
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_s2 && do_alloc_s2 && !do_upgrade_s2 && !do_hold_s2 |-> !hit_s2);
+
+  // a hold parks on a cached line whose writeback is in the buffer and leaves its tag alone
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_hold_s2 |-> req_s2 && hit_s2 && evict_live_s2 && do_alloc_s2 && do_park_s2
+        && !(tag_wr_valid_s2 && (tag_wr_way_s2 == hit_way_s2)));
+  cover property (@(posedge clk) disable iff (!rst_n) do_hold_s2);
+
 endmodule
 
 bind ntw_bank_lookup ntw_bank_lookup_sva u_bank_lookup_sva (
@@ -48,5 +68,14 @@ bind ntw_bank_lookup ntw_bank_lookup_sva u_bank_lookup_sva (
     .do_evict_alloc_s2(do_evict_alloc_s2),
     .walk_evict_s2(walk_evict_s2 || walk_flush_s2),
     .fill_way_used_s2(do_fill_s2
-        && (op_s2_q.fill_has_data || chain_mshr_mapped[op_s2_q.mshr] || (op_s2_q.ports != '0)))
+        && (op_s2_q.fill_has_data || chain_mshr_mapped[op_s2_q.mshr] || (op_s2_q.ports != '0))),
+    .req_s2(req_s2),
+    .hit_s2(hit_s2),
+    .evict_live_s2(evict_live_s2),
+    .do_alloc_s2(do_alloc_s2),
+    .do_upgrade_s2(do_upgrade_s2),
+    .do_hold_s2(do_hold_s2),
+    .do_park_s2(do_park_s2),
+    .tag_wr_valid_s2(tag_wr_valid_s2),
+    .tag_wr_way_s2(tag_wr_way_s2)
 );

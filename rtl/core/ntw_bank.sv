@@ -331,6 +331,7 @@ module ntw_bank
   logic do_alloc_s2;
   logic do_upgrade_s2;
   logic do_evict_wait_s2;
+  logic do_hold_s2;
   logic do_rearm_s2;
   logic do_replay_done_s2;
   logic do_fill_s2;
@@ -524,6 +525,7 @@ module ntw_bank
       .do_alloc_s2(do_alloc_s2),
       .do_upgrade_s2(do_upgrade_s2),
       .do_evict_wait_s2(do_evict_wait_s2),
+      .do_hold_s2(do_hold_s2),
       .do_rearm_s2(do_rearm_s2),
       .do_replay_done_s2(do_replay_done_s2),
       .do_fill_s2(do_fill_s2),
@@ -943,7 +945,7 @@ module ntw_bank
       .s2_victim_way(victim_way_s2),
       .s2_victim_tag(victim_tag_s2),
       .s2_victim_state(victim_state_s2),
-      .s2_touch_valid(do_hit_s2 || (do_alloc_s2 && !do_upgrade_s2)),
+      .s2_touch_valid(do_hit_s2 || (do_alloc_s2 && !do_upgrade_s2 && !do_hold_s2)),
       .s2_touch_way(do_hit_s2 ? hit_way_s2 : victim_way_s2),
       .wr_valid(tag_wr_valid_s2),
       .wr_set(set_s2_q),
@@ -1035,11 +1037,12 @@ module ntw_bank
       .decide_mshr_alloc_s2(do_alloc_s2),
       .decide_mshr_alloc_line_s2(op_s2_q.entry.line_addr),
       .decide_mshr_alloc_set_s2(set_s2_q),
-      .decide_mshr_alloc_way_s2(do_upgrade_s2 ? hit_way_s2 : victim_way_s2),
+      .decide_mshr_alloc_way_s2((do_upgrade_s2 || do_hold_s2) ? hit_way_s2 : victim_way_s2),
       .decide_mshr_alloc_devmem_s2(devmem_s2_q),
       .decide_mshr_alloc_own_s2(own_s2 || walk_alloc_s2),
       .decide_mshr_alloc_upgrade_s2(do_upgrade_s2),
       .decide_mshr_alloc_evict_wait_s2(do_evict_wait_s2),
+      .decide_mshr_alloc_hold_s2(do_hold_s2),
       .decide_mshr_alloc_evict_entry_s2(evict_match_entry_s2_q),
       .decide_mshr_alloc_host_bias_s2(walk_alloc_s2),
       .mshr_bias_pending(mshr_bias_pending),
@@ -1157,7 +1160,7 @@ module ntw_bank
     events_next.write = queue_done_s2 && !atomic_s2 && own_s2;
     events_next.atomic = queue_done_s2 && atomic_s2;
     events_next.hit = queue_done_s2 && do_hit_s2;
-    events_next.miss = queue_done_s2 && (do_alloc_s2 || do_chain_s2 || do_merge_s2);
+    events_next.miss = queue_done_s2 && ((do_alloc_s2 && !do_hold_s2) || do_chain_s2 || do_merge_s2);
     events_next.snoop = bank_host_snp_ready;
     events_next.ecc_ce = ecc_ce_s5;
     events_next.ecc_ue = ecc_ue_s5;

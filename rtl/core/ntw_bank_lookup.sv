@@ -111,6 +111,7 @@ module ntw_bank_lookup
     output logic do_alloc_s2,
     output logic do_upgrade_s2,
     output logic do_evict_wait_s2,
+    output logic do_hold_s2,
     output logic do_rearm_s2,
     output logic do_replay_done_s2,
     output logic do_fill_s2,
@@ -285,6 +286,7 @@ module ntw_bank_lookup
     do_alloc_s2 = 1'b0;
     do_upgrade_s2 = 1'b0;
     do_evict_wait_s2 = 1'b0;
+    do_hold_s2 = 1'b0;
     do_rearm_s2 = 1'b0;
     do_replay_done_s2 = 1'b0;
     do_fill_s2 = 1'b0;
@@ -313,18 +315,25 @@ module ntw_bank_lookup
         do_chain_s2 = 1'b1;
       end else if (mshr_live_s2 && merge_ok_s2) begin
         do_merge_s2 = 1'b1;
-      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_E, LS_M, LS_DC, LS_DD})) begin
+      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_E, LS_M, LS_DC, LS_DD})
+                   && mshr_granted[mshr_match_index_s2_q]) begin
         // the line is filled and its mshr only drains replays and replies. Parking here would
         // keep a hot line behind its replays for good, so the entry waits for the mshr to free.
+        // An mshr that holds a flushed line until its writeback's release has no grant yet,
+        // and entries park behind it.
         cancel_s2 = 1'b1;
       end else if (mshr_live_s2) begin
         do_park_s2 = 1'b1;
       end else if (state_ok_s2 && !evict_live_s2) begin
         do_hit_s2 = 1'b1;
       end else if (hit_s2 && evict_live_s2) begin
-        // a range-flushed line stays cached while its writeback is in the buffer, and allocating
-        // over it would fill a second copy into another way, so the entry waits for the release
-        cancel_s2 = 1'b1;
+        // A flushed line stays cached while its writeback is in the buffer, and a miss there
+        // would fill a second copy into another way. The entry parks in an mshr on the line's
+        // own way that sends nothing and replays it after the entry's release.
+        do_alloc_s2 = 1'b1;
+        do_hold_s2 = 1'b1;
+        do_evict_wait_s2 = 1'b1;
+        do_park_s2 = 1'b1;
       end else if (hit_s2 && own_s2 && (hit_state_s2 == LS_S)) begin
         do_alloc_s2 = 1'b1;
         do_upgrade_s2 = 1'b1;
@@ -381,7 +390,7 @@ module ntw_bank_lookup
       tag_wr_valid_s2 = 1'b1;
       tag_wr_state_s2 = written_state(hit_state_s2);
     end
-    if (do_alloc_s2 && !do_upgrade_s2) begin
+    if (do_alloc_s2 && !do_upgrade_s2 && !do_hold_s2) begin
       tag_wr_valid_s2 = (victim_state_s2 != LS_I);
       tag_wr_way_s2   = victim_way_s2;
       tag_wr_state_s2 = LS_I;

@@ -43,6 +43,7 @@ module ntw_mshr
     input logic decide_mshr_alloc_own_s2,
     input logic decide_mshr_alloc_upgrade_s2,
     input logic decide_mshr_alloc_evict_wait_s2,
+    input logic decide_mshr_alloc_hold_s2,
     input logic [EvictIdWidth-1:0] decide_mshr_alloc_evict_entry_s2,
     input logic decide_mshr_alloc_host_bias_s2,
     output logic [Mshrs-1:0] mshr_bias_pending,
@@ -147,6 +148,7 @@ module ntw_mshr
     logic own;
     logic upgrade;
     logic copy;
+    logic hold;
     logic granted;
     line_state_e fill_state;
     logic fill_has_data;
@@ -586,6 +588,14 @@ module ntw_mshr
           entry.upgrade = decide_mshr_alloc_upgrade_s2;
           entry.copy = decide_mshr_alloc_upgrade_s2;
           entry.evict_entry = decide_mshr_alloc_evict_entry_s2;
+          // a hold keeps a line that is still cached: it requests nothing, and its replays
+          // find the line after the release
+          if (decide_mshr_alloc_hold_s2) begin
+            entry.hold = 1'b1;
+            entry.own = 1'b1;
+            entry.copy = 1'b1;
+            entry.fill_done = 1'b1;
+          end
           if (decide_mshr_alloc_evict_wait_s2) begin
             entry.state = MS_EVICT_WAIT;
           end else if (decide_mshr_alloc_devmem_s2 && !decide_mshr_alloc_upgrade_s2
@@ -610,7 +620,9 @@ module ntw_mshr
         // read-after-evict wait ends with the release of the entry
         if ((entry_q[slot].state == MS_EVICT_WAIT) && evict_mshr_release_valid
             && (evict_mshr_release_entry == entry_q[slot].evict_entry)) begin
-          entry.state = entry_q[slot].devmem ? MS_BIAS_REQ : MS_HOST_REQ;
+          entry.state = entry_q[slot].hold ? MS_ACTIVE
+              : (entry_q[slot].devmem ? MS_BIAS_REQ : MS_HOST_REQ);
+          entry.granted = entry_q[slot].hold;
         end
 
         // bias answer; a device-bias miss holds the line as a grant does from here, so a snoop
@@ -704,8 +716,11 @@ module ntw_mshr
           if (decide_mshr_replay_done_s2 && (entry_q[slot].snoop_ahead != '0)) begin
             entry.snoop_ahead = entry_q[slot].snoop_ahead - 1'b1;
           end
+          // a hold's line was lost while it waited, so its request starts as a miss's does
           if (decide_mshr_replay_rearm_s2) begin
-            entry.state = MS_HOST_REQ;
+            entry.state = (entry_q[slot].hold && entry_q[slot].devmem
+                           && !decide_mshr_rearm_upgrade_s2) ? MS_BIAS_REQ : MS_HOST_REQ;
+            entry.hold = 1'b0;
             entry.upgrade = decide_mshr_rearm_upgrade_s2;
             entry.copy = decide_mshr_rearm_upgrade_s2;
             entry.own = decide_mshr_rearm_own_s2;
