@@ -365,6 +365,13 @@ has been applied, and its data then holds the chain's result. A snoop that
 waits on a GRANT_S under a chain is released when the shared fill pass arms
 the UPGRADE, and is answered from the S copy.
 
+A snoop to a line with a device memory write in the eviction buffer, queued or
+issued, waits for that write's response, whatever the bias of the line. It
+goes into a deferred queue of four, whose head is issued again only after the
+eviction buffer has changed (victim data arrived, a write was answered or an
+entry was released). An event in the cycles the snoop spent between S0 and S2
+lets it go again at once, because its S1 match may have missed the change.
+
 A queue entry that meets a live MSHR on a line already filled in E, M, DC or
 DD is also cancelled, and it is issued again when an MSHR frees. Such an MSHR
 has its fill done and only drains replays and replies, so parking behind it

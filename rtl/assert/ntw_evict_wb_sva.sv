@@ -35,6 +35,7 @@ module ntw_evict_wb_sva
     input logic evict_bank_release_valid,
     input logic [EvictIdWidth-1:0] evict_bank_release_entry,
     input logic [Entries-1:0] valid_q,
+    input logic [Entries-1:0] write_todo_q,
     input logic [Entries-1:0] write_wait_q,
     input logic [Entries-1:0] wb_wait_q
 );
@@ -105,6 +106,14 @@ module ntw_evict_wb_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       bank_evict_snoop_taken_valid |-> valid_q[bank_evict_snoop_taken_entry]
           && (class_shadow_q[bank_evict_snoop_taken_entry] != LC_DEV_BIAS));
+
+  // a snoop takes an entry only once its device memory write has been answered, so the write
+  // is never dropped and never lands after the host has the line
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_evict_snoop_taken_valid |-> !write_todo_q[bank_evict_snoop_taken_entry]
+          && !write_wait_q[bank_evict_snoop_taken_entry]
+          && !(evict_mem_wr_valid
+               && (EvictIdWidth'(evict_mem_wr.index) == bank_evict_snoop_taken_entry)));
 
   // request handshakes hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)

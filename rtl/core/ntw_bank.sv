@@ -234,6 +234,7 @@ module ntw_bank
   logic evict_match_data_valid_s1;
   logic [DataWidth-1:0] evict_match_data_s1;
   logic evict_match_poison_s1;
+  logic evict_match_write_s1;
   logic [EvictCountWidth-1:0] evict_free_count;
   logic [EvictIdWidth-1:0] evict_alloc_entry_s2;
   logic evict_release_valid;
@@ -288,6 +289,7 @@ module ntw_bank
   logic [Ways-1:0] way_ce_s2;
   logic [Ways-1:0] way_ue_s2;
   logic defer_push_ready;
+  logic defer_wait_q;
   logic snoop_rsp_push_ready;
   logic [LineAddrWidth-1:0] evict_release_line;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -385,7 +387,7 @@ module ntw_bank
       .host_bank_snp_valid(host_bank_snp_valid),
       .host_bank_snp(host_bank_snp),
       .bank_host_snp_ready(bank_host_snp_ready),
-      .defer_pop_valid(defer_pop_valid),
+      .defer_pop_valid(defer_pop_valid && !defer_wait_q),
       .defer_head(defer_head),
       .defer_empty(defer_count == '0),
       .take_snoop_defer(take_snoop_defer),
@@ -478,6 +480,7 @@ module ntw_bank
       .evict_match_data_valid_s1(evict_match_data_valid_s1),
       .evict_match_data_s1(evict_match_data_s1),
       .evict_match_poison_s1(evict_match_poison_s1),
+      .evict_match_write_s1(evict_match_write_s1),
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
       .evict_release_valid(evict_release_valid),
@@ -618,7 +621,29 @@ module ntw_bank
       .walk_alloc_upgrade_s2(walk_alloc_upgrade_s2)
   );
 
-  // snoops that met a victim whose data is still in the pipeline
+  // A deferred snoop is issued again only after the eviction buffer has changed: victim data
+  // arrived, a device memory write answered or an entry was released. An event while the snoop
+  // was at s1 or s2 may not have been seen by it, so it does not wait after such an event.
+  logic evict_event;
+  logic evict_event_q;
+
+  assign evict_event = evict_data_valid_s6 || mem_bank_wr_rsp_valid || evict_release_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_event_q <= 1'b0;
+      defer_wait_q  <= 1'b0;
+    end else begin
+      evict_event_q <= evict_event;
+      if (do_snoop_defer_s2 && !evict_event && !evict_event_q) begin
+        defer_wait_q <= 1'b1;
+      end else if (evict_event) begin
+        defer_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // snoops that met a victim whose data is still in the pipeline or whose write is outstanding
   ntw_fifo #(
       .T(deferred_snoop_t),
       .Depth(DeferDepth)
@@ -1133,6 +1158,7 @@ module ntw_bank
       .evict_bank_match_data_valid_s1(evict_match_data_valid_s1),
       .evict_bank_match_data_s1(evict_match_data_s1),
       .evict_bank_match_poison_s1(evict_match_poison_s1),
+      .evict_bank_match_write_s1(evict_match_write_s1),
       .bank_evict_snoop_taken_valid(do_snoop_from_evict_s2 && evict_match_dirty_s2_q),
       .bank_evict_snoop_taken_entry(evict_match_entry_s2_q),
       .evict_mem_wr_valid(bank_mem_wr_valid),

@@ -54,6 +54,7 @@ module ntw_bank_lookup
     input logic evict_match_data_valid_s1,
     input logic [DataWidth-1:0] evict_match_data_s1,
     input logic evict_match_poison_s1,
+    input logic evict_match_write_s1,
 
     // mshr and eviction buffer state
     input logic [Mshrs-1:0] mshr_valid,
@@ -203,6 +204,7 @@ module ntw_bank_lookup
   logic evict_match_data_valid_s2_q;
   logic [DataWidth-1:0] evict_match_data_s2_q;
   logic evict_match_poison_s2_q;
+  logic evict_match_write_s2_q;
   logic [DataWidth-1:0] fill_data_s2_q;
   logic fill_poison_s2_q;
   logic fill_poison_in_s2_q;
@@ -230,6 +232,7 @@ module ntw_bank_lookup
       evict_match_dirty_s2_q <= (evict_match_class_s1 != LC_DEV_BIAS);
       evict_match_data_s2_q <= evict_match_data_s1;
       evict_match_poison_s2_q <= evict_match_poison_s1;
+      evict_match_write_s2_q <= evict_match_write_s1;
       fill_data_s2_q <= fill_data_s1;
       fill_poison_s2_q <= fill_poison_s1;
       fill_poison_in_s2_q <= fill_poison_in_s1;
@@ -369,7 +372,8 @@ module ntw_bank_lookup
     if (op_s2_q.valid && (op_s2_q.kind == OPK_SNOOP)) begin
       if (!op_s2_q.from_mshr && mshr_live_s2 && mshr_granted[mshr_match_index_s2_q]) begin
         do_snoop_park_s2 = 1'b1;
-      end else if (evict_live_s2 && (!evict_match_data_valid_s2_q || !evict_match_dirty_s2_q)) begin
+      end else if (evict_live_s2 && (!evict_match_data_valid_s2_q || !evict_match_dirty_s2_q
+                                     || evict_match_write_s2_q)) begin
         do_snoop_defer_s2 = 1'b1;
       end else if (evict_live_s2) begin
         do_snoop_from_evict_s2 = 1'b1;

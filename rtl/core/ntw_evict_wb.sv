@@ -34,6 +34,7 @@ module ntw_evict_wb
     output logic evict_bank_match_data_valid_s1,
     output logic [DataWidth-1:0] evict_bank_match_data_s1,
     output logic evict_bank_match_poison_s1,
+    output logic evict_bank_match_write_s1,
 
     // a snoop took the data of a dirty host line in the buffer
     input logic bank_evict_snoop_taken_valid,
@@ -158,6 +159,8 @@ module ntw_evict_wb
     evict_bank_match_data_valid_s1 = has_data_q[slot(stored_entry_s1)] || data_bypass_s1;
     evict_bank_match_data_s1 = data_q[slot(stored_entry_s1)];
     evict_bank_match_poison_s1 = poison_q[slot(stored_entry_s1)];
+    evict_bank_match_write_s1 = write_todo_q[slot(stored_entry_s1)] ||
+        write_wait_q[slot(stored_entry_s1)];
     if (data_bypass_s1) begin
       evict_bank_match_data_s1   = bank_evict_data_s6;
       evict_bank_match_poison_s1 = bank_evict_data_poison_s6;
@@ -166,6 +169,7 @@ module ntw_evict_wb
       evict_bank_match_entry_s1 = evict_bank_entry_s2;
       evict_bank_match_class_s1 = bank_evict_class_s2;
       evict_bank_match_data_valid_s1 = 1'b0;
+      evict_bank_match_write_s1 = (bank_evict_class_s2 != LC_HOST_MEM);
     end
   end
 

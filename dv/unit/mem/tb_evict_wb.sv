@@ -28,6 +28,7 @@ module tb_evict_wb;
   logic evict_bank_match_data_valid_s1;
   logic [DataWidth-1:0] evict_bank_match_data_s1;
   logic evict_bank_match_poison_s1;
+  logic evict_bank_match_write_s1;
   logic bank_evict_snoop_taken_valid;
   logic [EvictIdWidth-1:0] bank_evict_snoop_taken_entry;
   logic evict_mem_wr_valid;
@@ -68,6 +69,7 @@ module tb_evict_wb;
       .evict_bank_match_data_valid_s1(evict_bank_match_data_valid_s1),
       .evict_bank_match_data_s1(evict_bank_match_data_s1),
       .evict_bank_match_poison_s1(evict_bank_match_poison_s1),
+      .evict_bank_match_write_s1(evict_bank_match_write_s1),
       .bank_evict_snoop_taken_valid(bank_evict_snoop_taken_valid),
       .bank_evict_snoop_taken_entry(bank_evict_snoop_taken_entry),
       .evict_mem_wr_valid(evict_mem_wr_valid),
@@ -302,6 +304,13 @@ module tb_evict_wb;
           ));
       check(evict_bank_match_data_valid_s1 == want_data, $sformatf(
             "match data valid %0b, model %0b", evict_bank_match_data_valid_s1, want_data));
+      // a snoop waits while the entry's device memory write is queued or unanswered
+      check(evict_bank_match_write_s1 == ((model[expected].line_class != LC_HOST_MEM)
+                                          && !model[expected].write_acked
+                                          && !(model[expected].taken
+                                               && !model[expected].write_allowed)),
+            $sformatf("match write pending %0b for entry %0d", evict_bank_match_write_s1,
+                      expected));
       if (want_data) begin
         check(evict_bank_match_data_s1 == want_value && evict_bank_match_poison_s1 == want_poison,
               "match data differs from the victim data");
@@ -495,10 +504,12 @@ module tb_evict_wb;
     #2 rst_n = 1'b1;
   endtask
 
-  // pick a host entry that is the newest of its line and holds data
+  // pick a host entry that is the newest of its line, holds data and has no device memory
+  // write outstanding, since a snoop waits for that write's response
   function automatic int taken_candidate();
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (model[entry].valid && model[entry].line_class != LC_DEV_BIAS && model[entry].data_present
+          && (model[entry].line_class == LC_HOST_MEM || model[entry].write_acked)
           && !model[entry].taken && newest_of(
               model[entry].line_addr
           ) == int'(entry)) begin
