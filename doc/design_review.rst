@@ -739,7 +739,9 @@ as stated.
        cycles after that hold reaches the banks with no loss reported. An
        uncorrectable tag error reported after the commit counts as a loss
        after it, which drops the line as for any tag error and does not abort.
-       Built, but open while ``top_small_flip_range_grant_steps`` fails.
+       Fixed. A range walk reaches a line only when it passes the line's set,
+       so the small build's failure of ``top_small_flip_range_grant_steps``
+       comes from its stimulus, which puts the line in a new set each round.
      - ``top_*_flip_range_commit`` starts the range invalidate at 40-cycle
        steps from 800 cycles before the last grant to 80 cycles after it.
        ``top_*_flip_range_grant_steps`` writes the range command for an M line
