@@ -78,6 +78,8 @@ BANK_ARGS_maintenance := +requests=2000 +sets=2 +tags=12 +atomic_percent=20 +wri
   +maintenance +require0=acquire_fetch +require1=walk_writeback
 BANK_ARGS_maintenance_snoops := +requests=2000 +sets=1 +tags=10 +atomic_percent=20 \
   +write_percent=40 +snoop_permille=40 +maintenance +require0=walk_writeback +require1=snoop_park
+BANK_ARGS_flush_race := +requests=3000 +sets=1 +tags=6 +atomic_percent=20 +write_percent=60 \
+  +burst_percent=60 +flush_race +require0=flush_hold
 BANK_ARGS_fadd := +requests=2000 +sets=2 +tags=4 +atomic_percent=40 +fadd_percent=50
 BANK_ARGS_fadd_snoops := +requests=2000 +sets=1 +tags=6 +atomic_percent=40 +fadd_percent=50 \
   +snoop_permille=60 +burst_percent=60 +write_percent=30 +device_percent=0

@@ -31,6 +31,7 @@ module tb_bank;
   int unsigned hot_groups;
   int unsigned fadd_percent;
   bit maintenance;
+  bit flush_race;
 
   logic clk;
   logic rst_n;
@@ -1335,6 +1336,7 @@ module tb_bank;
       count_event("segment_hold", dut.segment_hold);
       count_event("acquire_fetch", dut.walk_alloc_s2);
       count_event("walk_writeback", dut.walk_evict_s2 || dut.walk_flush_s2);
+      count_event("flush_hold", dut.do_hold_s2);
     end
   end
 
@@ -1389,6 +1391,33 @@ module tb_bank;
     range_done_seen = 0;
     // the last writebacks are acknowledged before done, so the stores are current
     check_backing(invalidate ? "range invalidate" : "range flush");
+  endtask
+
+  // a range flush of the whole bank under random traffic, so that requests hit lines whose
+  // writebacks are still in the eviction buffer; the stores are checked by the final read back
+  task automatic flush_under_traffic();
+    longint unsigned start;
+    ctrl_bank_range.start_line = '0;
+    ctrl_bank_range.end_line = '1;
+    ctrl_bank_range.invalidate = 1'b0;
+    ctrl_bank_range_valid = 1'b1;
+    operations_open++;
+    while (!bank_ctrl_range_ready) @(negedge clk);
+    @(negedge clk);
+    ctrl_bank_range_valid = 1'b0;
+    start = cycle;
+    fork
+      random_traffic(num_requests / 4);
+      while (!range_done_seen) begin
+        @(negedge clk);
+        if (cycle - start > StallLimit) begin
+          fail("range flush under traffic did not complete");
+          break;
+        end
+      end
+    join
+    range_done_seen = 0;
+    drain("traffic during flush");
   endtask
 
   // device-to-host invalidate of every device-bias line in the pool
@@ -1835,6 +1864,7 @@ module tb_bank;
     if (!$value$plusargs("hot_family=%d", hot_family)) hot_family = 0;
     if (!$value$plusargs("fadd_percent=%d", fadd_percent)) fadd_percent = 0;
     maintenance = $test$plusargs("maintenance");
+    flush_race = $test$plusargs("flush_race");
     fill_faults = $test$plusargs("fill_faults");
     data_ue = $test$plusargs("data_ue");
     invalidate_update = $test$plusargs("invalidate_update");
@@ -1909,6 +1939,9 @@ module tb_bank;
       random_traffic(num_requests / 4);
       drain("traffic after flush");
       range_walk(1);
+    end
+    if (flush_race) begin
+      flush_under_traffic();
     end
     if (fill_faults) begin
       fill_fault_reads();
