@@ -262,6 +262,7 @@ module ntw_bank
 
   // deferred snoops and snoop responses
   logic defer_pop_valid;
+  logic defer_wait_q;
   deferred_snoop_t defer_head;
   logic [DeferCountWidth-1:0] defer_count;
   logic [SnoopSlotWidth-1:0] snoop_occupied;
@@ -289,7 +290,6 @@ module ntw_bank
   logic [Ways-1:0] way_ce_s2;
   logic [Ways-1:0] way_ue_s2;
   logic defer_push_ready;
-  logic defer_wait_q;
   logic snoop_rsp_push_ready;
   logic [LineAddrWidth-1:0] evict_release_line;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1186,7 +1186,8 @@ module ntw_bank
     events_next.write = queue_done_s2 && !atomic_s2 && own_s2;
     events_next.atomic = queue_done_s2 && atomic_s2;
     events_next.hit = queue_done_s2 && do_hit_s2;
-    events_next.miss = queue_done_s2 && ((do_alloc_s2 && !do_hold_s2) || do_chain_s2 || do_merge_s2);
+    events_next.miss = queue_done_s2
+        && ((do_alloc_s2 && !do_hold_s2) || do_chain_s2 || do_merge_s2);
     events_next.snoop = bank_host_snp_ready;
     events_next.ecc_ce = ecc_ce_s5;
     events_next.ecc_ue = ecc_ue_s5;
