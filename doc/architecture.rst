@@ -161,10 +161,13 @@ same pass that allocates over it, so an update still in the ALU for that line
 is included in the writeback. A miss that finds no usable way or no free
 eviction entry at S2 is cancelled with the younger entries of its queue and
 issued again in order. A request that hits a line whose range-flush writeback
-or device memory write is still in the eviction buffer is cancelled in the same
-way and issued again when that entry is released. The line stays cached
-during the flush, so allocating an MSHR for it would fill a second copy into
-another way of the set.
+or device memory write is still in the eviction buffer parks in an MSHR placed
+on the line's own way. That MSHR sends nothing. It waits for the entry's
+release and then replays its requests against the line, and later requests to
+the line park behind it meanwhile, so the rest of the bank's queue goes on. The
+line stays cached during the flush, so a miss there would fill a second copy
+into another way of the set. A replay that finds the line taken by a snoop in
+the meantime asks for it again as a miss does.
 
 The data array decides in S2 what each sub-array does in S3, and registers the
 address, selects, write mask and write data at the end of S2, so every macro
@@ -361,6 +364,13 @@ After a grant it waits in the MSHR until the fill pass, and with it the chain,
 has been applied, and its data then holds the chain's result. A snoop that
 waits on a GRANT_S under a chain is released when the shared fill pass arms
 the UPGRADE, and is answered from the S copy.
+
+A snoop to a line with a device memory write in the eviction buffer, queued or
+issued, waits for that write's response, whatever the bias of the line. It
+goes into a deferred queue of four, whose head is issued again only after the
+eviction buffer has changed (victim data arrived, a write was answered or an
+entry was released). An event in the cycles the snoop spent between S0 and S2
+lets it go again at once, because its S1 match may have missed the change.
 
 A queue entry that meets a live MSHR on a line already filled in E, M, DC or
 DD is also cancelled, and it is issued again when an MSHR frees. Such an MSHR

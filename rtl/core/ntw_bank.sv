@@ -234,6 +234,7 @@ module ntw_bank
   logic evict_match_data_valid_s1;
   logic [DataWidth-1:0] evict_match_data_s1;
   logic evict_match_poison_s1;
+  logic evict_match_write_s1;
   logic [EvictCountWidth-1:0] evict_free_count;
   logic [EvictIdWidth-1:0] evict_alloc_entry_s2;
   logic evict_release_valid;
@@ -261,6 +262,7 @@ module ntw_bank
 
   // deferred snoops and snoop responses
   logic defer_pop_valid;
+  logic defer_wait_q;
   deferred_snoop_t defer_head;
   logic [DeferCountWidth-1:0] defer_count;
   logic [SnoopSlotWidth-1:0] snoop_occupied;
@@ -331,6 +333,7 @@ module ntw_bank
   logic do_alloc_s2;
   logic do_upgrade_s2;
   logic do_evict_wait_s2;
+  logic do_hold_s2;
   logic do_rearm_s2;
   logic do_replay_done_s2;
   logic do_fill_s2;
@@ -384,7 +387,7 @@ module ntw_bank
       .host_bank_snp_valid(host_bank_snp_valid),
       .host_bank_snp(host_bank_snp),
       .bank_host_snp_ready(bank_host_snp_ready),
-      .defer_pop_valid(defer_pop_valid),
+      .defer_pop_valid(defer_pop_valid && !defer_wait_q),
       .defer_head(defer_head),
       .defer_empty(defer_count == '0),
       .take_snoop_defer(take_snoop_defer),
@@ -477,6 +480,7 @@ module ntw_bank
       .evict_match_data_valid_s1(evict_match_data_valid_s1),
       .evict_match_data_s1(evict_match_data_s1),
       .evict_match_poison_s1(evict_match_poison_s1),
+      .evict_match_write_s1(evict_match_write_s1),
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
       .evict_release_valid(evict_release_valid),
@@ -524,6 +528,7 @@ module ntw_bank
       .do_alloc_s2(do_alloc_s2),
       .do_upgrade_s2(do_upgrade_s2),
       .do_evict_wait_s2(do_evict_wait_s2),
+      .do_hold_s2(do_hold_s2),
       .do_rearm_s2(do_rearm_s2),
       .do_replay_done_s2(do_replay_done_s2),
       .do_fill_s2(do_fill_s2),
@@ -616,7 +621,29 @@ module ntw_bank
       .walk_alloc_upgrade_s2(walk_alloc_upgrade_s2)
   );
 
-  // snoops that met a victim whose data is still in the pipeline
+  // A deferred snoop is issued again only after the eviction buffer has changed: victim data
+  // arrived, a device memory write answered or an entry was released. An event while the snoop
+  // was at s1 or s2 may not have been seen by it, so it does not wait after such an event.
+  logic evict_event;
+  logic evict_event_q;
+
+  assign evict_event = evict_data_valid_s6 || mem_bank_wr_rsp_valid || evict_release_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_event_q <= 1'b0;
+      defer_wait_q  <= 1'b0;
+    end else begin
+      evict_event_q <= evict_event;
+      if (do_snoop_defer_s2 && !evict_event && !evict_event_q) begin
+        defer_wait_q <= 1'b1;
+      end else if (evict_event) begin
+        defer_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // snoops that met a victim whose data is still in the pipeline or whose write is outstanding
   ntw_fifo #(
       .T(deferred_snoop_t),
       .Depth(DeferDepth)
@@ -943,7 +970,7 @@ module ntw_bank
       .s2_victim_way(victim_way_s2),
       .s2_victim_tag(victim_tag_s2),
       .s2_victim_state(victim_state_s2),
-      .s2_touch_valid(do_hit_s2 || (do_alloc_s2 && !do_upgrade_s2)),
+      .s2_touch_valid(do_hit_s2 || (do_alloc_s2 && !do_upgrade_s2 && !do_hold_s2)),
       .s2_touch_way(do_hit_s2 ? hit_way_s2 : victim_way_s2),
       .wr_valid(tag_wr_valid_s2),
       .wr_set(set_s2_q),
@@ -1035,11 +1062,12 @@ module ntw_bank
       .decide_mshr_alloc_s2(do_alloc_s2),
       .decide_mshr_alloc_line_s2(op_s2_q.entry.line_addr),
       .decide_mshr_alloc_set_s2(set_s2_q),
-      .decide_mshr_alloc_way_s2(do_upgrade_s2 ? hit_way_s2 : victim_way_s2),
+      .decide_mshr_alloc_way_s2((do_upgrade_s2 || do_hold_s2) ? hit_way_s2 : victim_way_s2),
       .decide_mshr_alloc_devmem_s2(devmem_s2_q),
       .decide_mshr_alloc_own_s2(own_s2 || walk_alloc_s2),
       .decide_mshr_alloc_upgrade_s2(do_upgrade_s2),
       .decide_mshr_alloc_evict_wait_s2(do_evict_wait_s2),
+      .decide_mshr_alloc_hold_s2(do_hold_s2),
       .decide_mshr_alloc_evict_entry_s2(evict_match_entry_s2_q),
       .decide_mshr_alloc_host_bias_s2(walk_alloc_s2),
       .mshr_bias_pending(mshr_bias_pending),
@@ -1130,6 +1158,7 @@ module ntw_bank
       .evict_bank_match_data_valid_s1(evict_match_data_valid_s1),
       .evict_bank_match_data_s1(evict_match_data_s1),
       .evict_bank_match_poison_s1(evict_match_poison_s1),
+      .evict_bank_match_write_s1(evict_match_write_s1),
       .bank_evict_snoop_taken_valid(do_snoop_from_evict_s2 && evict_match_dirty_s2_q),
       .bank_evict_snoop_taken_entry(evict_match_entry_s2_q),
       .evict_mem_wr_valid(bank_mem_wr_valid),
@@ -1157,7 +1186,8 @@ module ntw_bank
     events_next.write = queue_done_s2 && !atomic_s2 && own_s2;
     events_next.atomic = queue_done_s2 && atomic_s2;
     events_next.hit = queue_done_s2 && do_hit_s2;
-    events_next.miss = queue_done_s2 && (do_alloc_s2 || do_chain_s2 || do_merge_s2);
+    events_next.miss = queue_done_s2
+        && ((do_alloc_s2 && !do_hold_s2) || do_chain_s2 || do_merge_s2);
     events_next.snoop = bank_host_snp_ready;
     events_next.ecc_ce = ecc_ce_s5;
     events_next.ecc_ue = ecc_ue_s5;
