@@ -7,7 +7,10 @@ module ntw_bank_data_sva #(
     input logic follow_start_s2,
     input logic [SegmentCountWidth-1:0] follow_left_q,
     input logic alu_valid_s5,
-    input logic alu_continue_s5
+    input logic alu_continue_s5,
+    input logic chain_write_s6,
+    input logic late_valid_s6,
+    input logic late_atomic_s6
 );
 
   // a later segment takes a slot that the issue stage left empty
@@ -20,6 +23,11 @@ module ntw_bank_data_sva #(
 
   cover property (@(posedge clk) disable iff (!rst_n) follow_start_s2);
 
+  // the chain's registered fill words belong to the fill pass now at s6, which has no alu word
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chain_write_s6 |-> (late_valid_s6 && !late_atomic_s6));
+  cover property (@(posedge clk) disable iff (!rst_n) chain_write_s6);
+
 endmodule
 
 bind ntw_bank_data ntw_bank_data_sva #(
@@ -31,5 +39,8 @@ bind ntw_bank_data ntw_bank_data_sva #(
     .follow_start_s2(follow_start_s2),
     .follow_left_q(follow_left_q),
     .alu_valid_s5(alu_valid_s5),
-    .alu_continue_s5(alu_continue_s5)
+    .alu_continue_s5(alu_continue_s5),
+    .chain_write_s6(chain_data_write_mask_s6 != '0),
+    .late_valid_s6(late_s6_q.valid),
+    .late_atomic_s6(late_s6_q.atomic)
 );

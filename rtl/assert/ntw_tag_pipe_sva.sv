@@ -2,7 +2,8 @@ module ntw_tag_pipe_sva
   import ntw_pkg::*;
 #(
     parameter int unsigned Ways = 16,
-    parameter int unsigned Sets = 256
+    parameter int unsigned Sets = 256,
+    parameter int unsigned Banks = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,11 @@ module ntw_tag_pipe_sva
     input logic s2_hit,
     input line_state_e s2_hit_state,
     input logic [Ways-1:0] s2_pending_ways,
+    input logic flip_protect_q,
+    input logic [PageAddrWidth-1:0] flip_page,
+    input logic [Ways-1:0] s2_protect_ways,
+    input line_state_e [Ways-1:0] s2_way_state,
+    input logic [Ways-1:0][LineTagWidth-1:0] s2_way_tag,
     input logic s2_victim_valid,
     input logic [WayIdxWidth-1:0] s2_victim_way,
     input logic s2_touch_valid,
@@ -46,11 +52,36 @@ module ntw_tag_pipe_sva
   ));
   assert property (@(posedge clk) disable iff (!rst_n) s2_hit |-> (s2_hit_state != LS_I));
 
-  // a pending way is never a victim
+  // a pending or protected way is never a victim
   assert property (@(posedge clk) disable iff (!rst_n)
     s2_victim_valid |-> !s2_pending_ways[s2_victim_way[WayWidth-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid |-> (s2_victim_valid == (s2_pending_ways != '1)));
+    s2_victim_valid |-> !s2_protect_ways[s2_victim_way[WayWidth-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid |-> (s2_victim_valid == ((s2_pending_ways | s2_protect_ways) != '1)));
+
+  // the flip page is registered, so it must not move while the registered protection is on
+  assert property (@(posedge clk) disable iff (!rst_n) flip_protect_q |-> $stable(flip_page));
+
+  // the code word compare with the registered page agrees with the decoded ways and the live page
+  localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned PageSetLow = LineOffsetWidth - BankBits;
+  localparam int unsigned PageTagShift = SetIdxWidth + BankBits
+      - (PageOffsetWidth - LineOffsetWidth);
+
+  logic [Ways-1:0] decoded_protect_ways;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      decoded_protect_ways[way] = flip_protect_q
+          && ((s2_set >> PageSetLow) == SetIdxWidth'(flip_page[SetIdxWidth-PageSetLow-1:0]))
+          && (s2_way_state[way] != LS_I)
+          && (s2_way_tag[way] == LineTagWidth'(flip_page >> PageTagShift));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid |-> (s2_protect_ways == decoded_protect_ways));
 
   // a scrub shares the ram write with the lookup's own state write, so both name one set
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,7 +95,8 @@ endmodule
 
 bind ntw_tag_pipe ntw_tag_pipe_sva #(
     .Ways(Cfg.num_ways),
-    .Sets(Cfg.num_sets)
+    .Sets(Cfg.num_sets),
+    .Banks(Cfg.num_banks)
 ) u_tag_pipe_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -77,6 +109,11 @@ bind ntw_tag_pipe ntw_tag_pipe_sva #(
     .s2_hit(s2_hit),
     .s2_hit_state(s2_hit_state),
     .s2_pending_ways(s2_pending_ways),
+    .flip_protect_q(flip_protect_q),
+    .flip_page(flip_page),
+    .s2_protect_ways(s2_protect_ways),
+    .s2_way_state(s2_way_state),
+    .s2_way_tag(s2_way_tag),
     .s2_victim_valid(s2_victim_valid),
     .s2_victim_way(s2_victim_way),
     .s2_touch_valid(s2_touch_valid),

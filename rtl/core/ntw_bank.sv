@@ -213,9 +213,9 @@ module ntw_bank
   logic [Mshrs-1:0] chain_mshr_mapped;
   logic [DataWidth-1:0] chain_base_s5;
   logic [WordsPerLine-1:0] chain_base_poison_s5;
-  logic [WordsPerLine-1:0] chain_write_mask_s5;
-  logic [DataWidth-1:0] chain_write_s5;
-  logic [WordsPerLine-1:0] chain_write_poison_s5;
+  logic [WordsPerLine-1:0] chain_write_mask_s6;
+  logic [DataWidth-1:0] chain_write_s6;
+  logic [WordsPerLine-1:0] chain_write_poison_s6;
   logic chain_events_valid_s5;
   logic [5:0] chain_events_length_s5;
   logic [Ports-1:0] chain_reply_valid;
@@ -567,9 +567,8 @@ module ntw_bank
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
-      .bias_bank_flip_page(bias_bank_flip_page),
       .bank_bias_flip_lost(bank_bias_flip_lost),
-      .walk_protect_ways_s2(protect_ways_s2),
+      .tag_walk_protect_ways_s2(protect_ways_s2),
       .ctrl_bank_range_valid(ctrl_bank_range_valid),
       .bank_ctrl_range_ready(bank_ctrl_range_ready),
       .ctrl_bank_range(ctrl_bank_range),
@@ -689,9 +688,9 @@ module ntw_bank
       .combine_chain_segment_map_s5(combine_segment_map_s5[0]),
       .data_chain_base_s5(chain_base_s5),
       .data_chain_base_poison_s5(chain_base_poison_s5),
-      .chain_data_write_mask_s5(chain_write_mask_s5),
-      .chain_data_write_s5(chain_write_s5),
-      .chain_data_write_poison_s5(chain_write_poison_s5),
+      .chain_data_write_mask_s6(chain_write_mask_s6),
+      .chain_data_write_s6(chain_write_s6),
+      .chain_data_write_poison_s6(chain_write_poison_s6),
       .chain_ctrl_valid_s5(chain_events_valid_s5),
       .chain_ctrl_length_s5(chain_events_length_s5),
       .chain_reply_valid(chain_reply_valid),
@@ -822,9 +821,9 @@ module ntw_bank
       .alu_fadd_done_poison(alu_fadd_done_poison),
       .data_chain_base_s5(chain_base_s5),
       .data_chain_base_poison_s5(chain_base_poison_s5),
-      .chain_data_write_mask_s5(chain_write_mask_s5),
-      .chain_data_write_s5(chain_write_s5),
-      .chain_data_write_poison_s5(chain_write_poison_s5),
+      .chain_data_write_mask_s6(chain_write_mask_s6),
+      .chain_data_write_s6(chain_write_s6),
+      .chain_data_write_poison_s6(chain_write_poison_s6),
       .write_s6(write_s6),
       .displaced_write_valid(displaced_write_valid),
       .evict_data_valid_s6(evict_data_valid_s6),
@@ -938,7 +937,10 @@ module ntw_bank
       .s2_error_uncorrectable(tag_error_ue_s2),
       .s2_error_way(tag_error_way_s2),
       .s2_error_syndrome(tag_error_syndrome_s2),
-      .s2_pending_ways(pending_ways_s2_q | protect_ways_s2),
+      .flip_protect(bias_bank_flip_protect),
+      .flip_page(bias_bank_flip_page),
+      .s2_protect_ways(protect_ways_s2),
+      .s2_pending_ways(pending_ways_s2_q),
       .s2_victim_valid(victim_valid_s2),
       .s2_victim_way(victim_way_s2),
       .s2_victim_tag(victim_tag_s2),

@@ -58,9 +58,9 @@ module ntw_bank_data
     // fill pass line before and after its chain
     output logic [DataWidth-1:0] data_chain_base_s5,
     output logic [WordsPerLine-1:0] data_chain_base_poison_s5,
-    input logic [WordsPerLine-1:0] chain_data_write_mask_s5,
-    input logic [DataWidth-1:0] chain_data_write_s5,
-    input logic [WordsPerLine-1:0] chain_data_write_poison_s5,
+    input logic [WordsPerLine-1:0] chain_data_write_mask_s6,
+    input logic [DataWidth-1:0] chain_data_write_s6,
+    input logic [WordsPerLine-1:0] chain_data_write_poison_s6,
 
     // array write at s6
     output line_write_t write_s6,
@@ -239,6 +239,14 @@ module ntw_bank_data
 
   always_comb begin
     op_write_s6 = write_s6_q;
+    for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      if (chain_data_write_mask_s6[word]) begin
+        op_write_s6.valid = 1'b1;
+        op_write_s6.mask[word] = 1'b1;
+        op_write_s6.data[word*WordWidth+:WordWidth] = chain_data_write_s6[word*WordWidth+:WordWidth];
+        op_write_s6.poison[word] = chain_data_write_poison_s6[word];
+      end
+    end
     if (late_s6_q.valid && late_s6_q.atomic && alu_write_s6) begin
       op_write_s6.valid = 1'b1;
       op_write_s6.mask[late_s6_q.word] = 1'b1;
@@ -382,14 +390,6 @@ module ntw_bank_data
       write_s5.mask   = '1;
       write_s5.data   = late_s5_q.data;
       write_s5.poison = {WordsPerLine{late_s5_q.poison}};
-    end
-
-    for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      if (chain_data_write_mask_s5[word]) begin
-        write_s5.mask[word] = 1'b1;
-        write_s5.data[word*WordWidth+:WordWidth] = chain_data_write_s5[word*WordWidth+:WordWidth];
-        write_s5.poison[word] = chain_data_write_poison_s5[word];
-      end
     end
 
     write_s5.valid = late_s5_q.valid && (write_s5.mask != '0);

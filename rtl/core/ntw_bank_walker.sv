@@ -22,9 +22,8 @@ module ntw_bank_walker
     // a line of it that leaves the device is reported
     input logic bias_bank_flip_protect,
     input logic bias_bank_flip_frozen,
-    input logic [PageAddrWidth-1:0] bias_bank_flip_page,
     output logic bank_bias_flip_lost,
-    output logic [Ways-1:0] walk_protect_ways_s2,
+    input logic [Ways-1:0] tag_walk_protect_ways_s2,
 
     // range flush and invalidate
     input logic ctrl_bank_range_valid,
@@ -113,25 +112,6 @@ module ntw_bank_walker
   assign walk_issue_line = line_op_q.line_addr;
   assign walk_issue_set = SetIdxWidth'(range_set_q);
 
-  // ways of the flip page in the set at s2: the page's set bits are common to the set, and the
-  // way's tag holds the rest of the page
-  localparam int unsigned PageSetLow = LineOffsetWidth - BankBits;
-  localparam int unsigned PageSetBits = SetIdxWidth - PageSetLow;
-  localparam int unsigned PageTagShift = SetIdxWidth + BankBits - (PageOffsetWidth - LineOffsetWidth);
-
-  logic protect_set_s2;
-  logic [LineTagWidth-1:0] protect_tag;
-
-  assign protect_set_s2 = (set_s2[SetIdxWidth-1:PageSetLow] == bias_bank_flip_page[PageSetBits-1:0]);
-  assign protect_tag = LineTagWidth'(bias_bank_flip_page >> PageTagShift);
-
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      walk_protect_ways_s2[way] = bias_bank_flip_protect && protect_set_s2
-          && (way_state_s2[way] != LS_I) && (way_tag_s2[way] == protect_tag);
-    end
-  end
-
   // walker passes: a line operation acts on its line, a range pass on the first line of its set
   // in the range that needs work
   logic walk_s2;
@@ -154,7 +134,7 @@ module ntw_bank_walker
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
     end
     range_ready_s2 = range_match_s2 & ~pending_ways_s2
-        & ~(bias_bank_flip_frozen ? walk_protect_ways_s2 : '0);
+        & ~(bias_bank_flip_frozen ? tag_walk_protect_ways_s2 : '0);
   end
 
   always_comb begin
@@ -383,8 +363,9 @@ module ntw_bank_walker
       lost_q <= 1'b0;
     end else begin
       lost_q <= bias_bank_flip_protect
-          && ((walk_s2 && walk_range_s2 && walk_tag_write_s2 && walk_protect_ways_s2[WayBits'(walk_way_s2)])
-              || (snoop_taken_s2 && walk_protect_ways_s2[WayBits'(hit_way_s2)]) || tag_lost_s2);
+          && ((walk_s2 && walk_range_s2 && walk_tag_write_s2
+              && tag_walk_protect_ways_s2[WayBits'(walk_way_s2)])
+              || (snoop_taken_s2 && tag_walk_protect_ways_s2[WayBits'(hit_way_s2)]) || tag_lost_s2);
     end
   end
 

@@ -45,12 +45,12 @@ module ntw_mshr_chain
     input logic [Ports-1:0][MapBits-1:0] combine_chain_prefix_map_s5,
     input logic [MapBits-1:0] combine_chain_segment_map_s5,
 
-    // fill pass at s5
+    // fill pass at s5, its words written at s6
     input logic [DataWidth-1:0] data_chain_base_s5,
     input logic [WordsPerLine-1:0] data_chain_base_poison_s5,
-    output logic [WordsPerLine-1:0] chain_data_write_mask_s5,
-    output logic [DataWidth-1:0] chain_data_write_s5,
-    output logic [WordsPerLine-1:0] chain_data_write_poison_s5,
+    output logic [WordsPerLine-1:0] chain_data_write_mask_s6,
+    output logic [DataWidth-1:0] chain_data_write_s6,
+    output logic [WordsPerLine-1:0] chain_data_write_poison_s6,
     output logic chain_ctrl_valid_s5,
     output logic [5:0] chain_ctrl_length_s5,
 
@@ -373,6 +373,8 @@ module ntw_mshr_chain
 
   // s5 fill pass: every chained word gets its composed map, a constant map clears poison
   logic [WordsPerLine-1:0] fill_words_s5;
+  logic [DataWidth-1:0] fill_data_s5;
+  logic [WordsPerLine-1:0] fill_poison_s5;
   logic [Entries-1:0] fill_entries_s5;
 
   for (genvar word = 0; word < WordsPerLine; word++) begin : g_fill_word
@@ -391,7 +393,7 @@ module ntw_mshr_chain
         .result(result)
     );
 
-    assign chain_data_write_s5[word*WordWidth+:WordWidth] = result;
+    assign fill_data_s5[word*WordWidth+:WordWidth] = result;
     ntw_map_constant #(
         .Width(WordWidth)
     ) u_constant (
@@ -399,10 +401,39 @@ module ntw_mshr_chain
         .constant(constant)
     );
 
-    assign chain_data_write_poison_s5[word] = data_chain_base_poison_s5[word] && !constant;
+    assign fill_poison_s5[word] = data_chain_base_poison_s5[word] && !constant;
   end
 
-  assign chain_data_write_mask_s5 = fill_words_s5;
+  // fill pass words to the data unit's s6 write
+  //
+  // The base word comes from the data unit's s5 forwarding, so applying the map and returning
+  // the word to the s5 write would cross the bank twice in one cycle. The words are registered
+  // here and merged into the same line write a cycle later, before the array or any forward
+  // sees it.
+  logic [WordsPerLine-1:0] write_mask_s6_q;
+  logic [DataWidth-1:0] write_data_s6_q;
+  logic [WordsPerLine-1:0] write_poison_s6_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_mask_s6_q <= '0;
+    end else begin
+      write_mask_s6_q <= fill_words_s5;
+    end
+  end
+
+  for (genvar word = 0; word < WordsPerLine; word++) begin : g_write_word
+    always_ff @(posedge clk) begin
+      if (fill_words_s5[word]) begin
+        write_data_s6_q[word*WordWidth+:WordWidth] <= fill_data_s5[word*WordWidth+:WordWidth];
+        write_poison_s6_q[word] <= fill_poison_s5[word];
+      end
+    end
+  end
+
+  assign chain_data_write_mask_s6 = write_mask_s6_q;
+  assign chain_data_write_s6 = write_data_s6_q;
+  assign chain_data_write_poison_s6 = write_poison_s6_q;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_fill_entry
     assign fill_entries_s5[entry] = fill_s5_q && entry_valid_q[entry]

@@ -32,6 +32,11 @@ module ntw_tag_pipe
     output logic [WayIdxWidth-1:0] s2_error_way,
     output logic [TagCheckWidth-1:0] s2_error_syndrome,
 
+    // flip page, kept out of victim choice
+    input logic flip_protect,
+    input logic [PageAddrWidth-1:0] flip_page,
+    output logic [Cfg.num_ways-1:0] s2_protect_ways,
+
     // s2 victim
     input logic [Cfg.num_ways-1:0] s2_pending_ways,
     output logic s2_victim_valid,
@@ -368,6 +373,49 @@ module ntw_tag_pipe
       .check(s1_lookup_check)
   );
 
+  // flip page, registered with its code word
+  //
+  // The page is taken one cycle late, so a flip's first cycle protects no way. The tracker holds
+  // the page from one cycle before protection until after it ends, so the registered page is the
+  // live one whenever it is used.
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned PageSetLow = LineOffsetWidth - BankBits;
+  localparam int unsigned PageSetBits = SetIdxWidth - PageSetLow;
+  localparam int unsigned PageTagShift = SetIdxWidth + BankBits
+      - (PageOffsetWidth - LineOffsetWidth);
+
+  logic flip_protect_q;
+  logic [PageSetBits-1:0] flip_set_q;
+  logic [LineTagWidth-1:0] flip_tag_q;
+  logic [TagCheckWidth-1:0] flip_check_q;
+  logic [LineTagWidth-1:0] flip_tag;
+  logic [TagCheckWidth-1:0] flip_check;
+
+  assign flip_tag = LineTagWidth'(flip_page >> PageTagShift);
+
+  ntw_secded_enc #(
+      .Width(EntryWidth)
+  ) u_flip_enc (
+      .data(tag_entry_t'{state: LS_I, tag: flip_tag}),
+      .check(flip_check)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_protect_q <= 1'b0;
+    end else begin
+      flip_protect_q <= flip_protect;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flip_protect) begin
+      flip_set_q   <= flip_page[PageSetBits-1:0];
+      flip_tag_q   <= flip_tag;
+      flip_check_q <= flip_check;
+    end
+  end
+
   // replacement bits
   plru_row_t plru_q[Sets];
   logic touch_valid_q;
@@ -437,6 +485,11 @@ module ntw_tag_pipe
   logic [Ways-1:0] s2_way_hit;
   logic [Ways-1:0] s2_invalid;
   logic [Ways-1:0][StateWidth-1:0] s2_hit_state_bits;
+  logic [Ways-1:0] s2_way_protect;
+  logic s2_protect_set;
+
+  assign s2_protect_set = flip_protect_q
+      && ((SetIdxWidth'(s2_set_q) >> PageSetLow) == SetIdxWidth'(flip_set_q));
 
   assign s2_code   = ram_read_data;
 
@@ -502,6 +555,27 @@ module ntw_tag_pipe
     assign code_match = (near_match || (state_flip != '0)) && !s2_ue[way_idx]
         && (fixed_state != LS_I);
 
+    // the same compare against the flip page's code word
+    logic [LineTagWidth-1:0] flip_tag_difference;
+    logic [TagCheckWidth-1:0] flip_check_difference;
+    logic flip_near_match;
+    logic [StateWidth-1:0] flip_state_flip;
+    logic [StateWidth-1:0] flip_fixed_state;
+    logic flip_code_match;
+
+    assign flip_tag_difference = s2_code[way_idx].entry.tag ^ flip_tag_q;
+    assign flip_check_difference = s2_code[way_idx].check ^ flip_check_q ^ state_check;
+    assign flip_near_match = at_most_one({flip_tag_difference, flip_check_difference});
+
+    for (genvar state_bit = 0; state_bit < StateWidth; state_bit++) begin : g_flip_state_bit
+      assign flip_state_flip[state_bit] = (flip_tag_difference == '0)
+          && (flip_check_difference == state_bit_check[state_bit]);
+    end
+
+    assign flip_fixed_state = s2_code[way_idx].entry.state ^ flip_state_flip;
+    assign flip_code_match = (flip_near_match || (flip_state_flip != '0)) && !s2_ue[way_idx]
+        && (flip_fixed_state != LS_I);
+
     // at most one source holds a way, so the bypass is an and-or select
     logic bypass_hit;
     tag_entry_t bypass_entry_s2;
@@ -514,6 +588,14 @@ module ntw_tag_pipe
           bypass_hit |= s2_bypass_hit_q[source];
           bypass_entry_s2 |= s2_bypass_entry_q[source];
         end
+      end
+    end
+
+    always_comb begin
+      s2_way_protect[way_idx] = s2_protect_set && flip_code_match;
+      if (s2_bypass[way_idx]) begin
+        s2_way_protect[way_idx] = s2_protect_set && (bypass_entry_s2.state != LS_I)
+            && (bypass_entry_s2.tag == flip_tag_q);
       end
     end
 
@@ -612,7 +694,8 @@ module ntw_tag_pipe
   logic [WayWidth-1:0] plru_way;
   logic [WayWidth-1:0] victim_way_index;
 
-  assign eligible = ~s2_pending_ways;
+  assign s2_protect_ways = s2_way_protect;
+  assign eligible = ~(s2_pending_ways | s2_way_protect);
   assign invalid_eligible = s2_invalid & eligible;
 
   always_comb begin

@@ -13,6 +13,10 @@ module tb_tag_pipe
   localparam int unsigned EntryWidth = LineTagWidth + StateWidth;
   localparam int unsigned CheckWidth = secded_hamming_bits(EntryWidth) + 1;
   localparam int unsigned CodeWidth = EntryWidth + CheckWidth;
+  localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned PageSetLow = LineOffsetWidth - BankBits;
+  localparam int unsigned PageTagShift = SetIdxWidth + BankBits
+      - (PageOffsetWidth - LineOffsetWidth);
 
   typedef enum int {
     CLEAN,
@@ -50,6 +54,9 @@ module tb_tag_pipe
   logic [WayIdxWidth-1:0] s2_error_way;
   logic [CheckWidth-1:0] s2_error_syndrome;
   logic [Ways-1:0] s2_pending_ways;
+  logic flip_protect;
+  logic [PageAddrWidth-1:0] flip_page;
+  logic [Ways-1:0] s2_protect_ways;
   logic s2_victim_valid;
   logic [WayIdxWidth-1:0] s2_victim_way;
   logic [LineTagWidth-1:0] s2_victim_tag;
@@ -84,6 +91,9 @@ module tb_tag_pipe
       .s2_error_uncorrectable(s2_error_uncorrectable),
       .s2_error_way(s2_error_way),
       .s2_error_syndrome(s2_error_syndrome),
+      .flip_protect(flip_protect),
+      .flip_page(flip_page),
+      .s2_protect_ways(s2_protect_ways),
       .s2_pending_ways(s2_pending_ways),
       .s2_victim_valid(s2_victim_valid),
       .s2_victim_way(s2_victim_way),
@@ -128,6 +138,9 @@ module tb_tag_pipe
   int unsigned corrected_hits;
   int unsigned reports;
   int unsigned shadowed;
+  int unsigned protected_ways;
+  bit protect_prev;
+  logic [PageAddrWidth-1:0] page_prev;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -207,6 +220,7 @@ module tb_tag_pipe
     int expected_report = -1;
     logic [Ways-1:0] eligible;
     logic [Ways-1:0] invalid_eligible;
+    logic [Ways-1:0] expected_protect;
     int expected_victim;
     hit_way = -1;
     report_set = -1;
@@ -270,7 +284,18 @@ module tb_tag_pipe
       report_set = at_s2.set;
       report_way = expected_report;
     end
-    eligible = ~s2_pending_ways;
+    // the flip page takes effect a cycle after it is driven
+    expected_protect = '0;
+    for (int way = 0; way < Ways; way++) begin
+      expected_protect[way] = protect_prev
+          && ((at_s2.set >> PageSetLow) == int'(page_prev[SetIdxWidth-PageSetLow-1:0]))
+          && at_s2.state[way] != LS_I && at_s2.corruption[way] != DOUBLE
+          && at_s2.way_tag[way] == LineTagWidth'(page_prev >> PageTagShift);
+    end
+    check(s2_protect_ways == expected_protect, $sformatf(
+          "set %0d protected ways %b expected %b", at_s2.set, s2_protect_ways, expected_protect));
+    protected_ways += $countones(expected_protect);
+    eligible = ~(s2_pending_ways | expected_protect);
     invalid_eligible = '0;
     for (int way = 0; way < Ways; way++) begin
       invalid_eligible[way] = eligible[way] && (at_s2.state[way] == LS_I
@@ -281,7 +306,7 @@ module tb_tag_pipe
     if (expected_victim < 0 && eligible != '0) begin
       expected_victim = plru_pick(at_s2.plru, eligible, 0, 0, Ways);
       plru_victims++;
-      if (s2_pending_ways != '0) pending_victims++;
+      if ((s2_pending_ways | expected_protect) != '0) pending_victims++;
     end
     check(s2_victim_valid == (eligible != '0), "victim valid");
     if (eligible != '0) begin
@@ -311,6 +336,16 @@ module tb_tag_pipe
     bit valid_tag;
     logic [LineTagWidth-1:0] tag;
     inject_step();
+
+    // flip page: moved only while protection was off in the last cycle, as the tracker does
+    protect_prev = flip_protect;
+    page_prev = flip_page;
+    if (!protect_prev && $urandom_range(3) == 0) begin
+      flip_page = (PageAddrWidth'($urandom_range(2 * Ways)) << PageTagShift)
+          | PageAddrWidth'($urandom_range(set_span - 1) >> PageSetLow);
+    end
+    if ($urandom_range(15) == 0) flip_protect = !flip_protect;
+
     // s2 side: pending ways and touch for the lookup now in s2
     if (at_s2.valid) begin
       s2_pending_ways = ($urandom_range(3) == 0) ? Ways'({$urandom}) : '0;
@@ -441,6 +476,11 @@ module tb_tag_pipe
     corrected_hits = 0;
     reports = 0;
     shadowed = 0;
+    protected_ways = 0;
+    protect_prev = 1'b0;
+    page_prev = '0;
+    flip_protect = 1'b0;
+    flip_page = '0;
     scrub_cycle = -10;
     scrub_kind = CLEAN;
     scrub_set = -1;
@@ -516,9 +556,10 @@ module tb_tag_pipe
              doubles, plru_victims, pending_victims);
     $display("RESULT corrected hits %0d error reports %0d reports left to a scrub %0d",
              corrected_hits, reports, shadowed);
+    $display("RESULT protected ways %0d", protected_ways);
     if (errors == 0 && checks > 0 && hits > 1000 && bypassed > 1000 && singles > 10
         && doubles > 10 && pending_victims > 1000 && corrected_hits > 10 && reports > 10
-        && shadowed > 0) begin
+        && shadowed > 0 && protected_ways > 1000) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
