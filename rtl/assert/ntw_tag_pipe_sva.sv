@@ -13,6 +13,8 @@ module ntw_tag_pipe_sva
     input logic s2_valid,
     input logic [Ways-1:0] s2_way_hit,
     input logic [Ways-1:0] s2_way_ce,
+    input logic [Ways-1:0] s2_way_ue,
+    input logic [Ways-1:0] s2_code_match,
     input logic s2_hit,
     input line_state_e s2_hit_state,
     input logic [Ways-1:0] s2_pending_ways,
@@ -51,6 +53,10 @@ module ntw_tag_pipe_sva
       s2_way_hit
   ));
   assert property (@(posedge clk) disable iff (!rst_n) s2_hit |-> (s2_hit_state != LS_I));
+
+  // the code word matches leave out the decoder's uncorrectable flag, which never goes with them
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid |-> ((s2_code_match & s2_way_ue) == '0));
 
   // a pending or protected way is never a victim
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,6 +112,8 @@ bind ntw_tag_pipe ntw_tag_pipe_sva #(
     .s2_valid(s2_valid),
     .s2_way_hit(s2_way_hit),
     .s2_way_ce(s2_way_ce),
+    .s2_way_ue(s2_ue),
+    .s2_code_match(s2_code_match),
     .s2_hit(s2_hit),
     .s2_hit_state(s2_hit_state),
     .s2_pending_ways(s2_pending_ways),

@@ -474,7 +474,9 @@ module ntw_tag_pipe
   // A way hits when its stored code word lies within distance one of the lookup's code word
   // (tag and check bits, with the stored state's share of the check bits removed), or differs
   // from it only by one state bit. This is the compare against the corrected entry, made without
-  // the decoder in front of it, so the decoder runs beside the compare as before.
+  // the decoder in front of it, so the decoder runs beside the compare as before. A word within
+  // distance one of a code word never decodes as uncorrectable, so the decoder's flag is left
+  // out of the match.
   tag_code_t [Ways-1:0] s2_code;
   tag_entry_t [Ways-1:0] s2_corrected;
   tag_entry_t [Ways-1:0] s2_entry;
@@ -486,6 +488,10 @@ module ntw_tag_pipe
   logic [Ways-1:0] s2_invalid;
   logic [Ways-1:0][StateWidth-1:0] s2_hit_state_bits;
   logic [Ways-1:0] s2_way_protect;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Ways-1:0] s2_code_match;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s2_protect_set;
 
   assign s2_protect_set = flip_protect_q
@@ -552,8 +558,7 @@ module ntw_tag_pipe
     end
 
     assign fixed_state = s2_code[way_idx].entry.state ^ state_flip;
-    assign code_match = (near_match || (state_flip != '0)) && !s2_ue[way_idx]
-        && (fixed_state != LS_I);
+    assign code_match = (near_match || (state_flip != '0)) && (fixed_state != LS_I);
 
     // the same compare against the flip page's code word
     logic [LineTagWidth-1:0] flip_tag_difference;
@@ -573,8 +578,9 @@ module ntw_tag_pipe
     end
 
     assign flip_fixed_state = s2_code[way_idx].entry.state ^ flip_state_flip;
-    assign flip_code_match = (flip_near_match || (flip_state_flip != '0)) && !s2_ue[way_idx]
+    assign flip_code_match = (flip_near_match || (flip_state_flip != '0))
         && (flip_fixed_state != LS_I);
+    assign s2_code_match[way_idx] = code_match || flip_code_match;
 
     // at most one source holds a way, so the bypass is an and-or select
     logic bypass_hit;
