@@ -375,7 +375,8 @@ module ntw_tag_pipe
 
   // flip page, registered with its code word
   //
-  // The page is taken one cycle late, so a flip's first cycle protects no way. The tracker holds
+  // The page and its protection are taken one cycle late, so a flip protects no way in its first
+  // cycle and keeps its ways out of victim choice for one cycle after it ends. The tracker holds
   // the page from one cycle before protection until after it ends, so the registered page is the
   // live one whenever it is used.
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
