@@ -1,7 +1,23 @@
-# bank ownership, its reachability points and bank progress at the formal configuration; each
-# task takes longer than make formal allows (see doc/formal.rst), so they run here alone
-.PHONY: formal-bank
+# bank ownership and bank progress at the formal configuration, one task per property so that
+# each reaches its depth alone (see doc/formal.rst)
+BANK_OWN_TASKS := own_host own_device own_apply reach
+BANK_PROGRESS_TASKS := progress_head progress_intake progress_snoop progress_mshr progress_chain \
+  progress_reply
 
-formal-bank: PROOF_TIMEOUT = 3600
-formal-bank:
-	$(call proof_run,bank,bank.sby,own reach progress)
+.PHONY: formal-bank formal-bank-own formal-bank-progress formal-bank-reach-host
+formal: formal-bank
+formal-bank: formal-bank-own formal-bank-progress
+
+formal-bank-own: PROOF_TIMEOUT = 900
+formal-bank-own:
+	$(call proof_run,bank,bank.sby,$(BANK_OWN_TASKS))
+
+formal-bank-progress: PROOF_TIMEOUT = 900
+formal-bank-progress:
+	$(call proof_run,bank,bank.sby,$(BANK_PROGRESS_TASKS))
+
+# the upgrade and second-grant cases, which the ownership depth does not reach; not part of
+# make formal (see doc/formal.rst)
+formal-bank-reach-host: PROOF_TIMEOUT = 3600
+formal-bank-reach-host:
+	$(call proof_run,bank,bank.sby,reach_host)

@@ -173,27 +173,51 @@ module ntw_bank_formal_sva
     end
   end
 
+  // a cover task may ask for a subset (upgrade, second grant, atomic hit, DD fill, chain, from
+  // bit 0)
+`ifndef BANK_REACH_CASES
+`define BANK_REACH_CASES 31
+`endif
+  localparam logic [4:0] Cases = 5'(`BANK_REACH_CASES);
+
   always_comb begin
     if (rst_n) begin
-      cover (upgrade_q && host_write_s2 && (write_line_s2 == watch_line_q));
-      cover (snooped_q && grant_owned && watch_request_q[key_of(host_bank_rsp.id)]);
-      cover (device_q && apply_s2 && (hit_line_s2 == watch_line_q));
-      cover (device_q && do_fill_s2 && (tag_wr_state_s2 == LS_DD)
-             && (write_line_s2 == watch_line_q));
-      cover (device_q && do_chain_s2 && (hit_line_s2 == watch_line_q));
+      if (Cases[0]) begin
+        cover (upgrade_q && host_write_s2 && (write_line_s2 == watch_line_q));
+      end
+      if (Cases[1]) begin
+        cover (snooped_q && grant_owned && watch_request_q[key_of(host_bank_rsp.id)]);
+      end
+      if (Cases[2]) begin
+        cover (device_q && apply_s2 && (hit_line_s2 == watch_line_q));
+      end
+      if (Cases[3]) begin
+        cover (device_q && do_fill_s2 && (tag_wr_state_s2 == LS_DD)
+               && (write_line_s2 == watch_line_q));
+      end
+      if (Cases[4]) begin
+        cover (device_q && do_chain_s2 && (hit_line_s2 == watch_line_q));
+      end
     end
   end
 
   // E and M are written only under a host grant of ownership, DC and DD only in device bias,
   // and a write, atomic or group is applied only under one of the two
+  // a proof task may check a subset (host ownership, device ownership, writes applied, from
+  // bit 0), because the solver reaches a single property far deeper than all three at once
+`ifndef BANK_OWN_CHECKS
+`define BANK_OWN_CHECKS 7
+`endif
+  localparam logic [2:0] Checks = 3'(`BANK_OWN_CHECKS);
+
   always_comb begin
-    if (rst_n && host_write_s2 && (write_line_s2 == watch_line_q)) begin
+    if (Checks[0] && rst_n && host_write_s2 && (write_line_s2 == watch_line_q)) begin
       assert (owned_q);
     end
-    if (rst_n && device_write_s2 && (write_line_s2 == watch_line_q)) begin
+    if (Checks[1] && rst_n && device_write_s2 && (write_line_s2 == watch_line_q)) begin
       assert (device_q);
     end
-    if (rst_n && apply_s2 && (hit_line_s2 == watch_line_q)) begin
+    if (Checks[2] && rst_n && apply_s2 && (hit_line_s2 == watch_line_q)) begin
       assert (owned_q || device_q);
     end
   end

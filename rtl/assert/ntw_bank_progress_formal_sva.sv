@@ -72,6 +72,8 @@ module ntw_bank_progress_formal_sva
   localparam int unsigned ChainBound = 24;
   localparam int unsigned ReplyBound = 8;
   localparam int unsigned SnoopIds = 2;
+  // an age saturates, so five bits hold every bound above
+  localparam int unsigned AgeWidth = 5;
 `else
   localparam int unsigned QueueBound = 5000;
   localparam int unsigned SnoopTakeBound = 5000;
@@ -80,8 +82,8 @@ module ntw_bank_progress_formal_sva
   localparam int unsigned ChainBound = 5000;
   localparam int unsigned ReplyBound = 5000;
   localparam int unsigned SnoopIds = 1 << SnoopIdWidth;
-`endif
   localparam int unsigned AgeWidth = 16;
+`endif
   localparam int unsigned SnoopSlotWidth = (SnoopIds > 1) ? $clog2(SnoopIds) : 1;
   localparam int unsigned Indices = 1 << MshrIdWidth;
   localparam int unsigned Entries = 1 << EvictIdWidth;
@@ -229,19 +231,38 @@ module ntw_bank_progress_formal_sva
   end
 
 `ifdef FORMAL
+  // a proof task may check a subset (queue head, snoop intake, snoop answer, mshr, chain, chain
+  // reply, from bit 0), each to the depth its bound needs
+`ifndef BANK_PROGRESS_CHECKS
+`define BANK_PROGRESS_CHECKS 63
+`endif
+  localparam logic [5:0] Checks = 6'(`BANK_PROGRESS_CHECKS);
+
   always_comb begin
     if (rst_n) begin
-      assert (head_age_q < AgeWidth'(QueueBound));
-      assert (snoop_take_age_q < AgeWidth'(SnoopTakeBound));
+      if (Checks[0]) begin
+        assert (head_age_q < AgeWidth'(QueueBound));
+      end
+      if (Checks[1]) begin
+        assert (snoop_take_age_q < AgeWidth'(SnoopTakeBound));
+      end
       for (int unsigned slot = 0; slot < SnoopIds; slot++) begin
-        assert (snoop_age_q[slot] < AgeWidth'(SnoopBound));
+        if (Checks[2]) begin
+          assert (snoop_age_q[slot] < AgeWidth'(SnoopBound));
+        end
       end
       for (int unsigned mshr = 0; mshr < Mshrs; mshr++) begin
-        assert (mshr_age_q[mshr] < AgeWidth'(MshrBound));
-        assert (chain_age_q[mshr] < AgeWidth'(ChainBound));
+        if (Checks[3]) begin
+          assert (mshr_age_q[mshr] < AgeWidth'(MshrBound));
+        end
+        if (Checks[4]) begin
+          assert (chain_age_q[mshr] < AgeWidth'(ChainBound));
+        end
       end
       for (int unsigned port = 0; port < Ports; port++) begin
-        assert (reply_age_q[port] < AgeWidth'(ReplyBound));
+        if (Checks[5]) begin
+          assert (reply_age_q[port] < AgeWidth'(ReplyBound));
+        end
       end
     end
   end

@@ -20,8 +20,23 @@ module ntw_mshr_formal_sva
     input logic [IndexWidth-1:0] mshr_issue_replay_index,
     input logic decide_mshr_replay_done_s2,
     input logic decide_mshr_replay_rearm_s2,
-    input logic [IndexWidth-1:0] decide_mshr_replay_index_s2
+    input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
+    input logic decide_mshr_snoop_park_s2,
+    input logic [IndexWidth-1:0] decide_mshr_snoop_index_s2,
+    input logic issue_mshr_snoop_take_s0,
+    input logic [IndexWidth-1:0] mshr_issue_snoop_index
 );
+
+  // a snoop held in an mshr is taken at s0 within SnoopBound cycles, not counting the cycles in
+  // which s0 takes the snoop of another mshr first. The proof wrapper bounds the latencies
+  // around the unit; in simulation the bound only catches a stall.
+`ifdef FORMAL
+  localparam int unsigned SnoopBound = 40;
+  localparam int unsigned AgeWidth = 6;
+`else
+  localparam int unsigned SnoopBound = 5000;
+  localparam int unsigned AgeWidth = 16;
+`endif
 
   // fill and replay passes between s0 and s2
   logic [Mshrs-1:0] fill_flight_q;
@@ -48,6 +63,37 @@ module ntw_mshr_formal_sva
     end
   end
 
+  // snoops held, and for how long
+  logic [Mshrs-1:0] snoop_held_q;
+  logic [Mshrs-1:0][AgeWidth-1:0] snoop_age_q;
+  logic [Mshrs-1:0] snoop_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_held_q <= '0;
+      snoop_age_q  <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+        if (issue_mshr_snoop_take_s0 && (mshr_issue_snoop_index == IndexWidth'(slot))) begin
+          snoop_held_q[slot] <= 1'b0;
+        end else if (decide_mshr_snoop_park_s2
+                     && (decide_mshr_snoop_index_s2 == IndexWidth'(slot))) begin
+          snoop_held_q[slot] <= 1'b1;
+        end
+        if (!snoop_held_q[slot]) begin
+          snoop_age_q[slot] <= '0;
+        end else if ((snoop_age_q[slot] != '1) && !(issue_mshr_snoop_take_s0
+                     && (mshr_issue_snoop_index != IndexWidth'(slot)))) begin
+          snoop_age_q[slot] <= snoop_age_q[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_snoop_late
+    assign snoop_late[slot] = snoop_age_q[slot] >= AgeWidth'(SnoopBound);
+  end
+
   logic one_per_line;
   logic [Mshrs-1:0] held_ok;
 
@@ -71,6 +117,7 @@ module ntw_mshr_formal_sva
     if (rst_n) begin
       assert (one_per_line);
       assert (&held_ok);
+      assert (snoop_late == '0);
     end
   end
 `else
@@ -86,6 +133,10 @@ module ntw_mshr_formal_sva
   // of its chain is buffered
   assert_free_when_idle :
   assert property (&held_ok);
+
+  // a snoop held in an mshr is taken
+  assert_snoop_taken :
+  assert property (snoop_late == '0);
 `endif
 
 endmodule
@@ -108,6 +159,10 @@ bind ntw_mshr ntw_mshr_formal_sva #(
     .mshr_issue_replay_index(mshr_issue_replay_index),
     .decide_mshr_replay_done_s2(decide_mshr_replay_done_s2),
     .decide_mshr_replay_rearm_s2(decide_mshr_replay_rearm_s2),
-    .decide_mshr_replay_index_s2(decide_mshr_replay_index_s2)
+    .decide_mshr_replay_index_s2(decide_mshr_replay_index_s2),
+    .decide_mshr_snoop_park_s2(decide_mshr_snoop_park_s2),
+    .decide_mshr_snoop_index_s2(decide_mshr_snoop_index_s2),
+    .issue_mshr_snoop_take_s0(issue_mshr_snoop_take_s0),
+    .mshr_issue_snoop_index(mshr_issue_snoop_index)
 );
 `endif

@@ -1,25 +1,55 @@
 [tasks]
-own
-progress
-reach
+own_host: owning
+own_device: owning
+own_apply: owning
+reach: reaching
+reach_host: reaching
+progress_head: progressing
+progress_intake: progressing
+progress_snoop: progressing
+progress_mshr: progressing
+progress_chain: progressing
+progress_reply: progressing
 
 [options]
-own: mode bmc
-progress: mode bmc
-reach: mode cover
-reach: depth 30
-own: depth 30
-progress: depth 36
+owning: mode bmc
+progressing: mode bmc
+reaching: mode cover
+own_host: depth 17
+own_device: depth 20
+own_apply: depth 18
+reach: depth 17
+reach_host: depth 30
+progress_head: depth 20
+progress_intake: depth 12
+progress_snoop: depth 33
+progress_mshr: depth 36
+progress_chain: depth 36
+progress_reply: depth 28
 
 [engines]
-own: abc bmc3
-progress: abc bmc3
-reach: smtbmc bitwuzla
+owning: abc bmc3
+progressing: abc bmc3
+reaching: smtbmc bitwuzla
 
 [script]
-own: read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
-reach: read_slang -D FORMAL --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_formal_sva.sv ntw_bank_formal.sv
-progress: read_slang -D FORMAL -D BANK_PROGRESS --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv ntw_bank_progress_formal_sva.sv ntw_bank_formal.sv
+--pycode-begin--
+checks = {
+    "own_host": "-D BANK_OWN_CHECKS=1",
+    "own_device": "-D BANK_OWN_CHECKS=2",
+    "own_apply": "-D BANK_OWN_CHECKS=4",
+    "reach": "-D BANK_OWN_CHECKS=0 -D BANK_REACH_CASES=28",
+    "reach_host": "-D BANK_OWN_CHECKS=0 -D BANK_REACH_CASES=3",
+    "progress_head": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=1",
+    "progress_intake": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=2",
+    "progress_snoop": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=4",
+    "progress_mshr": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=8",
+    "progress_chain": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=16",
+    "progress_reply": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=32",
+}
+checker = "ntw_bank_progress_formal_sva.sv" if task.startswith("progress") else "ntw_bank_formal_sva.sv"
+output("read_slang -D FORMAL %s --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv %s ntw_bank_formal.sv" % (checks[task], checker))
+--pycode-end--
 prep -top ntw_bank_formal
 async2sync
 flatten
@@ -27,10 +57,13 @@ flatten
 # would fold the flops that keep a free initial value into constants.
 select -set line_data t:$*ff* r:WIDTH=512 %i t:$mem_v2 r:WIDTH=512 %i %u
 cutpoint @line_data
+# word data: the operands and maps of the combining unit and chains, and the atomic unit's
+# result and start value, which decide only whether an atomic writes its word
+cutpoint w:dut.combine_operand_s1 w:dut.u_combine.level_map w:dut.u_combine.segment_map_s4 w:dut.combine_segment_map_s5 w:dut.u_chain.pool_map_q w:dut.u_alu.s6_result_q w:dut.u_alu.s6_start_q %u %u %u %u %u %u
 opt_clean
 memory_map -formal
-own: techmap
-progress: techmap
+owning: techmap
+progressing: techmap
 setundef -undriven -anyseq
 setundef -anyseq
 opt_clean

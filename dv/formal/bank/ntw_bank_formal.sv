@@ -7,7 +7,6 @@ module ntw_bank_formal
     localparam int unsigned Evicts = Cfg.evict_entries
 ) (
     input logic clk,
-    input logic rst_n,
 
     // queue head: a single read, write or 64-bit add from one port
     input logic entry_valid,
@@ -62,6 +61,17 @@ module ntw_bank_formal
   always_ff @(posedge clk) begin
     page_device_q <= page_device_q;
   end
+
+  // reset in the first cycle only. The reset is driven rather than assumed, so that the solver
+  // sees the reset state as the initial state and can drop the registers that keep it.
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
 
   // dut
   logic bank_ctrl_sweep_done;
@@ -163,17 +173,6 @@ module ntw_bank_formal
       .bank_ctrl_err_valid(bank_ctrl_err_valid),
       .bank_ctrl_err(bank_ctrl_err)
   );
-
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_n == started_q);
-  end
 
   // queue head, held until popped
   always_comb begin

@@ -2,6 +2,9 @@
 cover
 bmc
 prove
+snoop_cover: snooped
+snoop_bmc: snooped
+snoop: snooped
 
 [options]
 bmc: mode bmc
@@ -9,14 +12,23 @@ cover: mode cover
 cover: depth 24
 bmc: depth 20
 prove: mode prove
+snoop_cover: mode cover
+snoop_cover: depth 30
+snoop_bmc: mode bmc
+snoop_bmc: depth 48
+snoop: mode prove
 
 [engines]
 bmc: smtbmc yices
 cover: smtbmc yices
 prove: abc pdr
+snoop_cover: smtbmc yices
+snoop_bmc: abc bmc3
+snoop: abc pdr
 
 [script]
-read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
+~snooped: read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
+snooped: read_slang -D FORMAL -D MSHR_SNOOP --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
 prep -top ntw_mshr_formal
 memory_map
 opt -full

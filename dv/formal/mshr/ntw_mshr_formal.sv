@@ -57,7 +57,12 @@ module ntw_mshr_formal
     input logic [IndexWidth-1:0] bias_rsp_index,
     input logic bias_rsp_device,
     input logic evict_mshr_release_valid,
-    input logic evict_mshr_release_entry
+    input logic evict_mshr_release_entry,
+
+    // snoops parked at s2 on a live mshr, and the s0 choice to take one
+    input logic snoop_park_pick,
+    input logic snoop_park_index,
+    input logic snoop_take_pick
 );
 
   localparam logic [1:0] KindNone = 2'd0;
@@ -127,6 +132,25 @@ module ntw_mshr_formal
   logic issue_replay_s0;
   logic issue_request_s0;
 
+  // a snoop taken at s0 holds the stage, and an s2 that holds no request may park a snoop on a
+  // live mshr that holds none
+  logic snoop_take_s0;
+  logic snoop_park_s2;
+  logic [IndexWidth-1:0] snoop_index_s2;
+  host_snp_t snoop_s2;
+
+`ifdef MSHR_SNOOP
+  assign snoop_take_s0 = mshr_issue_snoop_valid && snoop_take_pick;
+`else
+  assign snoop_take_s0 = 1'b0;
+`endif
+
+  always @* begin
+    if (snoop_take_s0) begin
+      assume (issue_kind_s0 == KindNone);
+    end
+  end
+
   assign issue_request_s0 = (issue_kind_s0 == KindRequest);
   assign issue_fill_s0 = (issue_kind_s0 == KindFill) && mshr_issue_fill_valid;
   assign issue_replay_s0 = (issue_kind_s0 == KindReplay) && mshr_issue_replay_valid;
@@ -195,6 +219,21 @@ module ntw_mshr_formal
     decide_park_entry_s2.member[0].valid = 1'b1;
   end
 
+`ifdef MSHR_SNOOP
+  assign snoop_index_s2 = IndexWidth'(snoop_park_index);
+  assign snoop_park_s2 = snoop_park_pick && (kind_s2_q == KindNone)
+      && mshr_valid[snoop_index_s2] && !u_dut.entry_q[snoop_index_s2].snoop_valid;
+`else
+  assign snoop_index_s2 = '0;
+  assign snoop_park_s2 = 1'b0;
+`endif
+
+  always_comb begin
+    snoop_s2 = '0;
+    snoop_s2.op = SNP_INV;
+    snoop_s2.line_addr = u_dut.entry_line[snoop_index_s2];
+  end
+
   host_rsp_t   host_mshr_rsp;
   mem_rd_rsp_t mem_bank_rd;
   bias_rsp_t   bias_bank_rsp;
@@ -260,14 +299,14 @@ module ntw_mshr_formal
       .decide_mshr_fill_done_s2(kind_s2_q == KindFill),
       .decide_mshr_fill_upgrade_s2(decide_fill_upgrade_s2),
       .decide_mshr_fill_index_s2(index_s2_q),
-      .decide_mshr_snoop_park_s2(1'b0),
-      .decide_mshr_snoop_index_s2('0),
-      .decide_mshr_snoop_s2('0),
+      .decide_mshr_snoop_park_s2(snoop_park_s2),
+      .decide_mshr_snoop_index_s2(snoop_index_s2),
+      .decide_mshr_snoop_s2(snoop_s2),
       .decide_mshr_copy_lost_s2(1'b0),
       .mshr_issue_snoop_valid(mshr_issue_snoop_valid),
       .mshr_issue_snoop_index(mshr_issue_snoop_index),
       .mshr_issue_snoop(mshr_issue_snoop),
-      .issue_mshr_snoop_take_s0(1'b0),
+      .issue_mshr_snoop_take_s0(snoop_take_s0),
       .mshr_issue_fill_valid(mshr_issue_fill_valid),
       .mshr_issue_fill_index(mshr_issue_fill_index),
       .mshr_issue_fill_line(mshr_issue_fill_line),
@@ -371,6 +410,89 @@ module ntw_mshr_formal
       .chain_pool_free_count(chain_pool_free_count)
   );
 
+`ifdef MSHR_SNOOP
+  // latencies of the bank and its environment. S0 takes an offered snoop within IssueWait
+  // cycles, a fill within IssueWait cycles without a snoop taken and a replay within IssueWait
+  // cycles without a snoop or fill taken, as its priority orders them. Every channel takes its
+  // request within IssueWait cycles, and every host, device memory, bias and eviction wait of
+  // an mshr ends within AnswerWait cycles.
+  localparam int unsigned IssueWait = 2;
+  localparam int unsigned AnswerWait = 4;
+  localparam int unsigned Offers = 6;
+
+  // states of ntw_mshr, which keeps its state type to itself
+  localparam logic [3:0] StateEvictWait = 4'd1;
+  localparam logic [3:0] StateBiasWait = 4'd3;
+  localparam logic [3:0] StateHostWait = 4'd5;
+  localparam logic [3:0] StateMemWait = 4'd7;
+
+  logic [Offers-1:0] offer_held;
+  logic [Offers-1:0] offer_passed;
+  logic [Offers-1:0][2:0] offer_wait_q;
+  logic [Mshrs-1:0][2:0] answer_wait_q;
+  logic [Mshrs-1:0] answer_open;
+  logic [Mshrs-1:0] answer_given;
+
+  assign offer_held = {
+    mshr_issue_snoop_valid && !snoop_take_s0,
+    mshr_issue_fill_valid && !issue_fill_s0,
+    mshr_issue_replay_valid && !issue_replay_s0,
+    mshr_host_req_valid && !host_mshr_req_ready,
+    bank_mem_rd_valid && !mem_bank_rd_ready,
+    bank_bias_req_valid && !bias_bank_req_ready
+  };
+
+  assign offer_passed = {
+    1'b0,
+    snoop_take_s0,
+    snoop_take_s0 || issue_fill_s0,
+    3'b000
+  };
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_answer
+    assign answer_open[slot] = u_dut.entry_q[slot].state
+        inside {StateEvictWait, StateBiasWait, StateHostWait, StateMemWait};
+    assign answer_given[slot] = ((u_dut.entry_q[slot].state == StateEvictWait)
+                                 && evict_mshr_release_valid && !evict_mshr_release_entry)
+        || ((u_dut.entry_q[slot].state == StateBiasWait) && bias_bank_rsp_valid
+            && (bias_rsp_index == IndexWidth'(slot)))
+        || ((u_dut.entry_q[slot].state == StateHostWait) && host_mshr_rsp_valid
+            && (host_rsp_index == IndexWidth'(slot)))
+        || ((u_dut.entry_q[slot].state == StateMemWait) && mem_bank_rd_valid
+            && (mem_rsp_index == IndexWidth'(slot)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_wait_q  <= '0;
+      answer_wait_q <= '0;
+    end else begin
+      for (int unsigned offer = 0; offer < Offers; offer++) begin
+        if (!offer_held[offer]) begin
+          offer_wait_q[offer] <= '0;
+        end else if (!offer_passed[offer]) begin
+          offer_wait_q[offer] <= offer_wait_q[offer] + 1'b1;
+        end
+      end
+      for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+        answer_wait_q[slot] <= (answer_open[slot] && !answer_given[slot])
+            ? answer_wait_q[slot] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      for (int unsigned offer = 0; offer < Offers; offer++) begin
+        assume (offer_wait_q[offer] < 3'(IssueWait));
+      end
+      for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+        assume (answer_wait_q[slot] < 3'(AnswerWait));
+      end
+    end
+  end
+`endif
+
   // reachability of the cases the proof is about
   logic [Mshrs-1:0] valid_prev_q;
 
@@ -389,6 +511,11 @@ module ntw_mshr_formal
       cover (decide_chain_s2 && live_s2);
       cover (chain_events_valid_s5);
       cover ((chain_reply_valid & chain_reply_ready) != '0);
+`ifdef MSHR_SNOOP
+      cover (snoop_park_s2 && u_dut.entry_q[snoop_index_s2].granted
+             && (u_dut.list_count[snoop_index_s2] != '0));
+      cover (snoop_take_s0 && (u_checker.snoop_age_q[mshr_issue_snoop_index] >= 6'd12));
+`endif
     end
   end
 
@@ -409,7 +536,11 @@ module ntw_mshr_formal
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .decide_mshr_replay_done_s2((kind_s2_q == KindReplay) && replay_done_pick),
       .decide_mshr_replay_rearm_s2((kind_s2_q == KindReplay) && !replay_done_pick),
-      .decide_mshr_replay_index_s2(index_s2_q)
+      .decide_mshr_replay_index_s2(index_s2_q),
+      .decide_mshr_snoop_park_s2(snoop_park_s2),
+      .decide_mshr_snoop_index_s2(snoop_index_s2),
+      .issue_mshr_snoop_take_s0(snoop_take_s0),
+      .mshr_issue_snoop_index(mshr_issue_snoop_index)
   );
 
 endmodule
