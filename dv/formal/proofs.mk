@@ -31,9 +31,10 @@ formal-router:
 formal-replay:
 	$(call proof_run,mshr,replay.sby,bmc prove)
 
-# the cover task shows that both mshrs fill, park, replay, re-arm and free within its depth
+# the cover tasks show that both mshrs fill, park, replay, re-arm and free, and that snoops park
+# and wait, within their depth
 formal-mshr:
-	$(call proof_run,mshr,mshr.sby,cover bmc prove)
+	$(call proof_run,mshr,mshr.sby,cover bmc prove snoop_cover snoop_bmc)
 
 # the same router properties as concurrent assertions, in the router testbench of both builds
 SVA_ROUTER_SOURCES := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv rtl/common/ntw_ram_1r1w.sv \

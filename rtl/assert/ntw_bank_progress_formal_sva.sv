@@ -23,6 +23,9 @@ module ntw_bank_progress_formal_sva
     input logic [Mshrs-1:0] mshr_valid,
     input logic do_alloc_s2,
     input logic [MshrIndexWidth-1:0] mshr_alloc_index_s2,
+    input logic do_park_s2,
+    input logic do_chain_s2,
+    input logic [MshrIndexWidth-1:0] mshr_match_index_s2_q,
     input logic [Mshrs-1:0] chain_mshr_busy,
     input logic [Ports-1:0] chain_reply_valid,
     input logic [Ports-1:0] chain_reply_ready,
@@ -205,9 +208,15 @@ module ntw_bank_progress_formal_sva
     end
   end
 
-  // mshrs from allocation to free, chains while busy, chain replies while held
+  // mshrs from allocation, or from the last request that parked on them or joined their chain,
+  // to free; chains while busy; chain replies while held. Every request to the line of a valid
+  // mshr parks on it, so under a stream of such requests an mshr stays valid without a bound,
+  // and the bound starts again at each of them.
+  logic [MshrIndexWidth-1:0] mshr_joined_index_s2;
   age_t [Mshrs-1:0] mshr_age_q;
   age_t [Mshrs-1:0] chain_age_q;
+
+  assign mshr_joined_index_s2 = do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q;
   age_t [Ports-1:0] reply_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,7 +227,9 @@ module ntw_bank_progress_formal_sva
     end else begin
       for (int unsigned mshr = 0; mshr < Mshrs; mshr++) begin
         mshr_age_q[mshr] <= step(mshr_age_q[mshr], mshr_valid[mshr], counted);
-        if (do_alloc_s2 && (mshr_alloc_index_s2 == MshrIndexWidth'(mshr))) begin
+        if ((do_alloc_s2 && (mshr_alloc_index_s2 == MshrIndexWidth'(mshr)))
+            || ((do_park_s2 || do_chain_s2) && (mshr_joined_index_s2 == MshrIndexWidth'(mshr))))
+        begin
           mshr_age_q[mshr] <= '0;
         end
         chain_age_q[mshr] <= step(chain_age_q[mshr], chain_mshr_busy[mshr], counted);

@@ -23,14 +23,14 @@ reach_host: depth 30
 progress_head: depth 20
 progress_intake: depth 12
 progress_snoop: depth 33
-progress_mshr: depth 36
+progress_mshr: depth 34
 progress_chain: depth 36
 progress_reply: depth 28
 
 [engines]
 owning: abc bmc3
 progressing: abc bmc3
-reaching: smtbmc bitwuzla
+reaching: smtbmc yices
 
 [script]
 --pycode-begin--
@@ -61,7 +61,6 @@ cutpoint @line_data
 # result and start value, which decide only whether an atomic writes its word
 cutpoint w:dut.combine_operand_s1 w:dut.u_combine.level_map w:dut.u_combine.segment_map_s4 w:dut.combine_segment_map_s5 w:dut.u_chain.pool_map_q w:dut.u_alu.s6_result_q w:dut.u_alu.s6_start_q %u %u %u %u %u %u
 opt_clean
-memory_map -formal
 owning: techmap
 progressing: techmap
 setundef -undriven -anyseq

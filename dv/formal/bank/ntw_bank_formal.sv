@@ -230,8 +230,9 @@ module ntw_bank_formal
   endfunction
 
   logic [Keys-1:0] host_open_q;
-  host_req_op_e host_open_op_q[Keys];
-  logic [LineAddrWidth-1:0] host_open_line_q[Keys];
+  // packed arrays, so that the proof keeps them as registers and its traces can name them
+  host_req_op_e [Keys-1:0] host_open_op_q;
+  logic [Keys-1:0][LineAddrWidth-1:0] host_open_line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,7 +274,7 @@ module ntw_bank_formal
 
   // snoops: ids 0 and 1, one at a time per line, none while a request for the line is open
   logic [1:0] snoop_open_q;
-  logic [LineAddrWidth-1:0] snoop_open_line_q[2];
+  logic [1:0][LineAddrWidth-1:0] snoop_open_line_q;
   logic snoop_held_q;
   host_snp_t snoop_held_value_q;
   logic snoop_line_busy;
@@ -379,7 +380,7 @@ module ntw_bank_formal
   end
 
   // page of a lookup: the line's tag bits sit at page bits 2 and 3
-  logic [PageAddrWidth-1:0] bias_page_q[Mshrs];
+  logic [Mshrs-1:0][PageAddrWidth-1:0] bias_page_q;
 
   always_ff @(posedge clk) begin
     if (bank_bias_req_valid && bias_bank_req_ready) begin

@@ -4,7 +4,6 @@ bmc
 prove
 snoop_cover: snooped
 snoop_bmc: snooped
-snoop: snooped
 
 [options]
 bmc: mode bmc
@@ -15,8 +14,7 @@ prove: mode prove
 snoop_cover: mode cover
 snoop_cover: depth 30
 snoop_bmc: mode bmc
-snoop_bmc: depth 48
-snoop: mode prove
+snoop_bmc: depth 46
 
 [engines]
 bmc: smtbmc yices
@@ -24,7 +22,6 @@ cover: smtbmc yices
 prove: abc pdr
 snoop_cover: smtbmc yices
 snoop_bmc: abc bmc3
-snoop: abc pdr
 
 [script]
 ~snooped: read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv

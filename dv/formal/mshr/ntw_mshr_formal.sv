@@ -449,9 +449,12 @@ module ntw_mshr_formal
     3'b000
   };
 
+  // the host answers no request of an mshr while it holds a snoop of the line, as a home agent
+  // that serializes the two, and the answer's latency counts from the snoop's issue
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_answer
-    assign answer_open[slot] = u_dut.entry_q[slot].state
-        inside {StateEvictWait, StateBiasWait, StateHostWait, StateMemWait};
+    assign answer_open[slot] = (u_dut.entry_q[slot].state
+        inside {StateEvictWait, StateBiasWait, StateMemWait})
+        || ((u_dut.entry_q[slot].state == StateHostWait) && !u_dut.entry_q[slot].snoop_valid);
     assign answer_given[slot] = ((u_dut.entry_q[slot].state == StateEvictWait)
                                  && evict_mshr_release_valid && !evict_mshr_release_entry)
         || ((u_dut.entry_q[slot].state == StateBiasWait) && bias_bank_rsp_valid
@@ -482,6 +485,9 @@ module ntw_mshr_formal
   end
 
   always @* begin
+    if (host_mshr_rsp_valid) begin
+      assume (!u_dut.entry_q[host_rsp_index].snoop_valid);
+    end
     if (rst_n) begin
       for (int unsigned offer = 0; offer < Offers; offer++) begin
         assume (offer_wait_q[offer] < 3'(IssueWait));
