@@ -15,7 +15,7 @@ progress_reply: progressing
 owning: mode bmc
 progressing: mode bmc
 reaching: mode cover
-own_host: depth 17
+own_host: depth 18
 own_device: depth 20
 own_apply: depth 18
 reach: depth 17
@@ -58,7 +58,9 @@ flatten
 select -set line_data t:$*ff* r:WIDTH=512 %i t:$mem_v2 r:WIDTH=512 %i %u
 cutpoint @line_data
 # word data: the operands and maps of the combining unit and chains, and the atomic unit's
-# result and start value, which decide only whether an atomic writes its word
+# result and start value, which decide only whether an atomic writes its word. The count
+# stops the run if a signal is renamed, rather than leaving it uncut.
+select -assert-count 7 w:dut.combine_operand_s1 w:dut.u_combine.level_map w:dut.u_combine.segment_map_s4 w:dut.combine_segment_map_s5 w:dut.u_chain.pool_map_q w:dut.u_alu.s6_result_q w:dut.u_alu.s6_start_q %u %u %u %u %u %u
 cutpoint w:dut.combine_operand_s1 w:dut.u_combine.level_map w:dut.u_combine.segment_map_s4 w:dut.combine_segment_map_s5 w:dut.u_chain.pool_map_q w:dut.u_alu.s6_result_q w:dut.u_alu.s6_start_q %u %u %u %u %u %u
 opt_clean
 owning: techmap
