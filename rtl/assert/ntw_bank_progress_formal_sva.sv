@@ -23,6 +23,9 @@ module ntw_bank_progress_formal_sva
     input logic [Mshrs-1:0] mshr_valid,
     input logic do_alloc_s2,
     input logic [MshrIndexWidth-1:0] mshr_alloc_index_s2,
+    input logic do_park_s2,
+    input logic do_chain_s2,
+    input logic [MshrIndexWidth-1:0] mshr_match_index_s2_q,
     input logic [Mshrs-1:0] chain_mshr_busy,
     input logic [Ports-1:0] chain_reply_valid,
     input logic [Ports-1:0] chain_reply_ready,
@@ -72,6 +75,8 @@ module ntw_bank_progress_formal_sva
   localparam int unsigned ChainBound = 24;
   localparam int unsigned ReplyBound = 8;
   localparam int unsigned SnoopIds = 2;
+  // an age saturates, so five bits hold every bound above
+  localparam int unsigned AgeWidth = 5;
 `else
   localparam int unsigned QueueBound = 5000;
   localparam int unsigned SnoopTakeBound = 5000;
@@ -80,8 +85,8 @@ module ntw_bank_progress_formal_sva
   localparam int unsigned ChainBound = 5000;
   localparam int unsigned ReplyBound = 5000;
   localparam int unsigned SnoopIds = 1 << SnoopIdWidth;
-`endif
   localparam int unsigned AgeWidth = 16;
+`endif
   localparam int unsigned SnoopSlotWidth = (SnoopIds > 1) ? $clog2(SnoopIds) : 1;
   localparam int unsigned Indices = 1 << MshrIdWidth;
   localparam int unsigned Entries = 1 << EvictIdWidth;
@@ -203,9 +208,15 @@ module ntw_bank_progress_formal_sva
     end
   end
 
-  // mshrs from allocation to free, chains while busy, chain replies while held
+  // mshrs from allocation, or from the last request that parked on them or joined their chain,
+  // to free; chains while busy; chain replies while held. Every request to the line of a valid
+  // mshr parks on it, so under a stream of such requests an mshr stays valid without a bound,
+  // and the bound starts again at each of them.
+  logic [MshrIndexWidth-1:0] mshr_joined_index_s2;
   age_t [Mshrs-1:0] mshr_age_q;
   age_t [Mshrs-1:0] chain_age_q;
+
+  assign mshr_joined_index_s2 = do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q;
   age_t [Ports-1:0] reply_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,7 +227,9 @@ module ntw_bank_progress_formal_sva
     end else begin
       for (int unsigned mshr = 0; mshr < Mshrs; mshr++) begin
         mshr_age_q[mshr] <= step(mshr_age_q[mshr], mshr_valid[mshr], counted);
-        if (do_alloc_s2 && (mshr_alloc_index_s2 == MshrIndexWidth'(mshr))) begin
+        if ((do_alloc_s2 && (mshr_alloc_index_s2 == MshrIndexWidth'(mshr)))
+            || ((do_park_s2 || do_chain_s2) && (mshr_joined_index_s2 == MshrIndexWidth'(mshr))))
+        begin
           mshr_age_q[mshr] <= '0;
         end
         chain_age_q[mshr] <= step(chain_age_q[mshr], chain_mshr_busy[mshr], counted);
@@ -229,19 +242,38 @@ module ntw_bank_progress_formal_sva
   end
 
 `ifdef FORMAL
+  // a proof task may check a subset (queue head, snoop intake, snoop answer, mshr, chain, chain
+  // reply, from bit 0), each to the depth its bound needs
+`ifndef BANK_PROGRESS_CHECKS
+`define BANK_PROGRESS_CHECKS 63
+`endif
+  localparam logic [5:0] Checks = 6'(`BANK_PROGRESS_CHECKS);
+
   always_comb begin
     if (rst_n) begin
-      assert (head_age_q < AgeWidth'(QueueBound));
-      assert (snoop_take_age_q < AgeWidth'(SnoopTakeBound));
+      if (Checks[0]) begin
+        assert (head_age_q < AgeWidth'(QueueBound));
+      end
+      if (Checks[1]) begin
+        assert (snoop_take_age_q < AgeWidth'(SnoopTakeBound));
+      end
       for (int unsigned slot = 0; slot < SnoopIds; slot++) begin
-        assert (snoop_age_q[slot] < AgeWidth'(SnoopBound));
+        if (Checks[2]) begin
+          assert (snoop_age_q[slot] < AgeWidth'(SnoopBound));
+        end
       end
       for (int unsigned mshr = 0; mshr < Mshrs; mshr++) begin
-        assert (mshr_age_q[mshr] < AgeWidth'(MshrBound));
-        assert (chain_age_q[mshr] < AgeWidth'(ChainBound));
+        if (Checks[3]) begin
+          assert (mshr_age_q[mshr] < AgeWidth'(MshrBound));
+        end
+        if (Checks[4]) begin
+          assert (chain_age_q[mshr] < AgeWidth'(ChainBound));
+        end
       end
       for (int unsigned port = 0; port < Ports; port++) begin
-        assert (reply_age_q[port] < AgeWidth'(ReplyBound));
+        if (Checks[5]) begin
+          assert (reply_age_q[port] < AgeWidth'(ReplyBound));
+        end
       end
     end
   end

@@ -7,7 +7,6 @@ module ntw_bank_formal
     localparam int unsigned Evicts = Cfg.evict_entries
 ) (
     input logic clk,
-    input logic rst_n,
 
     // queue head: a single read, write or 64-bit add from one port
     input logic entry_valid,
@@ -62,6 +61,17 @@ module ntw_bank_formal
   always_ff @(posedge clk) begin
     page_device_q <= page_device_q;
   end
+
+  // reset in the first cycle only. The reset is driven rather than assumed, so that the solver
+  // sees the reset state as the initial state and can drop the registers that keep it.
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
 
   // dut
   logic bank_ctrl_sweep_done;
@@ -164,17 +174,6 @@ module ntw_bank_formal
       .bank_ctrl_err(bank_ctrl_err)
   );
 
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_n == started_q);
-  end
-
   // queue head, held until popped
   always_comb begin
     router_bank_entry = '0;
@@ -231,8 +230,9 @@ module ntw_bank_formal
   endfunction
 
   logic [Keys-1:0] host_open_q;
-  host_req_op_e host_open_op_q[Keys];
-  logic [LineAddrWidth-1:0] host_open_line_q[Keys];
+  // packed arrays, so that the proof keeps them as registers and its traces can name them
+  host_req_op_e [Keys-1:0] host_open_op_q;
+  logic [Keys-1:0][LineAddrWidth-1:0] host_open_line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,7 +274,7 @@ module ntw_bank_formal
 
   // snoops: ids 0 and 1, one at a time per line, none while a request for the line is open
   logic [1:0] snoop_open_q;
-  logic [LineAddrWidth-1:0] snoop_open_line_q[2];
+  logic [1:0][LineAddrWidth-1:0] snoop_open_line_q;
   logic snoop_held_q;
   host_snp_t snoop_held_value_q;
   logic snoop_line_busy;
@@ -380,7 +380,7 @@ module ntw_bank_formal
   end
 
   // page of a lookup: the line's tag bits sit at page bits 2 and 3
-  logic [PageAddrWidth-1:0] bias_page_q[Mshrs];
+  logic [Mshrs-1:0][PageAddrWidth-1:0] bias_page_q;
 
   always_ff @(posedge clk) begin
     if (bank_bias_req_valid && bias_bank_req_ready) begin
