@@ -128,8 +128,12 @@ def main():
     known = load_known_issues()
     counts = {}
     failed = 0
+    # rows with the most tests start first, so that none of them is left to run alone at the end;
+    # the verdicts are printed in the order of the table
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict, what in pool.map(run_row, rows):
+        started = {id(row): pool.submit(run_row, row)
+                   for row in sorted(rows, key=lambda row: -len(row[7].split("+")))}
+        for ident, verdict, what in (started[id(row)].result() for row in rows):
             counts[verdict] = counts.get(verdict, 0) + 1
             if verdict in ("SURVIVED", "TIMEOUT", "UNDECIDED"):
                 if ident in known:

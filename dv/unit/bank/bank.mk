@@ -17,7 +17,7 @@ BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
   rtl/assert/ntw_atomic_alu_sva.sv rtl/assert/ntw_bank_issue_sva.sv \
   rtl/assert/ntw_bank_lookup_sva.sv
 # the bank tests run for about a second each, and every bank mutant rebuilds the bench, so the
-# model is compiled without optimisation (78 s of processor time in place of 178 s, with the
+# model is compiled without optimisation (83 s of processor time in place of 184 s, with the
 # tests running about seven times slower)
 BANK_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   -j 2 --output-split-cfuncs 3000 -MAKEFLAGS OPT_FAST=-O0 rtl/lint.vlt dv/unit/bank/bank.vlt
