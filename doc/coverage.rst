@@ -17,7 +17,7 @@ the hour allowed to a separate build step.
 ``make coverage`` then reads every coverage file, merges them with
 ``verilator_coverage`` and reports the figures per file, per unit and in total.
 Each file is read before the merge because ``verilator_coverage`` skips a line
-it cannot parse without an error. CI does not run coverage yet (see Results).
+it cannot parse without an error. CI runs both (see Results).
 
 The make rules call ``dv/coverage/verilator_cov.sh`` in place of Verilator. It
 adds the coverage options, the configuration ``dv/coverage/cover.vlt`` and, for
@@ -60,13 +60,10 @@ runner reads them, and each one that is used is printed.
 Units
 =====
 
-A unit is the set of files below. The figures of the target are those of
-``make coverage`` after ``make test COVERAGE=1`` over the whole suite. No such
-run has finished (see Results), so the table gives the figures of the unit
-tests and the small top-level tests. The tests of the large top level have not
-run on a coverage build, so these are not the block's figures.
+A unit is the set of files below. The figures are those of ``make coverage``
+after ``make test COVERAGE=1`` over the whole suite (see Results).
 
-.. list-table:: Units and their line and branch coverage in the unit and small top-level tests
+.. list-table:: Units and their line and branch coverage over the whole suite
    :header-rows: 1
    :widths: 16 44 20 20
 
@@ -80,17 +77,17 @@ run on a coverage build, so these are not the block's figures.
      - 18/18 (100.0%)
    * - ``router``
      - ``ntw_bank_router``, ``ntw_bank_queue``
-     - 46/46 (100.0%)
-     - 56/56 (100.0%)
+     - 48/48 (100.0%)
+     - 70/70 (100.0%)
    * - ``bank``
      - ``ntw_bank``, ``ntw_bank_issue``, ``ntw_bank_lookup``,
        ``ntw_bank_data``, ``ntw_bank_reply``, ``ntw_bank_walker``
-     - 137/140 (97.9%)
-     - 289/296 (97.6%)
+     - 147/149 (98.7%)
+     - 295/302 (97.7%)
    * - ``tag_pipe``
      - ``ntw_tag_pipe``
-     - 40/40 (100.0%)
-     - 58/58 (100.0%)
+     - 47/47 (100.0%)
+     - 70/70 (100.0%)
    * - ``data_array``
      - ``ntw_data_array``
      - 34/34 (100.0%)
@@ -113,12 +110,12 @@ run on a coverage build, so these are not the block's figures.
      - 64/64 (100.0%)
    * - ``host_agent``
      - ``ntw_host_agent``
-     - 60/62 (96.8%)
-     - 70/70 (100.0%)
+     - 61/63 (96.8%)
+     - 72/72 (100.0%)
    * - ``bias``
      - ``ntw_bias_tracker``, ``ntw_bias_walker``
-     - 112/112 (100.0%)
-     - 158/160 (98.8%)
+     - 118/118 (100.0%)
+     - 164/166 (98.8%)
    * - ``devmem_port``
      - ``ntw_devmem_port``
      - 27/27 (100.0%)
@@ -135,6 +132,10 @@ run on a coverage build, so these are not the block's figures.
      - ``ntw_top``, ``ntw_pkg``, ``rtl/builds/``
      - 10/15 (66.7%)
      - 3/4 (75.0%)
+   * - Total
+     -
+     - 834/847 (98.5%)
+     - 1,332/1,342 (99.3%)
 
 Exclusions
 ==========
@@ -186,43 +187,108 @@ that already exists (``do_chain_s2`` without a new allocation), and
 Results
 =======
 
-``make test COVERAGE=1`` has not finished a run over the whole suite, so the
-figures of the target are not measured and coverage is not in CI. The machine
-(8 cores, 24 GB) was shared with other builds and a synthesis run, at load
-averages of 10 to 52 and with its memory full for much of the time. The
-coverage build of the large top level stopped after 55 minutes in its C++
-compile without an error of its own (make reported that its compile jobs had
-gone), so no test of the large top level has run on a coverage build, and
-neither has ``top_models_selftest``.
+The whole suite ran on coverage builds of the source of commit b283a57, as
+``make test COVERAGE=1`` split by area: one
+``python3 dv/run_tests.py --coverage --filter <area> --jobs 2`` for each unit
+test area, then ``top_models_``, ``top_small_`` and ``top_large_``, one after
+another and never more than two tests at a time. ``make coverage`` then read
+the verdicts and coverage files of all 236 tests. The machine (8 cores, 24 GB)
+was shared with other builds and a synthesis run, at load averages of 13 to 22
+throughout.
 
-The other tests ran on the source of commit 841e3fa, one
-``python3 dv/run_tests.py --coverage --filter <area>`` for each unit test area
-and for ``top_small_``, never more than two tests at a time. The coverage build
-of the small top level was made first through a build slot. It took 14 minutes
-and 1.7 GB at a load average of about 15, after 76 minutes spent waiting for the
-slot. All 54 unit tests and 81 of the 83 small top-level tests passed. The two
-that failed are known issues (``top_small_flip_reacquire_range`` and
-``top_small_flip_snoop_during_to_host``) and left no coverage file. The unit
-tests took 69 minutes with their builds, most of it the load, and the small
-top-level tests took 3.5 minutes on the finished build.
+The two top-level coverage builds were made first, with
+``make build/cov/build/top_<build>/Vntw_tb BUILD=build/cov/build`` and the
+wrapper and cover checkers that the test runner passes to the build. The large
+one compiled in 32 groups, as ``dv/top/top.mk`` now asks, and the small one
+in one group per compile job, as before.
 
-``make coverage`` then failed on the 85 tests without a verdict, as it must, and
-on the ``top`` unit. Over the files built, it counts 808 of 822 lines (98.3%)
-and 1,292 of 1,302 branches (99.2%), and every cover point is hit. The ``top``
-unit is under the target because its only points are the functions of
-``ntw_pkg`` (the continuous assignments of ``ntw_top`` and ``rtl/builds/`` give
-no line points). The bank selection of ``bank_of`` for a one-bank build is
-never hit, because neither build has one bank. The arms of ``segment_key`` are
-reported as never hit, although the hot-word tests (``top_small_hot_*``) use every operation
-family, so the count of this package function is taken to be lost by the
-coverage build. Its cause has not been found, and the points stay in the
-figures.
+.. list-table:: Coverage run, wall and processor time
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part
+     - Wall time
+     - Processor time
+     - Peak memory
+   * - Large top-level coverage build, three compile jobs
+     - 2,058 s
+     - 1,396 s
+     - 2.7 GB
+   * - Small top-level coverage build, two compile jobs
+     - 1,379 s
+     - 703 s
+     - 1.8 GB
+   * - Unit tests with their builds (54 tests)
+     - 2,439 s
+     - 1,862 s
+     - 0.8 GB
+   * - ``top_models_`` with its build (2 tests)
+     - 754 s
+     - 381 s
+     - 0.4 GB
+   * - ``top_small_`` (90 tests)
+     - 367 s
+     - 441 s
+     -
+   * - ``top_large_`` (90 tests)
+     - 1,184 s
+     - 1,542 s
+     -
+
+Verilator's own conversion took 506 s of the large build and the C++ compile
+1,502 s.
+
+All 236 tests ran, and 233 passed. The three that failed are known issues
+(``top_small_flip_queued_fill_snoop``, ``top_small_flip_range_grant_steps`` and
+``top_large_flip_queued_fill_snoop``) and left no coverage file.
+``top_large_hot_range_race`` passed and was the longest test, at 949 s.
+
+``make coverage`` passes. It counts 834 of the 847 lines (98.5%) and 1,332 of
+the 1,342 branches (99.3%) of ``rtl/``, and every cover point of the test plan
+is hit. Every unit but ``top``
+is at 90% or more. The ``top`` unit stays under the target as the known issue
+``coverage_top``, because its only points are the functions of ``ntw_pkg`` (the
+continuous assignments of ``ntw_top`` and ``rtl/builds/`` give no line points),
+and Verilator loses the counts of some of them.
+
+Verilator 5.052 drops the counts of the ``case`` arms of a function that end in
+``return`` when it inlines the function. In the generated C++ of the top-level
+coverage builds, no code increments the counters of the five arms of
+``segment_key``, while the function's first line is counted at every call. Its
+arms therefore read as never hit, although every hot-word test uses each
+operation family. Written with an assignment in each arm and one ``return``
+after the ``case``, the same function has each arm's counter incremented at
+every call site (seen in the C++ of the small coverage build). ``ntw_pkg`` is
+unchanged, so the five lines stay in the figures. The same loss hides the arms
+of ``grant_allowed`` in ``ntw_host_agent`` (2 lines) and ``grant_state`` in
+``ntw_mshr`` (3 lines), which every host grant passes through. The one-bank arm
+of ``bank_of`` is reached only in the one-bank proof configuration, which no
+simulation build uses.
+
+The other points never hit are listed in ``build/cov/missed.txt``. In the
+bank walker they are a range operation that retries because the eviction buffer
+has no free entry for a dirty line (lines 216 and 217), the ``default`` arm of
+its line operation (255 and 256) and three arms of the conditional that picks
+the new line state of a range operation. The others are the display-buffer
+forward of ``ntw_bank_data``, the ownership arm of ``state_allows`` in
+``ntw_bank_lookup`` (a function whose arms end in ``return``, so its count may
+be lost in the same way, which was not checked), two arms of the
+bias tracker's table drop, and the ``ntw_mshr`` arm for a host grant without
+data to an MSHR without a copy, which keeps the line poisoned.
 
 The one exclusion is the SECDED constant functions of ``ntw_pkg``, which are
 called only in parameters and types, so the elaborator evaluates them and no
 simulation runs them.
 
-.. list-table:: Cover points and their hits in the unit and small top-level tests
+CI runs the suite once, on the coverage builds, and then ``make coverage``
+(see CI time in the README). A coverage build takes about the processor time of
+a plain one (the bank bench at ``-Os``: 162 s against 184 s), and the tests run
+about as long on it. The 88 large top-level tests that passed in both runs took 1,378 s
+here against 1,525 s in the last plain CI run, and the 87 small ones 439 s
+against 468 s, both on a loaded machine. ``top_large_hot_range_race`` took
+949 s here, where it took at most 434 s in that run.
+
+.. list-table:: Cover points and their hits over the whole suite
    :header-rows: 1
    :widths: 25 55 20
 
@@ -231,169 +297,169 @@ simulation runs them.
      - Hits
    * - ``hit_s``
      - Line in S at a hit
-     - 1,234
+     - 1,889
    * - ``hit_e``
      - Line in E at a hit
-     - 10,336
+     - 49,022
    * - ``hit_m``
      - Line in M at a hit
-     - 117,119
+     - 295,953
    * - ``hit_dc``
      - Line in DC at a hit
-     - 37,059
+     - 155,777
    * - ``hit_dd``
      - Line in DD at a hit
-     - 106,097
+     - 247,919
    * - ``miss_victim_i``
      - Miss allocating over an invalid way
-     - 49,409
+     - 250,823
    * - ``miss_victim_s``
      - Miss replacing a line in S
-     - 5,048
+     - 5,380
    * - ``miss_victim_e``
      - Miss replacing a line in E
-     - 2,274
+     - 3,675
    * - ``miss_victim_m``
      - Miss replacing a line in M
-     - 13,926
+     - 24,382
    * - ``miss_victim_dc``
      - Miss replacing a line in DC
-     - 688
+     - 790
    * - ``miss_victim_dd``
      - Miss replacing a line in DD
-     - 9,911
+     - 34,747
    * - ``miss_upgrade_s``
      - Write or atomic to a line in S, sent as UPGRADE
-     - 900
+     - 1,449
    * - ``class_host_mem``
      - Hit on a host memory line
-     - 90,662
+     - 249,390
    * - ``class_host_bias``
      - Hit on a host-bias device memory line
-     - 38,027
+     - 97,474
    * - ``class_dev_bias``
      - Hit on a device-bias line
-     - 143,156
+     - 403,696
    * - ``snoop_inv_i``
      - SNP_INV to a line not held
-     - 483
+     - 1,053
    * - ``snoop_inv_s``
      - SNP_INV to a line in S
-     - 77
+     - 123
    * - ``snoop_inv_e``
      - SNP_INV to a line in E
-     - 61
+     - 94
    * - ``snoop_inv_m``
      - SNP_INV to a line in M
-     - 542
+     - 778
    * - ``snoop_shared_i``
      - SNP_SHARED to a line not held
-     - 335
+     - 733
    * - ``snoop_shared_s``
      - SNP_SHARED to a line in S
-     - 81
+     - 108
    * - ``snoop_shared_e``
      - SNP_SHARED to a line in E
-     - 46
+     - 117
    * - ``snoop_shared_m``
      - SNP_SHARED to a line in M
-     - 581
+     - 771
    * - ``group_1``
      - Lone atomic
-     - 9,553
+     - 19,648
    * - ``group_2``
      - Group of two ports
-     - 1,114
+     - 1,327
    * - ``group_3``
      - Group of three ports
-     - 1,290
+     - 1,462
    * - ``group_4``
      - Group of four ports
-     - 133,258
+     - 133,346
    * - ``group_5``
      - Group of five ports
-     - 147
+     - 161
    * - ``group_6``
      - Group of six ports
-     - 168
+     - 169
    * - ``group_7``
      - Group of seven ports
-     - 99
+     - 121
    * - ``group_8``
      - Group of eight ports
-     - 30
+     - 127,478
    * - ``chain_append``
      - Atomic appended to the chain of an MSHR that already holds one
-     - 1,936
+     - 3,478
    * - ``fill_with_chain``
      - Fill that applies a chain
-     - 3,001
+     - 5,779
    * - ``snoop_in_mshr``
      - Snoop waiting in an MSHR
-     - 252
+     - 276
    * - ``replay_rearm``
      - Replay that re-arms its MSHR
-     - 751
+     - 1,058
    * - ``fill_poison``
      - Device memory read with poison
-     - 46
+     - 91
    * - ``fill_error``
      - Device memory read with an error response
-     - 26
+     - 58
    * - ``host_poison``
      - Host grant with poison
-     - 5
+     - 10
    * - ``axi_read_slverr``
      - AXI4 read with SLVERR
-     - 315
+     - 337
    * - ``axi_read_decerr``
      - AXI4 read with DECERR
      - 302
    * - ``axi_read_poison``
      - AXI4 read with RUSER poison
-     - 832
+     - 840
    * - ``axi_write_slverr``
      - AXI4 write with SLVERR
-     - 204
+     - 205
    * - ``axi_write_decerr``
      - AXI4 write with DECERR
      - 207
    * - ``evict_host_mem_m``
      - Dirty host memory line written back
-     - 12,164
+     - 23,023
    * - ``evict_host_bias_m``
      - Dirty host-bias device memory line written back
-     - 1,911
+     - 2,691
    * - ``evict_dev_bias_dd``
      - Dirty device-bias line written back
-     - 12,595
+     - 42,110
    * - ``flip_to_device``
      - Host-to-device flip
-     - 121
+     - 311
    * - ``flip_to_host``
      - Device-to-host flip
-     - 30
+     - 59
    * - ``flip_by_snoop``
      - Device-to-host flip started by a snoop
-     - 300
+     - 866
    * - ``range_flush``
      - Range flush
-     - 122
+     - 6,388
    * - ``range_invalidate``
      - Range invalidate
-     - 145
+     - 6,648
    * - ``tag_ce``
      - Correctable tag error
-     - 17
+     - 33
    * - ``tag_ue``
      - Uncorrectable tag error
-     - 14
+     - 37
    * - ``data_ce``
      - Correctable data error
-     - 14
+     - 104
    * - ``data_ue``
      - Uncorrectable data error
-     - 14
+     - 103
    * - ``reset_mid_traffic``
      - Reset with requests or responses in flight
-     - 121
+     - 274

@@ -123,26 +123,83 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, with the bank split at its instances, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
 | `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make
-mutants` and `make formal`, and prints the time each one took. Coverage is not
-in CI yet, because `make test COVERAGE=1` followed by `make coverage` has not
-finished a run over the whole suite, so neither its figures nor its time are
-known. It joins CI only if it fits the half hour of the CI budget, and then it
-replaces the plain `make test`, so the suite still runs once. `make coverage` fails on a failed test, a missing coverage file, an
-unparsed report line, an exclusion without a reason or matching nothing, an
-unhit cover point or a figure under 90% (`doc/coverage.rst`).
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test
+COVERAGE=1` followed by `make coverage`, `make mutants` and `make formal`. The
+suite thus runs once, on the coverage builds. Each step writes its log to
+`build/ci/`, which is printed when the step ends with the step's wall time, the
+processor time of its processes and the load average. A failed step, a step
+that did not finish or a missing tool fails the run once every step has ended.
+`make test` fails on a test that fails outside `dv/known_issues.txt`, and `make
+coverage` fails on a failed test, a missing coverage file, an unparsed report
+line, an exclusion without a reason or matching nothing, an unhit cover point
+or a figure under 90% (`doc/coverage.rst`).
 
-The steps run in groups, with job counts taken from `nproc`: `make test` and
-`make lint` side by side, then `make elab`, `make mutants` and `make formal`
-(below four cores `make formal` runs after the other two). The top-level builds
-and the large elaboration are kept in different groups, because together they
-can need more memory than the machine has. Each step writes its log to
-`build/ci/`, which is printed with the step's time when the step ends, and a
-failed step fails the run once every group has finished.
+Every step starts at once, with job counts taken from `nproc`. The test step
+and the proofs run at normal priority, because both have time limits. Lint,
+elaboration and the mutants have none and run at `nice` 10, so they take the
+cores that the tests and the proofs leave idle. The large top-level build sets
+the length of the run (its tests can start only when it is made), so it gets all
+cores but two, and the small and model builds get two each. The large
+elaboration peaks above 10 GB, so it waits until the large top-level build is
+made. Below four cores the proofs run after the other steps.
+
 The test runner makes each shared build once, before the tests that use it, and
 starts the tests with the longest time limits first. Verilator builds do not go
 through ccache, because its cached objects met Verilator's precompiled headers
 as invalid in a rebuild of the host agent bench.
+
+### CI time
+
+A run of the earlier `.ci/run` on a clean clone with 8 cores (shared with other
+builds) took 2,561 s. It ran `make test` (1,660 s) beside `make lint`
+(361 s), then `make elab` (763 s), `make mutants` (901 s) and `make formal`
+(842 s) side by side. The test step was set by the large top-level build
+(1,226 s, of which 403 s were Verilator's own conversion and 770 s the C++
+compile) and then by the large tests (434 s), the longest of which is
+`top_large_hot_range_race` at about 430 s. Verilator joins the C++ files of a
+build into one unit per build job by default, and the unit that held the
+testbench took 12.5 minutes to compile where the other three took 6.4, so the
+build waited on it alone for six minutes. The top-level builds now compile in
+32 groups.
+
+The steps and builds below were measured on their own, at load averages of 13
+to 22 on the shared machine, so their wall times are long.
+
+| Step | Processor time | Wall time | Peak memory |
+|---|---|---|---|
+| Verilator lint, large build | 160 s | 324 s | 1.9 GB |
+| Verilator lint, small build | 25 s | 52 s | 0.4 GB |
+| slang, large and small builds | under 1 s each | 1.1 s and 0.5 s | 57 MB |
+| Yosys elaboration, small build | 83 s | 219 s | 2.4 GB |
+| Yosys elaboration, large build, stopped in `opt_clean` | 265 s | 701 s | 10.4 GB |
+| Large top-level coverage build, 32 groups, 3 jobs | 1,396 s | 2,058 s | 2.7 GB |
+| Small top-level coverage build, one group per job, 2 jobs | 703 s | 1,379 s | 1.8 GB |
+| Bank unit bench, plain build at `-Os` / `-O1` / `-O0` | 184 / 136 / 83 s | 370 / 307 / 237 s | 0.8 GB |
+| Bank unit bench, coverage build at `-Os` | 162 s | 216 s | 0.6 GB |
+| `make test COVERAGE=1`, whole suite with its builds, run by area at 2 jobs | 6,325 s | 79 minutes with the builds beside the unit tests | 2.7 GB |
+| Three bank mutants at `-O0` (`MUTANT_IDS=M03,M07,M31`, 2 jobs), all killed | 241 s | 409 s | |
+
+slang takes about a second, so lint and elaboration gain nothing from sharing
+one elaboration. In the small build's elaboration, Yosys's `check` and
+`opt_clean` take 58% of the time, and the large one had spent 700 s without
+finishing `opt_clean`. A coverage build takes about the processor time of a
+plain one, and the tests run about as long on it, so the suite runs once, on
+the coverage builds. The bank bench is built once for the tests and once for
+each of its 14 mutants, and its tests run for about a second, so it is now
+compiled at `-O0` (its tests run about seven times slower, at 1 to 4 s each).
+
+From these figures the run on 8 cores is expected to take about 30 minutes
+(1,700 to 1,900 s). This has not been measured. The large coverage build takes
+about 1,400 s of processor time, or about 500 s on six jobs after Verilator's
+own conversion (about 160 s of one core), and `top_large_hot_range_race` then
+runs for 430 to 950 s (434 s in the last plain CI run, 949 s on its coverage
+build on the loaded machine). The proofs, the mutants and elaboration share the
+same window. The bank proofs that `make formal` is to gain (up to about 15
+minutes each on one core) fit in it if they start first among the proofs. All
+steps together take about 12,700 s of processor time (the suite 6,325 s, the
+mutants about 2,200 s, the proofs about 3,300 s with the bank proofs, lint and
+elaboration about 900 s), so on 2 cores the run is expected to take about 106
+minutes, inside the 120-minute limit.
 
 ## Measured results
 
@@ -166,7 +223,7 @@ in its row.
 | 64 snoops to 64 device-bias pages with a cold bias cache (`top_*_flip_snoop_table_reads`) | 1,506 cycles (large), 1,514 (small), 64 table reads ahead | 155 cycles, 64 reads ahead | 156 cycles, 64 reads ahead |
 | Flip to device bias under a host that keeps a snoop to the page (`top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
-| Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` | 90% of lines and of branches, every cover point hit | not measured, because the large top level's coverage build has not finished | the unit and small top-level tests reach 98.3% of the lines and 99.2% of the branches of the files they build and hit every cover point, with the `top` unit under 90% (`doc/coverage.rst`) |
+| Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` over the whole suite (source b283a57) | 90% of lines and of branches, every cover point hit | 98.5% of lines (834/847) and 99.3% of branches (1,332/1,342) over both builds and the unit tests, every cover point hit, every unit at 90% or more but `top` (66.7% and 75.0%, whose count Verilator loses; `doc/coverage.rst`) | counted with the large build |
 | Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
 | Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized, source 17c06c8 (small bank, bias tracker, host agent and router: cbe6c32) | 320 MHz at the slow corner | request port (+805.6 ps), device memory port (+929.4 ps) and control block (+625.6 ps) meet it; bank, bias tracker, host agent and router not run | request port (+961.2 ps), device memory port (+929.4 ps) and control block (+647.3 ps) meet it; bias tracker (+142.0 ps), host agent (+620.6 ps) and router (+511.7 ps) meet it; 13 of the 14 parts of the split bank meet it, and the bank timed from its parts misses it by 559.9 ps, with the glue not sized (`make syn-bank-ntw_small`; see `doc/implementation.rst`) |
 
@@ -174,9 +231,7 @@ The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
 step and measured 81.9% and 86.8%.
 
-Not yet measured: line, branch and cover-point coverage over the whole suite
-(`make test COVERAGE=1` has run every test but those of the large top level), the
-large bank, the bias trackers, host agents and routers of both builds and both
+Not yet measured: the large bank, the bias trackers, host agents and routers of both builds and both
 whole blocks (`make synth`), and any finished layout (`make pnr`).
 
 Open faults, each with a failing test in `dv/known_issues.txt`: on the small
