@@ -286,7 +286,10 @@ a plain one (the bank bench at ``-Os``: 162 s against 184 s), and the tests run
 about as long on it. The 88 large top-level tests that passed in both runs took 1,378 s
 here against 1,525 s in the last plain CI run, and the 87 small ones 439 s
 against 468 s, both on a loaded machine. ``top_large_hot_range_race`` took
-949 s here, where it took at most 434 s in that run.
+949 s here, where it took at most 434 s in that run, and
+``top_small_hot_range_race`` takes 1.21 times as long on its coverage build as
+on its plain one (169 s against 140 s, one after the other at a load average
+near 7).
 
 .. list-table:: Cover points and their hits over the whole suite
    :header-rows: 1

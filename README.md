@@ -177,6 +177,7 @@ to 22 on the shared machine, so their wall times are long.
 | Bank unit bench, plain build at `-Os` / `-O1` / `-O0` | 184 / 136 / 83 s | 370 / 307 / 237 s | 0.8 GB |
 | Bank unit bench, coverage build at `-Os` | 162 s | 216 s | 0.6 GB |
 | `make test COVERAGE=1`, whole suite with its builds, run by area at 2 jobs | 6,325 s | 79 minutes with the builds beside the unit tests | 2.7 GB |
+| Small top-level plain build, 2 jobs, its 144 C++ files compiled one by one, at a load average near 8 | 477 s | 279 s | 0.7 GB |
 | Three bank mutants at `-O0` (`MUTANT_IDS=M03,M07,M31`, 2 jobs), all killed | 241 s | 409 s | |
 
 slang takes about a second, so lint and elaboration gain nothing from sharing
@@ -192,8 +193,9 @@ From these figures the run on 8 cores is expected to take about 30 minutes
 (1,700 to 1,900 s). This has not been measured. The large coverage build takes
 about 1,400 s of processor time, or about 500 s on six jobs after Verilator's
 own conversion (about 160 s of one core), and `top_large_hot_range_race` then
-runs for 430 to 950 s (434 s in the last plain CI run, 949 s on its coverage
-build on the loaded machine). The proofs, the mutants and elaboration share the
+runs for about 520 s. It took 434 s in the last plain CI run, and the small
+build's version takes 1.21 times as long on the coverage build (169 s against
+140 s, run one after the other at a load average near 7). The proofs, the mutants and elaboration share the
 same window. The bank proofs that `make formal` is to gain (up to about 15
 minutes each on one core) fit in it if they start first among the proofs. All
 steps together take about 12,700 s of processor time (the suite 6,325 s, the
