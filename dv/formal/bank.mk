@@ -7,14 +7,14 @@ BANK_PROGRESS_TASKS := progress_head progress_intake progress_snoop progress_msh
 .PHONY: formal-bank formal-bank-own formal-bank-progress formal-bank-reach-host
 formal: formal-bank
 formal-bank: formal-bank-own formal-bank-progress
+formal-bank-own: $(addprefix formal-bank-task-,$(BANK_OWN_TASKS))
+formal-bank-progress: $(addprefix formal-bank-task-,$(BANK_PROGRESS_TASKS))
 
-formal-bank-own: PROOF_TIMEOUT = 900
-formal-bank-own:
-	$(call proof_run,bank,bank.sby,$(BANK_OWN_TASKS))
-
-formal-bank-progress: PROOF_TIMEOUT = 900
-formal-bank-progress:
-	$(call proof_run,bank,bank.sby,$(BANK_PROGRESS_TASKS))
+# one target a task, so that make -j spreads them over the cores; the limit leaves room for a
+# loaded machine, where the reach task has taken ten times its time alone
+formal-bank-task-%: PROOF_TIMEOUT = 1500
+formal-bank-task-%:
+	$(call proof_run,bank,bank.sby,$*)
 
 # the upgrade and second-grant cases, which the ownership depth does not reach; not part of
 # make formal (see doc/formal.rst)

@@ -303,6 +303,7 @@ module ntw_mshr_formal
       .decide_mshr_snoop_index_s2(snoop_index_s2),
       .decide_mshr_snoop_s2(snoop_s2),
       .decide_mshr_copy_lost_s2(1'b0),
+      .decide_mshr_alloc_hold_s2(1'b0),
       .mshr_issue_snoop_valid(mshr_issue_snoop_valid),
       .mshr_issue_snoop_index(mshr_issue_snoop_index),
       .mshr_issue_snoop(mshr_issue_snoop),
@@ -348,9 +349,9 @@ module ntw_mshr_formal
   member_t [Ports-1:0] chain_members_s2;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MapBits-1:0] chain_carry_s4;
-  logic [WordsPerLine-1:0] chain_write_mask_s5;
-  logic [DataWidth-1:0] chain_write_s5;
-  logic [WordsPerLine-1:0] chain_write_poison_s5;
+  logic [WordsPerLine-1:0] chain_write_mask_s6;
+  logic [DataWidth-1:0] chain_write_s6;
+  logic [WordsPerLine-1:0] chain_write_poison_s6;
   logic chain_events_valid_s5;
   logic [5:0] chain_events_length_s5;
   logic [Ports-1:0] chain_reply_valid;
@@ -396,9 +397,9 @@ module ntw_mshr_formal
       .combine_chain_segment_map_s5('0),
       .data_chain_base_s5('0),
       .data_chain_base_poison_s5('0),
-      .chain_data_write_mask_s5(chain_write_mask_s5),
-      .chain_data_write_s5(chain_write_s5),
-      .chain_data_write_poison_s5(chain_write_poison_s5),
+      .chain_data_write_mask_s6(chain_write_mask_s6),
+      .chain_data_write_s6(chain_write_s6),
+      .chain_data_write_poison_s6(chain_write_poison_s6),
       .chain_ctrl_valid_s5(chain_events_valid_s5),
       .chain_ctrl_length_s5(chain_events_length_s5),
       .chain_reply_valid(chain_reply_valid),
