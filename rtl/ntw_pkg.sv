@@ -196,13 +196,15 @@ package ntw_pkg;
 
   // loads, stores and swaps are not strict, so they take their segment's key
   function automatic segment_key_t segment_key(input opcode_e op, input logic size64);
+    segment_key_t key;
     unique case (op)
-      OP_ADD: return '{family: FAM_ADD, two_lane: !size64};
-      OP_AND, OP_OR, OP_XOR: return '{family: FAM_BOOL, two_lane: 1'b0};
-      OP_SMIN, OP_SMAX: return '{family: FAM_SCLAMP, two_lane: !size64};
-      OP_UMIN, OP_UMAX: return '{family: FAM_UCLAMP, two_lane: !size64};
-      default: return '{family: FAM_NONE, two_lane: 1'b0};
+      OP_ADD: key = '{family: FAM_ADD, two_lane: !size64};
+      OP_AND, OP_OR, OP_XOR: key = '{family: FAM_BOOL, two_lane: 1'b0};
+      OP_SMIN, OP_SMAX: key = '{family: FAM_SCLAMP, two_lane: !size64};
+      OP_UMIN, OP_UMAX: key = '{family: FAM_UCLAMP, two_lane: !size64};
+      default: key = '{family: FAM_NONE, two_lane: 1'b0};
     endcase
+    return key;
   endfunction
 
   // a 32-bit store or swap cannot join a segment whose carries cross the lanes
