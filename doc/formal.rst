@@ -122,7 +122,9 @@ environment as assumptions:
   an eviction release receives it within 4 cycles.
 * The host answers no request of an MSHR while the MSHR holds a snoop of the
   line, as the bank wrapper's home agent does, and the grant's 4 cycles count
-  from the cycle S0 takes the snoop.
+  from the cycle S0 takes the snoop. The interface specification's rules for
+  the host allow a grant that crosses a snoop of its line, so that case is
+  left to simulation.
 
 The checker counts the cycles from the park of a snoop to the cycle S0 takes
 it, except the cycles in which S0 takes the snoop of the other MSHR, which the
