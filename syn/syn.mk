@@ -107,6 +107,7 @@ syn-unit-%:
 syn-time-%:
 	rm -f $(call ntw_reports,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))/ntw_synth.rpt
 	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),$(call ntw_timing_args,$(call ntw_model_cell,$*)))
+	$(if $(filter 0,$(NTW_WRITE_MODEL)),,$(call ntw_models,$(call ntw_results,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))))
 	@echo "synth $*:"
 	@$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth)
 
@@ -126,6 +127,21 @@ syn-check-%:
 ntw_model_cell = $(subst .,_,$(call ntw_stem_run,$(1)))
 # NTW_WRITE_MODEL=0 on the command line skips a unit's timing models, which
 # only the block run reads
+#
+# The timing step writes one OpenSTA script per corner, and the models are
+# written from them after it has exited, one corner at a time, so that only
+# one copy of a large netlist is in memory.
+define ntw_models
+for corner in $(NTW_MODEL_CORNERS); do \
+  script=$(abspath $(1))/ntw_model_$$corner.tcl; \
+  test -f $$script || { echo "missing: $$script"; exit 1; }; \
+  ( cd $(FLOW_HOME) && ulimit -v $(NTW_FLOW_MEMORY) && sta -no_splash -exit $$script \
+    > $(abspath $(1))/ntw_model_$$corner.log 2>&1 ); \
+  test -f $(abspath $(1))/ntw_model_$$corner.lib \
+    || { echo "no timing model for $$corner, see $(abspath $(1))/ntw_model_$$corner.log"; exit 1; }; \
+done
+endef
+NTW_MODEL_CORNERS = WC BC
 ntw_timing_args = run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth \
   NTW_STAGE=synth NTW_MODEL_CELL=$(1)
 ntw_split_run = $(and $(filter ntw_bank,$(call ntw_stem_run,$(1))),$(filter $(call ntw_stem_build,$(1)),$(NTW_BANK_SPLIT_BUILDS)))
@@ -237,6 +253,7 @@ syn-bank-glue-%:
 	  sta -no_splash -exit $(abspath $(call ntw_split_dir,$*)/timing_run.tcl) \
 	  > $(abspath $(call ntw_split_dir,$*)/timing.log) 2>&1 \
 	  || { tail -20 $(abspath $(call ntw_split_dir,$*)/timing.log); exit 1; }
+	$(if $(and $(filter $*,$(NTW_BLOCK_BUILDS)),$(filter-out 0,$(or $(NTW_WRITE_MODEL),1))),$(call ntw_models,$(call ntw_bank_results,$*)))
 	@echo "synth $* bank from its parts:"
 	@$(call ntw_check,ntw_bank,,synth,split_$(NTW_CFG_$*))
 

@@ -174,18 +174,24 @@ foreach path_end $path_ends {
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
   $::env(REPORTS_DIR)/ntw_${report_stem}_worst.rpt
 
-# timing model of the unit for the block run, one library per corner
-#
-# With both corners loaded, write_timing_model -scene BC gives the BC slews but
-# delays close to WC (415 ps in place of 197 ps for a flop to port arc), so
-# each model is written by an OpenSTA run that loads only its own corner. A
-# glue timed from its parts' models (a split bank) writes a model when it is
-# given a model cell.
 # sized netlist, which the model and a split bank's glue run read
 if {$stage eq "synth"} {
   write_verilog $::env(RESULTS_DIR)/ntw_sized.v
 }
 
+# timing model of the unit for the block run, one library per corner
+#
+# With both corners loaded, write_timing_model -scene BC gives the BC slews but
+# delays close to WC (415 ps in place of 197 ps for a flop to port arc), so
+# each model is written by an OpenSTA run that loads only its own corner. A
+# glue timed from its parts' netlists (a split bank) writes a model when it is
+# given a model cell. This step only writes the scripts of those runs. The
+# make rule starts them one at a time once this run has exited, because a
+# large bank takes 4.7 GB in each OpenSTA run, and three copies side by side
+# took the machine to its last 0.7 GB.
+foreach corner $::env(CORNERS) {
+  file delete $::env(RESULTS_DIR)/ntw_model_$corner.tcl $::env(RESULTS_DIR)/ntw_model_$corner.lib
+}
 set write_model [expr {$stage eq "synth" || ($sta_only && [info exists ::env(NTW_MODEL_CELL)])}]
 if {[info exists ::env(NTW_WRITE_MODEL)] && !$::env(NTW_WRITE_MODEL)} {
   set write_model 0
@@ -227,19 +233,6 @@ if {$write_model} {
     puts $script "write_timing_model -library_name ${model_cell}_$corner\
       -cell_name $model_cell $::env(RESULTS_DIR)/ntw_model_$corner.lib"
     close $script
-    file delete $::env(RESULTS_DIR)/ntw_model_$corner.lib
-  }
-  # the corners run side by side, since each takes minutes per thousand inputs
-  set model_runs {}
-  foreach corner $::env(CORNERS) {
-    append model_runs "sta -no_splash -exit $::env(RESULTS_DIR)/ntw_model_$corner.tcl\
-      > $::env(RESULTS_DIR)/ntw_model_$corner.log 2>&1 & "
-  }
-  exec sh -c "${model_runs}wait"
-  foreach corner $::env(CORNERS) {
-    if {![file exists $::env(RESULTS_DIR)/ntw_model_$corner.lib]} {
-      error "no timing model for $corner, see ntw_model_$corner.log"
-    }
   }
 }
 
