@@ -459,6 +459,14 @@ take longer than the parts' synthesis. The bank's own model, which the whole
 block needs, is written from the glue and the parts' netlists only for a build
 in ``NTW_BLOCK_BUILDS``.
 
+Every timing model, of a unit or of a bank, is written by OpenSTA runs of
+their own, one per corner, which the make rule starts one after the other once
+the timing run has exited. The timing run only writes their scripts. Each run
+loads the whole netlist, and the large bank's timing run took 4.7 GB. When the
+two model runs of the large bank were started beside it, they passed 3.2 GB
+each within two minutes while still loading, the build machine was down to
+0.7 GB free, and they were stopped.
+
 Timing at synthesis
 -------------------
 
@@ -479,6 +487,219 @@ array becomes flops.
 
 Results
 =======
+
+The large bank on b283a57
+-------------------------
+
+The large bank was split at its instances and its parts and glue were timed on
+the RTL of commit b283a57 with ``make syn-bank-ntw_large
+NTW_FLOW_MEMORY=10000000 NTW_NUM_CORES=2``. The 14 parts took 49 minutes in
+all, most of it in ``ntw_mshr_chain``, whose synthesis took 17 minutes at a
+peak of 2.2 GB. The glue's timing run took under two minutes at 4.7 GB. Its
+timing models were stopped (see The bank split at its instances), so the glue
+was timed again without them (``make syn-bank-glue-ntw_large
+NTW_WRITE_MODEL=0``), which gave the same figures and the path report. Slack is
+after sizing, with ideal clocks and no wires, and a part's ports carry the
+budgets of the constraint file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (``syn-part-ntw_large@<part>``)
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``ntw_bank_issue``
+     - 20,738
+     - 3,991
+     - 0
+     - 366.0 / 80.3
+     - 832.9 / 38.5
+     - ``mshr_issue_snoop_valid`` to ``bank_router_pop``
+   * - ``ntw_bank_lookup``
+     - 13,259
+     - 1,944
+     - 0
+     - 720.7 / 80.3
+     - 990.4 / 38.5
+     - ``op_s1_q[844]`` to ``combine_operand_s1[510]``
+   * - ``ntw_bank_walker``
+     - 7,906
+     - 167
+     - 0
+     - -74.6 / 69.6
+     - 608.3 / 33.5
+     - ``way_tag_s2[24]`` to ``walk_class_s2[0]``
+   * - ``ntw_fifo_snoop_defer``
+     - 1,102
+     - 207
+     - 0
+     - 1,869.8 / 93.9
+     - 2,037.4 / 43.3
+     - ``head_q[0]`` to ``pop_data[10]``
+   * - ``ntw_mshr_chain``
+     - 351,303
+     - 15,853
+     - 0
+     - -91.6 / 67.2
+     - 613.9 / 30.8
+     - ``data_chain_base_s5[387]`` to ``chain_data_write_s5[445]``
+   * - ``ntw_combine``
+     - 92,688
+     - 6,607
+     - 0
+     - -17.3 / 80.3
+     - 639.3 / 38.5
+     - ``s1_op[1]`` to ``s1_lead_family[1]``
+   * - ``ntw_bank_data``
+     - 38,950
+     - 7,479
+     - 0
+     - 582.8 / 67.2
+     - 929.9 / 30.8
+     - ``alu_write_s6`` to ``alu_word_s5[7]``
+   * - ``ntw_atomic_alu``
+     - 21,137
+     - 1,296
+     - 0
+     - 878.8 / 80.3
+     - 1,566.7 / 38.5
+     - ``s5_word_key[11]`` to ``g_fadd.u_fp32_add.smaller_1_q[0]``
+   * - ``ntw_bank_reply``
+     - 227,814
+     - 42,048
+     - 0
+     - 1,053.9 / 104.0
+     - 1,156.1 / 50.7
+     - ``pipe_reply_valid_s7[0]`` to ``reply_chain_ready[0]``
+   * - ``ntw_fifo_snoop_rsp``
+     - 4,545
+     - 1,046
+     - 0
+     - 1,888.6 / 104.0
+     - 2,047.0 / 50.9
+     - ``head_q`` to ``pop_data[411]``
+   * - ``ntw_tag_pipe``
+     - 48,652
+     - 5,060
+     - 22
+     - 331.7 / 54.9
+     - 807.3 / 1.4
+     - ``s2_pending_ways[14]`` to ``s2_victim_tag[2]``
+   * - ``ntw_data_array``
+     - 78,353
+     - 8,665
+     - 384
+     - 1,081.3 / 67.6
+     - 1,558.0 / 7.5
+     - ``g_sub[1].u_ram.g_macro.read_row_q[1]`` to ``s4_rd_data[261]``
+   * - ``ntw_mshr``
+     - 61,269
+     - 6,333
+     - 41
+     - 699.5 / 77.8
+     - 996.1 / 36.4
+     - ``pipe_mshr_line_s1[30]`` to ``mshr_pipe_match_index_s1[0]``
+   * - ``ntw_evict_wb``
+     - 64,866
+     - 6,970
+     - 0
+     - 565.6 / 81.2
+     - 918.1 / 37.7
+     - ``bank_evict_match_line_s1[19]`` to ``evict_bank_match_data_s1[100]``
+   * - Bank from its parts (``syn-bank-glue-ntw_large``)
+     - 1,033,281
+     - 107,712
+     - 447
+     - -663.7 / 54.9
+     - 859.2 / 1.4
+     - tag array macro (``u_tag_pipe/u_tag_ram``, row 0, column 2) to
+       ``u_chain/chain_decide_join_ok_s2``
+
+Three parts fail at their port budgets, each on a path from an input to an
+output: ``ntw_mshr_chain`` by 91.6 ps (28 cells, the fill word's map apply,
+known issue ``synth_bank_chain_write``), ``ntw_bank_walker`` by 74.6 ps (29
+cells, from the S2 way tags to the walk class) and ``ntw_combine`` by 17.3 ps
+(31 cells, from the S1 operation to the lead family). Inside the bank all
+three meet the clock (table below), so the port budgets are the cause. The
+glue adds 699 cells and 46 flops to the parts. The macros are 384
+``fakeram7_256x32`` in the data array, 22 ``fakeregfile_128x64`` in the tag
+array and 41 ``fakeregfile_32x46`` in the MSHR line buffers and the replay
+buffer.
+
+The bank from its parts fails 3.125 ns by 663.7 ps at WC. Its worst path (77
+cells) starts at the read data of a tag array macro in S2 and runs through the
+tag pipe's tag compare, the walker's flip page compare, the tag pipe's victim
+choice, the bank lookup's request decision and the MSHR's allocation into the
+chain's S2 join decision. The 14 worst endpoints are S2 registers of the chain
+(``chain_decide_join_ok_s2``, ``map_slot_s2_q``, ``new_key_s2_q``,
+``rebase_s2_q`` and ``map_hit_s2_q``, -663.7 ps to -508.5 ps), and the next
+are the head register of the replay buffer (``u_mshr/u_replay.head_q``,
+-385.0 ps), every one from the same tag macro. The BC hold slack of 1.4 ps is
+the tag pipe's own, before any clock tree.
+
+The worst setup path along each route below was read from the same netlists
+(the glue and the 14 sized parts of that run) with OpenSTA's path search,
+outside the make targets. The routes are the failing paths of the small bank's
+glue and of the parts above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Route
+     - WC setup slack (ps)
+     - Worst path
+   * - From ``bias_bank_flip_page`` to the replay list count
+     - -274.7
+     - ``bias_bank_flip_page[13]`` to
+       ``u_mshr/u_replay.replay_list_count[35]``
+   * - From ``bias_bank_flip_page``
+     - -586.9
+     - ``bias_bank_flip_page[13]`` to ``u_chain/chain_decide_join_ok_s2``
+   * - To the replay list count
+     - -351.5
+     - tag array macro to ``u_mshr/u_replay.replay_list_count[35]``
+   * - Through the chain's S5 write data (``chain_data_write_s5``)
+     - 396.5
+     - ``u_alu/s6_start_value[36]`` to ``u_data/write_s6_q[454]``
+   * - Through the walk class (``walk_class_s2``)
+     - 439.7
+     - tag array macro to ``u_lookup/evict_match_dirty_s2_q``
+   * - Through the lead family (``s1_lead_family``)
+     - 804.5
+     - ``u_issue/op_s1_q[844]`` to ``u_chain/chain_decide_join_ok_s2``
+   * - To ``bank_router_pop``
+     - 113.7
+     - ``u_mshr/entry_q[220]`` to ``bank_router_pop``, against the 30%
+       output budget
+   * - Through the lookup's S2 result (``late_s2``)
+     - 18.7
+     - tag array macro to ``u_data/follow_q[1254]``
+   * - To the tag pipe's registers
+     - 36.1
+     - tag array macro to ``u_tag_pipe/s2_bypass_q[79]``
+   * - To the data array's registers and macros
+     - 261.1
+     - tag array macro to ``u_data_array/s3_valid_q``
+   * - To the data array macros' pins
+     - 2,873.4
+     - ``g_input_regs.g_granule[0].write_q`` to a ``fakeram7_256x32``
+       ``we_in`` pin
+
+The path that fails the small bank's glue (``bias_bank_flip_page[17]`` to the
+replay list count, -559.9 ps on cbe6c32) misses the clock by 274.7 ps in the
+large bank, and the flip page input reaches the chain's S2 join decision with
+-586.9 ps. The chain's S5 path meets the clock by 396.5 ps inside the bank. The
+data array macros are driven from registers only, so their pins, which held
+every failing endpoint of the last flat run (-220.7 ps on an earlier source),
+now have 2,873.4 ps to spare, and the tag hit reaches the data array's
+registers with 261.1 ps and the data unit's ``follow_q`` through the
+lookup's S2 result with 18.7 ps. The
+BC figures are read with 28 warnings that an arc of a BC cell (``HAxp5``,
+``XNOR2``, ``XOR2``) has no match in the WC library of the same cell.
 
 Units and bank parts on 17c06c8
 -------------------------------
@@ -821,8 +1042,8 @@ macros' address pins, each driven by one gate through a net of 96 macros, and
 came either from the S3 read valid through the sub-array choice or from the
 ALU result through the write's valid. The data array now registers every macro
 input and takes the staged write in place of the arriving one, and its own run
-meets 3.125 ns with 1,094 ps to spare. The bank has not been synthesized again
-since.
+meets 3.125 ns with 1,094 ps to spare. The bank was next timed from its parts
+on b283a57 (see The large bank on b283a57).
 
 The sub-array choice is made from registers only (the S2 operation's valid
 and set, the buffer and the staged write), so the tag hit reaches the data
@@ -831,8 +1052,11 @@ pin these pass eight logic levels, read from the RTL: two for the hit way's
 encoding, four 2:1 selects of ``late_s2.way`` in the bank lookup, the read leg
 of the address select and the flop's load enable. The selects of the victim
 and walker ways in the lookup still depend on the hit through the request
-decision, and that path has not been timed. The data array's 1,094 ps above
-was measured before its sub-array choice moved to registers.
+decision. Both routes were timed in the large bank from its parts on b283a57,
+where the tag hit reaches the data array's registers with 261.1 ps to spare
+and the data unit through the lookup's S2 result with 18.7 ps. The data
+array's 1,094 ps above was measured before its sub-array choice moved to
+registers.
 
 ``ntw_combine`` first failed by 273 ps, on a serial segment boundary scan in
 S1 ahead of the first composition level. The scan is now a log-depth prefix
@@ -1035,8 +1259,7 @@ aside as endpoints. Two other endpoints failed: ``bank_router_pop`` by 85.4 ps
 against its 30% output budget, from the MSHR states through the free count and
 the S0 take order (48 cells), and the counter events above. Whether the
 whole pop path, with the router's queue pointer logic behind it, fits the
-clock is shown only by the block timing, which has not been run, and the
-bank's own run fails on it until the pop is decided earlier (known issue
+clock is shown only by the block timing, which has not been run (known issue
 ``synth_bank_router_pop``).
 
 The bank now compares a queue entry's needs with MSHR and replay free counts
@@ -1047,8 +1270,9 @@ The registered count never exceeds the true one. It is one low for a cycle
 after an S2 operation that took no entry, and it sees a freed entry one cycle
 late, so a queue entry can wait one or two cycles more when the free entries
 are just enough for the operations in flight. The pop still passes the S0
-take order behind the snoop, fill, replay and walk selects. This change has
-not been synthesized.
+take order behind the snoop, fill, replay and walk selects. With this change
+the pop meets its output budget by 113.7 ps in the large bank from its parts
+on b283a57.
 
 Flops by unit, counted from the instance names of the bank netlist:
 
