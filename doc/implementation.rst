@@ -701,6 +701,56 @@ lookup's S2 result with 18.7 ps. The
 BC figures are read with 28 warnings that an arc of a BC cell (``HAxp5``,
 ``XNOR2``, ``XOR2``) has no match in the WC library of the same cell.
 
+Units of the large build on b283a57
+-----------------------------------
+
+The units below were run one at a time after the bank, on the same RTL, with
+``NTW_FLOW_MEMORY=10000000`` and two cores. Each run includes its timing
+models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``make syn-unit-ntw_large@ntw_devmem_port.ManagerId.1``
+     - 9,639
+     - 1,164
+     - 0
+     - 933.9 / 83.5
+     - 1,101.0 / 38.7
+     - ``bank_mem_rd_valid[0]`` to ``mem_bank_rd_ready[2]``
+   * - ``make syn-unit-ntw_large@ntw_bias_tracker``
+     - 193,799
+     - 12,602
+     - 128
+     - -949.1 / 78.0
+     - 832.9 / 36.5
+     - ``ctrl_bias_devmem_base[8]`` to ``recent_word_q[1][28]``
+
+Device memory manager 1 gives the figures of its run on an earlier source.
+Its synthesis and timing took under a minute, and its two models another 30
+seconds.
+
+The large bias tracker fails 3.125 ns by 949.1 ps (1,965.7 ps as mapped),
+where the small one met it by 142.0 ps on cbe6c32. Its 20 worst endpoints are
+the registers of the recently installed table words (``recent_word_q`` and
+``recent_bits_q`` of entry 1), each from the device memory window base, an
+input, in 39 cells. The path passes the window offset (a carry chain of
+``MAJ`` cells), a compare, and then one ``XNOR2x2`` gate that drives 70 loads
+and alone takes 1,077.3 ps. Sizing before placement only resizes gates
+(``repair_design`` resized 110 and added no buffer), so that net is left
+unbuffered until placement. Without that gate and the next one (302.7 ps, on
+the slow slope it is handed), the path arrives at 2,674.7 ps, input budget
+included, against a required time of 3,105.5 ps, so whether it meets the
+clock depends on the buffer tree that placement builds for the 70 loads. The
+synthesis step took 17 minutes at a peak of 0.7 GB.
+
 Units and bank parts on 17c06c8
 -------------------------------
 
