@@ -159,7 +159,8 @@ syn-block-%:
 	$(call ntw_flow,$*,,clean_synth,glue)
 	$(call ntw_flow,$*,,SYNTH_BLACKBOXES="$(NTW_SYNTH_UNITS)" do-yosys-canonicalize do-yosys,glue)
 	awk '/^  ntw_[a-z_]+ #\($$/ { type = $$1; skip = 1; next } \
-	  skip && /\.ManagerId\(32.d[1-9]/ { type = type "_ManagerId_1" } \
+	  skip && /\.ManagerId\(/ { id = $$0; sub(/.*\.ManagerId\(/, "", id); sub(/\).*/, "", id); \
+	    sub(/^[0-9]+.s?[bodh]/, "", id); if (id ~ /[1-9a-fA-F]/) type = type "_ManagerId_1" } \
 	  skip && /^  \) / { print "  " type " " $$2 " ("; skip = 0; next } \
 	  !skip { print }' $(call ntw_results,$*,,glue)/1_2_yosys.v > $(NTW_SYN_BUILD)/$*/block/glue.v
 	$(foreach file,$(call ntw_unit_files,$*),test -f $(file) || { echo "missing: $(file)"; exit 1; };)

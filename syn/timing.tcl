@@ -5,6 +5,24 @@ set stage $::env(NTW_STAGE)
 # the block and a split bank are timed in OpenSTA alone, which has no database
 # and no flow scripts
 set sta_only [expr {$stage in {block bank}}]
+
+# OpenSTA links an instance whose cell is in no library and no netlist as an
+# empty black box, with a warning only, so a unit whose timing model is
+# missing or misnamed would drop out of the block's paths and figures
+proc check_linked {} {
+  foreach inst [get_cells -hierarchical *] {
+    if {[get_property $inst is_hierarchical]} {
+      continue
+    }
+    set ref [get_property $inst ref_name]
+    if {![info exists found($ref)]} {
+      set found($ref) [llength [get_lib_cells -quiet */$ref]]
+    }
+    if {!$found($ref)} {
+      error "no library cell or module $ref for [get_full_name $inst]"
+    }
+  }
+}
 if {!$sta_only} {
   source $::env(SCRIPTS_DIR)/load.tcl
 }
@@ -32,6 +50,7 @@ if {$stage eq "synth"} {
   }
   read_verilog $::env(NTW_GLUE_NETLIST)
   link_design $::env(DESIGN_NAME)
+  check_linked
   read_sdc $::env(SDC_FILE)
   set sta_recovery_removal_checks_enabled 0
 } elseif {$stage eq "bank"} {
@@ -47,6 +66,7 @@ if {$stage eq "synth"} {
   }
   read_verilog $::env(NTW_GLUE_NETLIST)
   link_design $::env(DESIGN_NAME)
+  check_linked
   read_sdc $::env(SDC_FILE)
   set sta_recovery_removal_checks_enabled 0
 } else {
