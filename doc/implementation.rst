@@ -324,7 +324,13 @@ path report with its header only and a path line whose level count is a word.
 It failed on each and passed on the unchanged copy. A hold slack written as
 ``INF`` had failed the same way on an earlier hand-made summary. The rule of
 ``make syn-bank-glue-<build>`` stopped with ``missing:`` when a part's results
-were absent, in the first run of the split.
+were absent, in the first run of the split, and ``make syn-block-<build>``
+stops the same way at the first unit model or summary that is absent. The
+black box check stopped an OpenSTA run of a two-instance netlist whose one
+cell is in no library, and passed the same run with that cell in a library.
+The manager typing gave ``ntw_devmem_port`` to all four managers of the large
+glue with the decimal pattern it had before, and gives
+``ntw_devmem_port_ManagerId_1`` to managers 1 to 3 now.
 
 Hierarchical synthesis
 ======================
@@ -387,6 +393,13 @@ block. No flat netlist of
 the block is built, because sixteen large banks at about a million cells each
 do not fit in the build machine's memory. The block's cells, flops and macros
 are the sums over its unit instances and the glue.
+
+The flow writes the glue's parameter values in binary
+(``.ManagerId(32'b0...01)``), so a manager is typed to the run of manager 1
+whenever its ``ManagerId`` has a bit set. OpenSTA links an instance whose cell
+is in no library as an empty black box and only warns, so a unit without its
+model would drop out of the block's paths. The timing of a block or a bank's
+glue therefore stops when any instance links that way.
 
 The bank split at its instances
 -------------------------------
@@ -750,6 +763,19 @@ the slow slope it is handed), the path arrives at 2,674.7 ps, input budget
 included, against a required time of 3,105.5 ps, so whether it meets the
 clock depends on the buffer tree that placement builds for the 70 loads. The
 synthesis step took 17 minutes at a peak of 0.7 GB.
+
+Whole blocks on b283a57
+-----------------------
+
+``make syn-block-ntw_large`` and ``make syn-block-ntw_small`` were run on the
+same RTL to check the block rule. Each synthesized its glue in seconds and
+stopped at ``missing:`` with the bank's timing model, the first of the unit
+files it checks, because the models of neither bank have been written. The
+glue of the large build typed all four device memory managers as manager 0,
+which led to the typing fix described under Hierarchical synthesis. Neither
+block has been timed. The large block also needs runs of the router, the
+request port and the control block on this source, and the small block needs
+every one of its unit runs on this source.
 
 Units and bank parts on 17c06c8
 -------------------------------
