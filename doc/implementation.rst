@@ -748,7 +748,21 @@ models.
 
 Device memory manager 1 gives the figures of its run on an earlier source.
 Its synthesis and timing took under a minute, and its two models another 30
-seconds.
+seconds. The bias tracker's two models took 3 minutes each.
+
+``make syn-unit-ntw_large@ntw_host_agent`` synthesized the host agent (106,467
+cells, 11,649 flops, 16 macros, 488.2 ps of WC setup slack as mapped in 3.5
+minutes), and its timing step then sized 4 gates and stopped making progress.
+Its first setup slack after sizing had not been found after 4 minutes on two
+threads, with OpenSTA in its arrival search, seeding the arrivals of the
+input ports and comparing tags. A second try on one thread (``make
+syn-time-ntw_large@ntw_host_agent NTW_NUM_CORES=1``) was in the same search
+when it was stopped, a minute after sizing. The host agent therefore has no
+figure after sizing and no timing model. The timing of the bias tracker, a unit twice its size,
+took about a minute, so the stall is particular to the host agent's netlist or
+constraints. An earlier run of the host agent stalled for over an hour after
+sizing (see Not run). This run shows that such a stall comes before the
+timing models, which had been suspected.
 
 The large bias tracker fails 3.125 ns by 949.1 ps (1,965.7 ps as mapped),
 where the small one met it by 142.0 ps on cbe6c32. Its 20 worst endpoints are
@@ -1476,8 +1490,10 @@ abc, before it wrote a netlist.
 
 A first timing run of the large host agent, on an earlier source, spent over
 an hour in OpenSTA after sizing without writing its figures and was stopped.
-The step writes the unit's timing models, which take minutes per thousand
-input bits, and whether they were the cause has not been checked.
-``NTW_WRITE_MODEL=0`` skips them where the block run is not wanted. ``make
-pnr`` of ``ntw_atomic_alu`` and the gate-level simulation of a routed netlist
-have not been run.
+Its run on b283a57 stalled in the same place (see Units of the large build on
+b283a57). On b283a57 the large router was not run, because a run of the
+size of its last one (952,385 cells) would not have finished in the time left,
+and the host agent has no figure after sizing. ``NTW_WRITE_MODEL=0`` skips the
+timing models where the block run is not wanted. ``make pnr`` of
+``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
+been run.
