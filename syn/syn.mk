@@ -165,6 +165,7 @@ syn-block-%:
 	  !skip { print }' $(call ntw_results,$*,,glue)/1_2_yosys.v > $(NTW_SYN_BUILD)/$*/block/glue.v
 	$(foreach file,$(call ntw_unit_files,$*),test -f $(file) || { echo "missing: $(file)"; exit 1; };)
 	mkdir -p $(call ntw_reports,$*,,block)
+	rm -f $(NTW_SYN_BUILD)/$*/objects/asap7/$*/block/vars.*
 	$(call ntw_flow,$*,,vars,block)
 	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/$*/objects/asap7/$*/block/vars.tcl) \
 	  $(abspath syn/timing.tcl) > $(NTW_SYN_BUILD)/$*/block/timing_run.tcl
@@ -237,6 +238,10 @@ syn-part-time-%:
 	@$(call ntw_check,$(call ntw_stem_run,$*),,synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))
 
 # the bank's glue with every part as its sized netlist
+#
+# The flow's vars target appends to vars.tcl, so a variable given on the
+# command line of an earlier run (NTW_WRITE_MODEL=0) would stay set in later
+# runs. The file is removed before it is written.
 syn-bank-glue-%:
 	rm -f $(call ntw_bank_reports,$*)/ntw_synth.rpt
 	$(call ntw_flow,ntw_bank,,NTW_PART=1 clean_synth,split_$(NTW_CFG_$*))
@@ -244,6 +249,7 @@ syn-bank-glue-%:
 	cp $(call ntw_split_dir,$*)/glue.rtlil $(call ntw_bank_results,$*)/1_1_yosys_canonicalize.rtlil
 	$(call ntw_flow,ntw_bank,,NTW_PART=1 do-yosys,split_$(NTW_CFG_$*))
 	$(foreach file,$(call ntw_part_files,$*),test -f $(file) || { echo "missing: $(file)"; exit 1; };)
+	rm -f $(NTW_SYN_BUILD)/ntw_bank/objects/asap7/ntw_bank/split_$(NTW_CFG_$*)/vars.*
 	$(call ntw_flow,ntw_bank,,NTW_PART=1 vars,split_$(NTW_CFG_$*))
 	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/ntw_bank/objects/asap7/ntw_bank/split_$(NTW_CFG_$*)/vars.tcl) \
 	  $(abspath syn/timing.tcl) > $(call ntw_split_dir,$*)/timing_run.tcl
