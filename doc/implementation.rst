@@ -718,8 +718,9 @@ Units of the large build on b283a57
 -----------------------------------
 
 The units below were run one at a time after the bank, on the same RTL, with
-``NTW_FLOW_MEMORY=10000000`` and two cores. Each run includes its timing
-models.
+``NTW_FLOW_MEMORY=10000000`` and two cores. The runs of manager 1 and the
+bias tracker include their timing models, and the host agent's figures come
+from a timing step without them.
 
 .. list-table::
    :header-rows: 1
@@ -745,24 +746,28 @@ models.
      - -949.1 / 78.0
      - 832.9 / 36.5
      - ``ctrl_bias_devmem_base[8]`` to ``recent_word_q[1][28]``
+   * - ``make syn-time-ntw_large@ntw_host_agent NTW_WRITE_MODEL=0``
+     - 106,467
+     - 11,649
+     - 16
+     - 488.2 / 77.5
+     - 888.5 / 35.9
+     - ``ctrl_host_devmem_base[10]`` to ``host_ctrl_event_snoop``
 
 Device memory manager 1 gives the figures of its run on an earlier source.
 Its synthesis and timing took under a minute, and its two models another 30
 seconds. The bias tracker's two models took 3 minutes each.
 
-``make syn-unit-ntw_large@ntw_host_agent`` synthesized the host agent (106,467
-cells, 11,649 flops, 16 macros, 488.2 ps of WC setup slack as mapped in 3.5
-minutes), and its timing step then sized 4 gates and stopped making progress.
-Its first setup slack after sizing had not been found after 4 minutes on two
-threads, with OpenSTA in its arrival search, seeding the arrivals of the
-input ports and comparing tags. A second try on one thread (``make
-syn-time-ntw_large@ntw_host_agent NTW_NUM_CORES=1``) was in the same search
-when it was stopped, a minute after sizing. The host agent therefore has no
-figure after sizing and no timing model. The timing of the bias tracker, a unit twice its size,
-took about a minute, so the stall is particular to the host agent's netlist or
-constraints. An earlier run of the host agent stalled for over an hour after
-sizing (see Not run). This run shows that such a stall comes before the
-timing models, which had been suspected.
+The host agent was synthesized with ``make syn-unit-ntw_large@ntw_host_agent``
+in 3.5 minutes. Its timing step took 8 minutes, most of it in OpenSTA's
+arrival search, which a debugger showed comparing tags while it seeded the
+input port arrivals. That run was stopped by mistake while it wrote the sized
+netlist, after its report of the worst paths, so the figures above come from
+the timing step run again alone without timing models (6.5 minutes). The
+host agent therefore has no timing model yet. An earlier run of the host agent
+spent over an hour after sizing (see Not run), and whether it was in this
+search or in the timing models, which it wrote in the same OpenSTA run, is not
+known.
 
 The large bias tracker fails 3.125 ns by 949.1 ps (1,965.7 ps as mapped),
 where the small one met it by 142.0 ps on cbe6c32. Its 20 worst endpoints are
@@ -788,8 +793,8 @@ files it checks, because the models of neither bank have been written. The
 glue of the large build typed all four device memory managers as manager 0,
 which led to the typing fix described under Hierarchical synthesis. Neither
 block has been timed. The large block also needs runs of the router, the
-request port and the control block on this source, and the small block needs
-every one of its unit runs on this source.
+request port and the control block on this source and the host agent's timing
+models, and the small block needs every one of its unit runs on this source.
 
 Units and bank parts on 17c06c8
 -------------------------------
@@ -1490,10 +1495,10 @@ abc, before it wrote a netlist.
 
 A first timing run of the large host agent, on an earlier source, spent over
 an hour in OpenSTA after sizing without writing its figures and was stopped.
-Its run on b283a57 stalled in the same place (see Units of the large build on
-b283a57). On b283a57 the large router was not run, because a run of the
-size of its last one (952,385 cells) would not have finished in the time left,
-and the host agent has no figure after sizing. ``NTW_WRITE_MODEL=0`` skips the
+On b283a57 its timing step took 8 minutes (see Units of the large build on
+b283a57). On b283a57 the large router was not run, because a run of the size
+of its last one (952,385 cells) would not have finished in the time left, and
+the host agent's timing models were not written. ``NTW_WRITE_MODEL=0`` skips the
 timing models where the block run is not wanted. ``make pnr`` of
 ``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
 been run.

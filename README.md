@@ -168,7 +168,7 @@ in its row.
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` | 90% of lines and of branches, every cover point hit | not measured, because the large top level's coverage build has not finished | the unit and small top-level tests reach 98.3% of the lines and 99.2% of the branches of the files they build and hit every cover point, with the `top` unit under 90% (`doc/coverage.rst`) |
 | Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
-| Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized; the whole blocks (`make syn-block-<build>`) are not timed, so each build gives its worst unit; large bank, bias tracker and manager 1 on b283a57, other large units on 17c06c8, small units on 17c06c8 (small bank, bias tracker, host agent and router: cbe6c32) | 320 MHz at the slow corner | worst unit: the bias tracker misses it by 949.1 ps, with one 70-load net not yet buffered (`make syn-unit-ntw_large@ntw_bias_tracker`), and the bank timed from its parts by 663.7 ps, with the glue not sized (`make syn-bank-ntw_large`); device memory manager 1 (+933.9 ps), request port (+805.6 ps), device memory port (+929.4 ps) and control block (+625.6 ps) meet it; host agent and router not run; see `doc/implementation.rst` | worst unit: the bank timed from its parts misses it by 559.9 ps, with the glue not sized (`make syn-bank-ntw_small`), and 13 of its 14 parts meet it; request port (+961.2 ps), device memory port (+929.4 ps), control block (+647.3 ps), bias tracker (+142.0 ps), host agent (+620.6 ps) and router (+511.7 ps) meet it |
+| Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized; the whole blocks (`make syn-block-<build>`) are not timed, so each build gives its worst unit; large bank, bias tracker, host agent and manager 1 on b283a57, other large units on 17c06c8, small units on 17c06c8 (small bank, bias tracker, host agent and router: cbe6c32) | 320 MHz at the slow corner | worst unit: the bias tracker misses it by 949.1 ps, with one 70-load net not yet buffered (`make syn-unit-ntw_large@ntw_bias_tracker`), and the bank timed from its parts by 663.7 ps, with the glue not sized (`make syn-bank-ntw_large`); device memory manager 1 (+933.9 ps) and host agent (+488.2 ps) on b283a57, request port (+805.6 ps), device memory port (+929.4 ps) and control block (+625.6 ps) meet it; router not run; see `doc/implementation.rst` | worst unit: the bank timed from its parts misses it by 559.9 ps, with the glue not sized (`make syn-bank-ntw_small`), and 13 of its 14 parts meet it; request port (+961.2 ps), device memory port (+929.4 ps), control block (+647.3 ps), bias tracker (+142.0 ps), host agent (+620.6 ps) and router (+511.7 ps) meet it |
 
 The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
@@ -176,8 +176,8 @@ step and measured 81.9% and 86.8%.
 
 Not yet measured: line, branch and cover-point coverage over the whole suite
 (`make test COVERAGE=1` has run every test but those of the large top level), the
-large host agent and router and both whole blocks (`make synth`), and any
-finished layout (`make pnr`).
+large router and both whole blocks (`make synth`), and any finished layout
+(`make pnr`).
 
 Open faults, each with a failing test in `dv/known_issues.txt`: on the small
 build a range invalidate of an M line of a flipping page changes the flip's
