@@ -710,8 +710,9 @@ data array macros are driven from registers only, so their pins, which held
 every failing endpoint of the last flat run (-220.7 ps on an earlier source),
 now have 2,873.4 ps to spare, and the tag hit reaches the data array's
 registers with 261.1 ps and the data unit's ``follow_q`` through the
-lookup's S2 result with 18.7 ps. The
-BC figures are read with 28 warnings that an arc of a BC cell (``HAxp5``,
+lookup's S2 result with 18.7 ps.
+
+The BC figures are read with 28 warnings that an arc of a BC cell (``HAxp5``,
 ``XNOR2``, ``XOR2``) has no match in the WC library of the same cell.
 
 Units of the large build on b283a57
@@ -761,9 +762,9 @@ seconds. The bias tracker's two models took 3 minutes each.
 The host agent was synthesized with ``make syn-unit-ntw_large@ntw_host_agent``
 in 3.5 minutes. Its timing step took 8 minutes, most of it in OpenSTA's
 arrival search, which a debugger showed comparing tags while it seeded the
-input port arrivals. That run was stopped by mistake while it wrote the sized
-netlist, after its report of the worst paths, so the figures above come from
-the timing step run again alone without timing models (6.5 minutes). The
+input port arrivals. That run was stopped while it wrote the sized netlist,
+after its report of the worst paths, so the figures above come from the
+timing step run again alone without timing models (6.5 minutes). The
 host agent therefore has no timing model yet. An earlier run of the host agent
 spent over an hour after sizing (see Not run), and whether it was in this
 search or in the timing models, which it wrote in the same OpenSTA run, is not
