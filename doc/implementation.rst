@@ -331,6 +331,10 @@ cell is in no library, and passed the same run with that cell in a library.
 The manager typing gave ``ntw_devmem_port`` to all four managers of the large
 glue with the decimal pattern it had before, and gives
 ``ntw_devmem_port_ManagerId_1`` to managers 1 to 3 now.
+The model step of ``make syn-bank-glue-ntw_large`` stopped with ``missing:``
+at the WC model script when the flow's variable file still held
+``NTW_WRITE_MODEL=0`` from an earlier run, which led to the file being removed
+before each run.
 
 Hierarchical synthesis
 ======================
@@ -511,7 +515,10 @@ all, most of it in ``ntw_mshr_chain``, whose synthesis took 17 minutes at a
 peak of 2.2 GB. The glue's timing run took under two minutes at 4.7 GB. Its
 timing models were stopped (see The bank split at its instances), so the glue
 was timed again without them (``make syn-bank-glue-ntw_large
-NTW_WRITE_MODEL=0``), which gave the same figures and the path report. Slack is
+NTW_WRITE_MODEL=0``), which gave the same figures and the path report. Once
+the models were written one corner at a time, ``make syn-bank-glue-ntw_large``
+gave the same figures again and wrote the bank's model (cell ``ntw_bank``) in
+3.8 minutes for WC and 3.7 minutes for BC, each run at about 2.9 GB. Slack is
 after sizing, with ideal clocks and no wires, and a part's ports carry the
 budgets of the constraint file.
 
@@ -790,12 +797,13 @@ Whole blocks on b283a57
 ``make syn-block-ntw_large`` and ``make syn-block-ntw_small`` were run on the
 same RTL to check the block rule. Each synthesized its glue in seconds and
 stopped at ``missing:`` with the bank's timing model, the first of the unit
-files it checks, because the models of neither bank have been written. The
-glue of the large build typed all four device memory managers as manager 0,
-which led to the typing fix described under Hierarchical synthesis. Neither
-block has been timed. The large block also needs runs of the router, the
-request port and the control block on this source and the host agent's timing
-models, and the small block needs every one of its unit runs on this source.
+files it checks. The glue of the large build typed all four device memory
+managers as manager 0, which led to the typing fix described under
+Hierarchical synthesis. After the large bank's model had been written, ``make
+syn-block-ntw_large`` took it and stopped at the next file, the router's WC
+model. Neither block has been timed. The large block still needs runs of the
+router, the request port and the control block on this source, and the small
+block needs every one of its unit runs on this source.
 
 Units and bank parts on 17c06c8
 -------------------------------
