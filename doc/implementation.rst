@@ -1505,9 +1505,7 @@ abc, before it wrote a netlist.
 A first timing run of the large host agent, on an earlier source, spent over
 an hour in OpenSTA after sizing without writing its figures and was stopped.
 On b283a57 its timing step took 8 minutes (see Units of the large build on
-b283a57). On b283a57 the large router was not run, because a run of the size
-of its last one (952,385 cells) would not have finished in the time left, and
-the host agent's timing models were not written. ``NTW_WRITE_MODEL=0`` skips the
-timing models where the block run is not wanted. ``make pnr`` of
-``ntw_atomic_alu`` and the gate-level simulation of a routed netlist have not
-been run.
+b283a57). On b283a57 the large router was not run (its last run, on an
+earlier source, had 952,385 cells). ``NTW_WRITE_MODEL=0`` skips the timing
+models where the block run is not wanted. ``make pnr`` of ``ntw_atomic_alu``
+and the gate-level simulation of a routed netlist have not been run.
