@@ -726,9 +726,8 @@ Units of the large build on b283a57
 -----------------------------------
 
 The units below were run one at a time after the bank, on the same RTL, with
-``NTW_FLOW_MEMORY=10000000`` and two cores. The runs of manager 1 and the
-bias tracker include their timing models, and the host agent's figures come
-from a timing step without them.
+``NTW_FLOW_MEMORY=10000000`` and two cores. Each run includes its timing
+models.
 
 .. list-table::
    :header-rows: 1
@@ -754,7 +753,7 @@ from a timing step without them.
      - -949.1 / 78.0
      - 832.9 / 36.5
      - ``ctrl_bias_devmem_base[8]`` to ``recent_word_q[1][28]``
-   * - ``make syn-time-ntw_large@ntw_host_agent NTW_WRITE_MODEL=0``
+   * - ``make syn-time-ntw_large@ntw_host_agent``
      - 106,467
      - 11,649
      - 16
@@ -771,11 +770,11 @@ in 3.5 minutes. Its timing step took 8 minutes, most of it in OpenSTA's
 arrival search, which a debugger showed comparing tags while it seeded the
 input port arrivals. That run was stopped while it wrote the sized netlist,
 after its report of the worst paths, so the figures above come from the
-timing step run again alone without timing models (6.5 minutes). The
-host agent therefore has no timing model yet. An earlier run of the host agent
-spent over an hour after sizing (see Not run), and whether it was in this
-search or in the timing models, which it wrote in the same OpenSTA run, is not
-known.
+timing step run again alone, once without timing models (6.5 minutes, the
+same figures) and once with them (13 minutes at a higher machine load, then
+2.5 minutes for each model). An earlier run of the host agent spent over an
+hour after sizing (see Not run), and whether it was in this search or in the
+timing models, which it wrote in the same OpenSTA run, is not known.
 
 The large bias tracker fails 3.125 ns by 949.1 ps (1,965.7 ps as mapped),
 where the small one met it by 142.0 ps on cbe6c32. Its 20 worst endpoints are
