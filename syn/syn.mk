@@ -107,6 +107,7 @@ syn-unit-%:
 syn-time-%:
 	rm -f $(call ntw_reports,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))/ntw_synth.rpt
 	$(call ntw_flow,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),$(call ntw_timing_args,$(call ntw_model_cell,$*)))
+	$(if $(filter 0,$(NTW_WRITE_MODEL)),,$(call ntw_models,$(call ntw_results,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*))))
 	@echo "synth $*:"
 	@$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth)
 
@@ -126,6 +127,21 @@ syn-check-%:
 ntw_model_cell = $(subst .,_,$(call ntw_stem_run,$(1)))
 # NTW_WRITE_MODEL=0 on the command line skips a unit's timing models, which
 # only the block run reads
+#
+# The timing step writes one OpenSTA script per corner, and the models are
+# written from them after it has exited, one corner at a time, so that only
+# one copy of a large netlist is in memory.
+define ntw_models
+for corner in $(NTW_MODEL_CORNERS); do \
+  script=$(abspath $(1))/ntw_model_$$corner.tcl; \
+  test -f $$script || { echo "missing: $$script"; exit 1; }; \
+  ( cd $(FLOW_HOME) && ulimit -v $(NTW_FLOW_MEMORY) && sta -no_splash -exit $$script \
+    > $(abspath $(1))/ntw_model_$$corner.log 2>&1 ); \
+  test -f $(abspath $(1))/ntw_model_$$corner.lib \
+    || { echo "no timing model for $$corner, see $(abspath $(1))/ntw_model_$$corner.log"; exit 1; }; \
+done
+endef
+NTW_MODEL_CORNERS = WC BC
 ntw_timing_args = run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_synth \
   NTW_STAGE=synth NTW_MODEL_CELL=$(1)
 ntw_split_run = $(and $(filter ntw_bank,$(call ntw_stem_run,$(1))),$(filter $(call ntw_stem_build,$(1)),$(NTW_BANK_SPLIT_BUILDS)))
@@ -143,11 +159,13 @@ syn-block-%:
 	$(call ntw_flow,$*,,clean_synth,glue)
 	$(call ntw_flow,$*,,SYNTH_BLACKBOXES="$(NTW_SYNTH_UNITS)" do-yosys-canonicalize do-yosys,glue)
 	awk '/^  ntw_[a-z_]+ #\($$/ { type = $$1; skip = 1; next } \
-	  skip && /\.ManagerId\(32.d[1-9]/ { type = type "_ManagerId_1" } \
+	  skip && /\.ManagerId\(/ { id = $$0; sub(/.*\.ManagerId\(/, "", id); sub(/\).*/, "", id); \
+	    sub(/^[0-9]+.s?[bodh]/, "", id); if (id ~ /[1-9a-fA-F]/) type = type "_ManagerId_1" } \
 	  skip && /^  \) / { print "  " type " " $$2 " ("; skip = 0; next } \
 	  !skip { print }' $(call ntw_results,$*,,glue)/1_2_yosys.v > $(NTW_SYN_BUILD)/$*/block/glue.v
 	$(foreach file,$(call ntw_unit_files,$*),test -f $(file) || { echo "missing: $(file)"; exit 1; };)
 	mkdir -p $(call ntw_reports,$*,,block)
+	rm -f $(NTW_SYN_BUILD)/$*/objects/asap7/$*/block/vars.*
 	$(call ntw_flow,$*,,vars,block)
 	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/$*/objects/asap7/$*/block/vars.tcl) \
 	  $(abspath syn/timing.tcl) > $(NTW_SYN_BUILD)/$*/block/timing_run.tcl
@@ -220,6 +238,10 @@ syn-part-time-%:
 	@$(call ntw_check,$(call ntw_stem_run,$*),,synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))
 
 # the bank's glue with every part as its sized netlist
+#
+# The flow's vars target appends to vars.tcl, so a variable given on the
+# command line of an earlier run (NTW_WRITE_MODEL=0) would stay set in later
+# runs. The file is removed before it is written.
 syn-bank-glue-%:
 	rm -f $(call ntw_bank_reports,$*)/ntw_synth.rpt
 	$(call ntw_flow,ntw_bank,,NTW_PART=1 clean_synth,split_$(NTW_CFG_$*))
@@ -227,6 +249,7 @@ syn-bank-glue-%:
 	cp $(call ntw_split_dir,$*)/glue.rtlil $(call ntw_bank_results,$*)/1_1_yosys_canonicalize.rtlil
 	$(call ntw_flow,ntw_bank,,NTW_PART=1 do-yosys,split_$(NTW_CFG_$*))
 	$(foreach file,$(call ntw_part_files,$*),test -f $(file) || { echo "missing: $(file)"; exit 1; };)
+	rm -f $(NTW_SYN_BUILD)/ntw_bank/objects/asap7/ntw_bank/split_$(NTW_CFG_$*)/vars.*
 	$(call ntw_flow,ntw_bank,,NTW_PART=1 vars,split_$(NTW_CFG_$*))
 	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/ntw_bank/objects/asap7/ntw_bank/split_$(NTW_CFG_$*)/vars.tcl) \
 	  $(abspath syn/timing.tcl) > $(call ntw_split_dir,$*)/timing_run.tcl
@@ -237,6 +260,7 @@ syn-bank-glue-%:
 	  sta -no_splash -exit $(abspath $(call ntw_split_dir,$*)/timing_run.tcl) \
 	  > $(abspath $(call ntw_split_dir,$*)/timing.log) 2>&1 \
 	  || { tail -20 $(abspath $(call ntw_split_dir,$*)/timing.log); exit 1; }
+	$(if $(and $(filter $*,$(NTW_BLOCK_BUILDS)),$(filter-out 0,$(or $(NTW_WRITE_MODEL),1))),$(call ntw_models,$(call ntw_bank_results,$*)))
 	@echo "synth $* bank from its parts:"
 	@$(call ntw_check,ntw_bank,,synth,split_$(NTW_CFG_$*))
 
