@@ -505,6 +505,61 @@ array becomes flops.
 Results
 =======
 
+The small bank on 69b3f4e
+-------------------------
+
+On b283a57 the small bank's worst path (``make syn-bank-ntw_small``, -185.6 ps
+at WC) ran 75 cells from the tag macros through the SECDED decoder, the
+walker's flip page compare, the victim choice, the walker's acquire decision,
+the allocation and the MSHR's S1 allocation bypass into the chain's S1 map
+lookup. The tag pipe now compares the stored code words with the flip page's
+code word beside the hit compare, with the page registered, and neither compare
+waits for the decoder, because a word within distance one of a code word never
+decodes as uncorrectable. The chain's fill pass words are registered and merged
+into the data unit's S6 write, so they no longer cross the bank twice in S5.
+Only the changed parts were run again; the split netlists of the others differ
+from the earlier ones only in generated names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - b283a57 (ps)
+     - 49a977d (ps)
+     - 69b3f4e (ps)
+   * - ``syn-part-ntw_small@ntw_tag_pipe``
+     - +647.6 (23,746 cells)
+     - +734.9 (25,120 cells)
+     - +679.6 (25,327 cells)
+   * - ``syn-part-ntw_small@ntw_mshr_chain``
+     - -70.8 (256,883 cells)
+     - +566.5 (259,778 cells)
+     - not run
+   * - ``syn-part-ntw_small@ntw_bank_data``
+     - +525.8 (33,587 cells)
+     - +477.4 (34,898 cells)
+     - not run
+   * - ``syn-part-ntw_small@ntw_bank_walker``
+     - +20.5 (4,516 cells)
+     - -49.7 (3,983 cells)
+     - not run
+   * - ``syn-bank-glue-ntw_small``
+     - -185.6
+     - +35.8
+     - +43.2
+
+The figures are WC setup slack. The glue on 69b3f4e holds 710,399 cells, 78,025
+flops and 245 macros, with WC hold +54.9 ps, BC setup +973.1 ps and BC hold
++1.3 ps. Its worst paths run 47 cells from the input ``mem_bank_wr_rsp_valid``
+through the eviction buffer's release, the walker's line operation decision and
+the MSHR's S1 allocation bypass to the chain's S1 map lookup. ``make
+syn-bank-ntw_small`` still fails, because the part ``ntw_bank_walker`` misses
+its port budgets by 49.7 ps from ``way_tag_s2`` through the range walk's way
+select and the device memory range compare to ``walk_class_s2``. The glue was
+run without the bank's timing models (``NTW_BLOCK_BUILDS`` empty), because the
+first run on 49a977d was stopped for memory while it wrote them. The large bank
+has not been run on this source.
+
 The large bank on b283a57
 -------------------------
 
