@@ -291,21 +291,25 @@
     apb_write(RegRangeEndHi, 32'(last[47:32]));
   endtask
 
-  // a range invalidate of an M line of the page in each of the 8 cycles around the last grant
+  // a range invalidate of an M line of the page in each cycle of a window after the last grant
   task automatic test_flip_range_grant_steps();
-    localparam int Earliest = -4;
-    localparam int Latest = 3;
+    // The range walk passes the sets in order, so line 4 of every page is kept in one set
+    // (pages 64 apart) and only the command's cycle moves the walk against the flip's hold.
+    // The window brackets the hold reaching the banks, and both outcomes must be seen in it.
+    localparam int Earliest = 24;
+    localparam int Latest = 71;
+    localparam int Window = Latest - Earliest + 1;
     int round;
     int lead;
     bit calibrated;
     int outcome[int];
-    bit covered[int];
+    int changes;
     flip4_start(32 * FlipLimit);
     round = 0;
     // the command's offset from the grant is its start delay less a constant, measured each round
     lead = 0;
     calibrated = 1'b0;
-    while (covered.size() < Latest - Earliest + 1 && round < 24) begin
+    while (outcome.size() < Window && round < Window + 15) begin
       logic [AddrWidth-1:0] page;
       logic [AddrWidth-1:0] late;
       logic [AddrWidth-1:0] lost;
@@ -318,10 +322,13 @@
       bit aborted;
       bit written_back;
       want = Earliest;
-      while (covered.exists(want)) want++;
-      page = class_addr(CLASS_HOST_BIAS, 64 * (300 + round));
+      while (outcome.exists(want)) want++;
+      page = class_addr(CLASS_HOST_BIAS, 64 * 64 * round);
       late = page_line(page, 63);
       lost = page_line(page, 4);
+      if (round == 0) begin
+        $display("range step line %h in set %0d", lost, set_of(lost >> LineOffsetWidth, BankBits));
+      end
       u_host.device_data_pct = 0;
       hold_page(page, 63, 4);
       flip_arm(page);
@@ -335,7 +342,7 @@
       flip_last_grant = '1;
       base = cycle;
       go_cycle = 0;
-      delay = calibrated ? want + lead : 16;
+      delay = calibrated ? want + lead : 16 + Earliest;
       if (delay < 0) delay = 0;
       fork
         begin
@@ -349,6 +356,7 @@
         end
       join
       while (flip_last_grant == '1 && cycle < base + 4000) @(posedge clk);
+      check(flip_last_grant != '1, $sformatf("%s: last grant not seen", flip_stage));
       offset = int'(go_cycle) - int'(flip_last_grant);
       lead = delay - offset;
       calibrated = 1'b1;
@@ -359,17 +367,18 @@
       apb_read(RegFlipStatus, status);
       aborted = status[3];
       written_back = writeback_at.exists(lost >> LineOffsetWidth);
-      $display("range command %0d cycles from the last grant: %s, line %s written back", offset,
+      $display("range command %0d cycles after the last grant: %s, line %s written back", offset,
                aborted ? "ABORTED" : "DONE", written_back ? "" : "not");
-      if (offset >= Earliest && offset <= Latest) begin
-        covered[offset] = 1'b1;
-        outcome[offset] = aborted;
-      end
+      if (offset >= Earliest && offset <= Latest && !outcome.exists(offset)) outcome[offset] = aborted;
+
+      // either outcome the specification allows
       check(table_bit(page) == !aborted, $sformatf("%s: table bit %0d after status %b", flip_stage,
                                                    table_bit(page), status[3:0]));
       if (aborted) begin
         check(written_back, $sformatf("offset %0d: flip aborted but the range invalidate left line %h",
                                       offset, lost));
+        check(int'(u_host.state_of(lost >> LineOffsetWidth)) == 0,
+              $sformatf("offset %0d: host records line %h as held after the abort", offset, lost));
       end else begin
         check(!written_back, $sformatf("offset %0d: flip completed after the range invalidate wrote back line %h",
                                        offset, lost));
@@ -380,23 +389,25 @@
       drain();
       round++;
     end
-    check(covered.size() == Latest - Earliest + 1,
-          $sformatf("only %0d of the 8 cycles around the last grant placed in %0d rounds", covered.size(), round));
-    // a later command can only find the hold in place, so the outcome changes once at most
-    begin
-      int changes;
-      changes = 0;
-      for (int o = Earliest + 1; o <= Latest; o++) begin
-        if (covered.exists(o) && covered.exists(o - 1) && outcome[o] != outcome[o - 1]) begin
-          changes++;
-          check(outcome[o - 1] == 1, $sformatf("range command at %0d completed and at %0d aborted", o - 1, o));
-        end
+    check(outcome.size() == Window,
+          $sformatf("only %0d of the %0d cycles of the window placed in %0d rounds", outcome.size(), Window, round));
+
+    // abort early in the window, completion late, one change between
+    changes = 0;
+    for (int o = Earliest + 1; o <= Latest; o++) begin
+      if (outcome.exists(o) && outcome.exists(o - 1) && outcome[o] != outcome[o - 1]) begin
+        changes++;
+        $display("range outcome changes between %0d and %0d cycles after the last grant", o - 1, o);
       end
-      check(changes <= 1, $sformatf("outcome changed %0d times over the 8 cycles", changes));
     end
+    check(outcome.exists(Earliest) && outcome[Earliest] == 1,
+          $sformatf("range command %0d cycles after the last grant did not abort the flip", Earliest));
+    check(outcome.exists(Latest) && outcome[Latest] == 0,
+          $sformatf("range command %0d cycles after the last grant did not let the flip complete", Latest));
+    check(changes == 1, $sformatf("outcome changed %0d times over the window", changes));
     read_back();
     flip_test_end();
-    minimum_checks = 60;
+    minimum_checks = 4 * Window;
   endtask
 
   // snoops to absent lines of 128 device-bias pages with cached table words, 64 outstanding
