@@ -737,19 +737,20 @@ as stated.
        cycles after that hold reaches the banks with no loss reported. An
        uncorrectable tag error reported after the commit counts as a loss
        after it, which drops the line as for any tag error and does not abort.
-       Fixed. A range walk reaches a line only when it passes the line's set,
-       so the small build's failure of ``top_small_flip_range_grant_steps``
-       comes from its stimulus, which puts the line in a new set each round.
+       Fixed.
      - ``top_*_flip_range_commit`` starts the range invalidate at 40-cycle
        steps from 800 cycles before the last grant to 80 cycles after it.
-       ``top_*_flip_range_grant_steps`` writes the range command for an M line
-       of the page in each of the 8 cycles from 4 before the last grant to 3
-       after it and expects an abort with the line's WRITEBACK, or completion
-       with the line kept and no WRITEBACK, changing at most once. On the
-       large build every one of the 8 cycles completes the flip and the test
-       passes. On the small build the outcome changes twice (a command 2
-       cycles before the last grant completes the flip, one 1 cycle before
-       aborts it, and later ones complete it), so the test fails.
+       ``top_*_flip_range_grant_steps`` holds line 4 of a page in M, with the
+       page chosen so that the line lies in the same set every round (set 1
+       on the small build and set 0 on the large), because a range walk
+       reaches a line only when it passes the line's set. It writes the range
+       invalidate for that line in each cycle from 24 to 71 after the last
+       grant. Every round must abort with the line's WRITEBACK and the line
+       no longer held, or complete with the line kept and no WRITEBACK. The
+       test requires an abort at 24 cycles, completion at 71 and exactly one
+       change of outcome in the window. The outcome changes between 41 and
+       42 cycles on the small build and between 44 and 45 on the large, and
+       the test passes on both.
    * - H3
      - The host keeps 64 snoops outstanding to absent lines of device-bias
        pages whose table words are cached, each snoop to a new page. The
