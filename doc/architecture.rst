@@ -209,9 +209,12 @@ Page flips
 ==========
 
 The bias tracker runs two flip contexts in ``ntw_bias_walker``, one for APB
-commands and one for flips started by snoops to device-bias pages. Each sends
-one line operation at a time to a line's bank, and every bank answers its line
-operations in order.
+commands and one for flips started by snoops to device-bias pages. Each bank
+walker has a line-operation slot and an acquisition slot. An acquisition
+(``LOP_ACQUIRE``) can wait for a host grant, so it is kept apart from the walks,
+which need nothing from the host. A bank takes one acquisition at a time and
+reports its completion apart (``bank_bias_op_done_acquire``), and it answers the
+other line operations in order.
 
 Snooped lines take a separate path. The host agent hands each snoop whose
 bias check finds device bias to the walker with its snoop ID and goes on to

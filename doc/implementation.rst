@@ -1042,7 +1042,7 @@ bank's own run fails on it until the pop is decided earlier (known issue
 The bank now compares a queue entry's needs with MSHR and replay free counts
 held in registers, so the entry states no longer reach the pop through the
 population count. Each register holds the last cycle's count, less one when a
-queue entry or a bias line operation was at S2 and may have taken an entry.
+queue entry or an acquisition was at S2 and may have taken an entry.
 The registered count never exceeds the true one. It is one low for a cycle
 after an S2 operation that took no entry, and it sees a freed entry one cycle
 late, so a queue entry can wait one or two cycles more when the free entries

@@ -200,6 +200,7 @@ module ntw_top
   line_op_t [Banks-1:0] bias_bank_op;
   logic [Banks-1:0] bank_bias_op_done_valid;
   logic [Banks-1:0] bank_bias_op_done_owned;
+  logic [Banks-1:0] bank_bias_op_done_acquire;
   logic bias_bank_flip_protect;
   logic bias_bank_flip_frozen;
   logic bias_bank_flip_committed;
@@ -352,6 +353,7 @@ module ntw_top
         .bias_bank_op(bias_bank_op[bank]),
         .bank_bias_op_done_valid(bank_bias_op_done_valid[bank]),
         .bank_bias_op_done_owned(bank_bias_op_done_owned[bank]),
+        .bank_bias_op_done_acquire(bank_bias_op_done_acquire[bank]),
         .bias_bank_flip_protect(bias_bank_flip_protect),
         .bias_bank_flip_frozen(bias_bank_flip_frozen),
         .bias_bank_flip_committed(bias_bank_flip_committed),
@@ -527,6 +529,7 @@ module ntw_top
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bank_bias_op_done_acquire(bank_bias_op_done_acquire),
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
       .bias_bank_flip_committed(bias_bank_flip_committed),

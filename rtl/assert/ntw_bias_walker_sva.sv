@@ -9,6 +9,9 @@ module ntw_bias_walker_sva
     input logic clk,
     input logic rst_n,
     input logic [Banks-1:0] bank_bias_op_done_valid,
+    input logic [Banks-1:0] bank_bias_op_done_acquire,
+    input logic [Banks-1:0] acquire_open_q,
+    input logic [Banks-1:0] op_load_acquire,
     input logic [Banks-1:0] op_tag_pending,
     input logic [Banks-1:0] bank_bias_lost,
     input logic walker_command_flipping,
@@ -78,10 +81,16 @@ module ntw_bias_walker_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       walker_command_frozen |-> walker_command_protect);
 
-  // every completion belongs to an operation in flight
+  // every completion belongs to an operation in flight, and a bank has one acquisition at a time
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     assert property (@(posedge clk) disable iff (!rst_n)
-        bank_bias_op_done_valid[bank] |-> op_tag_pending[bank]);
+        bank_bias_op_done_valid[bank] && !bank_bias_op_done_acquire[bank]
+        |-> op_tag_pending[bank]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_bias_op_done_valid[bank] && bank_bias_op_done_acquire[bank]
+        |-> acquire_open_q[bank]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        op_load_acquire[bank] |-> !acquire_open_q[bank]);
   end
 
   // pages are recorded only into room, and table requests come only from a flipping context

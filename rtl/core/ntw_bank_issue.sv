@@ -333,13 +333,14 @@ module ntw_bank_issue
     end
   end
 
-  // A bias line operation can allocate an mshr at s2 without passing the queue's check, and
-  // with none free the allocation would overwrite a live entry. It reserves one as a queue
-  // entry does.
-  assign walk_line_s1 = op_s1_q.valid && (op_s1_q.kind == OPK_WALK) && !op_s1_q.walk_range;
+  // An acquisition can allocate an mshr at s2 without passing the queue's check, and with none
+  // free the allocation would overwrite a live entry. It reserves one as a queue entry does.
+  // Other line operations allocate nothing, so they never wait for a host grant to free one.
+  assign walk_line_s1 = op_s1_q.valid && (op_s1_q.kind == OPK_WALK) && !op_s1_q.walk_range
+      && (op_s1_q.walk_op == LOP_ACQUIRE);
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
   assign mshr_room = (32'(mshr_free_q) > 32'(mshr_reserve_in_flight));
-  assign mshr_walk_free = walk_issue_range || mshr_room;
+  assign mshr_walk_free = walk_issue_range || (walk_issue_op != LOP_ACQUIRE) || mshr_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

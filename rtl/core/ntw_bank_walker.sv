@@ -17,6 +17,7 @@ module ntw_bank_walker
     input line_op_t bias_bank_op,
     output logic bank_bias_op_done_valid,
     output logic bank_bias_op_done_owned,
+    output logic bank_bias_op_done_acquire,
 
     // page of a flip to device bias: out of victim choice, out of range walks once frozen, and
     // a line of it that leaves the device is reported
@@ -78,20 +79,30 @@ module ntw_bank_walker
     output logic walk_alloc_upgrade_s2
 );
 
+  localparam int unsigned WayBits = (Ways > 1) ? $clog2(Ways) : 1;
+
   function automatic logic in_devmem(input logic [LineAddrWidth-1:0] line_addr,
                                      input logic [LineAddrWidth-1:0] base,
                                      input logic [LineAddrWidth-1:0] limit);
     return (line_addr >= base) && (line_addr < limit);
   endfunction
 
-  // walkers: one bias line operation and one range walk at a time, each with its own pass
+  // walkers: one bias line operation, one acquisition and one range walk at a time, each with
+  // its own pass. An acquisition can wait for a host grant, so it has its own slot to keep the
+  // line operations of snoop-started flips from waiting behind it.
   logic line_op_valid_q;
   line_op_t line_op_q;
   logic line_op_busy_q;
   logic line_op_hold_q;
   logic line_op_wait_q;
-  logic line_op_allocated_q;
   logic [EvictIdWidth-1:0] line_op_entry_q;
+  logic acquire_valid_q;
+  logic [LineAddrWidth-1:0] acquire_line_q;
+  logic acquire_busy_q;
+  logic acquire_hold_q;
+  logic acquire_allocated_q;
+  logic acquire_report_q;
+  logic acquire_owned_q;
   logic range_valid_q;
   range_op_t range_q;
   logic [SetIdxWidth:0] range_set_q;
@@ -99,17 +110,30 @@ module ntw_bank_walker
   logic range_hold_q;
   logic [Cfg.evict_entries-1:0] range_entries_q;
   logic walk_line_ready;
+  logic walk_acquire_ready;
   logic walk_range_ready;
+  logic bias_op_acquire;
+  logic line_op_load;
+  logic acquire_load;
 
   assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
+  assign walk_acquire_ready = acquire_valid_q && !acquire_busy_q && !acquire_hold_q
+      && !acquire_report_q;
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
-  assign bank_bias_op_ready = !line_op_valid_q;
+
+  // operation slots
+  assign bias_op_acquire = (bias_bank_op.op == LOP_ACQUIRE);
+  assign bank_bias_op_ready = bias_op_acquire ? !acquire_valid_q : !line_op_valid_q;
+  assign line_op_load = bias_bank_op_valid && !bias_op_acquire && !line_op_valid_q;
+  assign acquire_load = bias_bank_op_valid && bias_op_acquire && !acquire_valid_q;
   assign bank_ctrl_range_ready = !range_valid_q;
-  assign walk_issue_valid = walk_line_ready || walk_range_ready;
-  assign walk_issue_range = !walk_line_ready;
-  assign walk_issue_op = line_op_q.op;
-  assign walk_issue_line = line_op_q.line_addr;
+
+  // pass choice: line operation, then acquisition, then range walk
+  assign walk_issue_valid = walk_line_ready || walk_acquire_ready || walk_range_ready;
+  assign walk_issue_range = !walk_line_ready && !walk_acquire_ready;
+  assign walk_issue_op = walk_line_ready ? line_op_q.op : LOP_ACQUIRE;
+  assign walk_issue_line = walk_line_ready ? line_op_q.line_addr : acquire_line_q;
   assign walk_issue_set = SetIdxWidth'(range_set_q);
 
   // walker passes: a line operation acts on its line, a range pass on the first line of its set
@@ -213,7 +237,7 @@ module ntw_bank_walker
             if (present && (hit_state_s2 != LS_S)) begin
               walk_done_s2  = 1'b1;
               walk_owned_s2 = 1'b1;
-            end else if (line_op_allocated_q) begin
+            end else if (acquire_allocated_q) begin
               walk_done_s2 = 1'b1;
             end else if (present) begin
               walk_alloc_s2 = 1'b1;
@@ -243,12 +267,14 @@ module ntw_bank_walker
   // walker state
   logic line_op_done_q;
   logic line_op_owned_q;
+  logic walk_acquire_s2;
   logic range_done_q;
   logic [Cfg.evict_entries-1:0] release_mask;
-  localparam int unsigned WayBits = (Ways > 1) ? $clog2(Ways) : 1;
 
   logic frozen_q;
   logic lost_q;
+
+  assign walk_acquire_s2 = walk_s2 && !walk_range_s2 && (walk_op_s2 == LOP_ACQUIRE);
 
   always_comb begin
     release_mask = '0;
@@ -263,8 +289,13 @@ module ntw_bank_walker
       line_op_busy_q <= 1'b0;
       line_op_hold_q <= 1'b0;
       line_op_wait_q <= 1'b0;
-      line_op_allocated_q <= 1'b0;
       line_op_entry_q <= '0;
+      acquire_valid_q <= 1'b0;
+      acquire_busy_q <= 1'b0;
+      acquire_hold_q <= 1'b0;
+      acquire_allocated_q <= 1'b0;
+      acquire_report_q <= 1'b0;
+      acquire_owned_q <= 1'b0;
       line_op_done_q <= 1'b0;
       line_op_owned_q <= 1'b0;
       range_valid_q <= 1'b0;
@@ -281,9 +312,8 @@ module ntw_bank_walker
       frozen_q <= bias_bank_flip_frozen;
 
       // bias line operation
-      if (bias_bank_op_valid && bank_bias_op_ready) begin
+      if (line_op_load) begin
         line_op_valid_q <= 1'b1;
-        line_op_allocated_q <= 1'b0;
       end
       if (issue_walk_take_s0 && walk_line_ready) begin
         line_op_busy_q <= 1'b1;
@@ -291,13 +321,10 @@ module ntw_bank_walker
       if (walk_wake) begin
         line_op_hold_q <= 1'b0;
       end
-      if (walk_s2 && !walk_range_s2) begin
+      if (walk_s2 && !walk_range_s2 && !walk_acquire_s2) begin
         line_op_busy_q <= 1'b0;
         if (walk_retry_s2) begin
           line_op_hold_q <= 1'b1;
-        end
-        if (walk_alloc_s2) begin
-          line_op_allocated_q <= 1'b1;
         end
         if (walk_wait_s2) begin
           line_op_wait_q  <= 1'b1;
@@ -313,6 +340,35 @@ module ntw_bank_walker
         line_op_wait_q  <= 1'b0;
         line_op_valid_q <= 1'b0;
         line_op_done_q  <= 1'b1;
+      end
+
+      // acquisition; its completion is reported in a cycle free of line operation completions
+      if (acquire_load) begin
+        acquire_valid_q <= 1'b1;
+        acquire_allocated_q <= 1'b0;
+      end
+      if (issue_walk_take_s0 && !walk_line_ready && walk_acquire_ready) begin
+        acquire_busy_q <= 1'b1;
+      end
+      if (walk_wake) begin
+        acquire_hold_q <= 1'b0;
+      end
+      if (walk_acquire_s2) begin
+        acquire_busy_q <= 1'b0;
+        if (walk_retry_s2) begin
+          acquire_hold_q <= 1'b1;
+        end
+        if (walk_alloc_s2) begin
+          acquire_allocated_q <= 1'b1;
+        end
+        if (walk_done_s2) begin
+          acquire_report_q <= 1'b1;
+          acquire_owned_q  <= walk_owned_s2;
+        end
+      end
+      if (acquire_report_q && !line_op_done_q) begin
+        acquire_report_q <= 1'b0;
+        acquire_valid_q  <= 1'b0;
       end
 
       // range walk; one held on a frozen page's line is woken when the freeze ends
@@ -348,8 +404,11 @@ module ntw_bank_walker
   end
 
   always_ff @(posedge clk) begin
-    if (bias_bank_op_valid && bank_bias_op_ready) begin
+    if (line_op_load) begin
       line_op_q <= bias_bank_op;
+    end
+    if (acquire_load) begin
+      acquire_line_q <= bias_bank_op.line_addr;
     end
     if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
       range_q <= ctrl_bank_range;
@@ -370,8 +429,9 @@ module ntw_bank_walker
   end
 
   assign bank_bias_flip_lost = lost_q;
-  assign bank_bias_op_done_valid = line_op_done_q;
-  assign bank_bias_op_done_owned = line_op_owned_q;
+  assign bank_bias_op_done_valid = line_op_done_q || acquire_report_q;
+  assign bank_bias_op_done_owned = line_op_done_q ? line_op_owned_q : acquire_owned_q;
+  assign bank_bias_op_done_acquire = !line_op_done_q;
   assign bank_ctrl_range_done = range_done_q;
 
 endmodule

@@ -21,6 +21,7 @@ module ntw_bias_tracker
     output line_op_t [Cfg.num_banks-1:0] bias_bank_op,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_owned,
+    input logic [Cfg.num_banks-1:0] bank_bias_op_done_acquire,
 
     // page of a flip to device bias, for victim choice, range walks and loss reports
     output logic bias_bank_flip_protect,
@@ -1013,6 +1014,7 @@ module ntw_bias_tracker
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bank_bias_op_done_acquire(bank_bias_op_done_acquire),
       .bank_bias_lost(bank_bias_flip_lost),
       .tracker_walker_record_valid(record_valid),
       .tracker_walker_record_page(record_page),

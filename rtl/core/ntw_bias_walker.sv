@@ -8,12 +8,13 @@ module ntw_bias_walker
     input logic clk,
     input logic rst_n,
 
-    // per-line flip operations, answered in order by each bank
+    // per-line flip operations; each bank answers its acquisition apart and the others in order
     output logic [Cfg.num_banks-1:0] bias_bank_op_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_ready,
     output line_op_t [Cfg.num_banks-1:0] bias_bank_op,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_done_owned,
+    input logic [Cfg.num_banks-1:0] bank_bias_op_done_acquire,
     input logic [Cfg.num_banks-1:0] bank_bias_lost,
 
     // pages of device-bias snoops, recorded at their bias check
@@ -125,6 +126,10 @@ module ntw_bias_walker
   logic [Banks-1:0] op_tag_push_ready;
   logic [Banks-1:0] op_tag_pending;
   logic [OpCountWidth-1:0] op_tag_count[Banks];
+  logic [Banks-1:0] op_load_acquire;
+  logic [Banks-1:0] acquire_open_q;
+  logic [Banks-1:0] acquire_done;
+  logic [Banks-1:0] ordered_done;
 
   logic snoop_op_want;
   line_op_t snoop_op;
@@ -140,11 +145,16 @@ module ntw_bias_walker
       op_fire[bank] = op_valid_q[bank] && bank_bias_op_ready[bank];
       op_room[bank] = (!op_valid_q[bank] || op_fire[bank]) && op_tag_push_ready[bank];
       op_load_snoop[bank] = snoop_op_want && (snoop_op_bank == BankIdWidth'(bank)) && op_room[bank];
-      // the last tag slot of each bank is kept for the snoop context
+      // the last tag slot of each bank is kept for the snoop context, and a bank takes one
+      // acquisition at a time
       op_load_command[bank] = command_op_want && (command_op_bank == BankIdWidth'(bank))
           && op_room[bank] && !op_load_snoop[bank]
-          && (op_tag_count[bank] < OpCountWidth'(OpDepth - 1));
+          && (op_tag_count[bank] < OpCountWidth'(OpDepth - 1))
+          && !((command_op.op == LOP_ACQUIRE) && acquire_open_q[bank]);
+      op_load_acquire[bank] = op_load_command[bank] && (command_op.op == LOP_ACQUIRE);
       op_tag_in[bank].owner = op_load_snoop[bank] ? CTX_SNOOP : CTX_COMMAND;
+      acquire_done[bank] = bank_bias_op_done_valid[bank] && bank_bias_op_done_acquire[bank];
+      ordered_done[bank] = bank_bias_op_done_valid[bank] && !bank_bias_op_done_acquire[bank];
     end
     snoop_op_taken   = (op_load_snoop != '0);
     command_op_taken = (op_load_command != '0);
@@ -177,14 +187,25 @@ module ntw_bias_walker
     ) u_op_tags (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(op_load_snoop[bank] || op_load_command[bank]),
+        .push_valid(op_load_snoop[bank] || (op_load_command[bank] && !op_load_acquire[bank])),
         .push_ready(op_tag_push_ready[bank]),
         .push_data(op_tag_in[bank]),
         .pop_valid(op_tag_pending[bank]),
-        .pop_ready(bank_bias_op_done_valid[bank]),
+        .pop_ready(ordered_done[bank]),
         .pop_data(op_tag_out[bank]),
         .count(op_tag_count[bank])
     );
+
+    // acquisition in flight at the bank, from its load until its completion
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acquire_open_q[bank] <= 1'b0;
+      end else if (op_load_acquire[bank]) begin
+        acquire_open_q[bank] <= 1'b1;
+      end else if (acquire_done[bank]) begin
+        acquire_open_q[bank] <= 1'b0;
+      end
+    end
 
     assign bias_bank_op_valid[bank] = op_valid_q[bank];
     assign bias_bank_op[bank] = op_q[bank];
@@ -200,7 +221,10 @@ module ntw_bias_walker
     snoop_done_count = '0;
     command_line_lost = 1'b0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (bank_bias_op_done_valid[bank] && op_tag_pending[bank]) begin
+      if (acquire_done[bank]) begin
+        command_done_count = command_done_count + 1'b1;
+        command_line_lost |= !bank_bias_op_done_owned[bank];
+      end else if (ordered_done[bank] && op_tag_pending[bank]) begin
         if (op_tag_out[bank].owner == CTX_SNOOP) begin
           snoop_done_count = snoop_done_count + 1'b1;
         end else begin

@@ -93,6 +93,7 @@ module ntw_bank_formal
   logic bank_bias_op_ready;
   logic bank_bias_op_done_valid;
   logic bank_bias_op_done_owned;
+  logic bank_bias_op_done_acquire;
   logic bank_ctrl_range_ready;
   logic bank_ctrl_range_done;
   bank_events_t bank_ctrl_events;
@@ -155,6 +156,7 @@ module ntw_bank_formal
       .bias_bank_op('0),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bank_bias_op_done_acquire(bank_bias_op_done_acquire),
       .ctrl_bank_range_valid(1'b0),
       .bank_ctrl_range_ready(bank_ctrl_range_ready),
       .ctrl_bank_range('0),

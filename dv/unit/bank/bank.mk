@@ -15,7 +15,7 @@ BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
   rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_mshr_chain_sva.sv \
   rtl/assert/ntw_bank_sva.sv rtl/assert/ntw_bank_reply_sva.sv rtl/assert/ntw_bank_data_sva.sv \
   rtl/assert/ntw_atomic_alu_sva.sv rtl/assert/ntw_bank_issue_sva.sv \
-  rtl/assert/ntw_bank_lookup_sva.sv
+  rtl/assert/ntw_bank_lookup_sva.sv rtl/assert/ntw_bank_walker_sva.sv
 BANK_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   -j 2 --output-split-cfuncs 3000 rtl/lint.vlt dv/unit/bank/bank.vlt
 BANK_SEED ?= 11

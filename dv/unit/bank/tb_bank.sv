@@ -84,6 +84,7 @@ module tb_bank;
   range_op_t ctrl_bank_range;
   logic bank_bias_op_done_valid;
   logic bank_bias_op_done_owned;
+  logic bank_bias_op_done_acquire;
   // the flip page's protection is exercised at the top level
   /* verilator lint_off UNUSEDSIGNAL */
   logic bank_bias_flip_lost;
@@ -147,6 +148,7 @@ module tb_bank;
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bank_bias_op_done_acquire(bank_bias_op_done_acquire),
       .bias_bank_flip_protect(1'b0),
       .bias_bank_flip_frozen(1'b0),
       .bias_bank_flip_committed(1'b0),

@@ -23,6 +23,7 @@ module tb_bias_tracker;
   line_op_t [Banks-1:0] bias_bank_op;
   logic [Banks-1:0] bank_bias_op_done_valid;
   logic [Banks-1:0] bank_bias_op_done_owned;
+  logic [Banks-1:0] bank_bias_op_done_acquire;
   logic bias_bank_flip_protect;
   logic bias_bank_flip_frozen;
   logic bias_bank_flip_committed;
@@ -75,6 +76,7 @@ module tb_bias_tracker;
       .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
+      .bank_bias_op_done_acquire(bank_bias_op_done_acquire),
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
       .bias_bank_flip_committed(bias_bank_flip_committed),
@@ -197,13 +199,14 @@ module tb_bias_tracker;
     return snoop_flips.exists(page) && snoop_flips[page].active;
   endfunction
 
-  // ----- bank responders: ops complete in order -----
+  // ----- bank responders: each bank's acquisition completes apart, the other ops in order -----
   typedef struct {
     line_op_t op;
     longint   due;
   } bank_op_t;
 
   bank_op_t bank_queue[Banks][$];
+  bank_op_t bank_acquire[Banks][$];
   bit line_owned[logic [LineAddrWidth-1:0]];
   bit withhold_grants;
   int unsigned op_ready_pct;
@@ -252,6 +255,7 @@ module tb_bias_tracker;
 
   task automatic reset_models();
     foreach (bank_queue[bank]) bank_queue[bank].delete();
+    foreach (bank_acquire[bank]) bank_acquire[bank].delete();
     line_owned.delete();
     read_pending.delete();
     write_rsp_due.delete();
@@ -320,15 +324,23 @@ module tb_bias_tracker;
       bank_bias_op_ready[bank] = ($urandom_range(99) < op_ready_pct);
       bank_bias_op_done_valid[bank] = 0;
       bank_bias_op_done_owned[bank] = 0;
-      if (bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count
-          && !(withhold_grants && bank_queue[bank][0].op.op == LOP_ACQUIRE)) begin
+      bank_bias_op_done_acquire[bank] = 0;
+      if ((bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count)
+          || (bank_acquire[bank].size() > 0 && bank_acquire[bank][0].due <= cycle_count
+              && !withhold_grants)) begin
         line_op_t op;
         logic [PageAddrWidth-1:0] page;
         int unsigned line;
-        op = bank_queue[bank][0].op;
+        if (bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count) begin
+          op = bank_queue[bank][0].op;
+          bank_queue[bank].pop_front();
+        end else begin
+          op = bank_acquire[bank][0].op;
+          bank_acquire[bank].pop_front();
+          bank_bias_op_done_acquire[bank] = 1;
+        end
         page = op.line_addr[LineAddrWidth-1:6];
         line = int'(op.line_addr[5:0]);
-        bank_queue[bank].pop_front();
         bank_bias_op_done_valid[bank] = 1;
         case (op.op)
           LOP_INVALIDATE: begin
@@ -519,8 +531,14 @@ module tb_bias_tracker;
         end else begin
           check(bias_bank_op[bank].op == LOP_INVALIDATE, "snoop flip sends other than invalidate");
         end
-        bank_queue[bank].push_back('{op: bias_bank_op[bank],
-                                   due: cycle_count + longint'($urandom_range(20, 2))});
+        if (bias_bank_op[bank].op == LOP_ACQUIRE) begin
+          check(bank_acquire[bank].size() == 0, "second acquisition in a bank");
+          bank_acquire[bank].push_back('{op: bias_bank_op[bank],
+                                       due: cycle_count + longint'($urandom_range(20, 2))});
+        end else begin
+          bank_queue[bank].push_back('{op: bias_bank_op[bank],
+                                     due: cycle_count + longint'($urandom_range(20, 2))});
+        end
       end
     end
 
@@ -677,6 +695,7 @@ module tb_bias_tracker;
     mem_bias_rd_valid = 0;
     mem_bias_wr_rsp_valid = 0;
     bank_bias_op_done_valid = '0;
+    bank_bias_op_done_acquire = '0;
     bank_bias_flip_lost = '0;
     host_bias_page_busy = 0;
     reset_models();
@@ -707,6 +726,8 @@ module tb_bias_tracker;
 
   initial begin
     logic [PageAddrWidth-1:0] flip_page;
+    logic [PageAddrWidth-1:0] snoop_page;
+    logic [PageAddrWidth-1:0] saved_hosts[$];
     int unsigned reads_before;
     int unsigned aborts_before;
 
@@ -858,19 +879,23 @@ module tb_bias_tracker;
     wait_snoop_flips(200000);
     check(snoop_flips_done >= 16, $sformatf("only %0d snoop-started flips", snoop_flips_done));
 
-    // a snoop-started flip while a flip to device waits for grants; the walk shares each bank's
-    // line operation slot with the acquisitions, so it ends only after the grants
+    // a snoop-started flip while a flip to device waits for grants; its walk needs no grant, so
+    // it ends while they are still held
     flip_page = page_with_bias(1'b0, 1100);
     host_pool = host_pool.find(candidate) with (candidate != flip_page);
     withhold_grants = 1;
     start_command(flip_page, 1'b1);
     repeat (300) tick();
     check(command_flip.active, "flip to device finished without grants");
-    host_pool.push_back(page_with_bias(1'b1, 1200));
+    saved_hosts = host_pool;
+    snoop_page = page_with_bias(1'b1, 1200);
+    host_pool = '{snoop_page};
     repeat (400) tick();
-    void'(host_pool.pop_back());
-    withhold_grants = 0;
+    host_pool = saved_hosts;
+    check(snoop_flips.exists(snoop_page), "no snoop-started flip while the grants were held");
     wait_snoop_flips(20000);
+    check(command_flip.active, "flip to device finished without grants");
+    withhold_grants = 0;
     wait_command(20000);
 
     // a poisoned table line: host bias, not cached
