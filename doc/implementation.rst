@@ -671,7 +671,10 @@ path runs from the bank data unit's S5 line, an input, through the map apply
 of a fill word to the chain's write data, an output, in 29 cells, and misses
 the two port budgets by 70.8 ps (known issue ``synth_bank_chain_write``).
 ``ntw_bank_walker`` meets its budgets by 20.5 ps on a 28-cell path from the S2
-set to the walk class. ``ntw_tag_pipe`` was 26.3 ps from failing as mapped,
+set to the walk class. The walker now compares every way's line with the
+device memory window ahead of the range walk's way select, so the path from
+the way tags to the walk class holds the select but no longer the window
+compare. That change has not been synthesized. ``ntw_tag_pipe`` was 26.3 ps from failing as mapped,
 and 751.3 ps after its drivers were sized. The BC hold slack
 of ``ntw_data_array`` is 1.4 ps, before any clock tree. The macros are 192
 ``fakeram7_256x32`` in the data array, 12 in the tag array and 41 in the MSHR

@@ -146,6 +146,7 @@ module ntw_bank_walker
   logic walk_next_set_s2;
   logic [Ways-1:0] range_match_s2;
   logic [Ways-1:0] range_ready_s2;
+  logic [Ways-1:0] way_devmem_s2;
 
   assign walk_s2 = walk_valid_s2;
 
@@ -156,6 +157,7 @@ module ntw_bank_walker
       range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
           && (way_line < range_q.end_line)
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
+      way_devmem_s2[way] = in_devmem(way_line, ctrl_bank_devmem_base, ctrl_bank_devmem_limit);
     end
     range_ready_s2 = range_match_s2 & ~pending_ways_s2
         & ~(bias_bank_flip_frozen ? tag_walk_protect_ways_s2 : '0);
@@ -173,11 +175,11 @@ module ntw_bank_walker
   assign walk_tag_s2 = walk_range_s2 ? way_tag_s2[walk_way_s2] : tag_s2;
   assign walk_state_s2 = walk_range_s2 ? way_state_s2[walk_way_s2] : hit_state_s2;
   assign walk_line_s2 = line_of(top_bank_id, set_s2, walk_tag_s2, BankBits);
-  // a line operation flushes only lines of a page that is device bias in the table, so its dirty
-  // lines go to device memory without a writeback
-  assign walk_class_s2 = (!walk_range_s2 || (walk_state_s2 == LS_DD)) ? LC_DEV_BIAS : (in_devmem(
-      walk_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
-  ) ? LC_HOST_BIAS : LC_HOST_MEM);
+  // A line operation flushes only lines of a page that is device bias in the table, so its dirty
+  // lines go to device memory without a writeback. The window compare is made per way ahead of
+  // the range walk's way select to keep it off the select path.
+  assign walk_class_s2 = (!walk_range_s2 || (walk_state_s2 == LS_DD)) ? LC_DEV_BIAS
+      : (way_devmem_s2[WayBits'(walk_way_s2)] ? LC_HOST_BIAS : LC_HOST_MEM);
 
   always_comb begin
     logic dirty;
