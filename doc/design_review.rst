@@ -764,8 +764,10 @@ as stated.
      - The specification gives the record a depth (for example 64 pages) and
        holds ``host_snp_ready`` low while it is full. The bound counts from the
        transfer and the walks need nothing from the host, so the wait always
-       ends. The specification gives 64 pages. Built, but open while
-       ``top_*_flip_pending_pages_full`` fails.
+       ends. The specification gives 64 pages. Fixed. An acquisition of a
+       command flip can wait for a grant, so every bank walker keeps it in a
+       slot of its own, apart from the line operations of the walks, and
+       reports its completion apart.
      - ``top_*_flip_snoop_record_full`` keeps 64 snoops outstanding to absent
        lines of 128 device-bias pages with cached table words and checks that
        no snoop is taken while 64 pages are recorded, that
@@ -774,9 +776,12 @@ as stated.
        device-bias pages with snoops to host-bias and host memory lines and
        checks that ``host_snp_ready`` is low only while every place may be
        held. It then holds the grant of a command flip's acquisition until
-       the host's next snoop is taken, behind 64 snoops to new pages. On both
-       builds that snoop is still not taken after 64 walk times, because the
-       walks wait for the held grant.
+       the host's next snoop is taken, behind 64 snoops to new pages, and
+       checks that the snoop is taken within 64 walk times and that the
+       command flip then completes. Both builds pass, with the snoop taken 160
+       cycles (small) and 151 cycles (large) after the first of the 64.
+       ``mem_bias_tracker`` checks that a snoop-started flip ends while the
+       grants of a command flip's acquisitions are held.
    * - H4
      - Pages Q1 to Q63 and then P are device bias, the host snoops one line of
        each in that order, and software then writes ``FLIP_CMD`` with
