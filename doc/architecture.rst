@@ -297,10 +297,21 @@ fill pass, with the line as it arrived. A later read to the line is recorded
 the same way while the MSHR has no fill data yet, no write or atomic has
 reached the line, nothing is parked and no snoop waits. The MSHR holds one
 read per port (its tag), so a second read from a port parks. The fill pass
-reserves a response lane slot for each recorded read at S0 and answers them
-all at S7 from the fill data, before its chain is applied. A recorded read
-therefore precedes every chained atomic, and a read that arrives after an
-atomic has joined parks and sees the chain's result.
+reserves a response lane slot at S0 for each recorded read whose port has one
+and answers those reads at S7 from the fill data, before its chain is applied.
+A recorded read therefore precedes every chained atomic, and a read that
+arrives after an atomic has joined parks and sees the chain's result.
+
+A fill pass with data does not wait for a full lane, because a port that holds
+its responses would otherwise hold the fill and any snoop waiting on it. A
+recorded read that got no slot becomes a late read. The MSHR answers it later
+from its fill buffer, which still holds the line as it arrived, so the reply
+is the one the fill pass would have given. Late reads go out one at a time per
+bank, each into a lane slot left over after the reservations, ahead of chain
+replies. While an MSHR has a late read it records no new reads, presents no
+host or device memory request (which could overwrite the buffer) and is not
+freed. A fill pass without data answers its reads from the S copy in the
+array, so it still waits until each of their ports has a lane slot.
 
 Each chained word has a composed map in a pool of 32
 word maps per bank, keyed on family and lane mode as a combining segment is.
@@ -353,10 +364,11 @@ it is POISON.
 
 Buffer entries drain into the response lanes, one entry per port per cycle,
 through a reply register per port that applies the prefix to the filled word.
-A chain reply enters a lane only in a cycle without an S7 reply to that port
-and while the lane has two free slots, so a reservation made at S0 in the same
-cycle still fits. The MSHR is freed only when its buffer entries and reply
-registers are empty and its replay list is done.
+A chain reply enters a lane only in a cycle without an S7 reply or a late read
+to that port and while the lane has two free slots, so a reservation made at
+S0 in the same cycle still fits. The MSHR is freed only when its buffer
+entries and reply registers are empty, its late reads have gone and its replay
+list is done.
 
 Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.

@@ -9,6 +9,7 @@ module ntw_bank_reply_sva #(
     input logic [Ports-1:0] release_s2,
     input logic [Ports-1:0] push_s7,
     input logic [Ports-1:0] push_ready,
+    input logic [Ports-1:0] late_push,
     input logic [Ports-1:0] chain_push,
     input logic [Ports-1:0][SlotWidth-1:0] reserved_q,
     input logic [Ports-1:0][SlotWidth-1:0] occupied
@@ -24,6 +25,9 @@ module ntw_bank_reply_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) push_s7[port] |-> push_ready[port]);
     assert property (@(posedge clk) disable iff (!rst_n) chain_push[port] |-> push_ready[port]);
     assert property (@(posedge clk) disable iff (!rst_n) !(chain_push[port] && push_s7[port]));
+    assert property (@(posedge clk) disable iff (!rst_n) late_push[port] |-> push_ready[port]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      late_push[port] |-> !push_s7[port] && !chain_push[port]);
 
     cover property (@(posedge clk) disable iff (!rst_n) 32'(occupied[port]) == LaneDepth);
   end
@@ -40,6 +44,7 @@ bind ntw_bank_reply ntw_bank_reply_sva #(
     .release_s2(decide_reply_release_s2),
     .push_s7(pipe_reply_valid_s7),
     .push_ready(lane_push_ready),
+    .late_push(late_push),
     .chain_push(chain_push),
     .reserved_q(reserved_q),
     .occupied(occupied)

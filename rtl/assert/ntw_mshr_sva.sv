@@ -36,6 +36,17 @@ module ntw_mshr_sva
     input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
     input logic issue_mshr_fill_take_s0,
     input logic [IndexWidth-1:0] mshr_issue_fill_index,
+    input logic [Ports-1:0] issue_mshr_fill_answer_ports_s0,
+    input logic [Mshrs-1:0] entry_fill_issued,
+    input logic [Mshrs-1:0][Ports-1:0] late_ports,
+    input logic [Ports-1:0] mshr_reply_late_valid,
+    input logic late_push_s1,
+    input logic [IndexWidth-1:0] host_index,
+    input logic [IndexWidth-1:0] mem_index,
+    input logic host_rsp_data,
+    input logic [IndexWidth-1:0] host_rsp_index,
+    input logic mem_bank_rd_valid,
+    input logic [IndexWidth-1:0] mem_rsp_index,
     input logic mshr_host_req_valid,
     input logic host_mshr_req_ready,
     input host_req_t mshr_host_req,
@@ -112,6 +123,31 @@ module ntw_mshr_sva
           |-> !merge_here ##1 !merge_here ##1 !merge_here);
   end
 
+  // A read left late by its fill pass is one the mshr recorded. Until it is answered, its
+  // entry stays live, requests nothing and takes no fill data into its buffer.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_mshr_fill_take_s0 |-> (issue_mshr_fill_answer_ports_s0
+                                 & ~mshr_read_ports[mshr_issue_fill_index]) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mshr_reply_late_valid));
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_late
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (late_ports[slot] != '0) |-> valid[slot] && !mshr_read_open[slot]);
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        late_ports[slot] != '0
+    ) |-> $past(
+        issue_mshr_fill_take_s0 && (mshr_issue_fill_index == IndexWidth'(slot))
+            && !entry_fill_issued[slot]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      host_rsp_data && (host_rsp_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      mem_bank_rd_valid && (mem_rsp_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_host_req_valid && (host_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_mem_rd_valid && (mem_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
+  end
+
   // a chain is applied only by a fill that brings ownership; a shared fill under a chain asks
   // for the upgrade
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,6 +187,7 @@ module ntw_mshr_sva
   cover property (@(posedge clk) disable iff (!rst_n)
     decide_mshr_merge_s2 && !decide_mshr_alloc_s2);
   cover property (@(posedge clk) disable iff (!rst_n) decide_mshr_fill_upgrade_s2);
+  cover property (@(posedge clk) disable iff (!rst_n) late_push_s1);
 
 endmodule
 
@@ -185,6 +222,17 @@ bind ntw_mshr ntw_mshr_sva #(
     .decide_mshr_fill_index_s2(decide_mshr_fill_index_s2),
     .issue_mshr_fill_take_s0(issue_mshr_fill_take_s0),
     .mshr_issue_fill_index(mshr_issue_fill_index),
+    .issue_mshr_fill_answer_ports_s0(issue_mshr_fill_answer_ports_s0),
+    .entry_fill_issued(entry_fill_issued),
+    .late_ports(late_ports),
+    .mshr_reply_late_valid(mshr_reply_late_valid),
+    .late_push_s1(late_push_s1),
+    .host_index(host_index),
+    .mem_index(mem_index),
+    .host_rsp_data(host_rsp_data),
+    .host_rsp_index(host_rsp_index),
+    .mem_bank_rd_valid(mem_bank_rd_valid),
+    .mem_rsp_index(mem_rsp_index),
     .mshr_host_req_valid(mshr_host_req_valid),
     .host_mshr_req_ready(host_mshr_req_ready),
     .mshr_host_req(mshr_host_req),

@@ -221,6 +221,9 @@ module ntw_bank
   logic [Ports-1:0] chain_reply_valid;
   logic [Ports-1:0] chain_reply_ready;
   lane_rsp_t [Ports-1:0] chain_reply_rsp;
+  logic [Ports-1:0] mshr_reply_late_valid;
+  logic [Ports-1:0] reply_mshr_late_ready;
+  lane_rsp_t mshr_reply_late_rsp;
   // the free counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_free_count;
@@ -917,6 +920,9 @@ module ntw_bank
       .reply_issue_available(reply_issue_available),
       .pipe_reply_valid_s7(reply_valid_s7),
       .pipe_reply_rsp_s7(reply_rsp_s7),
+      .mshr_reply_late_valid(mshr_reply_late_valid),
+      .reply_mshr_late_ready(reply_mshr_late_ready),
+      .mshr_reply_late_rsp(mshr_reply_late_rsp),
       .chain_reply_valid(chain_reply_valid),
       .reply_chain_ready(chain_reply_ready),
       .chain_reply_rsp(chain_reply_rsp),
@@ -1107,6 +1113,7 @@ module ntw_bank
       .mshr_issue_fill_tags(mshr_issue_fill_tags),
       .issue_mshr_fill_take_s0(take_fill),
       .issue_mshr_fill_skip_s0(skip_fill),
+      .issue_mshr_fill_answer_ports_s0(reserve_ports_s0),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(mshr_issue_replay_ports),
@@ -1116,6 +1123,9 @@ module ntw_bank
       .mshr_pipe_fill_data_s1(fill_data_s1),
       .mshr_pipe_fill_poison_s1(fill_poison_s1),
       .mshr_pipe_fill_poison_in_s1(fill_poison_in_s1),
+      .mshr_reply_late_valid(mshr_reply_late_valid),
+      .reply_mshr_late_ready(reply_mshr_late_ready),
+      .mshr_reply_late_rsp(mshr_reply_late_rsp),
       .mshr_host_req_valid(bank_host_req_valid),
       .host_mshr_req_ready(host_bank_req_ready),
       .mshr_host_req(bank_host_req),

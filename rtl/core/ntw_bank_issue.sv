@@ -127,6 +127,7 @@ module ntw_bank_issue
   logic mshr_room;
   logic mshr_walk_free;
   logic fill_lanes_free;
+  logic [Ports-1:0] fill_answer_ports;
   logic resources_free;
   op_t op_s0;
 
@@ -358,11 +359,15 @@ module ntw_bank_issue
       && !mshr_issue_snoop_valid && defer_empty && host_bank_snp_valid
       && snoop_slot_available && !snoop_blocked;
   assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
+  // A fill with data answers only the reads whose ports have a lane slot, and the mshr answers
+  // the others later from its buffer. A fill without data reads its reads' line from the array,
+  // so it waits for every lane and lets the next mshr's fill go first meanwhile.
   assign fill_lanes_free = ((mshr_issue_fill_ports & ~reply_issue_available) == '0);
+  assign fill_answer_ports = mshr_issue_fill_ports & reply_issue_available;
   assign take_fill = issue_enable && !segment_hold && !take_snoop && mshr_issue_fill_valid
-      && fill_lanes_free && !fill_blocked;
-  // a fill whose read ports have no lane slot lets the next mshr's fill go first
-  assign skip_fill = mshr_issue_fill_valid && !take_fill && !fill_lanes_free;
+      && (fill_lanes_free || mshr_issue_fill_has_data) && !fill_blocked;
+  assign skip_fill = mshr_issue_fill_valid && !take_fill && !fill_lanes_free
+      && !mshr_issue_fill_has_data;
   assign take_replay = issue_enable && !segment_hold && !take_snoop && !take_fill
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0)
       && !replay_blocked;
@@ -380,7 +385,7 @@ module ntw_bank_issue
   always_comb begin
     reserve_ports_s0 = '0;
     if (take_fill) begin
-      reserve_ports_s0 = mshr_issue_fill_ports;
+      reserve_ports_s0 = fill_answer_ports;
     end else if (take_replay) begin
       reserve_ports_s0 = mshr_issue_replay_ports;
     end else if (take_request) begin
@@ -405,7 +410,7 @@ module ntw_bank_issue
       op_s0.fill_state = mshr_issue_fill_state;
       op_s0.fill_has_data = mshr_issue_fill_has_data;
       op_s0.fill_way = mshr_issue_fill_way;
-      op_s0.ports = mshr_issue_fill_ports;
+      op_s0.ports = fill_answer_ports;
       for (int unsigned port = 0; port < Ports; port++) begin
         op_s0.entry.member[port].tag = mshr_issue_fill_tags[port];
       end

@@ -20,7 +20,11 @@ module ntw_bank_reply
     input logic [Ports-1:0] pipe_reply_valid_s7,
     input lane_rsp_t [Ports-1:0] pipe_reply_rsp_s7,
 
-    // chain replies, which take a free slot in a cycle without an s7 push
+    // late reads of the mshr file, then chain replies, take a free slot in a cycle without an
+    // s7 push
+    input logic [Ports-1:0] mshr_reply_late_valid,
+    output logic [Ports-1:0] reply_mshr_late_ready,
+    input lane_rsp_t mshr_reply_late_rsp,
     input logic [Ports-1:0] chain_reply_valid,
     output logic [Ports-1:0] reply_chain_ready,
     input lane_rsp_t [Ports-1:0] chain_reply_rsp,
@@ -33,6 +37,8 @@ module ntw_bank_reply
 
   logic [Ports-1:0][SlotWidth-1:0] reserved_q;
   logic [Ports-1:0][SlotWidth-1:0] occupied;
+  logic [Ports-1:0] lane_room;
+  logic [Ports-1:0] late_push;
   logic [Ports-1:0] chain_push;
   // read only by the bound checker, since reservations keep a lane from overflowing
   /* verilator lint_off UNUSEDSIGNAL */
@@ -43,8 +49,11 @@ module ntw_bank_reply
     assign reply_issue_available[port] = (32'(reserved_q[port]) + 32'(occupied[port])) < LaneDepth;
 
     // one slot is kept back for a reservation made at s0 in the same cycle
-    assign reply_chain_ready[port] = !pipe_reply_valid_s7[port]
+    assign lane_room[port] = !pipe_reply_valid_s7[port]
         && ((32'(reserved_q[port]) + 32'(occupied[port]) + 1) < LaneDepth);
+    assign reply_mshr_late_ready[port] = lane_room[port];
+    assign late_push[port] = mshr_reply_late_valid[port] && lane_room[port];
+    assign reply_chain_ready[port] = lane_room[port] && !mshr_reply_late_valid[port];
     assign chain_push[port] = chain_reply_valid[port] && reply_chain_ready[port];
 
     // a reservation ends either at s2 or when its response is pushed at s7
@@ -64,9 +73,10 @@ module ntw_bank_reply
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(pipe_reply_valid_s7[port] || chain_push[port]),
+        .push_valid(pipe_reply_valid_s7[port] || late_push[port] || chain_push[port]),
         .push_ready(lane_push_ready[port]),
-        .push_data(pipe_reply_valid_s7[port] ? pipe_reply_rsp_s7[port] : chain_reply_rsp[port]),
+        .push_data(pipe_reply_valid_s7[port] ? pipe_reply_rsp_s7[port]
+                   : (late_push[port] ? mshr_reply_late_rsp : chain_reply_rsp[port])),
         .pop_valid(bank_port_rsp_valid[port]),
         .pop_ready(port_bank_rsp_ready[port]),
         .pop_data(bank_port_rsp[port]),

@@ -87,6 +87,7 @@ module ntw_mshr
     output logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags,
     input logic issue_mshr_fill_take_s0,
     input logic issue_mshr_fill_skip_s0,
+    input logic [Ports-1:0] issue_mshr_fill_answer_ports_s0,
     output logic mshr_issue_replay_valid,
     output logic [IndexWidth-1:0] mshr_issue_replay_index,
     output logic [Ports-1:0] mshr_issue_replay_ports,
@@ -98,6 +99,11 @@ module ntw_mshr
     output logic [DataWidth-1:0] mshr_pipe_fill_data_s1,
     output logic mshr_pipe_fill_poison_s1,
     output logic mshr_pipe_fill_poison_in_s1,
+
+    // recorded reads that their fill pass left without a lane slot
+    output logic [Ports-1:0] mshr_reply_late_valid,
+    input logic [Ports-1:0] reply_mshr_late_ready,
+    output lane_rsp_t mshr_reply_late_rsp,
 
     // host agent
     output logic mshr_host_req_valid,
@@ -164,6 +170,7 @@ module ntw_mshr
     logic [ReplayCountWidth-1:0] snoop_ahead;
     logic [Ports-1:0] read_ports;
     logic [Ports-1:0][ReqTagWidth-1:0] read_tags;
+    logic [Ports-1:0] late_ports;
   } mshr_entry_t;
 
   mshr_entry_t [Mshrs-1:0] entry_q;
@@ -195,12 +202,18 @@ module ntw_mshr
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Mshrs-1:0] entry_own;
   line_state_e [Mshrs-1:0] entry_fill_state;
+  logic [Mshrs-1:0] entry_fill_issued;
+  logic [Mshrs-1:0][Ports-1:0] late_ports;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [Mshrs-1:0] late_any;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_valid
     assign valid[slot] = (entry_q[slot].state != MS_IDLE);
     assign entry_own[slot] = entry_q[slot].own;
     assign entry_fill_state[slot] = entry_q[slot].fill_state;
+    assign entry_fill_issued[slot] = entry_q[slot].fill_issued;
+    assign late_ports[slot] = entry_q[slot].late_ports;
+    assign late_any[slot] = (entry_q[slot].late_ports != '0);
     assign mshr_granted[slot] = entry_q[slot].granted;
     assign entry_line[slot] = entry_q[slot].line_addr;
     assign mshr_bias_pending[slot] = entry_q[slot].state inside {MS_BIAS_REQ, MS_BIAS_WAIT};
@@ -278,12 +291,14 @@ module ntw_mshr
 
   // A read miss's mshr takes later reads until its fill data arrives, and only while no write
   // or atomic has reached the line. Closing at MS_FILL rather than at the fill issue keeps the
-  // read ports the fill pass reads at s0 from changing under it.
+  // read ports the fill pass reads at s0 from changing under it. An entry with late reads takes
+  // no more, because their tags are still needed.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_read_open
     assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own
         && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT, MS_HOST_REQ,
                                         MS_HOST_WAIT, MS_MEM_REQ, MS_MEM_WAIT})
-        && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot];
+        && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot]
+        && !late_any[slot];
     assign mshr_read_ports[slot] = entry_q[slot].read_ports;
   end
 
@@ -364,7 +379,7 @@ module ntw_mshr
   logic host_fire;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_host_ready
-    assign host_ready[slot] = (entry_q[slot].state == MS_HOST_REQ);
+    assign host_ready[slot] = (entry_q[slot].state == MS_HOST_REQ) && !late_any[slot];
   end
 
   assign host_fire = mshr_host_req_valid && host_mshr_req_ready;
@@ -418,7 +433,7 @@ module ntw_mshr
   logic mem_fire;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_mem_ready
-    assign mem_ready[slot] = (entry_q[slot].state == MS_MEM_REQ);
+    assign mem_ready[slot] = (entry_q[slot].state == MS_MEM_REQ) && !late_any[slot];
   end
 
   assign mem_fire = bank_mem_rd_valid && mem_bank_rd_ready;
@@ -504,19 +519,27 @@ module ntw_mshr
   logic fill_from_host_s1_q;
   logic fill_poison_s1_q;
   logic fill_poison_in_s1_q;
+  logic buffer_read_enable;
+  logic [IndexWidth-1:0] buffer_read_index;
+  logic late_read_s0;
+  logic [IndexWidth-1:0] late_index_s0;
 
   assign host_rsp_index = IndexWidth'(host_mshr_rsp.id.index);
   assign mem_rsp_index  = IndexWidth'(mem_bank_rd.index);
   assign bias_rsp_index = IndexWidth'(bias_bank_rsp.index);
   assign host_rsp_data  = host_mshr_rsp_valid && host_mshr_rsp.has_data;
 
+  // a late read uses the buffers' read port in a cycle without a fill pass
+  assign buffer_read_enable = issue_mshr_fill_take_s0 || late_read_s0;
+  assign buffer_read_index = issue_mshr_fill_take_s0 ? mshr_issue_fill_index : late_index_s0;
+
   ntw_ram_1r1w #(
       .Width(DataWidth),
       .Depth(Mshrs)
   ) u_host_buffer (
       .clk(clk),
-      .read_enable(issue_mshr_fill_take_s0),
-      .read_addr(mshr_issue_fill_index),
+      .read_enable(buffer_read_enable),
+      .read_addr(buffer_read_index),
       .read_data(host_buffer_data),
       .write_enable(host_rsp_data),
       .write_addr(host_rsp_index),
@@ -529,8 +552,8 @@ module ntw_mshr
       .Depth(Mshrs)
   ) u_mem_buffer (
       .clk(clk),
-      .read_enable(issue_mshr_fill_take_s0),
-      .read_addr(mshr_issue_fill_index),
+      .read_enable(buffer_read_enable),
+      .read_addr(buffer_read_index),
       .read_data(mem_buffer_data),
       .write_enable(mem_bank_rd_valid),
       .write_addr(mem_rsp_index),
@@ -553,6 +576,77 @@ module ntw_mshr
   assign mshr_pipe_fill_data_s1   = fill_from_host_s1_q ? host_buffer_data : mem_buffer_data;
   assign mshr_pipe_fill_poison_s1 = fill_poison_s1_q;
   assign mshr_pipe_fill_poison_in_s1 = fill_poison_in_s1_q;
+
+  // Late reads. A fill pass with data goes ahead of a recorded read whose port has no lane slot,
+  // so that a port holding its responses never holds the fill or a snoop behind it. The read is
+  // answered afterwards from the fill buffer, which keeps the line as it arrived, and the entry
+  // presents no new host or memory request until every late read has gone.
+  localparam int unsigned PortWidth = (Ports > 1) ? $clog2(Ports) : 1;
+
+  logic [Mshrs-1:0] late_ready;
+  logic [Mshrs-1:0] late_grant;
+  logic [Ports-1:0] late_candidates_s0;
+  logic [PortWidth-1:0] late_port_s0;
+  logic late_valid_s1_q;
+  logic [IndexWidth-1:0] late_index_s1_q;
+  logic [PortWidth-1:0] late_port_s1_q;
+  logic late_push_s1;
+
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_late_ready
+    assign late_ready[slot] = ((entry_q[slot].late_ports & reply_mshr_late_ready) != '0);
+  end
+
+  ntw_rr_arb #(
+      .Width(Mshrs)
+  ) u_late_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(late_ready),
+      .advance(late_read_s0),
+      .grant(late_grant)
+  );
+
+  // one late read in flight keeps its port from being picked twice
+  assign late_read_s0 = (late_ready != '0) && !issue_mshr_fill_take_s0 && !late_valid_s1_q;
+  assign late_index_s0 = index_of(late_grant);
+  assign late_candidates_s0 = entry_q[late_index_s0].late_ports & reply_mshr_late_ready;
+
+  always_comb begin
+    late_port_s0 = '0;
+    for (int port = int'(Ports) - 1; port >= 0; port--) begin
+      if (late_candidates_s0[port]) begin
+        late_port_s0 = PortWidth'(port);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_s1_q <= 1'b0;
+      late_index_s1_q <= '0;
+      late_port_s1_q  <= '0;
+    end else begin
+      late_valid_s1_q <= late_read_s0;
+      if (late_read_s0) begin
+        late_index_s1_q <= late_index_s0;
+        late_port_s1_q  <= late_port_s0;
+      end
+    end
+  end
+
+  // The offer lasts one cycle. One that finds its lane taken by an s7 push is dropped, and the
+  // read stays late and is picked again.
+  always_comb begin
+    mshr_reply_late_valid = '0;
+    mshr_reply_late_valid[late_port_s1_q] = late_valid_s1_q;
+    mshr_reply_late_rsp = '0;
+    mshr_reply_late_rsp.tag = entry_q[late_index_s1_q].read_tags[late_port_s1_q];
+    mshr_reply_late_rsp.status = entry_q[late_index_s1_q].fill_poison ? ST_POISON : ST_OK;
+    mshr_reply_late_rsp.data = entry_q[late_index_s1_q].fill_from_host ? host_buffer_data
+                                                                        : mem_buffer_data;
+  end
+
+  assign late_push_s1 = late_valid_s1_q && reply_mshr_late_ready[late_port_s1_q];
 
   // entry updates
   logic [IndexWidth-1:0] host_fire_index;
@@ -684,6 +778,10 @@ module ntw_mshr
         // fill pass
         if (issue_mshr_fill_take_s0 && (mshr_issue_fill_index == IndexWidth'(slot))) begin
           entry.fill_issued = 1'b1;
+          entry.late_ports  = entry_q[slot].read_ports & ~issue_mshr_fill_answer_ports_s0;
+        end
+        if (late_push_s1 && (late_index_s1_q == IndexWidth'(slot))) begin
+          entry.late_ports[late_port_s1_q] = 1'b0;
         end
         if (decide_mshr_fill_done_s2 && (decide_mshr_fill_index_s2 == IndexWidth'(slot))) begin
           entry.state = MS_ACTIVE;
@@ -747,7 +845,7 @@ module ntw_mshr
         // free once the fill has passed, its chain has answered and nothing waits on the line
         if ((entry_q[slot].state == MS_ACTIVE) && entry_q[slot].fill_done
             && !entry_q[slot].replay_busy && !list_nonempty[slot] && !entry_q[slot].snoop_valid
-            && !chain_mshr_busy[slot] && !park_here && !snoop_park_here) begin
+            && !chain_mshr_busy[slot] && !late_any[slot] && !park_here && !snoop_park_here) begin
           entry.state = MS_IDLE;
         end
 
