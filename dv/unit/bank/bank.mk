@@ -109,3 +109,7 @@ BANK_ARGS_fill_faults := +requests=500 +sets=2 +tags=12 +fill_faults
 BANK_ARGS_data_ue := +requests=500 +sets=2 +tags=12 +data_ue
 BANK_ARGS_invalidate_update := +requests=1500 +sets=2 +tags=12 +write_percent=40 +atomic_percent=20 \
   +invalidate_update
+# every ready of the testbench, port responses included, is high one cycle in ten, so fills
+# with data find their reads' lanes full and leave late reads while snoops park
+BANK_ARGS_held_lanes := +requests=3000 +sets=1 +tags=10 +write_percent=10 +burst_percent=60 \
+  +ready_percent=10 +snoop_permille=40 +require0=merged +require1=snoop_park
