@@ -66,7 +66,12 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   replay buffer with in-order parking, replay at fill priority and re-arm
   with UPGRADE or RD_OWN. Reads that reach a read miss before any write or
   atomic are answered by its fill pass, one per port, and atomics behind them
-  join the chain, which a shared fill applies after its UPGRADE.
+  join the chain, which a shared fill applies after its UPGRADE. A read whose
+  port has no response lane slot at the fill pass is answered later from the
+  MSHR's fill buffer, so the fill and any snoop held in the MSHR go on. A
+  request that hits a range-flushed line whose writeback is still in the
+  eviction buffer parks in an MSHR on the line's way until the buffer releases
+  it.
 * Eviction and writeback buffer (`ntw_evict_wb`): 12 entries per bank, one
   outstanding device write per line, snoops answered from the buffer.
 * Host coherence agent (`ntw_host_agent`): RD_SHARED, RD_OWN and UPGRADE on
@@ -80,7 +85,9 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   abort on any loss or snoop before a one-cycle commit, a walk that converts
   the page's tags after the commit, and device-to-host flips by command or by
   a snoop to a device-bias page, which is answered from the line's own state.
-  Up to 64 snoop-started pages are recorded and walked in turn.
+  Up to 64 snoop-started pages are recorded and walked in turn. Each bank's
+  walker holds a command flip's acquisition apart from its line operations, so
+  a walk never waits for a host grant.
 * Device memory ports (`ntw_devmem_port`): four 512-bit AXI4 managers in the
   large build and one in the small build, 48 reads in flight each.
 * Control (`ntw_ctrl`, `ntw_ctrl_log`, `ntw_ctrl_counters`): APB4 registers for
@@ -236,9 +243,8 @@ step and measured 81.9% and 86.8%.
 Not yet measured: the large router and both whole blocks (`make synth`), and
 any finished layout (`make pnr`).
 
-Open faults, each with a failing test in `dv/known_issues.txt`: on the small
-build a range invalidate of an M line of a flipping page changes the flip's
-outcome twice over the 8 cycles around the last grant
-(`top_small_flip_range_grant_steps`). `top_*_flip_queued_fill_snoop` fails
-its own check of the reads in flight, while every check of the design's
-answers passes.
+Open faults: no test of the suite is listed as failing. The weaknesses found
+by reading or by the proofs (a parked request that replays only when its port
+has a lane slot, one read per port recorded by an MSHR, an MSHR kept live by a
+stream of requests to its line, and the others) are listed in
+`dv/known_issues.txt`.
