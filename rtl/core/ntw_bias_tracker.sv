@@ -180,7 +180,6 @@ module ntw_bias_tracker
   logic table_new_bit_q;
   logic [CopyWidth-1:0] table_copy_q;
   lookup_t table_lookup_q;
-  logic [PageAddrWidth-1:0] table_window_q;
   logic [DataWidth-1:0] table_line_q;
   logic table_bad_q;
   logic table_poison_q;
@@ -192,9 +191,7 @@ module ntw_bias_tracker
   logic [EntryIdxWidth-1:0] table_entry_idx;
   bias_entry_t table_entry;
 
-  // the window offset is taken as the page is loaded, so the base subtract reaches no compare
-  // or select of the table unit; the window registers only change with no request outstanding
-  assign table_word_idx = table_window_q[PageAddrWidth-1:PageBitWidth];
+  assign table_word_idx = word_of(table_lookup_q.page);
   assign table_word = table_line_q[table_word_idx[LineWordBits-1:0]*TableWordBits+:TableWordBits];
   assign table_entry_idx = table_word_idx[EntryIdxWidth-1:0];
   assign table_entry.tag = table_word_idx[TableWordWidth-1:EntryIdxWidth];
@@ -746,10 +743,8 @@ module ntw_bias_tracker
       table_lookup_q.requester <= '0;
       table_lookup_q.index <= '0;
       table_lookup_q.page <= table_request_page;
-      table_window_q <= window_page(table_request_page);
     end else if (table_take_fill) begin
       table_lookup_q <= miss_head[fill_copy];
-      table_window_q <= window_page(miss_head[fill_copy].page);
     end
     if (take_recent) begin
       table_line_q[word_of(take_recent_page) [LineWordBits-1:0]*TableWordBits+:TableWordBits] <=
@@ -759,7 +754,7 @@ module ntw_bias_tracker
       table_line_q <= mem_bias_rd.data;
       if (table_update_q) begin
         table_line_q[{
-          table_word_idx[LineWordBits-1:0], table_window_q[PageBitWidth-1:0]
+          table_word_idx[LineWordBits-1:0], bit_of(table_lookup_q.page)
         }] <= table_new_bit_q;
       end
     end
@@ -778,7 +773,7 @@ module ntw_bias_tracker
 
   always_ff @(posedge clk) begin
     if (table_state_q == TU_FINISH) begin
-      table_result_q <= !table_bad_q && table_word[table_window_q[PageBitWidth-1:0]];
+      table_result_q <= !table_bad_q && table_word[bit_of(table_lookup_q.page)];
     end
   end
 
