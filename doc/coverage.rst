@@ -187,6 +187,19 @@ that already exists (``do_chain_s2`` without a new allocation), and
 Results
 =======
 
+The latest figures come from ``.ci/run`` on a clean clone of aa42aab, which ran
+``make test COVERAGE=1`` with six jobs and then ``make coverage``, beside the
+other CI steps, a synthesis run and two top-level builds. ``make coverage``
+counts 847 of the 856 lines (98.9%) and 1,376 of the 1,386 branches (99.3%) of
+``rtl/``, every cover point of the test plan is hit, and every unit is at 94.7%
+or more (the MSHR unit's lines are the lowest, and the bank's branches at 97.9%).
+By then ``segment_key`` assigned its result in each arm and returned once, and
+the one-bank arm of ``bank_of`` was excluded, so the ``top`` unit counts 15 of
+15 lines and 2 of 2 branches. The two tests that failed in that run,
+``top_small_flip_fill_lane_wait`` and ``top_large_flip_fill_lane_wait``, were
+listed as known issues and have been fixed since. The run below, on b283a57,
+was the first over the whole suite.
+
 The whole suite ran on coverage builds of the source of commit b283a57, as
 ``make test COVERAGE=1`` split by area: one
 ``python3 dv/run_tests.py --coverage --filter <area> --jobs 2`` for each unit
@@ -258,8 +271,8 @@ coverage builds, no code increments the counters of the five arms of
 arms therefore read as never hit, although every hot-word test uses each
 operation family. Written with an assignment in each arm and one ``return``
 after the ``case``, the same function has each arm's counter incremented at
-every call site (seen in the C++ of the small coverage build). ``ntw_pkg`` is
-unchanged, so the five lines stay in the figures. The same loss hides the arms
+every call site (seen in the C++ of the small coverage build). On b283a57 ``ntw_pkg``
+was unchanged, so the five lines stayed in those figures. The same loss hides the arms
 of ``grant_allowed`` in ``ntw_host_agent`` (2 lines) and ``grant_state`` in
 ``ntw_mshr`` (3 lines), which every host grant passes through. The one-bank arm
 of ``bank_of`` is reached only in the one-bank proof configuration, which no
@@ -276,9 +289,11 @@ be lost in the same way, which was not checked), two arms of the
 bias tracker's table drop, and the ``ntw_mshr`` arm for a host grant without
 data to an MSHR without a copy, which keeps the line poisoned.
 
-The one exclusion is the SECDED constant functions of ``ntw_pkg``, which are
-called only in parameters and types, so the elaborator evaluates them and no
-simulation runs them.
+Two exclusions are listed in ``dv/coverage/exclusions.txt``: the SECDED
+constant functions of ``ntw_pkg``, which are called only in parameters and
+types, so the elaborator evaluates them and no simulation runs them, and, from
+aa42aab's source on, the one-bank arm of ``bank_of``, which only the formal
+configuration reaches.
 
 CI runs the suite once, on the coverage builds, and then ``make coverage``
 (see CI time in the README). A coverage build takes about the processor time of
