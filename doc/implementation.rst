@@ -845,6 +845,15 @@ included, against a required time of 3,105.5 ps, so whether it meets the
 clock depends on the buffer tree that placement builds for the 70 loads. The
 synthesis step took 17 minutes at a peak of 0.7 GB.
 
+A trial on 2d94105 registered the table access's window offset as the access
+was loaded, to take the subtract off these paths. ``make
+syn-unit-ntw_large@ntw_bias_tracker`` then failed by 1,383.9 ps (1,606.4 ps
+unsized), from the new ``table_window_q`` flops through the word and bit
+select of the 512-bit table line to ``table_result_bit``. The select bits drive
+the whole line's multiplexer from flops without buffers, so the change was
+reverted. The fix still to make is a select that fans out through a buffer
+tree or duplicated select flops.
+
 Whole blocks on b283a57
 -----------------------
 
