@@ -187,18 +187,17 @@ that already exists (``do_chain_s2`` without a new allocation), and
 Results
 =======
 
-The latest figures come from ``.ci/run`` on a clean clone of aa42aab, which ran
-``make test COVERAGE=1`` with six jobs and then ``make coverage``, beside the
-other CI steps, a synthesis run and two top-level builds. ``make coverage``
-counts 847 of the 856 lines (98.9%) and 1,376 of the 1,386 branches (99.3%) of
-``rtl/``, every cover point of the test plan is hit, and every unit is at 94.7%
-or more (the MSHR unit's lines are the lowest, and the bank's branches at 97.9%).
-By then ``segment_key`` assigned its result in each arm and returned once, and
-the one-bank arm of ``bank_of`` was excluded, so the ``top`` unit counts 15 of
-15 lines and 2 of 2 branches. The two tests that failed in that run,
-``top_small_flip_fill_lane_wait`` and ``top_large_flip_fill_lane_wait``, were
-listed as known issues and have been fixed since. The run below, on b283a57,
-was the first over the whole suite.
+The latest figures come from ``.ci/run`` on a clean clone of 09de65f, which ran
+``make test COVERAGE=1`` with six jobs and then ``make coverage`` beside the
+other CI steps. All 244 tests passed. ``make coverage`` counts 851 of the 860
+lines (99.0%) and 1,390 of the 1,400 branches (99.3%) of ``rtl/``, every cover
+point of the test plan is hit, and every unit is at 95.0% or more (the MSHR
+unit's lines are the lowest, and the bank's branches at 97.9%). By then
+``segment_key`` assigned its result in each arm and returned once, and the
+one-bank arm of ``bank_of`` was excluded, so the ``top`` unit counts 15 of 15
+lines and 2 of 2 branches. The test step took 1,149 s and ``make coverage``
+6 s. An earlier CI run, on aa42aab, gave 98.9% and 99.3%. The run below, on
+b283a57, was the first over the whole suite.
 
 The whole suite ran on coverage builds of the source of commit b283a57, as
 ``make test COVERAGE=1`` split by area: one

@@ -197,11 +197,12 @@ each of its 14 mutants, and its tests run for about a second, so it is now
 compiled at `-O0` (its tests run about seven times slower, at 1 to 4 s each).
 
 From these figures the run on 8 cores is expected to take about 30 minutes
-(1,700 to 1,900 s). `.ci/run` on a clean clone of aa42aab with an empty HOME
-took 1,640 s on 8 cores shared with a synthesis run and two top-level builds:
-`make test COVERAGE=1` 1,471 s, `make coverage` 5 s, `make formal` 1,213 s,
-`make mutants` 1,453 s, `make lint` 1,295 s and `make elab` 345 s, all started
-together. The large coverage build takes
+(1,700 to 1,900 s). `.ci/run` on a clean clone of 09de65f with an empty HOME
+took 1,258 s on 8 cores with no other build running: `make test COVERAGE=1`
+1,149 s, `make coverage` 6 s, `make formal` 894 s, `make mutants` 1,123 s,
+`make lint` 946 s (at lower priority) and `make elab` 312 s, all started
+together. An earlier run, on aa42aab with a synthesis run and two top-level
+builds beside it, took 1,640 s. The large coverage build takes
 about 1,400 s of processor time, or about 500 s on six jobs after Verilator's
 own conversion (about 160 s of one core), and `top_large_hot_range_race` then
 runs for about 520 s. It took 434 s in the last plain CI run, and the small
@@ -236,7 +237,7 @@ in its row.
 | 64 snoops to 64 device-bias pages with a cold bias cache (`top_*_flip_snoop_table_reads`) | 1,506 cycles (large), 1,514 (small), 64 table reads ahead | 155 cycles, 64 reads ahead | 156 cycles, 64 reads ahead |
 | Flip to device bias under a host that keeps a snoop to the page (`top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
-| Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` over the whole suite, as `.ci/run` runs them (source aa42aab) | 90% of lines and of branches, every cover point hit | 98.9% of lines (847/856) and 99.3% of branches (1,376/1,386) over both builds and the unit tests, every cover point hit, every unit at 94.7% or more (`doc/coverage.rst`) | counted with the large build |
+| Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` over the whole suite, as `.ci/run` runs them (source 09de65f) | 90% of lines and of branches, every cover point hit | 99.0% of lines (851/860) and 99.3% of branches (1,390/1,400) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more (`doc/coverage.rst`) | counted with the large build |
 | Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
 | Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized; the whole blocks (`make syn-block-<build>`) are not timed, so each build gives its worst unit; large bank, bias tracker, host agent and manager 1 on b283a57, other large units on 17c06c8, small units on 17c06c8 (small bank, bias tracker, host agent and router: cbe6c32) | 320 MHz at the slow corner | worst unit: the bias tracker misses it by 949.1 ps, with one 70-load net not yet buffered (`make syn-unit-ntw_large@ntw_bias_tracker`), and the bank timed from its parts by 663.7 ps, with the glue not sized (`make syn-bank-ntw_large`); device memory manager 1 (+933.9 ps) and host agent (+488.2 ps) on b283a57, request port (+805.6 ps), device memory port (+929.4 ps) and control block (+625.6 ps) meet it; router not run; see `doc/implementation.rst` | worst unit: the bank split at its parts, whose glue meets it by 43.2 ps with the glue not sized (`make syn-bank-glue-ntw_small` on 69b3f4e, after the flip page compare moved into the tag pipe) while its walker part misses its port budgets by 49.7 ps (`make syn-part-ntw_small@ntw_bank_walker`), so `make syn-bank-ntw_small` fails; request port (+961.2 ps), device memory port (+929.4 ps), control block (+647.3 ps), bias tracker (+142.0 ps), host agent (+620.6 ps) and router (+511.7 ps) meet it |
 
