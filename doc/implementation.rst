@@ -555,10 +555,14 @@ through the eviction buffer's release, the walker's line operation decision and
 the MSHR's S1 allocation bypass to the chain's S1 map lookup. ``make
 syn-bank-ntw_small`` still fails, because the part ``ntw_bank_walker`` misses
 its port budgets by 49.7 ps from ``way_tag_s2`` through the range walk's way
-select and the device memory range compare to ``walk_class_s2``. The glue was
+select and the device memory range compare to ``walk_class_s2``. The walker
+now compares every way's line with the device memory window ahead of that way
+select (on 0d8d9d9), which has not been synthesized. The glue was
 run without the bank's timing models (``NTW_BLOCK_BUILDS`` empty), because the
-first run on 49a977d was stopped for memory while it wrote them. The large bank
-has not been run on this source.
+first run on 49a977d was stopped for memory while it wrote them. A run of
+``make syn-bank-ntw_large`` on c9d01c1, which has these changes, was stopped
+in its chain part to free memory for a CI run, so the large bank has no figure
+after them.
 
 The large bank on b283a57
 -------------------------
