@@ -101,6 +101,26 @@ module ntw_tag_pipe
     return single[0];
   endfunction
 
+  // corrected state of a stored word within distance one of the code word of tag (check bits
+  // given, the stored state's share removed), or of a word that differs from it only by one state
+  // bit; LS_I when neither holds
+  function automatic logic [StateWidth-1:0] near_state(
+      input tag_code_t stored, input logic [TagCheckWidth-1:0] stored_state_check,
+      input logic [LineTagWidth-1:0] tag, input logic [TagCheckWidth-1:0] check,
+      input logic [StateWidth-1:0][TagCheckWidth-1:0] bit_check);
+    logic [LineTagWidth-1:0] tag_difference;
+    logic [TagCheckWidth-1:0] check_difference;
+    logic [StateWidth-1:0] state_flip;
+    logic near;
+    tag_difference = stored.entry.tag ^ tag;
+    check_difference = stored.check ^ check ^ stored_state_check;
+    for (int unsigned state_bit = 0; state_bit < StateWidth; state_bit++) begin
+      state_flip[state_bit] = (tag_difference == '0) && (check_difference == bit_check[state_bit]);
+    end
+    near = at_most_one({tag_difference, check_difference}) || (state_flip != '0);
+    return near ? (stored.entry.state ^ state_flip) : StateWidth'(LS_I);
+  endfunction
+
   // one-hot heap walk: each node on the way's path points at the other half
   function automatic plru_row_t plru_touch(input plru_row_t row, input logic [WayWidth-1:0] way);
     plru_row_t   updated;
@@ -521,12 +541,9 @@ module ntw_tag_pipe
   end
 
   for (genvar way_idx = 0; way_idx < Ways; way_idx++) begin : g_way
-    logic [LineTagWidth-1:0] tag_difference;
-    logic [TagCheckWidth-1:0] check_difference;
-    logic near_match;
-    logic [StateWidth-1:0] state_flip;
     logic [StateWidth-1:0] fixed_state;
     logic code_match;
+    logic flip_code_match;
 
     ntw_secded_dec #(
         .Width(EntryWidth)
@@ -549,38 +566,13 @@ module ntw_tag_pipe
         .check(state_check)
     );
 
-    assign tag_difference = s2_code[way_idx].entry.tag ^ s2_tag_q;
-    assign check_difference = s2_code[way_idx].check ^ s2_lookup_check_q ^ state_check;
-    assign near_match = at_most_one({tag_difference, check_difference});
-
-    for (genvar state_bit = 0; state_bit < StateWidth; state_bit++) begin : g_state_bit
-      assign state_flip[state_bit] = (tag_difference == '0)
-          && (check_difference == state_bit_check[state_bit]);
-    end
-
-    assign fixed_state = s2_code[way_idx].entry.state ^ state_flip;
-    assign code_match = (near_match || (state_flip != '0)) && (fixed_state != LS_I);
-
-    // the same compare against the flip page's code word
-    logic [LineTagWidth-1:0] flip_tag_difference;
-    logic [TagCheckWidth-1:0] flip_check_difference;
-    logic flip_near_match;
-    logic [StateWidth-1:0] flip_state_flip;
-    logic [StateWidth-1:0] flip_fixed_state;
-    logic flip_code_match;
-
-    assign flip_tag_difference = s2_code[way_idx].entry.tag ^ flip_tag_q;
-    assign flip_check_difference = s2_code[way_idx].check ^ flip_check_q ^ state_check;
-    assign flip_near_match = at_most_one({flip_tag_difference, flip_check_difference});
-
-    for (genvar state_bit = 0; state_bit < StateWidth; state_bit++) begin : g_flip_state_bit
-      assign flip_state_flip[state_bit] = (flip_tag_difference == '0)
-          && (flip_check_difference == state_bit_check[state_bit]);
-    end
-
-    assign flip_fixed_state = s2_code[way_idx].entry.state ^ flip_state_flip;
-    assign flip_code_match = (flip_near_match || (flip_state_flip != '0))
-        && (flip_fixed_state != LS_I);
+    // the lookup's compare, and the same compare against the flip page's code word
+    assign fixed_state = near_state(s2_code[way_idx], state_check, s2_tag_q, s2_lookup_check_q,
+                                    state_bit_check);
+    assign code_match = (fixed_state != LS_I);
+    assign flip_code_match = (near_state(
+        s2_code[way_idx], state_check, flip_tag_q, flip_check_q, state_bit_check
+    ) != LS_I);
     assign s2_code_match[way_idx] = code_match || flip_code_match;
 
     // at most one source holds a way, so the bypass is an and-or select
