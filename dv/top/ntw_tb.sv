@@ -874,9 +874,9 @@ module ntw_tb;
   `include "ntw_tb_tests_maint.svh"
   `include "ntw_tb_tests_chain.svh"
   `include "ntw_tb_tests_flip.svh"
-  `include "ntw_tb_tests_flip2.svh"
-  `include "ntw_tb_tests_flip3.svh"
-  `include "ntw_tb_tests_flip4.svh"
+  `include "ntw_tb_tests_flip_acquire.svh"
+  `include "ntw_tb_tests_flip_commit.svh"
+  `include "ntw_tb_tests_flip_limits.svh"
   `include "ntw_tb_tests_hot.svh"
 
   // test selection

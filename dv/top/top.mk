@@ -11,9 +11,9 @@ TOP_DEPENDS := $(TOP_SOURCES) dv/top/ntw_tb_tests.svh dv/top/top.mk $(wildcard r
 TOP_DEPENDS += dv/top/ntw_tb_tests_maint.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_chain.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_flip.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_flip2.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_flip3.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_flip4.svh
+TOP_DEPENDS += dv/top/ntw_tb_tests_flip_acquire.svh
+TOP_DEPENDS += dv/top/ntw_tb_tests_flip_commit.svh
+TOP_DEPENDS += dv/top/ntw_tb_tests_flip_limits.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_hot.svh
 # Verilator joins the C++ files into one unit per build job by default. The unit holding the
 # testbench compiled for twice as long as the others and alone set the end of the large build,

@@ -157,7 +157,7 @@ module ntw_bias_tracker
     return command_flipping && !command_to_device && (page == command_page);
   endfunction
 
-  // ----- table unit, declared ahead of the lookup pipeline -----
+  // table unit, declared ahead of the lookup pipeline
   typedef enum logic [2:0] {
     TU_IDLE,
     TU_READ,
@@ -199,7 +199,7 @@ module ntw_bias_tracker
   assign table_install = (table_state_q == TU_FINISH) && !table_bad_q;
   assign table_drop = (table_state_q == TU_FINISH) && table_bad_q && table_update_q;
 
-  // ----- lookup pipeline, one copy per group of banks -----
+  // lookup pipeline, one copy per group of banks
   logic [Entries-1:0] entry_valid_q;
   logic [Copies-1:0] miss_pop;
   logic [Copies-1:0] miss_pending;
@@ -540,7 +540,7 @@ module ntw_bias_tracker
     end
   end
 
-  // ----- table unit: fills, probes and read-modify-write updates, one at a time -----
+  // table unit: fills, probes and read-modify-write updates, one at a time
   logic command_table_req;
   logic command_table_update;
   logic snoop_table_req;
@@ -838,7 +838,7 @@ module ntw_bias_tracker
   end
 
 
-  // ----- snoop table reads, several in flight, each answered from its own line -----
+  // snoop table reads, several in flight, each answered from its own line
   typedef struct packed {
     lookup_t lookup;
     logic [LineWordBits+PageBitWidth-1:0] position;

@@ -108,7 +108,7 @@ module ntw_host_agent
     return {bank, entry};
   endfunction
 
-  // ----- requests: round robin over the banks into the output register -----
+  // requests: round robin over the banks into the output register
   logic req_valid_q;
   host_req_t req_q;
   logic req_load;
@@ -157,7 +157,7 @@ module ntw_host_agent
   assign host_req = req_q;
   assign host_ctrl_event_message = req_valid_q && host_req_ready;
 
-  // ----- writebacks: their own round robin and output register -----
+  // writebacks: their own round robin and output register
   logic wb_valid_q;
   host_wb_t wb_q;
   logic wb_load;
@@ -202,7 +202,7 @@ module ntw_host_agent
   assign host_wb_valid = wb_valid_q;
   assign host_wb = wb_q;
 
-  // ----- table of request ids waiting for a response -----
+  // table of request ids waiting for a response
   logic [IdEntries-1:0] waiting_q;
   wait_info_t wait_write;
   wait_info_t wait_read;
@@ -224,7 +224,7 @@ module ntw_host_agent
       .write_data(wait_write)
   );
 
-  // ----- responses: checked against the table, then routed by id -----
+  // responses: checked against the table, then routed by id
   logic rsp_valid_q;
   host_rsp_t rsp_q;
   logic rsp_waiting;
@@ -276,7 +276,7 @@ module ntw_host_agent
     end
   end
 
-  // ----- writeback acknowledgements: checked against the slots, then routed by id -----
+  // writeback acknowledgements: checked against the slots, then routed by id
   logic [AckSlots-1:0] ack_waiting_q;
   logic ack_valid_q;
   host_ack_t ack_q;
@@ -348,7 +348,7 @@ module ntw_host_agent
     end
   end
 
-  // ----- snoops: input register, open-snoop table, bias checks -----
+  // snoops: input register, open-snoop table, bias checks
   logic snp_valid_q;
   host_snp_t snp_q;
   logic snp_advance;
@@ -597,7 +597,7 @@ module ntw_host_agent
     assign host_bank_snp[bank] = snp_out_q[bank];
   end
 
-  // ----- snoop responses: round robin over the banks into the output register -----
+  // snoop responses: round robin over the banks into the output register
   logic snp_rsp_valid_q;
   host_snp_rsp_t snp_rsp_q;
   logic snp_rsp_load;
@@ -642,7 +642,7 @@ module ntw_host_agent
   assign open_close = snp_rsp_valid_q && host_snp_rsp_ready;
   assign open_close_id = snp_rsp_q.id;
 
-  // ----- unexpected messages -----
+  // unexpected messages
   always_comb begin
     host_ctrl_err_valid = rsp_bad || ack_err_log || snp_drop;
     host_ctrl_err = '0;

@@ -131,7 +131,7 @@ module tb_bias_tracker;
     end
   endtask
 
-  // ----- reference table in device memory -----
+  // reference table in device memory
   logic [DataWidth-1:0] table_mem[logic [LineAddrWidth-1:0]];
   bit bad_line[logic [LineAddrWidth-1:0]];
 
@@ -164,7 +164,7 @@ module tb_bias_tracker;
     return table_mem[line_addr][table_bit(page)];
   endfunction
 
-  // ----- flips seen by the testbench -----
+  // flips seen by the testbench
   typedef struct {
     bit active;
     logic [PageAddrWidth-1:0] page;
@@ -199,7 +199,7 @@ module tb_bias_tracker;
     return snoop_flips.exists(page) && snoop_flips[page].active;
   endfunction
 
-  // ----- bank responders: each bank's acquisition completes apart, the other ops in order -----
+  // bank responders: each bank's acquisition completes apart, the other ops in order
   typedef struct {
     line_op_t op;
     longint   due;
@@ -211,7 +211,7 @@ module tb_bias_tracker;
   bit withhold_grants;
   int unsigned op_ready_pct;
 
-  // ----- lookup requesters: banks 0..Banks-1 and the host as Banks -----
+  // lookup requesters: banks 0..Banks-1 and the host as Banks
   typedef struct {
     bit presented;
     logic [PageAddrWidth-1:0] page;
@@ -240,7 +240,7 @@ module tb_bias_tracker;
   bit host_page_busy_drive;
   int unsigned loss_pulse;
 
-  // ----- table memory responder -----
+  // table memory responder
   typedef struct {
     logic [LineAddrWidth-1:0] line_addr;
     logic [MshrIdWidth-1:0] index;

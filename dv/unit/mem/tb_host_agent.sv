@@ -150,7 +150,7 @@ module tb_host_agent;
     return line_addr >= DevBase && line_addr < DevLimit;
   endfunction
 
-  // ----- request side: banks, the agent and the host -----
+  // request side: banks, the agent and the host
   bit ids[Banks][2][32];
   bit req_presented[Banks];
   host_req_t req_offer[Banks];
@@ -185,7 +185,7 @@ module tb_host_agent;
   int unsigned responses_delivered;
   int unsigned bad_responses;
 
-  // ----- snoop side -----
+  // snoop side
   typedef struct {
     bit open;
     host_snp_t snp;
@@ -217,7 +217,7 @@ module tb_host_agent;
   bit bank_answer_presented[Banks];
   host_snp_rsp_t host_answer_expect[$];
 
-  // ----- bias tracker model: checks answered by id, in any order -----
+  // bias tracker model: checks answered by id, in any order
   longint check_due[64];
   bit busy_expect_q;
 

@@ -81,8 +81,8 @@
     end
   end
 
-  task automatic flip4_start(int unsigned limit);
-    flip3_start(limit);
+  task automatic flip_limits_start(int unsigned limit);
+    flip_commit_start(limit);
     table_reads.delete();
     table_read_list.delete();
     table_read_addr.delete();
@@ -170,7 +170,7 @@
     int unsigned least_full;
     longint unsigned flips;
     longint unsigned aborts;
-    flip4_start(16 * FlipLimit);
+    flip_limits_start(16 * FlipLimit);
     set_memory_latency(SlowMemory);
     u_host.device_data_pct = 0;
     u_host.modified_pct = 100;
@@ -304,7 +304,7 @@
     bit calibrated;
     int outcome[int];
     int changes;
-    flip4_start(32 * FlipLimit);
+    flip_limits_start(32 * FlipLimit);
     round = 0;
     // the command's offset from the grant is its start delay less a constant, measured each round
     lead = 0;
@@ -416,7 +416,7 @@
     logic [AddrWidth-1:0] first_page;
     longint unsigned flips;
     longint unsigned aborts;
-    flip4_start(16 * FlipLimit);
+    flip_limits_start(16 * FlipLimit);
     first_page = class_addr(CLASS_DEV_BIAS, 64 * 1024);
     // one line of the first page of each table word makes both words cached
     send(0, make_read(page_line(first_page, 0)));
@@ -474,7 +474,7 @@
     longint unsigned snooped;
     longint unsigned go_cycle;
     longint unsigned done_cycle;
-    flip4_start(16 * FlipLimit);
+    flip_limits_start(16 * FlipLimit);
     first_page = class_addr(CLASS_DEV_BIAS, 64 * 1200);
     last_page = first_page + 48'(4096 * (Pages - 1));
     last_addr = page_line(last_page, 9);
@@ -558,7 +558,7 @@
     longint unsigned presented;
     int unsigned passed;
     int unsigned reads_before;
-    flip4_start(16 * FlipLimit);
+    flip_limits_start(16 * FlipLimit);
     target = page_line(word_page(1000, 5), 3);
     target_table = (BiasBase + 48'(TableWordBytes * 1000)) & ~48'h3F;
     stream_page = class_addr(CLASS_DEV_BIAS, 64 * 1400);
@@ -642,7 +642,7 @@
     int unsigned snoops_open;
     int unsigned reads_at_hold;
     int unsigned reads_before;
-    flip4_start(16 * FlipLimit);
+    flip_limits_start(16 * FlipLimit);
     set_memory_latency(SlowMemory);
     target = page_line(word_page(1001, 7), 3);
     target_bank = bank_of(target >> LineOffsetWidth, BankBits);
@@ -745,7 +745,7 @@
     int unsigned index;
     longint unsigned released;
     longint unsigned answered;
-    flip4_start(8 * FlipLimit);
+    flip_limits_start(8 * FlipLimit);
     held_port = 1 % Ports;
     other_port = 2 % Ports;
     target = class_addr(CLASS_HOST, 64 * 900 + 5);
@@ -852,7 +852,7 @@
     longint unsigned first_sent;
     longint unsigned give_up;
     bit taken;
-    flip4_start(16 * FlipLimit);
+    flip_limits_start(16 * FlipLimit);
     first_page = class_addr(CLASS_DEV_BIAS, 64 * 2048);
     host_bias_page = class_addr(CLASS_HOST_BIAS, 64 * 40);
     // one line of each table word, so every bias check hits the bias cache
@@ -939,7 +939,7 @@
   // SNP_SHARED to the last acquired line, in M or in E, in each cycle from its
   // grant on, so snoops are checked one cycle before the commit, in its cycle and one after
   task automatic test_flip_commit_shared();
-    flip4_start(64 * FlipLimit);
+    flip_limits_start(64 * FlipLimit);
     u_host.device_data_pct = 100;
     for (int dirty = 1; dirty >= 0; dirty--) begin
       int outcome[int];

@@ -83,7 +83,7 @@
     return {addr[AddrWidth-1:PageOffsetWidth], 12'b0};
   endfunction
 
-  task automatic flip3_start(int unsigned limit);
+  task automatic flip_commit_start(int unsigned limit);
     flip_test_start(limit);
     flip_expect = new;
     flip_watch_on = 1'b1;
@@ -187,7 +187,7 @@
     longint unsigned flips;
     longint unsigned aborts;
     longint unsigned requests_before;
-    flip3_start(8 * FlipLimit);
+    flip_commit_start(8 * FlipLimit);
     page = class_addr(CLASS_HOST_BIAS, 64 * 22);
     hold_page(page, 48, 3);
     flip_counters(flips, aborts);
@@ -232,7 +232,7 @@
     int unsigned with_data;
     longint unsigned flips;
     longint unsigned aborts;
-    flip3_start(8 * FlipLimit);
+    flip_commit_start(8 * FlipLimit);
     flip_counters(flips, aborts);
     rounds = 0;
     with_data = 0;
@@ -293,7 +293,7 @@
     logic [31:0] status;
     longint unsigned flips;
     longint unsigned aborts;
-    flip3_start(8 * FlipLimit);
+    flip_commit_start(8 * FlipLimit);
     page = class_addr(CLASS_HOST_BIAS, 64 * 24);
     addr = page_line(page, 7);
     hold_page(page, LinesPerPage, 0);
@@ -331,7 +331,7 @@
     int unsigned done_count;
     int unsigned aborted_count;
     int unsigned round;
-    flip3_start(16 * FlipLimit);
+    flip_commit_start(16 * FlipLimit);
     done_count = 0;
     aborted_count = 0;
     round = 0;
@@ -391,7 +391,7 @@
   // misses to the page's sets from the last grant on, so victims are chosen around the commit
   task automatic test_flip_commit_misses();
     int unsigned round;
-    flip3_start(16 * FlipLimit);
+    flip_commit_start(16 * FlipLimit);
     round = 0;
     for (int offset = 0; offset <= 40; offset += 4) begin
       logic [AddrWidth-1:0] page;
@@ -426,7 +426,7 @@
 
   // a snoop to a dirty device-bias line whose device write is queued behind AW or in flight
   task automatic test_flip_snoop_victim_write();
-    flip3_start(8 * FlipLimit);
+    flip_commit_start(8 * FlipLimit);
     for (int held = 1; held >= 0; held--) begin
       logic [AddrWidth-1:0] page;
       logic [AddrWidth-1:0] victim;
@@ -493,7 +493,7 @@
     int unsigned round;
     int unsigned done_count;
     int unsigned aborted_count;
-    flip3_start(16 * FlipLimit);
+    flip_commit_start(16 * FlipLimit);
     round = 0;
     done_count = 0;
     aborted_count = 0;
@@ -554,7 +554,7 @@
     logic [AddrWidth-1:0] first_page;
     longint unsigned flips;
     longint unsigned aborts;
-    flip3_start(8 * FlipLimit);
+    flip_commit_start(8 * FlipLimit);
     first_page = class_addr(CLASS_DEV_BIAS, 64 * 80);
     for (int p = 0; p < Pages; p++) begin
       send(p % Ports, make_write(line_in_bank(first_page + 48'(4096 * p), 0), random_line(), '1));
@@ -586,7 +586,7 @@
 
   // a snoop to a line whose fill and chain are pending, in a device-bias and a host-bias page
   task automatic test_flip_snoop_chain_fill();
-    flip3_start(8 * FlipLimit);
+    flip_commit_start(8 * FlipLimit);
     set_memory_latency(SlowMemory);
     for (int kind = 0; kind < 2; kind++) begin
       logic [AddrWidth-1:0] addr;
@@ -623,7 +623,7 @@
 
   // flips in both directions while a chain waits on a line of the page
   task automatic test_flip_chain_pending();
-    flip3_start(8 * FlipLimit);
+    flip_commit_start(8 * FlipLimit);
     for (int to_device = 1; to_device >= 0; to_device--) begin
       logic [AddrWidth-1:0] page;
       logic [AddrWidth-1:0] addr;
@@ -674,7 +674,7 @@
   // reset at points through flips of both directions, with requests in the first open cycle
   task automatic test_flip_reset_phases();
     int unsigned round;
-    flip3_start(32 * FlipLimit);
+    flip_commit_start(32 * FlipLimit);
     round = 0;
     for (int to_device = 1; to_device >= 0; to_device--) begin
       for (int k = 0; k < ResetPointCount; k++) begin
@@ -733,7 +733,7 @@
     logic [AddrWidth-1:0] hot;
     longint unsigned flips;
     longint unsigned aborts;
-    flip3_start(32 * FlipLimit);
+    flip_commit_start(32 * FlipLimit);
     for (int p = 0; p < Pages; p++) pages[p] = class_addr(p % 2 == 0 ? CLASS_HOST_BIAS : CLASS_DEV_BIAS, 64 * (240 + p));
     hot = page_line(pages[1], 63);
     open_slot(1, hot);
