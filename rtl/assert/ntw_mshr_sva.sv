@@ -37,16 +37,11 @@ module ntw_mshr_sva
     input logic issue_mshr_fill_take_s0,
     input logic [IndexWidth-1:0] mshr_issue_fill_index,
     input logic [Ports-1:0] issue_mshr_fill_answer_ports_s0,
-    input logic [Mshrs-1:0] entry_fill_issued,
-    input logic [Mshrs-1:0][Ports-1:0] late_ports,
+    input logic [Mshrs-1:0] mshr_closed,
+    input logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds,
+    input logic [Mshrs-1:0] store_fill_busy,
+    input logic store_fill_s2,
     input logic [Ports-1:0] mshr_reply_late_valid,
-    input logic late_push_s1,
-    input logic [IndexWidth-1:0] host_index,
-    input logic [IndexWidth-1:0] mem_index,
-    input logic host_rsp_data,
-    input logic [IndexWidth-1:0] host_rsp_index,
-    input logic mem_bank_rd_valid,
-    input logic [IndexWidth-1:0] mem_rsp_index,
     input logic mshr_host_req_valid,
     input logic host_mshr_req_ready,
     input host_req_t mshr_host_req,
@@ -90,7 +85,8 @@ module ntw_mshr_sva
     assert property (@(posedge clk) disable iff (!rst_n) chain_mshr_busy[slot] |-> valid[slot]);
   end
 
-  // a read merges once, into a read miss's mshr that nothing else has reached yet
+  // a read merges into a read miss's mshr that nothing else has reached yet, at most twice per
+  // port
   assert property (@(posedge clk) disable iff (!rst_n) decide_mshr_merge_s2 |-> $onehot(
       decide_mshr_merge_ports_s2
   ));
@@ -99,7 +95,7 @@ module ntw_mshr_sva
         |-> valid[decide_mshr_merge_index_s2] && mshr_read_open[decide_mshr_merge_index_s2]
             && !list_nonempty[decide_mshr_merge_index_s2]
             && !chain_mshr_mapped[decide_mshr_merge_index_s2]
-            && ((mshr_read_ports[decide_mshr_merge_index_s2] & decide_mshr_merge_ports_s2) == '0));
+            && ((mshr_read_seconds[decide_mshr_merge_index_s2] & decide_mshr_merge_ports_s2) == '0));
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decide_mshr_merge_s2 && decide_mshr_park_s2));
 
@@ -123,30 +119,27 @@ module ntw_mshr_sva
           |-> !merge_here ##1 !merge_here ##1 !merge_here);
   end
 
-  // A read left late by its fill pass is one the mshr recorded. Until it is answered, its
-  // entry stays live, requests nothing and takes no fill data into its buffer.
+  // A fill pass answers only recorded reads. Replies it leaves in the store take the slot of
+  // its entry, which is not allocated again until they have drained.
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_mshr_fill_take_s0 |-> (issue_mshr_fill_answer_ports_s0
                                  & ~mshr_read_ports[mshr_issue_fill_index]) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mshr_reply_late_valid));
-  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_late
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_fill_s2 |-> !store_fill_busy[decide_mshr_fill_index_s2]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_alloc_s2 |-> !store_fill_busy[mshr_alloc_index]);
+
+  // a port's second read is kept only beside its first
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_second
     assert property (@(posedge clk) disable iff (!rst_n)
-      (late_ports[slot] != '0) |-> valid[slot] && !mshr_read_open[slot]);
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        late_ports[slot] != '0
-    ) |-> $past(
-        issue_mshr_fill_take_s0 && (mshr_issue_fill_index == IndexWidth'(slot))
-            && !entry_fill_issued[slot]
-    ));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      host_rsp_data && (host_rsp_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      mem_bank_rd_valid && (mem_rsp_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_host_req_valid && (host_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bank_mem_rd_valid && (mem_index == IndexWidth'(slot)) |-> (late_ports[slot] == '0));
+      (mshr_read_seconds[slot] & ~mshr_read_ports[slot]) == '0);
   end
+
+  // an entry past its first fill pass takes no parked request
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_park_s2 && !(decide_mshr_alloc_s2 && (mshr_alloc_index == decide_mshr_park_index_s2))
+        |-> !mshr_closed[decide_mshr_park_index_s2]);
 
   // a chain is applied only by a fill that brings ownership; a shared fill under a chain asks
   // for the upgrade
@@ -187,7 +180,8 @@ module ntw_mshr_sva
   cover property (@(posedge clk) disable iff (!rst_n)
     decide_mshr_merge_s2 && !decide_mshr_alloc_s2);
   cover property (@(posedge clk) disable iff (!rst_n) decide_mshr_fill_upgrade_s2);
-  cover property (@(posedge clk) disable iff (!rst_n) late_push_s1);
+  cover property (@(posedge clk) disable iff (!rst_n) store_fill_s2);
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_read_seconds != '0);
 
 endmodule
 
@@ -223,16 +217,11 @@ bind ntw_mshr ntw_mshr_sva #(
     .issue_mshr_fill_take_s0(issue_mshr_fill_take_s0),
     .mshr_issue_fill_index(mshr_issue_fill_index),
     .issue_mshr_fill_answer_ports_s0(issue_mshr_fill_answer_ports_s0),
-    .entry_fill_issued(entry_fill_issued),
-    .late_ports(late_ports),
+    .mshr_closed(mshr_closed),
+    .mshr_read_seconds(mshr_read_seconds),
+    .store_fill_busy(store_fill_busy),
+    .store_fill_s2(store_fill_s2),
     .mshr_reply_late_valid(mshr_reply_late_valid),
-    .late_push_s1(late_push_s1),
-    .host_index(host_index),
-    .mem_index(mem_index),
-    .host_rsp_data(host_rsp_data),
-    .host_rsp_index(host_rsp_index),
-    .mem_bank_rd_valid(mem_bank_rd_valid),
-    .mem_rsp_index(mem_rsp_index),
     .mshr_host_req_valid(mshr_host_req_valid),
     .host_mshr_req_ready(host_mshr_req_ready),
     .mshr_host_req(mshr_host_req),

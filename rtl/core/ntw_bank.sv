@@ -100,6 +100,7 @@ module ntw_bank
   localparam int unsigned SegmentWidth = (Ports > 1) ? $clog2(Ports) : 1;
   localparam int unsigned SegmentCountWidth = $clog2(Ports + 1);
   localparam int unsigned KeyWidth = SetIdxWidth + WayIdxWidth + WordIdxWidth + 3;
+  localparam int unsigned StoreSlotWidth = $clog2(Cfg.replay_entries + Mshrs);
 
   typedef struct packed {
     logic valid;
@@ -110,6 +111,7 @@ module ntw_bank
     logic kill;
     logic [MshrIndexWidth-1:0] mshr;
     logic [Ports-1:0] ports;
+    logic [Ports-1:0] late_ports;
     bank_entry_t entry;
     host_snp_t snoop;
     line_state_e fill_state;
@@ -185,7 +187,14 @@ module ntw_bank
   logic [Ports-1:0] mshr_issue_fill_ports;
   logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags;
   logic [Mshrs-1:0] mshr_read_open;
+  // the first reads are checked inside the mshr file, and a merge needs only the seconds
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Mshrs-1:0][Ports-1:0] mshr_read_ports;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds;
+  logic [Mshrs-1:0] mshr_closed;
+  logic [Ports-1:0] fill_room_ports;
+  logic [Ports-1:0] replay_room_ports;
   logic mshr_issue_replay_valid;
   logic [MshrIndexWidth-1:0] mshr_issue_replay_index;
   logic [Ports-1:0] mshr_issue_replay_ports;
@@ -405,13 +414,15 @@ module ntw_bank
       .mshr_issue_fill_way(mshr_issue_fill_way),
       .mshr_issue_fill_state(mshr_issue_fill_state),
       .mshr_issue_fill_has_data(mshr_issue_fill_has_data),
-      .mshr_issue_fill_ports(mshr_issue_fill_ports),
+      .mshr_issue_fill_ports(fill_room_ports),
       .mshr_issue_fill_tags(mshr_issue_fill_tags),
+      .mshr_issue_fill_readers(mshr_issue_fill_ports),
       .take_fill(take_fill),
       .skip_fill(skip_fill),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
-      .mshr_issue_replay_ports(mshr_issue_replay_ports),
+      .mshr_issue_replay_ports(replay_room_ports),
+      .mshr_issue_replay_members(mshr_issue_replay_ports),
       .mshr_issue_replay_fadd(mshr_issue_replay_fadd),
       .replay_line_s1(replay_entry_s1.line_addr),
       .replay_word_s1(replay_entry_s1.word_idx),
@@ -474,7 +485,7 @@ module ntw_bank
       .mshr_chain_open(mshr_chain_open),
       .chain_mshr_mapped(chain_mshr_mapped),
       .mshr_read_open(mshr_read_open),
-      .mshr_read_ports(mshr_read_ports),
+      .mshr_read_seconds(mshr_read_seconds),
       .mshr_match_s1(mshr_match_s1),
       .mshr_match_index_s1(mshr_match_index_s1),
       .pending_ways_s1(pending_ways_s1),
@@ -487,6 +498,7 @@ module ntw_bank
       .evict_match_write_s1(evict_match_write_s1),
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
+      .mshr_closed(mshr_closed),
       .evict_release_valid(evict_release_valid),
       .evict_release_entry(evict_release_entry),
       .evict_free_count(evict_free_count),
@@ -911,6 +923,71 @@ module ntw_bank
       .fadd_done_poison(alu_fadd_done_poison)
   );
 
+  // Replies kept for full lanes. The slot, the ports and the layout of each operation's replies
+  // travel beside the data path from s2 to s7. The later segments of a group reach s7 in the
+  // empty cycles behind it, so an empty stage at s7 takes the last operation's view.
+  typedef struct packed {
+    logic valid;
+    logic [StoreSlotWidth-1:0] slot;
+    logic [Ports-1:0] first;
+    logic [Ports-1:0] second;
+    logic [Ports-1:0][ReqTagWidth-1:0] second_tags;
+    logic line;
+    logic [WordIdxWidth-1:0] word;
+  } store_stage_t;
+
+  localparam int unsigned StoreStages = 5;
+
+  logic mshr_store_valid_s2;
+  logic [StoreSlotWidth-1:0] mshr_store_slot_s2;
+  logic [Ports-1:0] mshr_store_first_s2;
+  logic [Ports-1:0] mshr_store_second_s2;
+  logic [Ports-1:0][ReqTagWidth-1:0] mshr_store_second_tags_s2;
+  store_stage_t store_s2;
+  store_stage_t store_stage_q[StoreStages];
+  store_stage_t store_last_q;
+  // the view's valid bit only picks between the stage and the last operation
+  /* verilator lint_off UNUSEDSIGNAL */
+  store_stage_t store_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Ports-1:0] store_ports_s7;
+
+  assign fill_room_ports   = mshr_issue_fill_ports & reply_issue_available;
+  assign replay_room_ports = mshr_issue_replay_ports & reply_issue_available;
+
+  always_comb begin
+    store_s2 = '0;
+    store_s2.valid = op_s2_q.valid;
+    store_s2.slot = mshr_store_slot_s2;
+    store_s2.first = mshr_store_valid_s2 ? mshr_store_first_s2 : '0;
+    store_s2.second = mshr_store_valid_s2 ? mshr_store_second_s2 : '0;
+    store_s2.second_tags = mshr_store_second_tags_s2;
+    store_s2.line = (op_s2_q.kind == OPK_FILL) || (!op_s2_q.entry.is_group
+        && (op_s2_q.entry.member[op_s2_q.entry.port].op == OP_READ));
+    store_s2.word = op_s2_q.entry.word_idx;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < StoreStages; stage++) begin
+        store_stage_q[stage] <= '0;
+      end
+      store_last_q <= '0;
+    end else begin
+      store_stage_q[0] <= store_s2;
+      for (int unsigned stage = 1; stage < StoreStages; stage++) begin
+        store_stage_q[stage] <= store_stage_q[stage-1];
+      end
+      if (store_stage_q[StoreStages-1].valid) begin
+        store_last_q <= store_stage_q[StoreStages-1];
+      end
+    end
+  end
+
+  assign store_s7 = store_stage_q[StoreStages-1].valid ? store_stage_q[StoreStages-1]
+                                                       : store_last_q;
+  assign store_ports_s7 = reply_valid_s7 & (store_s7.first | store_s7.second);
+
   // response lanes
   ntw_bank_reply #(
       .Cfg(Cfg)
@@ -920,7 +997,7 @@ module ntw_bank
       .issue_reply_reserve_s0(reserve_ports_s0),
       .decide_reply_release_s2(reply_release_s2),
       .reply_issue_available(reply_issue_available),
-      .pipe_reply_valid_s7(reply_valid_s7),
+      .pipe_reply_valid_s7(reply_valid_s7 & ~store_s7.first),
       .pipe_reply_rsp_s7(reply_rsp_s7),
       .mshr_reply_late_valid(mshr_reply_late_valid),
       .reply_mshr_late_ready(reply_mshr_late_ready),
@@ -1061,10 +1138,12 @@ module ntw_bank
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
       .mshr_chain_open(mshr_chain_open),
+      .mshr_closed(mshr_closed),
       .chain_mshr_busy(chain_mshr_busy),
       .chain_mshr_mapped(chain_mshr_mapped),
       .mshr_read_open(mshr_read_open),
       .mshr_read_ports(mshr_read_ports),
+      .mshr_read_seconds(mshr_read_seconds),
       .decide_mshr_merge_s2(do_merge_s2),
       .decide_mshr_merge_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
       .decide_mshr_merge_ports_s2(op_s2_q.ports),
@@ -1094,6 +1173,7 @@ module ntw_bank
       .decide_mshr_rearm_upgrade_s2(hit_s2 && (hit_state_s2 == LS_S)),
       .decide_mshr_rearm_own_s2(own_s2),
       .decide_mshr_replay_index_s2(op_s2_q.mshr),
+      .decide_mshr_replay_late_s2(op_s2_q.late_ports),
       .decide_mshr_fill_done_s2(do_fill_s2),
       .decide_mshr_fill_upgrade_s2(do_fill_upgrade_s2),
       .decide_mshr_fill_index_s2(op_s2_q.mshr),
@@ -1125,6 +1205,17 @@ module ntw_bank
       .mshr_pipe_fill_data_s1(fill_data_s1),
       .mshr_pipe_fill_poison_s1(fill_poison_s1),
       .mshr_pipe_fill_poison_in_s1(fill_poison_in_s1),
+      .mshr_store_valid_s2(mshr_store_valid_s2),
+      .mshr_store_slot_s2(mshr_store_slot_s2),
+      .mshr_store_first_s2(mshr_store_first_s2),
+      .mshr_store_second_s2(mshr_store_second_s2),
+      .mshr_store_second_tags_s2(mshr_store_second_tags_s2),
+      .pipe_store_ports_s7(store_ports_s7),
+      .pipe_store_slot_s7(store_s7.slot),
+      .pipe_store_line_s7(store_s7.line),
+      .pipe_store_word_s7(store_s7.word),
+      .pipe_store_rsp_s7(reply_rsp_s7),
+      .pipe_store_second_tags_s7(store_s7.second_tags),
       .mshr_reply_late_valid(mshr_reply_late_valid),
       .reply_mshr_late_ready(reply_mshr_late_ready),
       .mshr_reply_late_rsp(mshr_reply_late_rsp),

@@ -40,7 +40,8 @@ module ntw_bank_issue
     input host_snp_t mshr_issue_snoop,
     output logic take_snoop_mshr,
 
-    // fills and replays
+    // fills and replays; the lane checks see only the ports with a free lane slot, and the
+    // readers and members are the ports the operation answers, the others from the store
     input logic mshr_issue_fill_valid,
     input logic [MshrIndexWidth-1:0] mshr_issue_fill_index,
     input logic [LineAddrWidth-1:0] mshr_issue_fill_line,
@@ -49,11 +50,13 @@ module ntw_bank_issue
     input logic mshr_issue_fill_has_data,
     input logic [Ports-1:0] mshr_issue_fill_ports,
     input logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags,
+    input logic [Ports-1:0] mshr_issue_fill_readers,
     output logic take_fill,
     output logic skip_fill,
     input logic mshr_issue_replay_valid,
     input logic [MshrIndexWidth-1:0] mshr_issue_replay_index,
     input logic [Ports-1:0] mshr_issue_replay_ports,
+    input logic [Ports-1:0] mshr_issue_replay_members,
     input logic mshr_issue_replay_fadd,
     input logic [LineAddrWidth-1:0] replay_line_s1,
     input logic [WordIdxWidth-1:0] replay_word_s1,
@@ -293,7 +296,7 @@ module ntw_bank_issue
 
   // A replay's body is read only at s1, so a replayed group reserves one alu cycle per member,
   // which covers any number of segments it can have.
-  assign replay_members_s0 = SegmentCountWidth'($countones(mshr_issue_replay_ports));
+  assign replay_members_s0 = SegmentCountWidth'($countones(mshr_issue_replay_members));
   assign segment_hold = (follow_slots_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,7 +414,8 @@ module ntw_bank_issue
       op_s0.fill_state = mshr_issue_fill_state;
       op_s0.fill_has_data = mshr_issue_fill_has_data;
       op_s0.fill_way = mshr_issue_fill_way;
-      op_s0.ports = fill_answer_ports;
+      op_s0.ports = mshr_issue_fill_readers;
+      op_s0.late_ports = mshr_issue_fill_readers & ~fill_answer_ports;
       for (int unsigned port = 0; port < Ports; port++) begin
         op_s0.entry.member[port].tag = mshr_issue_fill_tags[port];
       end
@@ -425,7 +429,8 @@ module ntw_bank_issue
       op_s0.kind = OPK_REQ;
       op_s0.from_replay = 1'b1;
       op_s0.mshr = mshr_issue_replay_index;
-      op_s0.ports = mshr_issue_replay_ports;
+      op_s0.ports = mshr_issue_replay_members;
+      op_s0.late_ports = mshr_issue_replay_members & ~mshr_issue_replay_ports;
     end else begin
       op_s0.kind = OPK_REQ;
       op_s0.from_queue = 1'b1;

@@ -42,7 +42,7 @@ module ntw_bank_lookup
     input logic [Mshrs-1:0] mshr_chain_open,
     input logic [Mshrs-1:0] chain_mshr_mapped,
     input logic [Mshrs-1:0] mshr_read_open,
-    input logic [Mshrs-1:0][Ports-1:0] mshr_read_ports,
+    input logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds,
 
     // s1 address matches
     input logic mshr_match_s1,
@@ -59,6 +59,7 @@ module ntw_bank_lookup
     // mshr and eviction buffer state
     input logic [Mshrs-1:0] mshr_valid,
     input logic [Mshrs-1:0] mshr_granted,
+    input logic [Mshrs-1:0] mshr_closed,
     input logic evict_release_valid,
     input logic [EvictIdWidth-1:0] evict_release_entry,
     input logic [EvictCountWidth-1:0] evict_free_count,
@@ -263,10 +264,10 @@ module ntw_bank_lookup
       && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
 
-  // a read joins the fill of a read miss when its port has no read there yet
+  // a read joins the fill of a read miss while its port has fewer than two reads there
   assign read_s2 = !op_s2_q.entry.is_group && (op_code_s2 == OP_READ);
   assign merge_ok_s2 = read_s2 && mshr_read_open[mshr_match_index_s2_q]
-      && ((mshr_read_ports[mshr_match_index_s2_q] & op_s2_q.ports) == '0);
+      && ((mshr_read_seconds[mshr_match_index_s2_q] & op_s2_q.ports) == '0);
 
   // a snoop takes a device-bias line as it would an E or M line, and drops it: its page is on
   // its way to host bias. An E or M line of a committed flip page not yet converted is taken as
@@ -318,12 +319,13 @@ module ntw_bank_lookup
         do_chain_s2 = 1'b1;
       end else if (mshr_live_s2 && merge_ok_s2) begin
         do_merge_s2 = 1'b1;
-      end else if (mshr_live_s2 && hit_s2 && (hit_state_s2 inside {LS_E, LS_M, LS_DC, LS_DD})
-                   && mshr_granted[mshr_match_index_s2_q]) begin
-        // the line is filled and its mshr only drains replays and replies. Parking here would
-        // keep a hot line behind its replays for good, so the entry waits for the mshr to free.
-        // An mshr that holds a flushed line until its writeback's release has no grant yet,
-        // and entries park behind it.
+      end else if (mshr_live_s2 && (mshr_closed[mshr_match_index_s2_q]
+                                    || (hit_s2 && (hit_state_s2 inside {LS_E, LS_M, LS_DC, LS_DD})
+                                        && mshr_granted[mshr_match_index_s2_q]))) begin
+        // An mshr past its first fill pass, or whose line is filled, only drains replays and
+        // replies. Parking here would keep a hot line behind its replays for good, so the entry
+        // waits for the mshr to free. An mshr that holds a flushed line until its writeback's
+        // release has no grant yet, and entries park behind it.
         cancel_s2 = 1'b1;
       end else if (mshr_live_s2) begin
         do_park_s2 = 1'b1;
@@ -518,11 +520,11 @@ module ntw_bank_lookup
     end
   end
 
-  // reservations handed back at s2
+  // reservations handed back at s2; a replay's ports without a lane slot reserved none
   always_comb begin
     reply_release_s2 = '0;
     if (op_s2_q.valid && (op_s2_q.kind == OPK_REQ) && !do_hit_s2) begin
-      reply_release_s2 = op_s2_q.ports;
+      reply_release_s2 = op_s2_q.ports & ~op_s2_q.late_ports;
     end
   end
 

@@ -8,7 +8,8 @@ module ntw_mshr
     localparam int unsigned IndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
     localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1,
     localparam int unsigned CountWidth = $clog2(Mshrs + 1),
-    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1)
+    localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1),
+    localparam int unsigned StoreSlotWidth = $clog2(Cfg.replay_entries + Mshrs)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,12 +24,14 @@ module ntw_mshr
     output logic [Mshrs-1:0] mshr_valid,
     output logic [Mshrs-1:0] mshr_granted,
     output logic [Mshrs-1:0] mshr_chain_open,
+    output logic [Mshrs-1:0] mshr_closed,
     input logic [Mshrs-1:0] chain_mshr_busy,
     input logic [Mshrs-1:0] chain_mshr_mapped,
 
     // reads answered by the fill pass
     output logic [Mshrs-1:0] mshr_read_open,
     output logic [Mshrs-1:0][Ports-1:0] mshr_read_ports,
+    output logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds,
     input logic decide_mshr_merge_s2,
     input logic [IndexWidth-1:0] decide_mshr_merge_index_s2,
     input logic [Ports-1:0] decide_mshr_merge_ports_s2,
@@ -62,6 +65,7 @@ module ntw_mshr
     input logic decide_mshr_rearm_upgrade_s2,
     input logic decide_mshr_rearm_own_s2,
     input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
+    input logic [Ports-1:0] decide_mshr_replay_late_s2 = '0,
     input logic decide_mshr_fill_done_s2,
     input logic decide_mshr_fill_upgrade_s2,
     input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
@@ -100,7 +104,18 @@ module ntw_mshr
     output logic mshr_pipe_fill_poison_s1,
     output logic mshr_pipe_fill_poison_in_s1,
 
-    // recorded reads that their fill pass left without a lane slot
+    // replies kept for full lanes: claimed at s2, written from s7, drained to the lanes
+    output logic mshr_store_valid_s2,
+    output logic [StoreSlotWidth-1:0] mshr_store_slot_s2,
+    output logic [Ports-1:0] mshr_store_first_s2,
+    output logic [Ports-1:0] mshr_store_second_s2,
+    output logic [Ports-1:0][ReqTagWidth-1:0] mshr_store_second_tags_s2,
+    input logic [Ports-1:0] pipe_store_ports_s7 = '0,
+    input logic [StoreSlotWidth-1:0] pipe_store_slot_s7 = '0,
+    input logic pipe_store_line_s7 = 1'b0,
+    input logic [WordIdxWidth-1:0] pipe_store_word_s7 = '0,
+    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7 = '0,
+    input logic [Ports-1:0][ReqTagWidth-1:0] pipe_store_second_tags_s7 = '0,
     output logic [Ports-1:0] mshr_reply_late_valid,
     input logic [Ports-1:0] reply_mshr_late_ready,
     output lane_rsp_t mshr_reply_late_rsp,
@@ -168,9 +183,12 @@ module ntw_mshr
     logic snoop_valid;
     host_snp_t snoop;
     logic [ReplayCountWidth-1:0] snoop_ahead;
+    logic closed;
     logic [Ports-1:0] read_ports;
     logic [Ports-1:0][ReqTagWidth-1:0] read_tags;
-    logic [Ports-1:0] late_ports;
+    logic [Ports-1:0] second_ports;
+    logic [Ports-1:0][ReqTagWidth-1:0] second_tags;
+    logic [Ports-1:0] store_ports;
   } mshr_entry_t;
 
   mshr_entry_t [Mshrs-1:0] entry_q;
@@ -202,25 +220,22 @@ module ntw_mshr
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Mshrs-1:0] entry_own;
   line_state_e [Mshrs-1:0] entry_fill_state;
-  logic [Mshrs-1:0] entry_fill_issued;
-  logic [Mshrs-1:0][Ports-1:0] late_ports;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Mshrs-1:0] late_any;
+  logic [Mshrs-1:0] store_fill_busy;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_valid
     assign valid[slot] = (entry_q[slot].state != MS_IDLE);
     assign entry_own[slot] = entry_q[slot].own;
     assign entry_fill_state[slot] = entry_q[slot].fill_state;
-    assign entry_fill_issued[slot] = entry_q[slot].fill_issued;
-    assign late_ports[slot] = entry_q[slot].late_ports;
-    assign late_any[slot] = (entry_q[slot].late_ports != '0);
+    assign mshr_closed[slot] = entry_q[slot].closed;
     assign mshr_granted[slot] = entry_q[slot].granted;
     assign entry_line[slot] = entry_q[slot].line_addr;
     assign mshr_bias_pending[slot] = entry_q[slot].state inside {MS_BIAS_REQ, MS_BIAS_WAIT};
   end
 
   assign mshr_valid = valid;
-  assign free_mask = ~valid;
+  // an entry whose fill left replies in the store is taken again once they have drained
+  assign free_mask = ~valid & ~store_fill_busy;
   assign mshr_free_count = CountWidth'($countones(free_mask));
 
   always_comb begin
@@ -253,7 +268,9 @@ module ntw_mshr
   assign mshr_pipe_match_s1 = alloc_bypass_s1 || (line_match_s1 != '0);
   assign mshr_pipe_match_index_s1 = alloc_bypass_s1 ? mshr_alloc_index : index_of(line_match_s1);
 
-  // replay lists
+  // replay lists and the reply store
+  logic store_fill_s2;
+  logic store_replay_s2;
   logic [Mshrs-1:0] list_nonempty;
   logic [Mshrs-1:0][Ports-1:0] list_head_ports;
   logic [Mshrs-1:0] list_head_fadd;
@@ -278,8 +295,37 @@ module ntw_mshr
       .replay_list_nonempty(list_nonempty),
       .replay_list_head_ports(list_head_ports),
       .replay_list_head_fadd(list_head_fadd),
-      .replay_list_count(list_count)
+      .replay_list_count(list_count),
+      .decide_replay_pop_late_s2(decide_mshr_replay_late_s2),
+      .decide_store_fill_s2(store_fill_s2),
+      .decide_store_fill_list_s2(decide_mshr_fill_index_s2),
+      .decide_store_fill_late_s2(entry_q[decide_mshr_fill_index_s2].store_ports),
+      .decide_store_fill_second_s2(entry_q[decide_mshr_fill_index_s2].second_ports),
+      .store_slot_s2(mshr_store_slot_s2),
+      .store_fill_busy(store_fill_busy),
+      .pipe_store_ports_s7(pipe_store_ports_s7),
+      .pipe_store_slot_s7(pipe_store_slot_s7),
+      .pipe_store_line_s7(pipe_store_line_s7),
+      .pipe_store_word_s7(pipe_store_word_s7),
+      .pipe_store_rsp_s7(pipe_store_rsp_s7),
+      .pipe_store_second_tags_s7(pipe_store_second_tags_s7),
+      .store_reply_valid(mshr_reply_late_valid),
+      .reply_store_ready(reply_mshr_late_ready),
+      .store_reply_rsp(mshr_reply_late_rsp)
   );
+
+  // A fill pass whose reads find a full lane, or that answers a second read of a port, leaves
+  // them in the store, and a replay does the same for its ports without a lane slot.
+  assign store_fill_s2 = decide_mshr_fill_done_s2
+      && ((entry_q[decide_mshr_fill_index_s2].store_ports
+           | entry_q[decide_mshr_fill_index_s2].second_ports) != '0);
+  assign store_replay_s2 = decide_mshr_replay_done_s2 && (decide_mshr_replay_late_s2 != '0);
+  assign mshr_store_valid_s2 = store_fill_s2 || store_replay_s2;
+  assign mshr_store_first_s2 = store_fill_s2 ? entry_q[decide_mshr_fill_index_s2].store_ports
+                                             : decide_mshr_replay_late_s2;
+  assign mshr_store_second_s2 = store_fill_s2 ? entry_q[decide_mshr_fill_index_s2].second_ports
+                                              : '0;
+  assign mshr_store_second_tags_s2 = entry_q[decide_mshr_fill_index_s2].second_tags;
 
   // a chain is open to atomics until the fill pass issues, and closes early once anything parks
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_chain_open
@@ -291,15 +337,15 @@ module ntw_mshr
 
   // A read miss's mshr takes later reads until its fill data arrives, and only while no write
   // or atomic has reached the line. Closing at MS_FILL rather than at the fill issue keeps the
-  // read ports the fill pass reads at s0 from changing under it. An entry with late reads takes
-  // no more, because their tags are still needed.
+  // read ports the fill pass reads at s0 from changing under it. Two reads per port are kept,
+  // the second answered from the store.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_read_open
     assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own
         && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT, MS_HOST_REQ,
                                         MS_HOST_WAIT, MS_MEM_REQ, MS_MEM_WAIT})
-        && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot]
-        && !late_any[slot];
+        && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot];
     assign mshr_read_ports[slot] = entry_q[slot].read_ports;
+    assign mshr_read_seconds[slot] = entry_q[slot].second_ports;
   end
 
   // s0 candidates
@@ -379,7 +425,7 @@ module ntw_mshr
   logic host_fire;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_host_ready
-    assign host_ready[slot] = (entry_q[slot].state == MS_HOST_REQ) && !late_any[slot];
+    assign host_ready[slot] = (entry_q[slot].state == MS_HOST_REQ);
   end
 
   assign host_fire = mshr_host_req_valid && host_mshr_req_ready;
@@ -433,7 +479,7 @@ module ntw_mshr
   logic mem_fire;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_mem_ready
-    assign mem_ready[slot] = (entry_q[slot].state == MS_MEM_REQ) && !late_any[slot];
+    assign mem_ready[slot] = (entry_q[slot].state == MS_MEM_REQ);
   end
 
   assign mem_fire = bank_mem_rd_valid && mem_bank_rd_ready;
@@ -519,27 +565,19 @@ module ntw_mshr
   logic fill_from_host_s1_q;
   logic fill_poison_s1_q;
   logic fill_poison_in_s1_q;
-  logic buffer_read_enable;
-  logic [IndexWidth-1:0] buffer_read_index;
-  logic late_read_s0;
-  logic [IndexWidth-1:0] late_index_s0;
 
   assign host_rsp_index = IndexWidth'(host_mshr_rsp.id.index);
   assign mem_rsp_index  = IndexWidth'(mem_bank_rd.index);
   assign bias_rsp_index = IndexWidth'(bias_bank_rsp.index);
   assign host_rsp_data  = host_mshr_rsp_valid && host_mshr_rsp.has_data;
 
-  // a late read uses the buffers' read port in a cycle without a fill pass
-  assign buffer_read_enable = issue_mshr_fill_take_s0 || late_read_s0;
-  assign buffer_read_index = issue_mshr_fill_take_s0 ? mshr_issue_fill_index : late_index_s0;
-
   ntw_ram_1r1w #(
       .Width(DataWidth),
       .Depth(Mshrs)
   ) u_host_buffer (
       .clk(clk),
-      .read_enable(buffer_read_enable),
-      .read_addr(buffer_read_index),
+      .read_enable(issue_mshr_fill_take_s0),
+      .read_addr(mshr_issue_fill_index),
       .read_data(host_buffer_data),
       .write_enable(host_rsp_data),
       .write_addr(host_rsp_index),
@@ -552,8 +590,8 @@ module ntw_mshr
       .Depth(Mshrs)
   ) u_mem_buffer (
       .clk(clk),
-      .read_enable(buffer_read_enable),
-      .read_addr(buffer_read_index),
+      .read_enable(issue_mshr_fill_take_s0),
+      .read_addr(mshr_issue_fill_index),
       .read_data(mem_buffer_data),
       .write_enable(mem_bank_rd_valid),
       .write_addr(mem_rsp_index),
@@ -576,77 +614,6 @@ module ntw_mshr
   assign mshr_pipe_fill_data_s1   = fill_from_host_s1_q ? host_buffer_data : mem_buffer_data;
   assign mshr_pipe_fill_poison_s1 = fill_poison_s1_q;
   assign mshr_pipe_fill_poison_in_s1 = fill_poison_in_s1_q;
-
-  // Late reads. A fill pass with data goes ahead of a recorded read whose port has no lane slot,
-  // so that a port holding its responses never holds the fill or a snoop behind it. The read is
-  // answered afterwards from the fill buffer, which keeps the line as it arrived, and the entry
-  // presents no new host or memory request until every late read has gone.
-  localparam int unsigned PortWidth = (Ports > 1) ? $clog2(Ports) : 1;
-
-  logic [Mshrs-1:0] late_ready;
-  logic [Mshrs-1:0] late_grant;
-  logic [Ports-1:0] late_candidates_s0;
-  logic [PortWidth-1:0] late_port_s0;
-  logic late_valid_s1_q;
-  logic [IndexWidth-1:0] late_index_s1_q;
-  logic [PortWidth-1:0] late_port_s1_q;
-  logic late_push_s1;
-
-  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_late_ready
-    assign late_ready[slot] = ((entry_q[slot].late_ports & reply_mshr_late_ready) != '0);
-  end
-
-  ntw_rr_arb #(
-      .Width(Mshrs)
-  ) u_late_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(late_ready),
-      .advance(late_read_s0),
-      .grant(late_grant)
-  );
-
-  // one late read in flight keeps its port from being picked twice
-  assign late_read_s0 = (late_ready != '0) && !issue_mshr_fill_take_s0 && !late_valid_s1_q;
-  assign late_index_s0 = index_of(late_grant);
-  assign late_candidates_s0 = entry_q[late_index_s0].late_ports & reply_mshr_late_ready;
-
-  always_comb begin
-    late_port_s0 = '0;
-    for (int port = int'(Ports) - 1; port >= 0; port--) begin
-      if (late_candidates_s0[port]) begin
-        late_port_s0 = PortWidth'(port);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_valid_s1_q <= 1'b0;
-      late_index_s1_q <= '0;
-      late_port_s1_q  <= '0;
-    end else begin
-      late_valid_s1_q <= late_read_s0;
-      if (late_read_s0) begin
-        late_index_s1_q <= late_index_s0;
-        late_port_s1_q  <= late_port_s0;
-      end
-    end
-  end
-
-  // The offer lasts one cycle. One that finds its lane taken by an s7 push is dropped, and the
-  // read stays late and is picked again.
-  always_comb begin
-    mshr_reply_late_valid = '0;
-    mshr_reply_late_valid[late_port_s1_q] = late_valid_s1_q;
-    mshr_reply_late_rsp = '0;
-    mshr_reply_late_rsp.tag = entry_q[late_index_s1_q].read_tags[late_port_s1_q];
-    mshr_reply_late_rsp.status = entry_q[late_index_s1_q].fill_poison ? ST_POISON : ST_OK;
-    mshr_reply_late_rsp.data = entry_q[late_index_s1_q].fill_from_host ? host_buffer_data
-                                                                        : mem_buffer_data;
-  end
-
-  assign late_push_s1 = late_valid_s1_q && reply_mshr_late_ready[late_port_s1_q];
 
   // entry updates
   logic [IndexWidth-1:0] host_fire_index;
@@ -701,12 +668,15 @@ module ntw_mshr
           end
         end
 
-        // merged reads
+        // merged reads, a port's second one kept apart
         if (merge_here) begin
-          entry.read_ports = entry.read_ports | decide_mshr_merge_ports_s2;
           for (int unsigned port = 0; port < Ports; port++) begin
-            if (decide_mshr_merge_ports_s2[port]) begin
-              entry.read_tags[port] = decide_mshr_merge_tag_s2;
+            if (decide_mshr_merge_ports_s2[port] && entry.read_ports[port]) begin
+              entry.second_ports[port] = 1'b1;
+              entry.second_tags[port]  = decide_mshr_merge_tag_s2;
+            end else if (decide_mshr_merge_ports_s2[port]) begin
+              entry.read_ports[port] = 1'b1;
+              entry.read_tags[port]  = decide_mshr_merge_tag_s2;
             end
           end
         end
@@ -717,6 +687,7 @@ module ntw_mshr
           entry.state = entry_q[slot].hold ? MS_ACTIVE
               : (entry_q[slot].devmem ? MS_BIAS_REQ : MS_HOST_REQ);
           entry.granted = entry_q[slot].hold;
+          entry.closed = entry_q[slot].hold;
         end
 
         // bias answer; a device-bias miss holds the line as a grant does from here, so a snoop
@@ -778,16 +749,19 @@ module ntw_mshr
         // fill pass
         if (issue_mshr_fill_take_s0 && (mshr_issue_fill_index == IndexWidth'(slot))) begin
           entry.fill_issued = 1'b1;
-          entry.late_ports  = entry_q[slot].read_ports & ~issue_mshr_fill_answer_ports_s0;
+          entry.store_ports = entry_q[slot].read_ports & ~issue_mshr_fill_answer_ports_s0;
         end
-        if (late_push_s1 && (late_index_s1_q == IndexWidth'(slot))) begin
-          entry.late_ports[late_port_s1_q] = 1'b0;
-        end
+
+        // From its first fill pass the entry takes no more parked requests, so its replay list
+        // only shrinks and the entry frees in a bounded time after its grants.
         if (decide_mshr_fill_done_s2 && (decide_mshr_fill_index_s2 == IndexWidth'(slot))) begin
           entry.state = MS_ACTIVE;
           entry.fill_done = 1'b1;
           entry.copy = 1'b1;
+          entry.closed = 1'b1;
           entry.read_ports = '0;
+          entry.second_ports = '0;
+          entry.store_ports = '0;
         end
 
         // a shared fill has answered its reads and left the line in S; its chain waits for
@@ -845,7 +819,7 @@ module ntw_mshr
         // free once the fill has passed, its chain has answered and nothing waits on the line
         if ((entry_q[slot].state == MS_ACTIVE) && entry_q[slot].fill_done
             && !entry_q[slot].replay_busy && !list_nonempty[slot] && !entry_q[slot].snoop_valid
-            && !chain_mshr_busy[slot] && !late_any[slot] && !park_here && !snoop_park_here) begin
+            && !chain_mshr_busy[slot] && !park_here && !snoop_park_here) begin
           entry.state = MS_IDLE;
         end
 

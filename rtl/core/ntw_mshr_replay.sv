@@ -7,7 +7,10 @@ module ntw_mshr_replay
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned ListWidth = (Lists > 1) ? $clog2(Lists) : 1,
-    localparam int unsigned CountWidth = $clog2(Entries + 1)
+    localparam int unsigned CountWidth = $clog2(Entries + 1),
+    localparam int unsigned PortWidth = (Ports > 1) ? $clog2(Ports) : 1,
+    localparam int unsigned Slots = Entries + Lists,
+    localparam int unsigned SlotWidth = $clog2(Slots)
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +36,30 @@ module ntw_mshr_replay
     output logic [Lists-1:0] replay_list_nonempty,
     output logic [Lists-1:0][Ports-1:0] replay_list_head_ports,
     output logic [Lists-1:0] replay_list_head_fadd,
-    output logic [Lists-1:0][CountWidth-1:0] replay_list_count
+    output logic [Lists-1:0][CountWidth-1:0] replay_list_count,
+
+    // replies kept until their lanes have room: a popped entry keeps its slot, and each list
+    // has one more slot for the reads of its fill pass
+    input logic [Ports-1:0] decide_replay_pop_late_s2 = '0,
+    input logic decide_store_fill_s2 = 1'b0,
+    input logic [ListWidth-1:0] decide_store_fill_list_s2 = '0,
+    input logic [Ports-1:0] decide_store_fill_late_s2 = '0,
+    input logic [Ports-1:0] decide_store_fill_second_s2 = '0,
+    output logic [SlotWidth-1:0] store_slot_s2,
+    output logic [Lists-1:0] store_fill_busy,
+
+    // s7 replies of those ports
+    input logic [Ports-1:0] pipe_store_ports_s7 = '0,
+    input logic [SlotWidth-1:0] pipe_store_slot_s7 = '0,
+    input logic pipe_store_line_s7 = 1'b0,
+    input logic [WordIdxWidth-1:0] pipe_store_word_s7 = '0,
+    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7 = '0,
+    input logic [Ports-1:0][ReqTagWidth-1:0] pipe_store_second_tags_s7 = '0,
+
+    // stored replies to the lanes
+    output logic [Ports-1:0] store_reply_valid,
+    input logic [Ports-1:0] reply_store_ready = '0,
+    output lane_rsp_t store_reply_rsp
 );
 
   localparam int unsigned BodyWidth = $bits(bank_entry_t);
@@ -50,7 +76,9 @@ module ntw_mshr_replay
   logic [Entries-1:0] free_mask;
   logic [EntryWidth-1:0] free_index;
 
-  assign free_mask = ~used_q;
+  logic [Slots-1:0] slot_busy;
+
+  assign free_mask = ~used_q & ~slot_busy[Entries-1:0];
 
   always_comb begin
     free_index = '0;
@@ -127,5 +155,258 @@ module ntw_mshr_replay
   );
 
   assign replay_pipe_entry_s1 = bank_entry_t'(body_read_data);
+
+  // Reply store. A slot is claimed at s2 with the ports it will answer and written from s7, one
+  // segment at a time for a group, so a port is drained only once its reply has been written.
+  // A line reply (a read, or the reads of a fill pass) keeps the line, and any other reply keeps
+  // its word in the port's own word of the slot.
+  typedef struct packed {
+    logic [ReqTagWidth-1:0] tag;
+    logic [ReqTagWidth-1:0] second_tag;
+    status_e status;
+  } store_tags_t;
+
+  localparam int unsigned TagsWidth = $bits(store_tags_t);
+
+  logic [Slots-1:0][Ports-1:0] first_q;
+  logic [Slots-1:0][Ports-1:0] second_q;
+  logic [Slots-1:0][Ports-1:0] written_q;
+  logic [Slots-1:0] line_q;
+  logic [Slots-1:0][WordIdxWidth-1:0] word_q;
+  logic claim_s2;
+  logic [Ports-1:0] claim_first_s2;
+  logic [Ports-1:0] claim_second_s2;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_busy
+    assign slot_busy[slot] = (first_q[slot] != '0) || (second_q[slot] != '0);
+  end
+
+  for (genvar list = 0; list < Lists; list++) begin : g_fill_busy
+    assign store_fill_busy[list] = slot_busy[Entries+list];
+  end
+
+  assign claim_s2 = (decide_replay_pop_s2 && (decide_replay_pop_late_s2 != '0))
+      || decide_store_fill_s2;
+  assign claim_first_s2 = decide_store_fill_s2 ? decide_store_fill_late_s2
+                                               : decide_replay_pop_late_s2;
+  assign claim_second_s2 = decide_store_fill_s2 ? decide_store_fill_second_s2 : '0;
+  assign store_slot_s2 = decide_store_fill_s2 ? SlotWidth'(Entries + decide_store_fill_list_s2)
+                                              : SlotWidth'(pop_entry);
+
+  // s7 to s8: the replies are packed into the slot's layout, then written
+  logic store_write_s8_q;
+  logic [Ports-1:0] store_ports_s8_q;
+  logic [SlotWidth-1:0] store_slot_s8_q;
+  logic store_line_s8_q;
+  logic [WordIdxWidth-1:0] store_word_s8_q;
+  logic [DataWidth-1:0] store_data_s8_q;
+  logic [Ports-1:0][TagsWidth-1:0] store_tags_s8_q;
+  logic [DataWidth-1:0] store_data_s7;
+  logic [Ports-1:0][TagsWidth-1:0] store_tags_s7;
+  logic [Ports-1:0] store_first_port_s7;
+
+  assign store_first_port_s7 = pipe_store_ports_s7 & (~pipe_store_ports_s7 + 1'b1);
+
+  always_comb begin
+    store_data_s7 = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      store_tags_s7[port] = {
+        pipe_store_rsp_s7[port].tag, pipe_store_second_tags_s7[port], pipe_store_rsp_s7[port].status
+      };
+      if (pipe_store_line_s7) begin
+        if (store_first_port_s7[port]) begin
+          store_data_s7 = pipe_store_rsp_s7[port].data;
+        end
+      end else begin
+        store_data_s7[port*WordWidth+:WordWidth] =
+            pipe_store_rsp_s7[port].data[pipe_store_word_s7*WordWidth+:WordWidth];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_write_s8_q <= 1'b0;
+    end else begin
+      store_write_s8_q <= (pipe_store_ports_s7 != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_store_ports_s7 != '0) begin
+      store_ports_s8_q <= pipe_store_ports_s7;
+      store_slot_s8_q  <= pipe_store_slot_s7;
+      store_line_s8_q  <= pipe_store_line_s7;
+      store_word_s8_q  <= pipe_store_word_s7;
+      store_data_s8_q  <= store_data_s7;
+      store_tags_s8_q  <= store_tags_s7;
+    end
+  end
+
+  logic [WordsPerLine-1:0] store_data_mask_s8;
+
+  always_comb begin
+    store_data_mask_s8 = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      store_data_mask_s8[port] = store_ports_s8_q[port];
+    end
+    if (store_line_s8_q) begin
+      store_data_mask_s8 = '1;
+    end
+  end
+
+  // drain: one reply per cycle, the slot's first replies ahead of its second reads
+  logic [Slots-1:0] drain_ready;
+  logic [Slots-1:0] drain_grant;
+  logic drain_s0;
+  logic [SlotWidth-1:0] drain_slot_s0;
+  logic [Ports-1:0] drain_candidates_s0;
+  logic [PortWidth-1:0] drain_port_s0;
+  logic drain_second_s0;
+  logic drain_valid_s1_q;
+  logic [SlotWidth-1:0] drain_slot_s1_q;
+  logic [PortWidth-1:0] drain_port_s1_q;
+  logic drain_second_s1_q;
+  logic drain_push_s1;
+  logic [DataWidth-1:0] drain_data_s1;
+  logic [Ports-1:0][TagsWidth-1:0] drain_tags_s1;
+  store_tags_t drain_port_tags_s1;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_drain_ready
+    assign drain_ready[slot] = (((first_q[slot] | second_q[slot]) & written_q[slot]
+                                 & reply_store_ready) != '0);
+  end
+
+  ntw_rr_arb #(
+      .Width(Slots)
+  ) u_drain_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(drain_ready),
+      .advance(drain_s0),
+      .grant(drain_grant)
+  );
+
+  // one offer in flight keeps its port from being picked twice
+  assign drain_s0 = (drain_ready != '0) && !drain_valid_s1_q;
+
+  always_comb begin
+    drain_slot_s0 = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (drain_grant[slot]) begin
+        drain_slot_s0 |= SlotWidth'(slot);
+      end
+    end
+  end
+
+  assign drain_candidates_s0 = (first_q[drain_slot_s0] | second_q[drain_slot_s0])
+      & written_q[drain_slot_s0] & reply_store_ready;
+
+  always_comb begin
+    drain_port_s0 = '0;
+    for (int port = int'(Ports) - 1; port >= 0; port--) begin
+      if (drain_candidates_s0[port]) begin
+        drain_port_s0 = PortWidth'(port);
+      end
+    end
+  end
+
+  assign drain_second_s0 = !first_q[drain_slot_s0][drain_port_s0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_valid_s1_q <= 1'b0;
+    end else begin
+      drain_valid_s1_q <= drain_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_s0) begin
+      drain_slot_s1_q   <= drain_slot_s0;
+      drain_port_s1_q   <= drain_port_s0;
+      drain_second_s1_q <= drain_second_s0;
+    end
+  end
+
+  ntw_ram_1r1w #(
+      .Width  (DataWidth),
+      .Depth  (Slots),
+      .Granule(WordWidth)
+  ) u_store_data (
+      .clk(clk),
+      .read_enable(drain_s0),
+      .read_addr(drain_slot_s0),
+      .read_data(drain_data_s1),
+      .write_enable(store_write_s8_q),
+      .write_addr(store_slot_s8_q),
+      .write_mask(store_data_mask_s8),
+      .write_data(store_data_s8_q)
+  );
+
+  ntw_ram_1r1w #(
+      .Width  (Ports * TagsWidth),
+      .Depth  (Slots),
+      .Granule(TagsWidth)
+  ) u_store_tags (
+      .clk(clk),
+      .read_enable(drain_s0),
+      .read_addr(drain_slot_s0),
+      .read_data(drain_tags_s1),
+      .write_enable(store_write_s8_q),
+      .write_addr(store_slot_s8_q),
+      .write_mask(store_ports_s8_q),
+      .write_data(store_tags_s8_q)
+  );
+
+  // The offer lasts one cycle. One that finds its lane taken by an s7 push is dropped and
+  // picked again.
+  assign drain_port_tags_s1 = store_tags_t'(drain_tags_s1[drain_port_s1_q]);
+
+  always_comb begin
+    store_reply_valid = '0;
+    store_reply_valid[drain_port_s1_q] = drain_valid_s1_q;
+    store_reply_rsp = '0;
+    store_reply_rsp.tag = drain_second_s1_q ? drain_port_tags_s1.second_tag
+                                            : drain_port_tags_s1.tag;
+    store_reply_rsp.status = drain_port_tags_s1.status;
+    if (line_q[drain_slot_s1_q]) begin
+      store_reply_rsp.data = drain_data_s1;
+    end else begin
+      store_reply_rsp.data[word_q[drain_slot_s1_q]*WordWidth+:WordWidth] =
+          drain_data_s1[drain_port_s1_q*WordWidth+:WordWidth];
+    end
+  end
+
+  assign drain_push_s1 = drain_valid_s1_q && reply_store_ready[drain_port_s1_q];
+
+  // slot state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q   <= '0;
+      second_q  <= '0;
+      written_q <= '0;
+      line_q    <= '0;
+      word_q    <= '0;
+    end else begin
+      if (claim_s2) begin
+        first_q[store_slot_s2]   <= claim_first_s2;
+        second_q[store_slot_s2]  <= claim_second_s2;
+        written_q[store_slot_s2] <= '0;
+      end
+      if (store_write_s8_q) begin
+        written_q[store_slot_s8_q] <= written_q[store_slot_s8_q] | store_ports_s8_q;
+        line_q[store_slot_s8_q] <= store_line_s8_q;
+        word_q[store_slot_s8_q] <= store_word_s8_q;
+      end
+      if (drain_push_s1) begin
+        if (drain_second_s1_q) begin
+          second_q[drain_slot_s1_q][drain_port_s1_q] <= 1'b0;
+        end else begin
+          first_q[drain_slot_s1_q][drain_port_s1_q] <= 1'b0;
+        end
+      end
+    end
+  end
 
 endmodule

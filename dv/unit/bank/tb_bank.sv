@@ -707,6 +707,7 @@ module tb_bank;
   } host_job_t;
 
   host_job_t host_jobs[$];
+  bit grant_shared;
   host_view_e host_view[line_t];
   bit snoop_busy[line_t];
   longint unsigned snoop_start[64];
@@ -716,6 +717,7 @@ module tb_bank;
   host_snp_t snoop_pending[$];
   int unsigned snoops_sent;
   int unsigned snoops_answered;
+  longint unsigned snoop_longest;
 
   always @(posedge clk) begin
     if (rst_n && bank_host_req_valid && host_bank_req_ready) begin
@@ -769,7 +771,9 @@ module tb_bank;
         rsp.id = req.id;
         begin
           case (req.op)
-            HREQ_RD_SHARED: rsp.op = ($urandom_range(0, 1) != 0) ? HRSP_GRANT_S : HRSP_GRANT_E;
+            HREQ_RD_SHARED: begin
+              rsp.op = (grant_shared || ($urandom_range(0, 1) != 0)) ? HRSP_GRANT_S : HRSP_GRANT_E;
+            end
             default: rsp.op = ($urandom_range(0, 1) != 0) ? HRSP_GRANT_E : HRSP_GRANT_M;
           endcase
           if (is_devmem(line)) begin
@@ -857,6 +861,9 @@ module tb_bank;
         fail($sformatf("snoop response with id %0d that is not outstanding", id));
       end else begin
         line = snoop_line[id];
+        if (cycle - snoop_start[id] > snoop_longest) begin
+          snoop_longest = cycle - snoop_start[id];
+        end
         if (cycle - snoop_start[id] > SnoopBound) begin
           fail($sformatf("snoop %0d answered after %0d cycles", id, cycle - snoop_start[id]));
         end
@@ -874,9 +881,12 @@ module tb_bank;
     end
   end
 
+  // a held port keeps its ready low
+  logic [Ports-1:0] port_hold;
+
   always @(negedge clk) begin
     for (int unsigned port = 0; port < Ports; port++) begin
-      port_bank_rsp_ready[port] <= ($urandom_range(0, 99) < ready_percent);
+      port_bank_rsp_ready[port] <= !port_hold[port] && ($urandom_range(0, 99) < ready_percent);
     end
   end
 
@@ -1339,6 +1349,12 @@ module tb_bank;
       count_event("acquire_fetch", dut.walk_alloc_s2);
       count_event("walk_writeback", dut.walk_evict_s2 || dut.walk_flush_s2);
       count_event("flush_hold", dut.do_hold_s2);
+      count_event("store_replay", dut.u_mshr.store_replay_s2);
+      count_event("store_fill", dut.u_mshr.store_fill_s2);
+      count_event("second_read", dut.do_merge_s2 && !dut.do_alloc_s2
+                  && ((dut.mshr_read_ports[dut.mshr_match_index_s2_q] & dut.op_s2_q.ports) != '0));
+      count_event("closed_cancel", dut.cancel_s2 && dut.mshr_live_s2
+                  && dut.mshr_closed[dut.mshr_match_index_s2_q]);
     end
   end
 
@@ -1908,6 +1924,10 @@ module tb_bank;
       next_tag[port] = 0;
     end
     host_bank_snp_valid = 1'b0;
+    port_hold = '0;
+    grant_shared = 0;
+    snoop_longest = 0;
+    acquire_longest = 0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -1923,6 +1943,10 @@ module tb_bank;
     if ($value$plusargs("chain_case=%s", chain_case)) begin
       chain_line_count = 0;
       chain_cases(chain_case);
+    end
+    if ($value$plusargs("bound_case=%s", bound_case)) begin
+      chain_line_count = 0;
+      bound_cases(bound_case);
     end
     if ($test$plusargs("group_cases")) begin
       group_cases();
@@ -1960,6 +1984,8 @@ module tb_bank;
     report_events();
     $display("RESULT %0d requests, %0d atomics, %0d groups, %0d snoops answered, %0d cycles",
              completed, atomics_sent, groups_sent, snoops_answered, cycle);
+    $display("RESULT longest snoop %0d cycles, longest acquisition %0d cycles", snoop_longest,
+             acquire_longest);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1968,6 +1994,146 @@ module tb_bank;
     end
     $finish;
   end
+
+  // Directed cases for the waits on one line: a held port behind parked requests, a flip's
+  // acquisition under a stream of requests, and two reads of one port ahead of a chain.
+  localparam int unsigned HeldCycles = 15000;
+  localparam int unsigned AcquireBound = 2000;
+  localparam int unsigned HeldLaneDepth = 10;
+  string bound_case;
+  int unsigned chain_joins;
+  int unsigned chain_atomics;
+  bit stream_on;
+  longint unsigned acquire_longest;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.do_chain_s2) begin
+      chain_joins++;
+    end
+  end
+
+  // every other port's requests to the line finish while the held port waits
+  task automatic wait_others(input int unsigned held, input string phase);
+    longint unsigned start;
+    bit open;
+    start = cycle;
+    open = 1;
+    while (open) begin
+      @(negedge clk);
+      open = (request_queue.size() != 0);
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if ((port != held) && (outstanding_count[port] != 0)) begin
+          open = 1;
+        end
+      end
+      if (cycle - start > HeldCycles) begin
+        fail($sformatf("%s: other ports still wait after %0d cycles", phase, HeldCycles));
+        return;
+      end
+    end
+  endtask
+
+  task automatic stream_requests(input line_t line);
+    while (stream_on) begin
+      int unsigned port;
+      port = $urandom_range(0, Ports - 1);
+      if (request_queue.size() < 4) begin
+        void'(make_request(port, line, OP_READ, 1));
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic bound_cases(input string name);
+    line_t line;
+    line_t warm;
+    case (name)
+      // A port that holds its ready parks a write and an atomic behind a miss and fills its
+      // lane. A snoop after the grant, and the other ports' requests to the line, finish
+      // while it holds, and its replies arrive with the right old values once it opens.
+      "held_replay": begin
+        for (int unsigned round = 0; round < 6; round++) begin
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          warm = chain_line(CHAIN_HOST);
+          void'(make_request(0, warm, OP_READ, 1));
+          drain("held replay warm up");
+          port_hold[0] = 1'b1;
+          void'(make_request(1 % Ports, line, OP_READ, 1));
+          void'(make_request(0, line, OP_WRITE, 1));
+          void'(make_request(0, line, (round % 3 == 0) ? OP_CAS : OP_ADD, 1));
+          if (round >= 2) begin
+            void'(make_request(0, line, OP_READ, 1));
+          end
+          for (int unsigned read = 0; read < HeldLaneDepth; read++) begin
+            void'(make_request(0, warm, OP_READ, 1));
+          end
+          wait_granted(line);
+          inject_snoop(line, (round % 2 == 0) ? SNP_INV : SNP_SHARED);
+          for (int unsigned port = 1; port < Ports; port++) begin
+            void'(make_request(port, line, OP_ADD, 1));
+            void'(make_request(port, line, OP_READ, 1));
+          end
+          wait_others(0, "held replay");
+          while (snoops_open()) begin
+            @(negedge clk);
+          end
+          repeat (HeldCycles / 4) @(negedge clk);
+          port_hold[0] = 1'b0;
+          drain("held replay");
+        end
+      end
+      // Two reads of one port, then every port's combinable atomics to one word of the same
+      // cold line: the reads are answered by the fill and the atomics join its chain.
+      "two_reads": begin
+        for (int unsigned round = 0; round < 9; round++) begin
+          opcode_e op;
+          int unsigned joins;
+          op = (round / 3 == 0) ? OP_ADD : ((round / 3 == 1) ? OP_OR : OP_UMAX);
+          line = chain_line(chain_class_e'(round % 3));
+          void'(make_request(round % Ports, line, OP_READ, 1));
+          void'(make_request(round % Ports, line, OP_READ, 1));
+          joins = chain_joins;
+          for (int unsigned group = 0; group < 3; group++) begin
+            chain_group(line, 2, op, 1'b1);
+          end
+          drain("two reads");
+          checks++;
+          if (chain_joins - joins != 3) begin
+            fail($sformatf("two reads: %0d of 3 groups joined the chain of line %h",
+                           chain_joins - joins, line));
+          end
+        end
+      end
+      // An acquisition of a line held in S, whose mshr a stream of reads keeps busy, ends in
+      // bounded time.
+      "acquire_stream": begin
+        grant_shared = 1;
+        for (int unsigned round = 0; round < 8; round++) begin
+          longint unsigned start;
+          line = chain_line(CHAIN_HOST_BIAS);
+          stream_on = 1;
+          fork
+            stream_requests(line);
+          join_none
+          repeat (200) @(negedge clk);
+          start = cycle;
+          line_operation(LOP_ACQUIRE, line, 1);
+          checks++;
+          if (cycle - start > acquire_longest) begin
+            acquire_longest = cycle - start;
+          end
+          if (cycle - start > AcquireBound) begin
+            fail($sformatf("acquisition of line %h took %0d cycles under a stream",
+                           line, cycle - start));
+          end
+          stream_on = 0;
+          drain("acquire stream");
+        end
+        grant_shared = 0;
+      end
+      default: fail($sformatf("unknown bound case %s", name));
+    endcase
+  endtask
 
   // single-fault checks: faults injected on device reads and into the data array, and host
   // updates after a device-to-host invalidate
