@@ -1,6 +1,8 @@
 rtl/ntw_pkg.sv
 rtl/common/ntw_fifo.sv
 rtl/common/ntw_rr_arb.sv
+rtl/common/ntw_rr_arb_reg.sv
+rtl/common/ntw_rr_arb_hold.sv
 rtl/common/ntw_rst_sync.sv
 rtl/common/ntw_secded_enc.sv
 rtl/common/ntw_secded_dec.sv

@@ -104,70 +104,59 @@ module ntw_devmem_port
     read_source[BiasSource]  = bias_mem_rd;
   end
 
+  // read commands of each source
+  axi_ax_t [Sources-1:0] read_command;
+
+  always_comb begin
+    for (int unsigned source = 0; source < Sources; source++) begin
+      read_command[source].id.from_bias = (source == BiasSource);
+      read_command[source].id.bank = (source == BiasSource) ? '0 : 2'(source);
+      read_command[source].id.index = read_source[source].index;
+      read_command[source].addr = {read_source[source].line_addr, LineOffsetWidth'(0)};
+      read_command[source].len = BeatLen;
+      read_command[source].size = BeatSize;
+      read_command[source].burst = BurstIncr;
+    end
+  end
+
   // read arbitration into the AR output register
-  logic ar_valid_q;
-  axi_ax_t ar_q;
   logic [ReadCountWidth-1:0] reads_q;
   logic read_room;
-  logic ar_free;
   logic ar_load;
-  logic [Sources-1:0] read_grant;
-  logic [SourceWidth-1:0] read_winner;
+  logic [Sources-1:0] read_ready;
+  axi_ax_t unused_read_next;
   logic r_fire;
 
   // a read counts from the AR register load to the R transfer
   assign read_room = (reads_q != ReadCountWidth'(ReadLimit));
-  assign ar_free = !ar_valid_q || axi_ar_ready;
-  assign ar_load = active_q && ar_free && read_room && (read_request != '0);
-  assign read_winner = source_of(read_grant);
 
-  ntw_rr_arb #(
+  ntw_rr_arb_reg #(
+      .T(axi_ax_t),
       .Width(Sources)
   ) u_read_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(read_request),
-      .advance(ar_load),
-      .grant(read_grant)
+      .enable(active_q && read_room),
+      .in_valid(read_request),
+      .in_ready(read_ready),
+      .in_data(read_command),
+      .load(ar_load),
+      .load_data(unused_read_next),
+      .out_valid(axi_ar_valid),
+      .out_ready(axi_ar_ready),
+      .out_data(axi_ar)
   );
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < GroupBanks; bank++) begin
-      mem_bank_rd_ready[bank] = ar_load && read_grant[bank];
-    end
-    mem_bias_rd_ready = ar_load && read_grant[BiasSource];
-  end
+  assign mem_bank_rd_ready = read_ready[GroupBanks-1:0];
+  assign mem_bias_rd_ready = read_ready[BiasSource];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
       reads_q <= '0;
-    end else begin
-      if (ar_load) begin
-        ar_valid_q <= 1'b1;
-      end else if (axi_ar_ready) begin
-        ar_valid_q <= 1'b0;
-      end
-      if (ar_load != r_fire) begin
-        reads_q <= ar_load ? reads_q + 1'b1 : reads_q - 1'b1;
-      end
+    end else if (ar_load != r_fire) begin
+      reads_q <= ar_load ? reads_q + 1'b1 : reads_q - 1'b1;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      ar_q.id.from_bias <= (read_winner == SourceWidth'(BiasSource));
-      ar_q.id.bank <= (read_winner == SourceWidth'(BiasSource)) ? '0 : 2'(read_winner);
-      ar_q.id.index <= read_source[read_winner].index;
-      ar_q.addr <= {read_source[read_winner].line_addr, LineOffsetWidth'(0)};
-      ar_q.len <= BeatLen;
-      ar_q.size <= BeatSize;
-      ar_q.burst <= BurstIncr;
-    end
-  end
-
-  assign axi_ar_valid = ar_valid_q;
-  assign axi_ar = ar_q;
 
   // read data routing register; the banks never refuse a fill
   logic   r_valid_q;

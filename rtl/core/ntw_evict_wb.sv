@@ -67,6 +67,7 @@ module ntw_evict_wb
   localparam int unsigned SlotWidth = (Entries > 1) ? $clog2(Entries) : 1;
 
   typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [EvictIdWidth-1:0] entry_id_t;
 
   typedef struct packed {
     logic [LineAddrWidth-1:0] line_addr;
@@ -194,44 +195,47 @@ module ntw_evict_wb
   assign data_mask  = bank_evict_data_valid_s6 ? mask_of(bank_evict_data_entry_s6) : '0;
   assign data_ready = has_data_q | data_mask;
 
+  // each entry offers its own number to the issue registers
+  entry_id_t [Entries-1:0] entry_number;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      entry_number[entry] = EvictIdWidth'(entry);
+    end
+  end
+
   // device memory write issue
   logic write_busy_q;
-  logic [EvictIdWidth-1:0] write_entry_q;
+  entry_id_t write_entry_q;
   logic write_fire;
-  logic write_load;
+  logic unused_write_load;
   entry_mask_t write_candidate;
-  entry_mask_t write_grant;
+  entry_mask_t unused_write_ready;
+  entry_id_t unused_write_next;
 
   assign write_fire = write_busy_q && mem_evict_wr_ready;
   assign write_candidate = valid_q & write_todo_q & data_ready & order_clear & ~taken_mask
       & ~(write_busy_q ? mask_of(
       write_entry_q
   ) : '0);
-  assign write_load = (!write_busy_q || write_fire) && (write_candidate != '0);
 
-  ntw_rr_arb #(
-      .Width(Entries)
+  ntw_rr_arb_reg #(
+      .T(entry_id_t),
+      .Width(Entries),
+      .ResetData(1'b1)
   ) u_write_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(write_candidate),
-      .advance(write_load),
-      .grant(write_grant)
+      .enable(1'b1),
+      .in_valid(write_candidate),
+      .in_ready(unused_write_ready),
+      .in_data(entry_number),
+      .load(unused_write_load),
+      .load_data(unused_write_next),
+      .out_valid(write_busy_q),
+      .out_ready(mem_evict_wr_ready),
+      .out_data(write_entry_q)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_busy_q  <= 1'b0;
-      write_entry_q <= '0;
-    end else begin
-      if (write_load) begin
-        write_busy_q  <= 1'b1;
-        write_entry_q <= index_of(write_grant);
-      end else if (write_fire) begin
-        write_busy_q <= 1'b0;
-      end
-    end
-  end
 
   always_comb begin
     evict_mem_wr_valid = write_busy_q;
@@ -243,12 +247,13 @@ module ntw_evict_wb
 
   // host writeback issue, after any device memory write of the entry
   logic wb_busy_q;
-  logic [EvictIdWidth-1:0] wb_entry_q;
+  entry_id_t wb_entry_q;
   logic wb_fire;
-  logic wb_load;
+  logic unused_wb_load;
   entry_mask_t wb_candidate;
-  entry_mask_t wb_grant;
   entry_mask_t wb_data_ready;
+  entry_mask_t unused_wb_ready;
+  entry_id_t unused_wb_next;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -261,31 +266,24 @@ module ntw_evict_wb
       & order_clear & ~taken_mask & ~(wb_busy_q ? mask_of(
       wb_entry_q
   ) : '0);
-  assign wb_load = (!wb_busy_q || wb_fire) && (wb_candidate != '0);
 
-  ntw_rr_arb #(
-      .Width(Entries)
+  ntw_rr_arb_reg #(
+      .T(entry_id_t),
+      .Width(Entries),
+      .ResetData(1'b1)
   ) u_wb_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(wb_candidate),
-      .advance(wb_load),
-      .grant(wb_grant)
+      .enable(1'b1),
+      .in_valid(wb_candidate),
+      .in_ready(unused_wb_ready),
+      .in_data(entry_number),
+      .load(unused_wb_load),
+      .load_data(unused_wb_next),
+      .out_valid(wb_busy_q),
+      .out_ready(host_evict_wb_ready),
+      .out_data(wb_entry_q)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_busy_q  <= 1'b0;
-      wb_entry_q <= '0;
-    end else begin
-      if (wb_load) begin
-        wb_busy_q  <= 1'b1;
-        wb_entry_q <= index_of(wb_grant);
-      end else if (wb_fire) begin
-        wb_busy_q <= 1'b0;
-      end
-    end
-  end
 
   always_comb begin
     evict_host_wb_valid = wb_busy_q;

@@ -68,7 +68,6 @@ module ntw_host_agent
 
   localparam int unsigned Banks = Cfg.num_banks;
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
-  localparam int unsigned BankSelWidth = (Cfg.num_banks > 1) ? $clog2(Cfg.num_banks) : 1;
   localparam int unsigned IdEntries = 1 << HostIdWidth;
   localparam int unsigned AckSlotWidth = BankIdWidth + EvictIdWidth;
   localparam int unsigned AckSlots = 1 << AckSlotWidth;
@@ -79,17 +78,6 @@ module ntw_host_agent
     host_req_op_e op;
     logic host_memory;
   } wait_info_t;
-
-  function automatic logic [BankSelWidth-1:0] bank_index(input logic [Banks-1:0] onehot);
-    logic [BankSelWidth-1:0] index;
-    index = '0;
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (onehot[bank]) begin
-        index |= BankSelWidth'(bank);
-      end
-    end
-    return index;
-  endfunction
 
   function automatic logic in_devmem(input logic [LineAddrWidth-1:0] line_addr);
     return (line_addr >= ctrl_host_devmem_base) && (line_addr < ctrl_host_devmem_limit);
@@ -109,98 +97,51 @@ module ntw_host_agent
   endfunction
 
   // requests: round robin over the banks into the output register
-  logic req_valid_q;
-  host_req_t req_q;
   logic req_load;
-  logic [Banks-1:0] req_grant;
-  logic [BankSelWidth-1:0] req_winner;
   host_req_t req_next;
 
-  assign req_load = ctrl_host_enable && (!req_valid_q || host_req_ready)
-      && (bank_host_req_valid != '0);
-  assign req_winner = bank_index(req_grant);
-  assign req_next = bank_host_req[req_winner];
-
-  ntw_rr_arb #(
+  ntw_rr_arb_reg #(
+      .T(host_req_t),
       .Width(Banks)
   ) u_req_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(bank_host_req_valid),
-      .advance(req_load),
-      .grant(req_grant)
+      .enable(ctrl_host_enable),
+      .in_valid(bank_host_req_valid),
+      .in_ready(host_bank_req_ready),
+      .in_data(bank_host_req),
+      .load(req_load),
+      .load_data(req_next),
+      .out_valid(host_req_valid),
+      .out_ready(host_req_ready),
+      .out_data(host_req)
   );
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      host_bank_req_ready[bank] = req_load && req_grant[bank];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= 1'b1;
-    end else if (host_req_ready) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_load) begin
-      req_q <= req_next;
-    end
-  end
-
-  assign host_req_valid = req_valid_q;
-  assign host_req = req_q;
-  assign host_ctrl_event_message = req_valid_q && host_req_ready;
+  assign host_ctrl_event_message = host_req_valid && host_req_ready;
 
   // writebacks: their own round robin and output register
-  logic wb_valid_q;
-  host_wb_t wb_q;
   logic wb_load;
-  logic [Banks-1:0] wb_grant;
+  // only the id of the winner is needed here, for its acknowledgement slot
+  /* verilator lint_off UNUSEDSIGNAL */
   host_wb_t wb_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wb_load = ctrl_host_enable && (!wb_valid_q || host_wb_ready) && (bank_host_wb_valid != '0);
-  assign wb_next = bank_host_wb[bank_index(wb_grant)];
-
-  ntw_rr_arb #(
+  ntw_rr_arb_reg #(
+      .T(host_wb_t),
       .Width(Banks)
   ) u_wb_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(bank_host_wb_valid),
-      .advance(wb_load),
-      .grant(wb_grant)
+      .enable(ctrl_host_enable),
+      .in_valid(bank_host_wb_valid),
+      .in_ready(host_bank_wb_ready),
+      .in_data(bank_host_wb),
+      .load(wb_load),
+      .load_data(wb_next),
+      .out_valid(host_wb_valid),
+      .out_ready(host_wb_ready),
+      .out_data(host_wb)
   );
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      host_bank_wb_ready[bank] = wb_load && wb_grant[bank];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q <= 1'b0;
-    end else if (wb_load) begin
-      wb_valid_q <= 1'b1;
-    end else if (host_wb_ready) begin
-      wb_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_load) begin
-      wb_q <= wb_next;
-    end
-  end
-
-  assign host_wb_valid = wb_valid_q;
-  assign host_wb = wb_q;
 
   // table of request ids waiting for a response
   logic [IdEntries-1:0] waiting_q;
@@ -598,49 +539,28 @@ module ntw_host_agent
   end
 
   // snoop responses: round robin over the banks into the output register
-  logic snp_rsp_valid_q;
-  host_snp_rsp_t snp_rsp_q;
-  logic snp_rsp_load;
-  logic [Banks-1:0] snp_rsp_grant;
+  logic unused_snp_rsp_load;
+  host_snp_rsp_t unused_snp_rsp_next;
 
-  assign snp_rsp_load = (!snp_rsp_valid_q || host_snp_rsp_ready) && (bank_host_snp_rsp_valid != '0);
-
-  ntw_rr_arb #(
+  ntw_rr_arb_reg #(
+      .T(host_snp_rsp_t),
       .Width(Banks)
   ) u_snp_rsp_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(bank_host_snp_rsp_valid),
-      .advance(snp_rsp_load),
-      .grant(snp_rsp_grant)
+      .enable(1'b1),
+      .in_valid(bank_host_snp_rsp_valid),
+      .in_ready(host_bank_snp_rsp_ready),
+      .in_data(bank_host_snp_rsp),
+      .load(unused_snp_rsp_load),
+      .load_data(unused_snp_rsp_next),
+      .out_valid(host_snp_rsp_valid),
+      .out_ready(host_snp_rsp_ready),
+      .out_data(host_snp_rsp)
   );
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      host_bank_snp_rsp_ready[bank] = snp_rsp_load && snp_rsp_grant[bank];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snp_rsp_valid_q <= 1'b0;
-    end else if (snp_rsp_load) begin
-      snp_rsp_valid_q <= 1'b1;
-    end else if (host_snp_rsp_ready) begin
-      snp_rsp_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (snp_rsp_load) begin
-      snp_rsp_q <= bank_host_snp_rsp[bank_index(snp_rsp_grant)];
-    end
-  end
-
-  assign host_snp_rsp_valid = snp_rsp_valid_q;
-  assign host_snp_rsp = snp_rsp_q;
-  assign open_close = snp_rsp_valid_q && host_snp_rsp_ready;
-  assign open_close_id = snp_rsp_q.id;
+  assign open_close = host_snp_rsp_valid && host_snp_rsp_ready;
+  assign open_close_id = host_snp_rsp.id;
 
   // unexpected messages
   always_comb begin

@@ -374,7 +374,6 @@ module ntw_mshr
 
   // host requests
   logic [Mshrs-1:0] host_ready;
-  logic [Mshrs-1:0] host_grant;
   logic [IndexWidth-1:0] host_index;
   logic host_fire;
 
@@ -384,34 +383,18 @@ module ntw_mshr
 
   assign host_fire = mshr_host_req_valid && host_mshr_req_ready;
 
-  ntw_rr_arb #(
+  ntw_rr_arb_hold #(
       .Width(Mshrs)
   ) u_host_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(host_ready),
-      .advance(host_fire),
-      .grant(host_grant)
+      .valid(mshr_host_req_valid),
+      .ready(host_mshr_req_ready),
+      .index(host_index)
   );
 
-  // a request stays on the channel until it is taken
-  logic host_locked_q;
-  logic [IndexWidth-1:0] host_locked_index_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_locked_q <= 1'b0;
-      host_locked_index_q <= '0;
-    end else begin
-      host_locked_q <= mshr_host_req_valid && !host_mshr_req_ready;
-      host_locked_index_q <= host_index;
-    end
-  end
-
-  assign host_index = host_locked_q ? host_locked_index_q : index_of(host_grant);
-
   always_comb begin
-    mshr_host_req_valid = (host_ready != '0);
     mshr_host_req = '0;
     mshr_host_req.id.kind = HID_MSHR;
     mshr_host_req.id.bank = top_bank_id;
@@ -428,7 +411,6 @@ module ntw_mshr
 
   // device memory reads
   logic [Mshrs-1:0] mem_ready;
-  logic [Mshrs-1:0] mem_grant;
   logic [IndexWidth-1:0] mem_index;
   logic mem_fire;
 
@@ -438,38 +420,22 @@ module ntw_mshr
 
   assign mem_fire = bank_mem_rd_valid && mem_bank_rd_ready;
 
-  ntw_rr_arb #(
+  ntw_rr_arb_hold #(
       .Width(Mshrs)
   ) u_mem_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(mem_ready),
-      .advance(mem_fire),
-      .grant(mem_grant)
+      .valid(bank_mem_rd_valid),
+      .ready(mem_bank_rd_ready),
+      .index(mem_index)
   );
 
-  // a request stays on the channel until it is taken
-  logic mem_locked_q;
-  logic [IndexWidth-1:0] mem_locked_index_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_locked_q <= 1'b0;
-      mem_locked_index_q <= '0;
-    end else begin
-      mem_locked_q <= bank_mem_rd_valid && !mem_bank_rd_ready;
-      mem_locked_index_q <= mem_index;
-    end
-  end
-
-  assign mem_index = mem_locked_q ? mem_locked_index_q : index_of(mem_grant);
-  assign bank_mem_rd_valid = (mem_ready != '0);
   assign bank_mem_rd.index = MshrIdWidth'(mem_index);
   assign bank_mem_rd.line_addr = entry_q[mem_index].line_addr;
 
   // bias lookups
   logic [Mshrs-1:0] bias_ready;
-  logic [Mshrs-1:0] bias_grant;
   logic [IndexWidth-1:0] bias_index;
   logic bias_fire;
 
@@ -479,35 +445,20 @@ module ntw_mshr
 
   assign bias_fire = bank_bias_req_valid && bias_bank_req_ready;
 
-  ntw_rr_arb #(
+  ntw_rr_arb_hold #(
       .Width(Mshrs)
   ) u_bias_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(bias_ready),
-      .advance(bias_fire),
-      .grant(bias_grant)
+      .valid(bank_bias_req_valid),
+      .ready(bias_bank_req_ready),
+      .index(bias_index)
   );
 
-  // a request stays on the channel until it is taken
-  logic bias_locked_q;
-  logic [IndexWidth-1:0] bias_locked_index_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bias_locked_q <= 1'b0;
-      bias_locked_index_q <= '0;
-    end else begin
-      bias_locked_q <= bank_bias_req_valid && !bias_bank_req_ready;
-      bias_locked_index_q <= bias_index;
-    end
-  end
-
-  assign bias_index = bias_locked_q ? bias_locked_index_q : index_of(bias_grant);
-  assign bank_bias_req_valid = (bias_ready != '0);
-  assign bank_bias_req.bank = top_bank_id;
+  assign bank_bias_req.bank  = top_bank_id;
   assign bank_bias_req.index = MshrIdWidth'(bias_index);
-  assign bank_bias_req.page = entry_q[bias_index].line_addr[LineAddrWidth-1-:PageAddrWidth];
+  assign bank_bias_req.page  = entry_q[bias_index].line_addr[LineAddrWidth-1-:PageAddrWidth];
 
   // fill data, one buffer per source so that a grant and a memory read can land together
   logic [IndexWidth-1:0] host_rsp_index;

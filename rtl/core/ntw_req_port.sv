@@ -140,50 +140,38 @@ module ntw_req_port
 
   // response return
   logic [Sources-1:0] rsp_request;
-  logic [Sources-1:0] rsp_grant;
-  logic rsp_load;
-  logic rsp_valid_q;
-  rsp_t rsp_q;
-  rsp_t rsp_selected;
+  logic [Sources-1:0] rsp_ready;
+  rsp_t [Sources-1:0] rsp_source;
+  logic unused_rsp_load;
+  rsp_t unused_rsp_next;
 
   assign rsp_request = {error_pop_valid, bank_port_rsp_valid};
-  assign rsp_load = !rsp_valid_q || port_rsp_ready;
 
-  ntw_rr_arb #(
+  always_comb begin
+    for (int unsigned bank = 0; bank < Cfg.num_banks; bank++) begin
+      rsp_source[bank] = rsp_t'(bank_port_rsp[bank]);
+    end
+    rsp_source[ErrorSource] = error_pop_rsp;
+  end
+
+  ntw_rr_arb_reg #(
+      .T(rsp_t),
       .Width(Sources)
   ) u_rsp_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(rsp_request),
-      .advance(rsp_load),
-      .grant(rsp_grant)
+      .enable(1'b1),
+      .in_valid(rsp_request),
+      .in_ready(rsp_ready),
+      .in_data(rsp_source),
+      .load(unused_rsp_load),
+      .load_data(unused_rsp_next),
+      .out_valid(port_rsp_valid),
+      .out_ready(port_rsp_ready),
+      .out_data(port_rsp)
   );
 
-  assign port_bank_rsp_ready = rsp_grant[Cfg.num_banks-1:0] & {Cfg.num_banks{rsp_load}};
-  assign error_pop_ready = rsp_grant[ErrorSource] && rsp_load;
-
-  always_comb begin
-    rsp_selected = error_pop_rsp & {$bits(rsp_t) {rsp_grant[ErrorSource]}};
-    for (int unsigned bank = 0; bank < Cfg.num_banks; bank++) begin
-      rsp_selected |= rsp_t'(bank_port_rsp[bank]) & {$bits(rsp_t) {rsp_grant[bank]}};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_valid_q <= (rsp_request != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_load && (rsp_request != '0)) begin
-      rsp_q <= rsp_selected;
-    end
-  end
-
-  assign port_rsp_valid = rsp_valid_q;
-  assign port_rsp = rsp_q;
+  assign port_bank_rsp_ready = rsp_ready[Cfg.num_banks-1:0];
+  assign error_pop_ready = rsp_ready[ErrorSource];
 
 endmodule

@@ -1,5 +1,6 @@
 BANK_BUILD := $(BUILD)/bank
 BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
+  rtl/common/ntw_rr_arb_reg.sv rtl/common/ntw_rr_arb_hold.sv \
   rtl/common/ntw_secded_enc.sv rtl/common/ntw_secded_dec.sv rtl/common/ntw_ram_1p.sv \
   rtl/common/ntw_ram_1r1w.sv rtl/core/ntw_tag_pipe.sv rtl/core/ntw_data_array.sv \
   rtl/core/ntw_map_from_op.sv rtl/core/ntw_map_compose.sv rtl/core/ntw_map_apply.sv \
@@ -12,6 +13,7 @@ BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/core/ntw_bank_issue.sv rtl/core/ntw_bank_lookup.sv rtl/core/ntw_bank_data.sv \
   rtl/core/ntw_bank.sv
 BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
+  rtl/assert/ntw_rr_arb_reg_sva.sv rtl/assert/ntw_rr_arb_hold_sva.sv \
   rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_mshr_chain_sva.sv \
   rtl/assert/ntw_bank_sva.sv rtl/assert/ntw_bank_reply_sva.sv rtl/assert/ntw_bank_data_sva.sv \
   rtl/assert/ntw_atomic_alu_sva.sv rtl/assert/ntw_bank_issue_sva.sv \

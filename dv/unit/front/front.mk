@@ -22,7 +22,10 @@ front-$(1): $(BUILD)/front/$(1)/Vtb
 	$(BUILD)/front/$(1)/Vtb $(FRONT_RUN)
 endef
 
-$(eval $(call front_test,req_port,tb_req_port,rtl/core/ntw_req_port.sv rtl/assert/ntw_req_port_sva.sv,))
+FRONT_PORT := rtl/common/ntw_rr_arb_reg.sv rtl/core/ntw_req_port.sv rtl/assert/ntw_rr_arb_reg_sva.sv \
+  rtl/assert/ntw_req_port_sva.sv
+
+$(eval $(call front_test,req_port,tb_req_port,$(FRONT_PORT),))
 $(eval $(call front_test,router_large,tb_router,$(FRONT_ROUTER),-GSmall=0))
 $(eval $(call front_test,router_small,tb_router,$(FRONT_ROUTER),-GSmall=1))
 $(eval $(call front_test,ctrl,tb_ctrl,$(FRONT_CTRL),))

@@ -1,6 +1,7 @@
 MEM_BUILD := $(BUILD)/mem
 MEM_COMMON := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/common/ntw_ram_1r1w.sv rtl/common/ntw_ram_1p.sv
+MEM_ARB := rtl/common/ntw_rr_arb_reg.sv rtl/assert/ntw_rr_arb_reg_sva.sv
 MEM_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   -j 2 rtl/lint.vlt dv/unit/mem/mem.vlt
 MEM_SEED ?= 7
@@ -8,21 +9,21 @@ MEM_RUN := +verilator+rand+reset+2 +verilator+seed+$(MEM_SEED)
 
 .PHONY: mem-evict-wb mem-devmem-port mem-bias-tracker mem-host-agent
 
-$(MEM_BUILD)/evict_wb/Vtb_evict_wb: $(MEM_COMMON) rtl/core/ntw_evict_wb.sv \
+$(MEM_BUILD)/evict_wb/Vtb_evict_wb: $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_evict_wb.sv \
     rtl/assert/ntw_evict_wb_sva.sv dv/unit/mem/tb_evict_wb.sv dv/unit/mem/mem.vlt
 	mkdir -p $(MEM_BUILD)/evict_wb
 	$(VERILATOR) $(MEM_VFLAGS) --Mdir $(MEM_BUILD)/evict_wb --top-module tb_evict_wb \
-	  $(MEM_COMMON) rtl/core/ntw_evict_wb.sv rtl/assert/ntw_evict_wb_sva.sv \
+	  $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_evict_wb.sv rtl/assert/ntw_evict_wb_sva.sv \
 	  dv/unit/mem/tb_evict_wb.sv
 
 mem-evict-wb: $(MEM_BUILD)/evict_wb/Vtb_evict_wb
 	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
 
-$(MEM_BUILD)/devmem_port/Vtb_devmem_port: $(MEM_COMMON) rtl/core/ntw_devmem_port.sv \
+$(MEM_BUILD)/devmem_port/Vtb_devmem_port: $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_devmem_port.sv \
     rtl/assert/ntw_devmem_port_sva.sv dv/unit/mem/tb_devmem_port.sv dv/unit/mem/mem.vlt
 	mkdir -p $(MEM_BUILD)/devmem_port
 	$(VERILATOR) $(MEM_VFLAGS) --Mdir $(MEM_BUILD)/devmem_port --top-module tb_devmem_port \
-	  $(MEM_COMMON) rtl/core/ntw_devmem_port.sv rtl/assert/ntw_devmem_port_sva.sv \
+	  $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_devmem_port.sv rtl/assert/ntw_devmem_port_sva.sv \
 	  dv/unit/mem/tb_devmem_port.sv
 
 mem-devmem-port: $(MEM_BUILD)/devmem_port/Vtb_devmem_port
@@ -40,11 +41,11 @@ $(MEM_BUILD)/bias_tracker/Vtb_bias_tracker: $(MEM_COMMON) $(MEM_BIAS) dv/unit/me
 mem-bias-tracker: $(MEM_BUILD)/bias_tracker/Vtb_bias_tracker
 	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
 
-$(MEM_BUILD)/host_agent/Vtb_host_agent: $(MEM_COMMON) rtl/core/ntw_host_agent.sv \
+$(MEM_BUILD)/host_agent/Vtb_host_agent: $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_host_agent.sv \
     rtl/assert/ntw_host_agent_sva.sv dv/unit/mem/tb_host_agent.sv dv/unit/mem/mem.vlt
 	mkdir -p $(MEM_BUILD)/host_agent
 	$(VERILATOR) $(MEM_VFLAGS) --Mdir $(MEM_BUILD)/host_agent --top-module tb_host_agent \
-	  $(MEM_COMMON) rtl/core/ntw_host_agent.sv rtl/assert/ntw_host_agent_sva.sv \
+	  $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_host_agent.sv rtl/assert/ntw_host_agent_sva.sv \
 	  dv/unit/mem/tb_host_agent.sv
 
 mem-host-agent: $(MEM_BUILD)/host_agent/Vtb_host_agent
