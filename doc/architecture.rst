@@ -125,9 +125,12 @@ Bank pipeline
 A bank issues one queue entry, fill, snoop or maintenance operation per cycle
 at S0, and nothing after S0 stalls. A queue entry issues only once the bank
 has reserved what its worst case needs (an MSHR, a replay entry, and a
-response slot in every port it answers). Unused reservations are returned at
-S2. Combining-buffer entries and word maps are not reserved at S0, because an
-atomic that finds none free at S1 parks in its reserved replay entry.
+response slot in every port it answers). A fill pass or a replay reserves a
+slot only in the ports that have one, and the bank keeps the other replies in
+its reply store (see `MSHR file and chains`_). Unused reservations are
+returned at S2. Combining-buffer entries and word maps are not reserved at S0,
+because an atomic that finds none free at S1 parks in its reserved replay
+entry.
 
 .. list-table::
    :header-rows: 1
@@ -269,8 +272,10 @@ bank, so the rule never applies there.
 Bank lookups of a page flipping to host bias wait for the end of the flip. A
 page flipping to device bias keeps its host bias for bank lookups until the
 walker enters the completion step, because an acquire operation waits for the
-line's MSHR and that MSHR must not wait for the flip in turn. The walker drives
-``walker_command_lookup_hold`` from the completion step's first cycle (state
+line's MSHR and that MSHR must not wait for the flip in turn. The acquire
+operation waits for that MSHR to free, which the MSHR lifetime bound in `MSHR
+file and chains`_ limits, and then sends its own UPGRADE or RD_OWN. The walker
+drives ``walker_command_lookup_hold`` from the completion step's first cycle (state
 ``CMD_HOLD``) through the table write, and again for the completion pass after
 a re-acquisition. The completion pass passes over an MSHR that is still
 waiting for its lookup and reports its line lost, so the lookup is released in
@@ -298,23 +303,30 @@ read), whatever the line class.
 A read that misses is recorded in the MSHR it allocates and is answered by the
 fill pass, with the line as it arrived. A later read to the line is recorded
 the same way while the MSHR has no fill data yet, no write or atomic has
-reached the line, nothing is parked and no snoop waits. The MSHR holds one
-read per port (its tag), so a second read from a port parks. The fill pass
-reserves a response lane slot at S0 for each recorded read whose port has one
-and answers those reads at S7 from the fill data, before its chain is applied.
-A recorded read therefore precedes every chained atomic, and a read that
-arrives after an atomic has joined parks and sees the chain's result.
+reached the line, nothing is parked and no snoop waits. The MSHR holds two
+reads per port (their tags), and a third read from a port parks. The fill pass
+answers the first read of each port at S7, before its chain is applied,
+through a response lane slot reserved at S0 when the port has one. A second
+read of a port, and a first read whose port had no slot, get the same line
+from the reply store. A recorded read therefore precedes every chained atomic,
+and a read that arrives after an atomic has joined parks and sees the chain's
+result.
 
-A fill pass with data does not wait for a full lane, because a port that holds
-its responses would otherwise hold the fill and any snoop waiting on it. A
-recorded read that got no slot becomes a late read. The MSHR answers it later
-from its fill buffer, which still holds the line as it arrived, so the reply
-is the one the fill pass would have given. Late reads go out one at a time per
-bank, each into a lane slot left over after the reservations, ahead of chain
-replies. While an MSHR has a late read it records no new reads, presents no
-host or device memory request (which could overwrite the buffer) and is not
-freed. A fill pass without data answers its reads from the S copy in the
-array, so it still waits until each of their ports has a lane slot.
+Neither a fill pass nor a replay waits for a full lane, because a port that
+holds its responses would otherwise hold the line's fill, the snoop waiting on
+it and the other ports' requests to the line. A reply whose port has no lane
+slot at S0 is kept in the bank's reply store and drains into its lane later.
+The store has one slot for each of the 32 replay entries and one for each
+MSHR. A replay that leaves replies keeps its entry's slot, and the entry is
+not reused, until they have drained. A fill pass that leaves replies takes its
+MSHR's slot, so that MSHR index is not allocated again until they have
+drained, but the MSHR itself is freed as usual and its line is free for a new
+one. A slot holds the line of a line reply (a read, or the reads of a fill
+pass), or one word per port for a write, an atomic or the members of a group,
+with each port's tag and status. Replies are written from S7, one segment at a
+time for a group, and drain one at a time per bank into a lane slot left over
+after the reservations, ahead of chain replies. The fill buffers are read only
+by fill passes.
 
 Each chained word has a composed map in a pool of 32
 word maps per bank, keyed on family and lane mode as a combining segment is.
@@ -387,10 +399,72 @@ eviction buffer has changed (victim data arrived, a write was answered or an
 entry was released). An event in the cycles the snoop spent between S0 and S2
 lets it go again at once, because its S1 match may have missed the change.
 
-A queue entry that meets a live MSHR on a line already filled in E, M, DC or
-DD is also cancelled, and it is issued again when an MSHR frees. Such an MSHR
-has its fill done and only drains replays and replies, so parking behind it
-would keep a hot word on the replay path for as long as new requests arrive.
+An MSHR takes parked requests only until its first fill pass. From then on a
+queue entry that meets it and can neither join its chain nor be recorded is
+cancelled, with the younger entries of its queue, and issued again when an
+MSHR frees, as for a full set. The same holds for a line already filled in E,
+M, DC or DD under an MSHR with a grant. Such an MSHR only drains its replays
+and replies, so parking behind it would keep a hot line on the replay path for
+as long as new requests arrive. An MSHR that holds a range-flushed line takes
+parked requests until the eviction entry's release.
+
+Its replay list therefore only shrinks after the first fill pass, and an MSHR
+is freed within the bound below, counted from its allocation. The bound adds
+the rows of the snoop bound (see the interface specification, Snoop bound)
+that an MSHR can meet, is derived rather than measured, and holds while the
+host keeps ``host_req_ready`` high and the ports take their chained replies
+(a chain reply still waits for its lane, and the MSHR for its chain replies).
+The time the host takes to answer each of the MSHR's requests, and a victim's
+WRITEBACK, is added. Without a snoop to the line an MSHR sends at most two
+requests, its own and one UPGRADE when a replay or the shared fill of a chain
+finds the line in S, and each snoop that takes the line from it can add one
+more.
+
+.. list-table:: MSHR lifetime in cycles, from allocation
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Step
+     - Large
+     - Small
+     - Basis
+   * - Bias lookup of a device memory line
+     - 548
+     - 548
+     - The bias lookup (4) and table read (544) rows of the snoop bound
+   * - Device memory write of the victim
+     - 128
+     - 128
+     - A miss behind its victim's write, as the snoop bound's row
+   * - Request presented to the host agent
+     - 384
+     - 96
+     - The 23 other MSHRs of the bank ahead, each taken in one rotation of the
+       agent over the 16 (small: 4) banks, then its own
+   * - Device memory read
+     - 272
+     - 272
+     - The fill row of the snoop bound
+   * - Fill pass issued
+     - 153
+     - 157
+     - The row for the other work of the bank at S0
+   * - Fill pass and chain replies
+     - 12
+     - 16
+     - As the snoop bound's row
+   * - Replays
+     - 256
+     - 256
+     - 32 replay entries, each issued within 8 cycles of the one before
+   * - One re-arm
+     - 549
+     - 269
+     - The request, fill pass issue and fill pass rows again
+   * - Bound
+     - 2,302
+     - 1,742
+     - Plus the host's answers
 
 Combining unit and atomic ALU
 =============================

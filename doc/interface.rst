@@ -343,7 +343,8 @@ The request and response channels of one port are coupled. Every bank reserves
 a response slot for each request before it issues it, so a port that holds
 ``port_rsp_ready`` low will, after some time, stop the acceptance of requests
 on every port. Host snoops, fills and maintenance keep making progress while
-this happens.
+this happens, and so do requests already issued that wait on the same line as
+a request of the held port.
 
 Ordering
 --------
@@ -1633,8 +1634,10 @@ group per cycle.
 
 A miss that finds every way of its set pending, or no free eviction entry, is
 cancelled together with the younger entries of its bank queue and reissued in
-order later. Fills and snoops go on meanwhile. The cancellation is not visible
-at the ports except as delay, and per-port order is kept.
+order later. So is a request to a line whose earlier miss has already been
+filled and is still finishing the requests that waited for it. Fills and
+snoops go on meanwhile. The cancellation is not visible at the ports except as
+delay, and per-port order is kept.
 
 Each AXI4 manager has a loop of four cycles outside the memory (AR
 arbitration, output register, R routing, ID release). Its 48 reads in flight

@@ -65,13 +65,15 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   maps, a 32-entry combining buffer applied by the fill pass, and a 32-entry
   replay buffer with in-order parking, replay at fill priority and re-arm
   with UPGRADE or RD_OWN. Reads that reach a read miss before any write or
-  atomic are answered by its fill pass, one per port, and atomics behind them
-  join the chain, which a shared fill applies after its UPGRADE. A read whose
-  port has no response lane slot at the fill pass is answered later from the
-  MSHR's fill buffer, so the fill and any snoop held in the MSHR go on. A
-  request that hits a range-flushed line whose writeback is still in the
-  eviction buffer parks in an MSHR on the line's way until the buffer releases
-  it.
+  atomic are answered by its fill pass, two per port, and atomics behind them
+  join the chain, which a shared fill applies after its UPGRADE. Replies of a
+  fill pass or a replay whose port has no response lane slot wait in a reply
+  store with a slot per replay entry and per MSHR, so a port that holds its
+  responses holds neither the fill, nor a snoop held in the MSHR, nor the
+  other ports' requests to the line. An MSHR takes no parked request after its
+  first fill pass, which bounds its lifetime from allocation. A request that
+  hits a range-flushed line whose writeback is still in the eviction buffer
+  parks in an MSHR on the line's way until the buffer releases it.
 * Eviction and writeback buffer (`ntw_evict_wb`): 12 entries per bank, one
   outstanding device write per line, snoops answered from the buffer.
 * Host coherence agent (`ntw_host_agent`): RD_SHARED, RD_OWN and UPGRADE on
@@ -249,7 +251,7 @@ Not yet measured: the large router and both whole blocks (`make synth`), and
 any finished layout (`make pnr`).
 
 Open faults: no test of the suite is listed as failing. The weaknesses found
-by reading or by the proofs (a parked request that replays only when its port
-has a lane slot, one read per port recorded by an MSHR, an MSHR kept live by a
-stream of requests to its line, and the others) are listed in
+by reading or by the proofs (a chained reply to a port that holds its
+responses keeping its MSHR live, a third read of one port parking, a flip's
+acquisition waiting for the line's MSHR to free, and the others) are listed in
 `dv/known_issues.txt`.
