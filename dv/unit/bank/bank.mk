@@ -17,7 +17,8 @@ BANK_SVA := rtl/assert/ntw_fifo_sva.sv rtl/assert/ntw_rr_arb_sva.sv \
   rtl/assert/ntw_evict_wb_sva.sv rtl/assert/ntw_mshr_sva.sv rtl/assert/ntw_mshr_chain_sva.sv \
   rtl/assert/ntw_bank_sva.sv rtl/assert/ntw_bank_reply_sva.sv rtl/assert/ntw_bank_data_sva.sv \
   rtl/assert/ntw_atomic_alu_sva.sv rtl/assert/ntw_bank_issue_sva.sv \
-  rtl/assert/ntw_bank_lookup_sva.sv rtl/assert/ntw_bank_walker_sva.sv
+  rtl/assert/ntw_bank_lookup_sva.sv rtl/assert/ntw_bank_walker_sva.sv \
+  rtl/assert/ntw_mshr_replay_sva.sv
 # the bank tests run for about a second each, and every bank mutant rebuilds the bench, so the
 # model is compiled without optimisation (83 s of processor time in place of 184 s, with the
 # tests running about seven times slower)
