@@ -878,6 +878,7 @@ module ntw_tb;
   `include "ntw_tb_tests_flip_commit.svh"
   `include "ntw_tb_tests_flip_limits.svh"
   `include "ntw_tb_tests_hot.svh"
+  `include "ntw_tb_tests_bounds.svh"
 
   // test selection
 

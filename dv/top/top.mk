@@ -15,6 +15,7 @@ TOP_DEPENDS += dv/top/ntw_tb_tests_flip_acquire.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_flip_commit.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_flip_limits.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_hot.svh
+TOP_DEPENDS += dv/top/ntw_tb_tests_bounds.svh
 # Verilator joins the C++ files into one unit per build job by default. The unit holding the
 # testbench compiled for twice as long as the others and alone set the end of the large build,
 # so the files go into 32 smaller units, which spread the testbench over the jobs.
@@ -22,7 +23,7 @@ TOP_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module ntw_tb -Idv/top --output-groups 32 --unroll-count 8 --output-split-cfuncs 3000 -o Vntw_tb
 TOP_RUN_FLAGS := +verilator+rand+reset+2
 
-.PHONY: top-build top-build-large top-build-small top-test top-selftest
+.PHONY: top-build top-build-large top-build-small top-test top-selftest seeds
 
 top-build: top-build-large top-build-small
 
@@ -44,3 +45,29 @@ top-selftest: $(BUILD)/top_large/Vntw_tb
 # the models on their own, without the block
 $(BUILD)/top_models/Vntw_tb: $(TOP_DEPENDS)
 	$(VERILATOR) $(TOP_VFLAGS) --build-jobs $(TOP_BUILD_JOBS_models) -DNTW_MODELS_ONLY -Mdir $(BUILD)/top_models rtl/ntw_pkg.sv $(filter-out dv/checkers/%,$(TOP_SOURCES)) > $(BUILD)/top_models.log 2>&1 || (tail -40 $(BUILD)/top_models.log; false)
+
+# seed sweep before a release, outside CI: every run prints one line, and the target fails when
+# any run fails, times out or leaves no result
+SEED_TESTS := maint_traffic hot_range_race random backpressure
+SEED_LIST := 211 223 227 229 233 239 241 251 257 263 269 271 277 281 283 293 307 311 313 317
+SEED_BUILDS ?= small large
+SEED_JOBS ?= 2
+SEED_TIMEOUT ?= 5400
+SEED_DIR = $(BUILD)/seeds
+
+seeds: $(foreach build,$(SEED_BUILDS),$(BUILD)/top_$(build)/Vntw_tb)
+	@mkdir -p $(SEED_DIR)
+	@rm -f $(SEED_DIR)/runs.txt
+	@for build in $(SEED_BUILDS); do for test in $(SEED_TESTS); do for seed in $(SEED_LIST); do \
+	  echo $$build $$test $$seed; done; done; done | \
+	  xargs -P $(SEED_JOBS) -n 3 sh -c 'log=$(SEED_DIR)/top_$$0_$$1_$$2.log; \
+	    if timeout $(SEED_TIMEOUT) $(BUILD)/top_$$0/Vntw_tb +test=$$1 +seed=$$2 +verilator+seed+$$2 \
+	      $(TOP_RUN_FLAGS) > $$log 2>&1 && grep -qx "TEST PASSED" $$log; \
+	    then echo "PASS top_$$0_$$1 seed $$2"; \
+	    else echo "FAIL top_$$0_$$1 seed $$2: $$(grep -m1 -E "ERROR|error|fatal|watchdog" $$log | cut -c1-160) ($$log)"; fi' | \
+	  tee $(SEED_DIR)/runs.txt
+	@passed=$$(grep -c '^PASS' $(SEED_DIR)/runs.txt); failed=$$(grep -c '^FAIL' $(SEED_DIR)/runs.txt); \
+	  expected=$$(( $(words $(SEED_BUILDS)) * $(words $(SEED_TESTS)) * $(words $(SEED_LIST)) )); \
+	  echo "$$passed passed, $$failed failed"; \
+	  test $$(( passed + failed )) -eq $$expected || { echo "$$(( expected - passed - failed )) runs left no result"; false; }; \
+	  test $$failed -eq 0
