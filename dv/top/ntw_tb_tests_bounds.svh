@@ -136,8 +136,9 @@
     drain();
     wait_snoops();
     u_host.snoop_on_grant_delay = 0;
-    $display("port 0 held %0d cycles from the grant's release, other ports' requests done %0d cycles after it, snoop answered %0d cycles after its transfer, port 0 done %0d cycles after it opened",
-             opened - released, others_done == '1 ? 0 : others_done - released, snoop_time(target),
+    $display("port 0 held %0d cycles from the grant's release, other ports' requests %s, snoop answered %0d cycles after its transfer, port 0 done %0d cycles after it opened",
+             opened - released, others_done == '1 ? "still open when port 0 opened" :
+             $sformatf("done %0d cycles after the release", others_done - released), snoop_time(target),
              cycle - opened);
     check(u_host.snoop_cycles.exists(line_addr), "the snoop of the line was never presented");
     check_snoop_time(target, FlipSnoopBound, "snoop of a line with requests of a held port parked on it");
@@ -178,8 +179,10 @@
   end
 
   task automatic test_flip_hot_line();
-    int unsigned ratios[2];
-    ratios = '{4, 256};
+    int unsigned ratios[3];
+    // an add takes the line to M and ends the shared phase of its MSHR, so sparser adds keep
+    // the MSHR live for longer
+    ratios = '{4, 256, 2048};
     flip_commit_start(16 * FlipLimit);
     foreach (ratios[r]) begin
       logic [AddrWidth-1:0] page;
@@ -190,6 +193,7 @@
       longint unsigned go_cycle;
       longint unsigned took;
       longint unsigned limit;
+      string outcome;
       page = class_addr(CLASS_HOST_BIAS, 64 * (3300 + r));
       hot = page_line(page, 63) + 48'(8 * (3 + r));
       hold_page(page, 63, 0);
@@ -221,8 +225,9 @@
         end
       join
       drain();
+      outcome = status[3] ? "ABORTED" : "DONE";
       $display("%s: flip ended %s after %0d cycles from GO, stated %0d, %0d requests streamed",
-               flip_stage, status[3] ? "ABORTED" : "DONE", took, limit, hot_sent.sum());
+               flip_stage, outcome, took, limit, hot_sent.sum());
       check(!status[0], $sformatf("%s: flip still busy %0d cycles after GO", flip_stage, took));
       check(table_bit(page), $sformatf("%s: page not device bias after the flip", flip_stage));
       expect_counters(flips + 1, aborts, flip_stage);
