@@ -1291,8 +1291,7 @@ module ntw_bank
     events_next.write = queue_done_s2 && !atomic_s2 && own_s2;
     events_next.atomic = queue_done_s2 && atomic_s2;
     events_next.hit = queue_done_s2 && do_hit_s2;
-    events_next.miss = queue_done_s2
-        && ((do_alloc_s2 && !do_hold_s2) || do_chain_s2 || do_merge_s2);
+    events_next.miss = queue_done_s2 && !do_hit_s2;
     events_next.snoop = bank_host_snp_ready;
     events_next.ecc_ce = ecc_ce_s5;
     events_next.ecc_ue = ecc_ue_s5;
