@@ -379,11 +379,11 @@ it is POISON.
 
 Buffer entries drain into the response lanes, one entry per port per cycle,
 through a reply register per port that applies the prefix to the filled word.
-A chain reply enters a lane only in a cycle without an S7 reply or a late read
-to that port and while the lane has two free slots, so a reservation made at
-S0 in the same cycle still fits. The MSHR is freed only when its buffer
-entries and reply registers are empty, its late reads have gone and its replay
-list is done.
+A chain reply enters a lane only in a cycle without an S7 reply or a stored
+reply to that port and while the lane has two free slots, so a reservation
+made at S0 in the same cycle still fits. The MSHR is freed only when its
+buffer entries and reply registers are empty and its replay list is done. Its
+replies in the reply store do not hold it.
 
 Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.
