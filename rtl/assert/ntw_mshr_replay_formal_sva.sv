@@ -20,7 +20,9 @@ module ntw_mshr_replay_formal_sva
     input logic issue_replay_read_s0,
     input logic [ListWidth-1:0] issue_replay_read_list_s0,
     input bank_entry_t replay_pipe_entry_s1,
-    input logic [Lists-1:0][CountWidth-1:0] replay_list_count
+    input logic [Lists-1:0][CountWidth-1:0] replay_list_count,
+    // entries popped from their lists that still keep replies for full lanes
+    input logic [Entries-1:0] replay_store_held = '0
 );
 
   // an entry is known by its line and the tag of its head port
@@ -100,7 +102,8 @@ module ntw_mshr_replay_formal_sva
        !(decide_replay_pop_s2 && (issue_replay_read_list_s0 == decide_replay_pop_list_s2)));
 
   assign count_ok = (model_count_q == replay_list_count);
-  assign free_ok = (32'(replay_free_count) + 32'(model_used)) == Entries;
+  assign free_ok = (32'(replay_free_count) + 32'(model_used) + $countones(replay_store_held))
+      == Entries;
   assign head_ok = !expect_s1_q || (key_of(replay_pipe_entry_s1) == expect_key_s1_q);
 
 `ifdef FORMAL
@@ -155,6 +158,7 @@ bind ntw_mshr_replay ntw_mshr_replay_formal_sva #(
     .issue_replay_read_s0(issue_replay_read_s0),
     .issue_replay_read_list_s0(issue_replay_read_list_s0),
     .replay_pipe_entry_s1(replay_pipe_entry_s1),
-    .replay_list_count(replay_list_count)
+    .replay_list_count(replay_list_count),
+    .replay_store_held(slot_busy[Entries-1:0])
 );
 `endif
