@@ -79,7 +79,8 @@ module ntw_bias_tracker
   localparam int unsigned TableWordWidth = PageAddrWidth - PageBitWidth;
   localparam int unsigned EntryTagWidth = TableWordWidth - EntryIdxWidth;
   localparam int unsigned TableWordBits = 64;
-  localparam int unsigned LineWordBits = $clog2(DataWidth / TableWordBits);
+  localparam int unsigned LineWords = DataWidth / TableWordBits;
+  localparam int unsigned LineWordBits = $clog2(LineWords);
   localparam logic [MshrIdWidth-1:0] TableSlot = '0;
   localparam int unsigned MissDepth = 4;
   localparam int unsigned RecentWords = 4;
@@ -180,9 +181,15 @@ module ntw_bias_tracker
   logic table_new_bit_q;
   logic [CopyWidth-1:0] table_copy_q;
   lookup_t table_lookup_q;
-  logic [DataWidth-1:0] table_line_q;
+  logic [LineWords-1:0][TableWordBits-1:0] table_line_q;
   logic table_bad_q;
   logic table_poison_q;
+
+  // table coordinates of the request, found as it is taken
+  logic [TableWordWidth-1:0] table_word_idx_q;
+  logic [PageBitWidth-1:0] table_bit_q;
+  logic [LineWords-1:0] table_word_select_q;
+  logic [TableWordBits-1:0] table_word_q;
 
   logic [TableWordWidth-1:0] table_word_idx;
   logic [TableWordBits-1:0] table_word;
@@ -191,8 +198,8 @@ module ntw_bias_tracker
   logic [EntryIdxWidth-1:0] table_entry_idx;
   bias_entry_t table_entry;
 
-  assign table_word_idx = word_of(table_lookup_q.page);
-  assign table_word = table_line_q[table_word_idx[LineWordBits-1:0]*TableWordBits+:TableWordBits];
+  assign table_word_idx = table_word_idx_q;
+  assign table_word = table_word_q;
   assign table_entry_idx = table_word_idx[EntryIdxWidth-1:0];
   assign table_entry.tag = table_word_idx[TableWordWidth-1:EntryIdxWidth];
   assign table_entry.word = table_word;
@@ -234,6 +241,10 @@ module ntw_bias_tracker
   // snoop table reads that may pass a waiting table unit read before it goes first
   localparam int unsigned SnoopPassLimit = 64;
   localparam int unsigned SnoopPassWidth = $clog2(SnoopPassLimit + 1);
+
+  // snoop table reads loaded while a walker's table update waits, before the loads stop for it
+  localparam int unsigned UpdatePassLimit = 48;
+  localparam int unsigned UpdatePassWidth = $clog2(UpdatePassLimit + 1);
 
   typedef struct packed {
     lookup_t lookup;
@@ -508,6 +519,10 @@ module ntw_bias_tracker
   logic [RecentIdxWidth-1:0] recent_next_q;
   logic [RecentWords-1:0] recent_same;
   logic [RecentIdxWidth-1:0] recent_slot;
+  logic [RecentWords-1:0] recent_same_q;
+  logic [RecentWords-1:0] recent_target_q;
+  logic take_recent;
+  logic [RecentWords-1:0] take_recent_slot;
 
   always_comb begin
     recent_slot = recent_next_q;
@@ -519,24 +534,42 @@ module ntw_bias_tracker
     end
   end
 
+  // The slot an install writes is chosen a cycle ahead, off the install's enables. The words
+  // change only at an install or drop, and the table unit spends at least a cycle on its word
+  // before either. A fill answered from the registers takes the slot its own compare found.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_same_q   <= '0;
+      recent_target_q <= '0;
+    end else if (take_recent) begin
+      recent_same_q   <= take_recent_slot;
+      recent_target_q <= take_recent_slot;
+    end else begin
+      recent_same_q   <= recent_same;
+      recent_target_q <= RecentWords'(1) << recent_slot;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_valid_q <= '0;
       recent_next_q  <= '0;
     end else if (table_install) begin
-      recent_valid_q[recent_slot] <= 1'b1;
-      if (recent_same == '0) begin
+      recent_valid_q <= recent_valid_q | recent_target_q;
+      if (recent_same_q == '0) begin
         recent_next_q <= recent_next_q + 1'b1;
       end
     end else if (table_drop) begin
-      recent_valid_q <= recent_valid_q & ~recent_same;
+      recent_valid_q <= recent_valid_q & ~recent_same_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (table_install) begin
-      recent_word_q[recent_slot] <= table_word_idx;
-      recent_bits_q[recent_slot] <= table_word;
+    for (int unsigned slot = 0; slot < RecentWords; slot++) begin
+      if (table_install && recent_target_q[slot]) begin
+        recent_word_q[slot] <= table_word_idx;
+        recent_bits_q[slot] <= table_word;
+      end
     end
   end
 
@@ -557,11 +590,10 @@ module ntw_bias_tracker
   logic [LineAddrWidth-1:0] table_line_addr;
   logic [PageAddrWidth-1:0] take_page;
   logic [LineAddrWidth-1:0] table_line_addr_q;
+  logic [Copies-1:0][RecentWords-1:0] fill_recent_slot_q;
   logic [Copies-1:0] fill_recent;
   logic [TableWordBits-1:0] fill_recent_bits[Copies];
-  logic take_recent;
   logic [TableWordBits-1:0] take_recent_bits;
-  logic [PageAddrWidth-1:0] take_recent_page;
 
   // a bank miss to a flipping page is fetched only after the flip, because a walker that passed
   // over its waiting lookup would not see a line filled with the old bias
@@ -598,14 +630,28 @@ module ntw_bias_tracker
     end
   end
 
-  // a waiting miss whose word was installed since it missed
+  // Waiting misses are compared with the installed words a cycle ahead. A fill is taken only
+  // with its head unchanged for a cycle and never in the cycle after an install or drop, so the
+  // registered compare is current.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_recent_slot_q <= '0;
+    end else begin
+      for (int unsigned copy = 0; copy < Copies; copy++) begin
+        for (int unsigned slot = 0; slot < RecentWords; slot++) begin
+          fill_recent_slot_q[copy][slot] <= recent_valid_q[slot]
+              && (recent_word_q[slot] == word_of(miss_head[copy].page));
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
-      fill_recent[copy] = 1'b0;
+      fill_recent[copy] = (fill_recent_slot_q[copy] != '0);
       fill_recent_bits[copy] = '0;
       for (int unsigned slot = 0; slot < RecentWords; slot++) begin
-        if (recent_valid_q[slot] && (recent_word_q[slot] == word_of(miss_head[copy].page))) begin
-          fill_recent[copy] = 1'b1;
+        if (fill_recent_slot_q[copy][slot]) begin
           fill_recent_bits[copy] = recent_bits_q[slot];
         end
       end
@@ -654,7 +700,7 @@ module ntw_bias_tracker
 
   assign take_recent = table_take_fill && fill_recent[fill_copy];
   assign take_recent_bits = fill_recent_bits[fill_copy];
-  assign take_recent_page = miss_head[fill_copy].page;
+  assign take_recent_slot = fill_recent_slot_q[fill_copy];
 
   // the table line is found when a request is taken, so the base registers
   // reach no device memory port in the same cycle
@@ -670,6 +716,9 @@ module ntw_bias_tracker
     if (table_state_q == TU_IDLE) begin
       table_line_addr_q <= ctrl_bias_table_base[AddrWidth-1:LineOffsetWidth]
           + LineAddrWidth'(word_of(take_page) [TableWordWidth-1:LineWordBits]);
+      table_word_idx_q <= word_of(take_page);
+      table_bit_q <= bit_of(take_page);
+      table_word_select_q <= LineWords'(1) << word_of(take_page) [LineWordBits-1:0];
     end
   end
 
@@ -737,7 +786,20 @@ module ntw_bias_tracker
     end
   end
 
-  // request page and table line; the flipped bit is replaced as the line arrives
+  // page's word of the arriving line, through a one-hot select; its bit is chosen a cycle later
+  logic [LineWords-1:0][TableWordBits-1:0] table_rsp_line;
+  logic [TableWordBits-1:0] table_rsp_word;
+
+  assign table_rsp_line = mem_bias_rd.data;
+
+  always_comb begin
+    table_rsp_word = '0;
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      table_rsp_word |= table_rsp_line[word] & {TableWordBits{table_word_select_q[word]}};
+    end
+  end
+
+  // request page, table line and word; the flipped bit is replaced as the line arrives
   always_ff @(posedge clk) begin
     if (table_take_snoop || table_take_command) begin
       table_lookup_q.requester <= '0;
@@ -747,15 +809,17 @@ module ntw_bias_tracker
       table_lookup_q <= miss_head[fill_copy];
     end
     if (take_recent) begin
-      table_line_q[word_of(take_recent_page) [LineWordBits-1:0]*TableWordBits+:TableWordBits] <=
-          take_recent_bits;
+      table_word_q <= take_recent_bits;
+    end else if ((table_state_q == TU_READ_WAIT) && table_rsp) begin
+      table_word_q <= table_rsp_word;
+      if (table_update_q) begin
+        table_word_q[table_bit_q] <= table_new_bit_q;
+      end
     end
     if ((table_state_q == TU_READ_WAIT) && table_rsp) begin
       table_line_q <= mem_bias_rd.data;
       if (table_update_q) begin
-        table_line_q[{
-          table_word_idx[LineWordBits-1:0], bit_of(table_lookup_q.page)
-        }] <= table_new_bit_q;
+        table_line_q[table_word_idx_q[LineWordBits-1:0]][table_bit_q] <= table_new_bit_q;
       end
     end
   end
@@ -773,7 +837,7 @@ module ntw_bias_tracker
 
   always_ff @(posedge clk) begin
     if (table_state_q == TU_FINISH) begin
-      table_result_q <= !table_bad_q && table_word[bit_of(table_lookup_q.page)];
+      table_result_q <= !table_bad_q && table_word[table_bit_q];
     end
   end
 
@@ -857,6 +921,9 @@ module ntw_bias_tracker
   logic table_updating;
   logic [SnoopPassWidth-1:0] table_passed_q;
   logic table_due;
+  logic update_waiting;
+  logic [UpdatePassWidth-1:0] update_passed_q;
+  logic update_due;
   logic read_rsp;
   logic [SnoopReadIdxWidth-1:0] read_rsp_slot;
   snoop_read_t read_rsp_entry;
@@ -877,8 +944,25 @@ module ntw_bias_tracker
   // ahead of the table unit unless the table unit's read is already waiting there
   assign table_updating = table_update_q && (table_state_q inside {TU_READ, TU_READ_WAIT, TU_WRITE,
                                                                    TU_WRITE_WAIT});
-  assign issue_load = host_miss_valid && read_free && (!issue_valid_q || issue_fire)
+  assign issue_load = host_miss_valid && read_free && (!issue_valid_q || issue_fire) && !update_due
       && !table_updating && !table_take_snoop && !(table_take_command && command_table_update);
+
+  // A walker's table update starts only with no snoop read in flight. Once the limit of snoop
+  // reads has been loaded while it waits, no more are loaded until it starts, so the reads in
+  // flight drain and a host that keeps checks missing cannot hold the update off.
+  assign update_waiting = snoop_table_req || (command_table_req && command_table_update);
+  assign update_due = update_waiting && (update_passed_q == UpdatePassWidth'(UpdatePassLimit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_passed_q <= '0;
+    end else if (!update_waiting || table_take_snoop || table_take_command) begin
+      update_passed_q <= '0;
+    end else if (issue_load) begin
+      update_passed_q <= update_passed_q + 1'b1;
+    end
+  end
+
   assign engine_present = issue_valid_q && !table_hold_q && !table_due;
   assign table_present = (table_state_q == TU_READ) && !engine_present;
   assign issue_fire = engine_present && mem_bias_rd_ready;
