@@ -10,6 +10,12 @@ module tb_bias_tracker;
   localparam int unsigned ConflictPages = 131072;
   localparam int unsigned HostLookupBound = 276;
   localparam int unsigned LossDelay = 4;
+  localparam int unsigned RecordPlaces = 2 ** SnoopIdWidth;
+
+  // Snoop table reads presented between the last line operation of a snoop-started walk and
+  // its table write: 48 loaded while the update waits, one loaded before it, and two in the
+  // cycles before the walker asks for the table.
+  localparam int unsigned UpdateReadBound = 51;
 
   logic clk;
   logic rst_n;
@@ -176,6 +182,8 @@ module tb_bias_tracker;
     bit [63:0] converted;
     longint last_acquired;
     bit abort_cause;
+    longint walked;
+    int unsigned walk_reads;
     int unsigned ops;
     int unsigned late_ops;
     bit was_done;
@@ -232,6 +240,11 @@ module tb_bias_tracker;
   int unsigned lookups_answered;
   int unsigned host_lookups;
   int unsigned table_reads;
+  int unsigned snoop_reads;
+  int unsigned most_update_reads;
+  int unsigned read_latency_min;
+  int unsigned read_latency_max;
+  bit banks_quiet;
   int unsigned max_reads_ahead;
   longint last_table_write;
   logic [PageAddrWidth-1:0] last_written_page;
@@ -290,7 +303,8 @@ module tb_bias_tracker;
 
     // lookups; the host's checks carry their slot as the snoop id
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
-      if (!presented[requester].presented && $urandom_range(99) < lookup_pct) begin
+      if (!presented[requester].presented && $urandom_range(99) < lookup_pct
+          && !(banks_quiet && requester < Banks)) begin
         for (int unsigned slot = 0; slot < Lookups; slot++) begin
           if (!presented[requester].presented && !slots[requester][slot].busy) begin
             presented[requester] = '{
@@ -346,7 +360,13 @@ module tb_bias_tracker;
           LOP_INVALIDATE: begin
             line_owned[op.line_addr] = 0;
             bank_bias_op_done_owned[bank] = 1;
-            if (in_snoop_flip(page)) snoop_flips[page].invalidated[line] = 1;
+            if (in_snoop_flip(page) && !snoop_flips[page].invalidated[line]) begin
+              snoop_flips[page].invalidated[line] = 1;
+              if (snoop_flips[page].invalidated == '1) begin
+                snoop_flips[page].walked = cycle_count;
+                snoop_flips[page].walk_reads = snoop_reads;
+              end
+            end
             if (in_command(page)) command_flip.invalidated[line] = 1;
           end
           LOP_ACQUIRE: begin
@@ -544,9 +564,15 @@ module tb_bias_tracker;
 
     // table memory transfers
     if (bias_mem_rd_valid && mem_bias_rd_ready) begin
-      read_pending.push_back('{line_addr: bias_mem_rd.line_addr, index: bias_mem_rd.index,
-                             due: cycle_count + longint'($urandom_range(40, 8))});
+      read_pending.push_back('{
+          line_addr: bias_mem_rd.line_addr,
+          index: bias_mem_rd.index,
+          due: cycle_count + longint'($urandom_range(read_latency_max, read_latency_min))
+      });
       table_reads++;
+      if (bias_mem_rd.index != '0) begin
+        snoop_reads++;
+      end
     end
     if (bias_mem_wr_valid && mem_bias_wr_ready) begin
       logic [LineAddrWidth-1:0] line_addr;
@@ -580,6 +606,13 @@ module tb_bias_tracker;
             && snoop_flips[page].invalidated == '1) begin
           found = 1;
           check(!bias_mem_wr.data[table_bit(page)], "snoop flip writes device bias");
+          check(snoop_reads - snoop_flips[page].walk_reads <= UpdateReadBound, $sformatf(
+                "table write of page %h after %0d snoop table reads and %0d cycles from its walk",
+                page, snoop_reads - snoop_flips[page].walk_reads,
+                cycle_count - snoop_flips[page].walked));
+          if (snoop_reads - snoop_flips[page].walk_reads > most_update_reads) begin
+            most_update_reads = snoop_reads - snoop_flips[page].walk_reads;
+          end
           snoop_flips[page].table_written = 1;
           last_written_page = page;
         end
@@ -737,6 +770,11 @@ module tb_bias_tracker;
     lookups_answered = 0;
     host_lookups = 0;
     table_reads = 0;
+    snoop_reads = 0;
+    most_update_reads = 0;
+    read_latency_min = 8;
+    read_latency_max = 40;
+    banks_quiet = 0;
     table_updates = 0;
     flips_done = 0;
     snoop_flips_done = 0;
@@ -912,6 +950,104 @@ module tb_bias_tracker;
           "poisoned table word cached (%0d reads for 3 lookups)", table_reads - reads_before));
     bad_line.delete();
 
+    // a snoop-started flip's table write while the host's checks keep missing the bias cache;
+    // snoop reads do not fill the cache, so every check of these pages reads the table
+    begin
+      logic [PageAddrWidth-1:0] missing_pages[$];
+      saved_hosts = host_pool;
+      for (int unsigned offset = 8192; offset < 8192 + 1024; offset++) begin
+        if (!ref_bias(DevPage0 + PageAddrWidth'(offset))) begin
+          missing_pages.push_back(DevPage0 + PageAddrWidth'(offset));
+        end
+      end
+      snoop_page = page_with_bias(1'b1, 9500);
+      banks_quiet = 1;
+      read_latency_min = 30;
+      host_pool = '{snoop_page};
+      lookup_pct = 100;
+      for (int unsigned waited = 0; waited < 1000 && !snoop_flips.exists(snoop_page);
+           waited++) begin
+        tick();
+      end
+      check(snoop_flips.exists(snoop_page), "no snoop-started flip for the missing-check case");
+      host_pool = missing_pages;
+      for (int unsigned waited = 0; waited < 6000 && in_snoop_flip(snoop_page)
+           && !snoop_flips[snoop_page].table_written; waited++) begin
+        tick();
+      end
+      check(!in_snoop_flip(snoop_page) || snoop_flips[snoop_page].table_written, $sformatf(
+            "table write of a snoop-started flip held off by %0d snoop reads",
+            snoop_reads - snoop_flips[snoop_page].walk_reads));
+      lookup_pct = 0;
+      read_latency_min = 8;
+      banks_quiet = 0;
+      host_pool = saved_hosts;
+      wait_snoop_flips(20000);
+    end
+
+    // the record of snoop-started pages filled to its last place with checks open: the banks
+    // hold the walks and device memory holds the checks' table reads
+    begin
+      localparam int unsigned OpenChecks = 4;
+      logic [PageAddrWidth-1:0] record_pages[$];
+      logic [PageAddrWidth-1:0] open_pages[$];
+      repeat (500) tick();
+      check(int'(bias_host_record_free) == RecordPlaces, $sformatf(
+            "%0d places of the record free with no snoop-started flip", bias_host_record_free));
+      for (int unsigned offset = 12288; record_pages.size() < RecordPlaces - OpenChecks;
+           offset++) begin
+        if (ref_bias(DevPage0 + PageAddrWidth'(offset))) begin
+          record_pages.push_back(DevPage0 + PageAddrWidth'(offset));
+        end
+      end
+      for (int unsigned offset = 13312; open_pages.size() <= OpenChecks; offset++) begin
+        if (!ref_bias(DevPage0 + PageAddrWidth'(offset))) begin
+          open_pages.push_back(DevPage0 + PageAddrWidth'(offset));
+        end
+      end
+      op_ready_pct = 0;
+      foreach (record_pages[index]) begin
+        presented[Banks] = '{presented: 1'b1, page: record_pages[index], index: '0};
+        for (int unsigned waited = 0; waited < 500
+             && (presented[Banks].presented || slots[Banks][0].busy); waited++) begin
+          tick();
+        end
+      end
+      tick();
+      check(int'(bias_host_record_free) == OpenChecks, $sformatf(
+            "%0d places of the record free, %0d expected", bias_host_record_free, OpenChecks));
+      mem_ready_pct = 0;
+      for (int unsigned slot = 0; slot < OpenChecks; slot++) begin
+        presented[Banks] = '{presented: 1'b1, page: open_pages[slot], index: SnoopIdWidth'(slot)};
+        for (int unsigned waited = 0; waited < 50 && presented[Banks].presented; waited++) begin
+          tick();
+        end
+        check(!presented[Banks].presented, "check not taken with a place of the record free");
+      end
+
+      // This check breaks the snoop channel's flow control, so the checkers, which take that
+      // rule as given, are off until it is taken. Verilator turns every assertion off, not
+      // only the tracker's.
+      $assertoff;
+      presented[Banks] = '{
+          presented: 1'b1,
+          page: open_pages[OpenChecks],
+          index: SnoopIdWidth'(OpenChecks)
+      };
+      repeat (60) begin
+        tick();
+        check(presented[Banks].presented, "check taken with every free place held by open checks");
+      end
+      mem_ready_pct = 80;
+      for (int unsigned waited = 0; waited < 500 && presented[Banks].presented; waited++) begin
+        tick();
+      end
+      check(!presented[Banks].presented, "check not taken once a place was free");
+      $asserton;
+      op_ready_pct = 70;
+      wait_snoop_flips(200000);
+    end
+
     // reset in the middle of a flip, then lookups from an empty cache
     lookup_pct = 30;
     flip_page  = page_with_bias(1'b0, 60);
@@ -939,6 +1075,8 @@ module tb_bias_tracker;
 
     check(host_lookups > 0, "no host lookup ran");
     $display("RESULT most table reads started while a host check waited: %0d", max_reads_ahead);
+    $display("RESULT most snoop table reads between a snoop-started walk and its table write: %0d",
+             most_update_reads);
     $display(
         "bias_tracker: %0d lookups (%0d host), %0d table reads, %0d table updates, %0d flips, %0d snoop-started, %0d aborted, %0d checks",
         lookups_answered, host_lookups, table_reads, table_updates, flips_done, snoop_flips_done,
