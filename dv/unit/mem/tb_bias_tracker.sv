@@ -245,6 +245,7 @@ module tb_bias_tracker;
   int unsigned read_latency_min;
   int unsigned read_latency_max;
   bit banks_quiet;
+  int host_open;
   int unsigned max_reads_ahead;
   longint last_table_write;
   logic [PageAddrWidth-1:0] last_written_page;
@@ -301,10 +302,16 @@ module tb_bias_tracker;
       return;
     end
 
-    // lookups; the host's checks carry their slot as the snoop id
+    // lookups; the host's checks carry their slot as the snoop id, and the host keeps a place
+    // in the record of snoop-started pages for each check it has open or presents
+    host_open = 0;
+    for (int unsigned slot = 0; slot < Lookups; slot++) begin
+      host_open += slots[Banks][slot].busy ? 1 : 0;
+    end
     for (int unsigned requester = 0; requester <= Banks; requester++) begin
       if (!presented[requester].presented && $urandom_range(99) < lookup_pct
-          && !(banks_quiet && requester < Banks)) begin
+          && !(banks_quiet && requester < Banks)
+          && (requester < Banks || host_open < int'(bias_host_record_free))) begin
         for (int unsigned slot = 0; slot < Lookups; slot++) begin
           if (!presented[requester].presented && !slots[requester][slot].busy) begin
             presented[requester] = '{
