@@ -205,6 +205,17 @@ read, so a stream that enters a new table word costs one fetch and not one per
 waiting lookup and copy. A table update or a dropped word replaces or clears
 its register in the same cycle as the cache entry.
 
+The table unit finds a request's table word, bit and one-hot word select from
+the device memory window offset when it takes the request, in the same cycle
+as the table line address. The page's 64-bit word is taken from the arriving
+line through the one-hot select and registered, with the flipped bit replaced
+for an update, and the page's bit is chosen from that register in the install
+cycle. The register slot that an install writes is chosen in the cycle before
+the install, and each copy's compare of its oldest miss with the registered
+words is registered like its pending-page compare. No cycle therefore holds
+both the window offset and the line's word select, and the large build's
+install enables are driven from flops.
+
 Page flips
 ==========
 
@@ -244,6 +255,13 @@ entry made for a page that a command is already flipping to host bias only
 waits for that command (``SNP_FOLLOW``). The walk pauses while a completion
 step runs, and the command walk is no longer suspended by snoop-started
 flips.
+
+A walk's table write reads and writes the table line through the table unit.
+It is taken only when no snoop table read is in flight, so that no snoop read
+returns the line from before the write, and snoop reads are not loaded while it
+runs. While a walker's write waits, the tracker counts the snoop reads it loads.
+At 48 it loads no more until the write is taken, so the reads in flight drain
+and a host whose checks keep missing the bias cache cannot hold a flip open.
 
 A host-to-device command flip acquires the page's lines, then completes in one
 step. The walker keeps a bitmap of owned lines, set by acquire operations that

@@ -1567,6 +1567,13 @@ walk times of its snoop's transfer (94,144 cycles on the small build and
 93,888 on the large). The walk time assumes, as the snoop bound does, that
 device memory returns every response within 64 cycles.
 
+A walk's table write is a read and a write of the table line, and it starts
+only when no snoop table read is in flight. Once 48 snoop table reads have been
+loaded while it waits, no further snoop read is loaded until it has started.
+At most 51 snoop table reads are therefore presented between the completion of
+the walk's last line operation and its table write, however often the host's
+checks miss the bias cache.
+
 .. list-table:: Walk of a flip to host bias, in cycles
    :header-rows: 1
    :widths: 30 8 8 54
@@ -1592,7 +1599,10 @@ device memory returns every response within 64 cycles.
    * - Table read
      - 544
      - 544
-     - As the table-read row of the snoop bound
+     - At most 65 table reads ahead of its own, as in the table-read row of the
+       snoop bound: 16 snoop reads in flight when the walk asks for the table,
+       48 loaded after that, and the read of the table unit's request in
+       progress
    * - Table write
      - 128
      - 128
