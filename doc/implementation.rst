@@ -855,8 +855,79 @@ syn-unit-ntw_large@ntw_bias_tracker`` then failed by 1,383.9 ps (1,606.4 ps
 unsized), from the new ``table_window_q`` flops through the word and bit
 select of the 512-bit table line to ``table_result_bit``. The select bits drive
 the whole line's multiplexer from flops without buffers, so the change was
-reverted. The fix still to make is a select that fans out through a buffer
-tree or duplicated select flops.
+reverted. The table unit has since been changed, and its runs after the change
+are given under Bias tracker on a1272b9.
+
+Bias tracker on a1272b9
+-----------------------
+
+The table unit now registers a request's table word, bit and one-hot word
+select when it takes the request, takes the page's 64-bit word from the
+arriving line through the one-hot select into a register, and chooses the
+page's bit from that register in the install cycle. The slot of the recent-word
+registers that an install writes is chosen a cycle before the install, and
+the compare of each copy's oldest miss with those registers is registered. No
+cycle holds both the window offset and the line's word select, and the enables
+of the recent-word registers come from flops.
+
+The runs below were made one at a time on a1272b9 with
+``NTW_FLOW_MEMORY=6000000``, two cores and ``NTW_WRITE_MODEL=0``, so they wrote
+no timing models. The machine was shared and heavily loaded, and the large
+run took 54 minutes. The earlier runs are given for comparison. Their sources
+predate the walkers' separate acquisition slot as well as this change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Source
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+   * - ``make syn-unit-ntw_large@ntw_bias_tracker``
+     - b283a57
+     - 193,799
+     - 12,602
+     - 128
+     - -949.1 / 78.0
+     - 832.9 / 36.5
+   * - ``make syn-unit-ntw_large@ntw_bias_tracker``
+     - a1272b9
+     - 191,774
+     - 12,756
+     - 128
+     - 138.9 / 77.7
+     - 798.3 / 36.2
+   * - ``make syn-unit-ntw_small@ntw_bias_tracker``
+     - cbe6c32
+     - 104,765
+     - 10,591
+     - 32
+     - 142.0 / 80.3
+     - 871.2 / 38.5
+   * - ``make syn-unit-ntw_small@ntw_bias_tracker``
+     - a1272b9
+     - 102,637
+     - 10,721
+     - 32
+     - 453.0 / 78.7
+     - 871.4 / 36.7
+
+The large tracker now meets 3.125 ns by 138.9 ps after sizing (7.6 ps as
+mapped). Its 20 worst endpoints are the tag registers of stage B
+(``tag_b_q``), 19 of them from a bank's lookup page (``bank_bias_req``) through
+the lookup arbiter, the candidate select and the window offset, in 37 to 44
+cells. The other is ``bias_host_req_ready``, reached from the same input in 19
+cells with 313.6 ps to spare. No recent-word register and no table unit
+register is among them.
+
+The small tracker meets 3.125 ns by 453.0 ps after sizing (-24.1 ps as
+mapped), from a bank's lookup page to the entry valid bit of stage B
+(``entry_valid_b_q``) in 36 cells. Its run took 20 minutes. The registered
+compare of the oldest misses with the recent words (``fill_recent_slot_q``),
+from the window base, has 548.1 ps to spare.
 
 Whole blocks on b283a57
 -----------------------
