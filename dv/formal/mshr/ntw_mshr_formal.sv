@@ -28,6 +28,7 @@ module ntw_mshr_formal
     input logic alloc_upgrade,
     input logic alloc_evict_wait,
     input logic alloc_host_bias,
+    input logic alloc_hold,
     input logic alloc_way,
     input logic park_fadd,
     input logic rearm_upgrade,
@@ -213,6 +214,18 @@ module ntw_mshr_formal
       (live_s2 ? request_park_pick : decide_alloc_s2);
   assign decide_park_index_s2 = live_s2 ? index_s2_q : mshr_alloc_index;
 
+  // a request that hits a flushed line still in the eviction buffer allocates a hold, which
+  // waits for the release, parks the request and joins no chain
+  logic decide_hold_s2;
+
+  assign decide_hold_s2 = decide_alloc_s2 && alloc_hold;
+
+  always @* begin
+    if (decide_hold_s2) begin
+      assume (alloc_evict_wait && !alloc_upgrade && !decide_chain_s2);
+    end
+  end
+
   always_comb begin
     decide_park_entry_s2 = '0;
     decide_park_entry_s2.line_addr = line_s2_q;
@@ -303,7 +316,7 @@ module ntw_mshr_formal
       .decide_mshr_snoop_index_s2(snoop_index_s2),
       .decide_mshr_snoop_s2(snoop_s2),
       .decide_mshr_copy_lost_s2(1'b0),
-      .decide_mshr_alloc_hold_s2(1'b0),
+      .decide_mshr_alloc_hold_s2(decide_hold_s2),
       .mshr_issue_snoop_valid(mshr_issue_snoop_valid),
       .mshr_issue_snoop_index(mshr_issue_snoop_index),
       .mshr_issue_snoop(mshr_issue_snoop),
@@ -522,6 +535,8 @@ module ntw_mshr_formal
       cover (decide_chain_s2 && live_s2);
       cover (chain_events_valid_s5);
       cover ((chain_reply_valid & chain_reply_ready) != '0);
+      cover ((kind_s2_q == KindReplay) && replay_done_pick && u_dut.entry_q[index_s2_q].hold);
+      cover ((kind_s2_q == KindReplay) && !replay_done_pick && u_dut.entry_q[index_s2_q].hold);
 `ifdef MSHR_SNOOP
       cover (snoop_park_s2 && u_dut.entry_q[snoop_index_s2].granted
              && (u_dut.list_count[snoop_index_s2] != '0));
