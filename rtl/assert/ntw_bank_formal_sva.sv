@@ -20,6 +20,10 @@ module ntw_bank_formal_sva
     input logic do_upgrade_s2,
     input logic do_fill_s2,
     input logic do_chain_s2,
+    input logic do_hold_s2,
+    input logic do_snoop_answer_s2,
+    input logic hit_converted_s2,
+    input logic bias_bank_flip_committed,
     /* verilator lint_on UNUSEDSIGNAL */
     // the checker reads a few fields of each bus
     /* verilator lint_off UNUSEDSIGNAL */
@@ -41,7 +45,10 @@ module ntw_bank_formal_sva
     input logic bias_bank_req_ready,
     input bias_req_t bank_bias_req,
     input logic bias_bank_rsp_valid,
-    input bias_rsp_t bias_bank_rsp
+    input bias_rsp_t bias_bank_rsp,
+    input logic bias_bank_op_valid,
+    input logic bank_bias_op_ready,
+    input line_op_t bias_bank_op
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -66,6 +73,7 @@ module ntw_bank_formal_sva
   logic bias_fire;
   logic grant_owned;
   logic release_request;
+  logic convert_fire;
 
   assign write_line_s2 = line_of(
       top_bank_id, set_s2_q, walk_tag_write_s2 ? walk_tag_s2 : tag_s2_q, BankBits
@@ -81,6 +89,10 @@ module ntw_bank_formal_sva
   assign grant_owned = host_bank_rsp_valid
       && (host_bank_rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M});
   assign release_request = bank_host_wb_valid && host_bank_wb_ready && !bank_host_wb.keep;
+  // the tracker sends a flip's tag conversion only once the flip has committed the page to
+  // device bias
+  assign convert_fire = bias_bank_op_valid && bank_bias_op_ready
+      && (bias_bank_op.op == LOP_TO_DEVICE);
 
 `ifdef FORMAL
   // one line, chosen freely, is followed. Requests are known by id kind and the low index
@@ -144,24 +156,42 @@ module ntw_bank_formal_sva
       end
       if (bias_bank_rsp_valid && watch_lookup_q[bias_bank_rsp.index[LookupBits-1:0]]) begin
         device_q <= bias_bank_rsp.device_bias;
+      end else if (convert_fire && (page_of(bias_bank_op.line_addr) == page_of(watch_line_q))) begin
+        device_q <= 1'b1;
       end
     end
   end
 
-  // reachability of the cases the depth must cover: an upgrade of a shared fill that is then
-  // written E or M, a second owning grant after a snoop took the line, and an atomic hit and a
-  // chain's fill on a device-bias line
+  // reachability of the cases the depth must cover, each followed by a write applied to the
+  // line: the upgrade of a shared fill, a second owning grant after a snoop took the line, a
+  // flip's tag conversion, a snoop of a device-bias line and a request held on a flushed line
+  logic watch_write_s2;
+  logic watch_apply_s2;
+  logic watch_snoop_device_s2;
   logic shared_fill_q;
   logic upgrade_q;
   logic snooped_q;
+  logic regrant_q;
+  logic convert_q;
+  logic applied_q;
+  logic hold_q;
+
+  assign watch_write_s2 = write_line_s2 == watch_line_q;
+  assign watch_apply_s2 = apply_s2 && (hit_line_s2 == watch_line_q);
+  assign watch_snoop_device_s2 = do_snoop_answer_s2 && (hit_line_s2 == watch_line_q)
+      && ((hit_state_s2 inside {LS_DC, LS_DD}) || hit_converted_s2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shared_fill_q <= 1'b0;
       upgrade_q <= 1'b0;
       snooped_q <= 1'b0;
+      regrant_q <= 1'b0;
+      convert_q <= 1'b0;
+      applied_q <= 1'b0;
+      hold_q <= 1'b0;
     end else begin
-      if (do_fill_s2 && (tag_wr_state_s2 == LS_S) && (write_line_s2 == watch_line_q)) begin
+      if (do_fill_s2 && (tag_wr_state_s2 == LS_S) && watch_write_s2) begin
         shared_fill_q <= 1'b1;
       end
       if (shared_fill_q && do_upgrade_s2 && (hit_line_s2 == watch_line_q)) begin
@@ -170,36 +200,67 @@ module ntw_bank_formal_sva
       if (owned_q && snoop_rsp_fire && watch_snoop_q[bank_host_snp_rsp.id[0]]) begin
         snooped_q <= 1'b1;
       end
+      if (snooped_q && grant_owned && watch_request_q[key_of(host_bank_rsp.id)]) begin
+        regrant_q <= 1'b1;
+      end
+      if (bias_bank_flip_committed && walk_tag_write_s2 && device_write_s2 && watch_write_s2) begin
+        convert_q <= 1'b1;
+      end
+      if (watch_apply_s2) begin
+        applied_q <= 1'b1;
+      end
+      if (do_hold_s2 && (hit_line_s2 == watch_line_q)) begin
+        hold_q <= 1'b1;
+      end
     end
   end
 
-  // a cover task may ask for a subset (upgrade, second grant, atomic hit, DD fill, chain, from
-  // bit 0)
-`ifndef BANK_REACH_CASES
-`define BANK_REACH_CASES 31
-`endif
-  localparam logic [4:0] Cases = 5'(`BANK_REACH_CASES);
+  logic [12:0] reach_case;
 
+  assign reach_case = {
+    applied_q && watch_snoop_device_s2,
+    hold_q && watch_apply_s2,
+    convert_q && watch_apply_s2,
+    regrant_q && watch_apply_s2,
+    upgrade_q && watch_apply_s2,
+    do_hold_s2 && (hit_line_s2 == watch_line_q),
+    watch_snoop_device_s2,
+    bias_bank_flip_committed && walk_tag_write_s2 && device_write_s2 && watch_write_s2,
+    device_q && do_chain_s2 && (hit_line_s2 == watch_line_q),
+    device_q && do_fill_s2 && (tag_wr_state_s2 == LS_DD) && watch_write_s2,
+    device_q && watch_apply_s2,
+    snooped_q && grant_owned && watch_request_q[key_of(host_bank_rsp.id)],
+    upgrade_q && host_write_s2 && watch_write_s2
+  };
+
+  // a task may ask for a subset of the cases, by bit: upgrade written E or M, second grant,
+  // atomic hit, DD fill and chain on a device-bias page, flip conversion, device-bias snoop,
+  // held line, then a write applied after an upgrade, a second grant, a conversion and a held
+  // line's replay, and a device-bias snoop of a written line. Covers are slow to reach with
+  // smtbmc on this model, so a witness task states the subset as an assertion that abc bmc3
+  // breaks at the first step any of them is reached.
+`ifndef BANK_REACH_CASES
+`define BANK_REACH_CASES 8191
+`endif
+  localparam logic [12:0] Cases = 13'(`BANK_REACH_CASES);
+
+`ifdef BANK_REACH_WITNESS
   always_comb begin
     if (rst_n) begin
-      if (Cases[0]) begin
-        cover (upgrade_q && host_write_s2 && (write_line_s2 == watch_line_q));
-      end
-      if (Cases[1]) begin
-        cover (snooped_q && grant_owned && watch_request_q[key_of(host_bank_rsp.id)]);
-      end
-      if (Cases[2]) begin
-        cover (device_q && apply_s2 && (hit_line_s2 == watch_line_q));
-      end
-      if (Cases[3]) begin
-        cover (device_q && do_fill_s2 && (tag_wr_state_s2 == LS_DD)
-               && (write_line_s2 == watch_line_q));
-      end
-      if (Cases[4]) begin
-        cover (device_q && do_chain_s2 && (hit_line_s2 == watch_line_q));
+      assert ((reach_case & Cases) == '0);
+    end
+  end
+`else
+  for (genvar index = 0; index < 13; index++) begin : g_reach
+    if (Cases[index]) begin : g_case
+      always_comb begin
+        if (rst_n) begin
+          cover (reach_case[index]);
+        end
       end
     end
   end
+`endif
 
   // E and M are written only under a host grant of ownership, DC and DD only in device bias,
   // and a write, atomic or group is applied only under one of the two
@@ -256,6 +317,9 @@ module ntw_bank_formal_sva
       end
       if (bias_bank_rsp_valid && lookup_page.exists(bias_bank_rsp.index)) begin
         device[lookup_page[bias_bank_rsp.index]] = bias_bank_rsp.device_bias;
+      end
+      if (convert_fire) begin
+        device[page_of(bias_bank_op.line_addr)] = 1'b1;
       end
     end else begin
       request_line.delete();

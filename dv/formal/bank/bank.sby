@@ -3,7 +3,12 @@ own_host: owning
 own_device: owning
 own_apply: owning
 reach: reaching
-reach_host: reaching
+reach_upgrade: witnessing
+reach_regrant: witnessing
+reach_convert: witnessing
+reach_snoop: witnessing
+reach_hold: witnessing
+progress_full: witnessing
 progress_head: progressing
 progress_intake: progressing
 progress_snoop: progressing
@@ -15,11 +20,13 @@ progress_reply: progressing
 owning: mode bmc
 progressing: mode bmc
 reaching: mode cover
-own_host: depth 18
-own_device: depth 20
-own_apply: depth 18
-reach: depth 17
-reach_host: depth 30
+witnessing: mode bmc
+witnessing: vcd off
+own_host: depth 22
+own_device: depth 22
+own_apply: depth 22
+reach: depth 24
+witnessing: depth 24
 progress_head: depth 20
 progress_intake: depth 12
 progress_snoop: depth 33
@@ -31,15 +38,21 @@ progress_reply: depth 28
 owning: abc bmc3
 progressing: abc bmc3
 reaching: smtbmc yices
+witnessing: abc bmc3
 
 [script]
 --pycode-begin--
 checks = {
-    "own_host": "-D BANK_OWN_CHECKS=1",
-    "own_device": "-D BANK_OWN_CHECKS=2",
-    "own_apply": "-D BANK_OWN_CHECKS=4",
-    "reach": "-D BANK_OWN_CHECKS=0 -D BANK_REACH_CASES=28",
-    "reach_host": "-D BANK_OWN_CHECKS=0 -D BANK_REACH_CASES=3",
+    "own_host": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=1",
+    "own_device": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=2",
+    "own_apply": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=4",
+    "reach": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_CASES=28",
+    "reach_upgrade": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=256",
+    "reach_regrant": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=512",
+    "reach_convert": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=1024",
+    "reach_hold": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=2048",
+    "reach_snoop": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=4096",
+    "progress_full": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_WITNESS",
     "progress_head": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=1",
     "progress_intake": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=2",
     "progress_snoop": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=4",
@@ -64,6 +77,7 @@ select -assert-count 7 w:dut.combine_operand_s1 w:dut.u_combine.level_map w:dut.
 cutpoint w:dut.combine_operand_s1 w:dut.u_combine.level_map w:dut.u_combine.segment_map_s4 w:dut.combine_segment_map_s5 w:dut.u_chain.pool_map_q w:dut.u_alu.s6_result_q w:dut.u_alu.s6_start_q %u %u %u %u %u %u
 opt_clean
 owning: techmap
+witnessing: techmap
 progressing: techmap
 setundef -undriven -anyseq
 setundef -anyseq

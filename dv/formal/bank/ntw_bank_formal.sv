@@ -1,7 +1,26 @@
 module ntw_bank_formal
   import ntw_pkg::*;
 #(
+`ifdef BANK_ONE_SET
+    parameter cfg_t Cfg = '{
+        num_ports: 2,
+        num_banks: 1,
+        num_ways: 2,
+        num_sets: 1,
+        num_mshrs: 2,
+        cbuf_entries: 4,
+        replay_entries: 4,
+        evict_entries: 2,
+        num_axi: 1,
+        axi_reads: 4,
+        queue_depth: 4,
+        bias_entries: 4,
+        bias_copies: 1,
+        word_width: 4
+    },
+`else
     parameter cfg_t Cfg = CfgFormal,
+`endif
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
     localparam int unsigned Evicts = Cfg.evict_entries
@@ -42,24 +61,48 @@ module ntw_bank_formal
     input logic [MshrIdWidth-1:0] mem_wr_index,
     input logic bias_bank_req_ready,
     input logic bias_bank_rsp_valid,
-    input logic [MshrIdWidth-1:0] bias_rsp_index
+    input logic [MshrIdWidth-1:0] bias_rsp_index,
+
+    // tracker flips and range operations
+    input logic flip_start,
+    input logic flip_page_pick,
+    input logic flip_abort,
+    input logic unflip_start,
+    input logic unflip_page_pick,
+    input logic op_pick,
+    input logic range_valid,
+    input logic [1:0] range_start_tag,
+    input logic [2:0] range_end_tag,
+    input logic range_invalidate
 );
 
   // lines: two set bits and two tag bits; tags 2 and 3 are device memory
+  localparam logic [1:0] SetMask = 2'(Cfg.num_sets - 1);
+
+  // the wrapper keeps a line by its tag and set bits, the only ones its lines use
+  function automatic logic [3:0] key_at(input logic [LineAddrWidth-1:0] line_addr);
+    return {line_addr[9:8], line_addr[1:0]};
+  endfunction
+
   function automatic logic [LineAddrWidth-1:0] line_at(input logic [1:0] set,
                                                        input logic [1:0] tag);
-    return LineAddrWidth'({tag, 6'b0, set});
+    return LineAddrWidth'({tag, 6'b0, set & SetMask});
   endfunction
 
   localparam logic [LineAddrWidth-1:0] DevmemBase = LineAddrWidth'(1 << 9);
   localparam logic [LineAddrWidth-1:0] DevmemLimit = LineAddrWidth'(1 << 10);
 
-  // each device memory page keeps one bias for the whole run. read_slang drops the anyconst
-  // attribute, so the choice is a flop that holds its free initial value.
+  // bias table of the two device memory pages (tags 2 and 3, one page each). read_slang drops
+  // the anyconst attribute, so the table starts from the free initial value of its flops.
   logic [1:0] page_device_q;
+  logic table_write;
+  logic table_write_page;
+  logic table_write_device;
 
   always_ff @(posedge clk) begin
-    page_device_q <= page_device_q;
+    if (table_write) begin
+      page_device_q[table_write_page] <= table_write_device;
+    end
   end
 
   // reset in the first cycle only. The reset is driven rather than assumed, so that the solver
@@ -104,6 +147,14 @@ module ntw_bank_formal
   logic bank_bias_op_done_valid;
   logic bank_bias_op_done_owned;
   logic bank_bias_op_done_acquire;
+  logic bias_bank_flip_protect;
+  logic bias_bank_flip_frozen;
+  logic bias_bank_flip_committed;
+  logic [PageAddrWidth-1:0] bias_bank_flip_page;
+  logic bias_bank_op_valid;
+  line_op_t bias_bank_op;
+  logic ctrl_bank_range_valid;
+  range_op_t ctrl_bank_range;
   logic bank_ctrl_range_ready;
   logic bank_ctrl_range_done;
   bank_events_t bank_ctrl_events;
@@ -156,20 +207,20 @@ module ntw_bank_formal
       .bank_bias_req(bank_bias_req),
       .bias_bank_rsp_valid(bias_bank_rsp_valid),
       .bias_bank_rsp(bias_bank_rsp),
-      .bias_bank_flip_protect(1'b0),
-      .bias_bank_flip_frozen(1'b0),
-      .bias_bank_flip_committed(1'b0),
-      .bias_bank_flip_page('0),
+      .bias_bank_flip_protect(bias_bank_flip_protect),
+      .bias_bank_flip_frozen(bias_bank_flip_frozen),
+      .bias_bank_flip_committed(bias_bank_flip_committed),
+      .bias_bank_flip_page(bias_bank_flip_page),
       .bank_bias_flip_lost(),
-      .bias_bank_op_valid(1'b0),
+      .bias_bank_op_valid(bias_bank_op_valid),
       .bank_bias_op_ready(bank_bias_op_ready),
-      .bias_bank_op('0),
+      .bias_bank_op(bias_bank_op),
       .bank_bias_op_done_valid(bank_bias_op_done_valid),
       .bank_bias_op_done_owned(bank_bias_op_done_owned),
       .bank_bias_op_done_acquire(bank_bias_op_done_acquire),
-      .ctrl_bank_range_valid(1'b0),
+      .ctrl_bank_range_valid(ctrl_bank_range_valid),
       .bank_ctrl_range_ready(bank_ctrl_range_ready),
-      .ctrl_bank_range('0),
+      .ctrl_bank_range(ctrl_bank_range),
       .bank_ctrl_range_done(bank_ctrl_range_done),
       .bank_ctrl_events(bank_ctrl_events),
       .bank_ctrl_err_valid(bank_ctrl_err_valid),
@@ -234,7 +285,7 @@ module ntw_bank_formal
   logic [Keys-1:0] host_open_q;
   // packed arrays, so that the proof keeps them as registers and its traces can name them
   host_req_op_e [Keys-1:0] host_open_op_q;
-  logic [Keys-1:0][LineAddrWidth-1:0] host_open_line_q;
+  logic [Keys-1:0][3:0] host_open_line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,12 +297,12 @@ module ntw_bank_formal
       if (bank_host_req_valid && host_bank_req_ready) begin
         host_open_q[key_of(bank_host_req.id)] <= 1'b1;
         host_open_op_q[key_of(bank_host_req.id)] <= bank_host_req.op;
-        host_open_line_q[key_of(bank_host_req.id)] <= bank_host_req.line_addr;
+        host_open_line_q[key_of(bank_host_req.id)] <= key_at(bank_host_req.line_addr);
       end
       if (bank_host_wb_valid && host_bank_req_ready) begin
         host_open_q[key_of(bank_host_wb.id)] <= 1'b1;
         host_open_op_q[key_of(bank_host_wb.id)] <= HREQ_RD_SHARED;
-        host_open_line_q[key_of(bank_host_wb.id)] <= bank_host_wb.line_addr;
+        host_open_line_q[key_of(bank_host_wb.id)] <= key_at(bank_host_wb.line_addr);
       end
     end
   end
@@ -276,9 +327,9 @@ module ntw_bank_formal
 
   // snoops: ids 0 and 1, one at a time per line, none while a request for the line is open
   logic [1:0] snoop_open_q;
-  logic [1:0][LineAddrWidth-1:0] snoop_open_line_q;
+  logic [1:0][3:0] snoop_open_line_q;
   logic snoop_held_q;
-  host_snp_t snoop_held_value_q;
+  logic [5:0] snoop_held_value_q;
   logic snoop_line_busy;
 
   always_comb begin
@@ -298,22 +349,22 @@ module ntw_bank_formal
       end
       if (host_bank_snp_valid && bank_host_snp_ready) begin
         snoop_open_q[snoop_id] <= 1'b1;
-        snoop_open_line_q[snoop_id] <= host_bank_snp.line_addr;
+        snoop_open_line_q[snoop_id] <= key_at(host_bank_snp.line_addr);
       end
       snoop_held_q <= host_bank_snp_valid && !bank_host_snp_ready;
-      snoop_held_value_q <= host_bank_snp;
+      snoop_held_value_q <= {snoop_op, snoop_id, snoop_set & SetMask, snoop_tag};
     end
   end
 
   always_comb begin
     snoop_line_busy = 1'b0;
     for (int unsigned id = 0; id < 2; id++) begin
-      if (snoop_open_q[id] && (snoop_open_line_q[id] == host_bank_snp.line_addr)) begin
+      if (snoop_open_q[id] && (snoop_open_line_q[id] == key_at(host_bank_snp.line_addr))) begin
         snoop_line_busy = 1'b1;
       end
     end
     for (int unsigned key = 0; key < Keys; key++) begin
-      if (host_open_q[key] && (host_open_line_q[key] == host_bank_snp.line_addr)) begin
+      if (host_open_q[key] && (host_open_line_q[key] == key_at(host_bank_snp.line_addr))) begin
         snoop_line_busy = 1'b1;
       end
     end
@@ -321,13 +372,23 @@ module ntw_bank_formal
 
   always_comb begin
     if (snoop_held_q) begin
-      assume (host_bank_snp_valid && (host_bank_snp == snoop_held_value_q));
+      assume (host_bank_snp_valid
+              && ({snoop_op, snoop_id, snoop_set & SetMask, snoop_tag} == snoop_held_value_q));
     end else if (host_bank_snp_valid) begin
-      // a snoop to a device-bias page would start a flip, which this proof leaves out
-      assume (!snoop_open_q[snoop_id] && !snoop_line_busy
-              && !(snoop_tag[1] && page_device_q[snoop_tag[0]]));
+      assume (!snoop_open_q[snoop_id] && !snoop_line_busy);
+`ifdef BANK_PROGRESS
+      // a snoop to a device-bias page would start a flip, which the progress tasks leave out
+      assume (!(snoop_tag[1] && page_device_q[snoop_tag[0]]));
+`endif
     end
   end
+
+`ifndef BANK_PROGRESS
+  // the checker's followed line is one of the wrapper's lines
+  always_comb begin
+    assume ((dut.u_bank_formal_sva.watch_line_q & ~LineAddrWidth'(10'h303)) == '0);
+  end
+`endif
 
   // no answer for a line while a snoop of it is outstanding, as a home agent serializes them
   logic answer_line_snooped;
@@ -348,6 +409,234 @@ module ntw_bank_formal
               (host_rsp_id.index[MshrIdWidth-1:1] == '0) && !answer_line_snooped);
     end
   end
+
+`ifdef BANK_PROGRESS
+  assign table_write = 1'b0;
+  assign table_write_page = 1'b0;
+  assign table_write_device = 1'b0;
+  assign bias_bank_flip_protect = 1'b0;
+  assign bias_bank_flip_frozen = 1'b0;
+  assign bias_bank_flip_committed = 1'b0;
+  assign bias_bank_flip_page = '0;
+  assign bias_bank_op_valid = 1'b0;
+  assign bias_bank_op = '0;
+  assign ctrl_bank_range_valid = 1'b0;
+  assign ctrl_bank_range = '0;
+
+  logic [1:0] page_held;
+
+  assign page_held = '0;
+`else
+  // flip to device bias, as the tracker's command walker runs it: acquire the line, then from
+  // the commit convert its tag, then write the table word
+  typedef enum logic [1:0] {
+    FLIP_IDLE,
+    FLIP_ACQUIRE,
+    FLIP_CONVERT,
+    FLIP_UPDATE
+  } flip_state_e;
+
+  flip_state_e flip_state_q;
+  logic flip_page_q;
+  logic flip_sent_q;
+
+  // flip to host bias, as the snoop context runs it after a snoop to a device-bias page:
+  // invalidate the line, then write the table word
+  logic unflip_busy_q;
+  logic unflip_page_q;
+  logic unflip_sent_q;
+
+  // one line operation is in the bank at a time; this says whose
+  logic line_op_unflip_q;
+
+  logic op_acquire_wanted;
+  logic op_convert_wanted;
+  logic op_invalidate_wanted;
+  logic op_take;
+  logic acquire_done;
+  logic line_done;
+  logic flip_line_snooped;
+
+  assign op_acquire_wanted = (flip_state_q == FLIP_ACQUIRE) && !flip_sent_q;
+  assign op_convert_wanted = (flip_state_q == FLIP_CONVERT) && !flip_sent_q;
+  assign op_invalidate_wanted = unflip_busy_q && !unflip_sent_q;
+  assign op_take = bias_bank_op_valid && bank_bias_op_ready;
+  assign acquire_done = bank_bias_op_done_valid && bank_bias_op_done_acquire;
+  assign line_done = bank_bias_op_done_valid && !bank_bias_op_done_acquire;
+
+  // op presented: a free pick among those wanted, held until taken
+  always_comb begin
+    bias_bank_op_valid = op_acquire_wanted || op_convert_wanted || op_invalidate_wanted;
+    bias_bank_op.op = LOP_ACQUIRE;
+    bias_bank_op.line_addr = line_at(2'd0, {1'b1, flip_page_q});
+    if (op_invalidate_wanted && (op_pick || !(op_acquire_wanted || op_convert_wanted))) begin
+      bias_bank_op.op = LOP_INVALIDATE;
+      bias_bank_op.line_addr = line_at(2'd0, {1'b1, unflip_page_q});
+    end else if (op_convert_wanted) begin
+      bias_bank_op.op = LOP_TO_DEVICE;
+    end
+  end
+
+  logic op_held_q;
+  logic [5:0] op_held_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_held_q <= 1'b0;
+    end else begin
+      op_held_q <= bias_bank_op_valid && !bank_bias_op_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_held_value_q <= {bias_bank_op.op, key_at(bias_bank_op.line_addr)};
+  end
+
+  always_comb begin
+    if (op_held_q) begin
+      assume ({bias_bank_op.op, key_at(bias_bank_op.line_addr)} == op_held_value_q);
+    end
+  end
+
+  // the completion starts only with no snoop of the line open
+  always_comb begin
+    flip_line_snooped = host_bank_snp_valid
+        && (host_bank_snp.line_addr == line_at(2'd0, {1'b1, flip_page_q}));
+    for (int unsigned id = 0; id < 2; id++) begin
+      if (snoop_open_q[id] && (snoop_open_line_q[id] == {1'b1, flip_page_q, 2'b0})) begin
+        flip_line_snooped = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_state_q <= FLIP_IDLE;
+      flip_page_q <= 1'b0;
+      flip_sent_q <= 1'b0;
+      unflip_busy_q <= 1'b0;
+      unflip_page_q <= 1'b0;
+      unflip_sent_q <= 1'b0;
+      line_op_unflip_q <= 1'b0;
+    end else begin
+      if (op_take) begin
+        if (bias_bank_op.op == LOP_INVALIDATE) begin
+          unflip_sent_q <= 1'b1;
+        end else begin
+          flip_sent_q <= 1'b1;
+        end
+        if (bias_bank_op.op != LOP_ACQUIRE) begin
+          line_op_unflip_q <= (bias_bank_op.op == LOP_INVALIDATE);
+        end
+      end
+
+      unique case (flip_state_q)
+        FLIP_IDLE: begin
+          if (flip_start && !page_device_q[flip_page_pick]
+              && !(unflip_busy_q && (unflip_page_q == flip_page_pick))) begin
+            flip_state_q <= FLIP_ACQUIRE;
+            flip_page_q <= flip_page_pick;
+            flip_sent_q <= 1'b0;
+          end
+        end
+        FLIP_ACQUIRE: begin
+          if (acquire_done) begin
+            flip_sent_q <= 1'b0;
+            if (bank_bias_op_done_owned && !flip_line_snooped) begin
+              flip_state_q <= FLIP_CONVERT;
+            end else if (flip_abort) begin
+              flip_state_q <= FLIP_IDLE;
+            end
+          end
+        end
+        FLIP_CONVERT: begin
+          if (line_done && !line_op_unflip_q) begin
+            flip_sent_q <= 1'b0;
+            flip_state_q <= FLIP_UPDATE;
+          end
+        end
+        default: begin
+          flip_state_q <= FLIP_IDLE;
+        end
+      endcase
+
+      if (!unflip_busy_q) begin
+        if (unflip_start && page_device_q[unflip_page_pick]
+            && !((flip_state_q != FLIP_IDLE) && (flip_page_q == unflip_page_pick))) begin
+          unflip_busy_q <= 1'b1;
+          unflip_page_q <= unflip_page_pick;
+          unflip_sent_q <= 1'b0;
+        end
+      end else if (line_done && line_op_unflip_q) begin
+        unflip_busy_q <= 1'b0;
+        unflip_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  // table word: written at the end of each flip
+  always_comb begin
+    table_write = 1'b0;
+    table_write_page = flip_page_q;
+    table_write_device = 1'b1;
+    if (flip_state_q == FLIP_UPDATE) begin
+      table_write = 1'b1;
+    end else if (unflip_busy_q && line_done && line_op_unflip_q) begin
+      table_write = 1'b1;
+      table_write_page = unflip_page_q;
+      table_write_device = 1'b0;
+    end
+  end
+
+  assign bias_bank_flip_protect = (flip_state_q == FLIP_ACQUIRE) || (flip_state_q == FLIP_CONVERT);
+  assign bias_bank_flip_frozen = (flip_state_q == FLIP_CONVERT);
+  assign bias_bank_flip_committed = (flip_state_q == FLIP_CONVERT);
+  assign bias_bank_flip_page = PageAddrWidth'({1'b1, flip_page_q, 2'b0});
+
+  // bank lookups of a page wait from the commit of a flip to device bias, and through a flip to
+  // host bias, until the table word is written
+  logic [1:0] page_held;
+
+  always_comb begin
+    page_held = '0;
+    if ((flip_state_q == FLIP_CONVERT) || (flip_state_q == FLIP_UPDATE)) begin
+      page_held[flip_page_q] = 1'b1;
+    end
+    if (unflip_busy_q) begin
+      page_held[unflip_page_q] = 1'b1;
+    end
+  end
+
+  // range flush or invalidate over whole lines of set 0, held until taken
+  logic range_held_q;
+  logic [5:0] range_held_value_q;
+
+  always_comb begin
+    ctrl_bank_range_valid = range_valid;
+    ctrl_bank_range.start_line = line_at(2'd0, range_start_tag);
+    ctrl_bank_range.end_line = LineAddrWidth'({range_end_tag, 8'b0});
+    ctrl_bank_range.invalidate = range_invalidate;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_held_q <= 1'b0;
+    end else begin
+      range_held_q <= ctrl_bank_range_valid && !bank_ctrl_range_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    range_held_value_q <= {range_start_tag, range_end_tag, range_invalidate};
+  end
+
+  always_comb begin
+    if (range_held_q) begin
+      assume (ctrl_bank_range_valid
+              && ({range_start_tag, range_end_tag, range_invalidate} == range_held_value_q));
+    end
+  end
+`endif
 
   // device memory and bias answers go to waiting indices only, with zero data
   logic [ Mshrs-1:0] read_open_q;
@@ -382,22 +671,22 @@ module ntw_bank_formal
   end
 
   // page of a lookup: the line's tag bits sit at page bits 2 and 3
-  logic [Mshrs-1:0][PageAddrWidth-1:0] bias_page_q;
+  logic [Mshrs-1:0][1:0] bias_page_q;
 
   always_ff @(posedge clk) begin
     if (bank_bias_req_valid && bias_bank_req_ready) begin
-      bias_page_q[bank_bias_req.index[0]] <= bank_bias_req.page;
+      bias_page_q[bank_bias_req.index[0]] <= bank_bias_req.page[3:2];
     end
   end
 
   assign mem_bank_rd = '{index: mem_rd_index, data: '0, poison: 1'b0, error: 1'b0};
   assign mem_bank_wr_rsp = '{index: mem_wr_index, error: 1'b0};
-  logic [PageAddrWidth-1:0] answered_page;
+  logic [1:0] answered_page;
 
   assign answered_page = bias_page_q[bias_rsp_index[0]];
   assign bias_bank_rsp = '{
           index: bias_rsp_index,
-          device_bias: answered_page[3] && page_device_q[answered_page[2]]
+          device_bias: answered_page[1] && page_device_q[answered_page[0]]
       };
 
   always_comb begin
@@ -408,15 +697,21 @@ module ntw_bank_formal
       assume (write_open_q[mem_wr_index[0]] && (mem_wr_index[MshrIdWidth-1:1] == '0));
     end
     if (bias_bank_rsp_valid) begin
-      assume (bias_open_q[bias_rsp_index[0]] && (bias_rsp_index[MshrIdWidth-1:1] == '0));
+      assume (bias_open_q[bias_rsp_index[0]] && (bias_rsp_index[MshrIdWidth-1:1] == '0)
+              && !(answered_page[1] && page_held[answered_page[0]]));
     end
   end
 
-`ifdef BANK_PROGRESS
   // latencies of the environment: every handshake completes within ReadyWait cycles of its
-  // valid, and every open request is answered within AnswerWait cycles of its handshake
+  // valid, and every open request is answered within AnswerWait cycles of its handshake. The
+  // ownership tasks take every handshake at once and answer in one or two cycles.
+`ifdef BANK_PROGRESS
   localparam int unsigned ReadyWait = 2;
   localparam int unsigned AnswerWait = 4;
+`else
+  localparam int unsigned ReadyWait = 0;
+  localparam int unsigned AnswerWait = 1;
+`endif
   localparam int unsigned Channels = 5 + Ports;
   localparam int unsigned Opens = Keys + Mshrs + Evicts + Mshrs;
 
@@ -445,7 +740,16 @@ module ntw_bank_formal
     end
   end
 
-  assign open = {host_open_q & ~host_snooped, read_open_q, write_open_q, bias_open_q};
+  // a lookup of a page in a flip waits for the flip's table write
+  logic [Mshrs-1:0] bias_held;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Mshrs; index++) begin
+      bias_held[index] = bias_page_q[index][1] && page_held[bias_page_q[index][0]];
+    end
+  end
+
+  assign open = {host_open_q & ~host_snooped, read_open_q, write_open_q, bias_open_q & ~bias_held};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,6 +797,5 @@ module ntw_bank_formal
       end
     end
   end
-`endif
 
 endmodule
