@@ -30,6 +30,10 @@ module ntw_bank_progress_formal_sva
     input logic [Ports-1:0] chain_reply_valid,
     input logic [Ports-1:0] chain_reply_ready,
     input logic [MshrCountWidth-1:0] mshr_free_count,
+    // the proof's full-bank cover reads it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [$clog2(Cfg.replay_entries + 1)-1:0] replay_free_count,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic window_hold_q,
     // the bank's requests to its environment and their answers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -242,6 +246,20 @@ module ntw_bank_progress_formal_sva
   end
 
 `ifdef FORMAL
+  // the bank full: a queue head waits, every mshr is valid and every replay entry is taken. A
+  // witness task states it as an assertion that abc bmc3 breaks at the first step it is reached.
+  logic bank_full;
+
+  assign bank_full = router_bank_valid && (&mshr_valid) && (replay_free_count == '0);
+
+`ifdef BANK_PROGRESS_WITNESS
+  always_comb begin
+    if (rst_n) begin
+      assert (!bank_full);
+    end
+  end
+`endif
+
   // a proof task may check a subset (queue head, snoop intake, snoop answer, mshr, chain, chain
   // reply, from bit 0), each to the depth its bound needs
 `ifndef BANK_PROGRESS_CHECKS
