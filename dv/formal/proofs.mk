@@ -57,9 +57,10 @@ formal-sva-router:
 	done; \
 	exit $$status
 
-# the mshr, replay buffer and bank properties as concurrent assertions, in the bank testbench
+# the mshr, replay buffer and bank properties as concurrent assertions, in the bank testbench,
+# with line operations, range walks and held lines in the last three tests
 SVA_BANK_DIR := $(PROOF_BUILD)/sva/bank
-SVA_BANK_TESTS := one_set snoops_one_set atomics_snoops
+SVA_BANK_TESTS := one_set snoops_one_set atomics_snoops maintenance maintenance_snoops flush_race
 
 SVA_BANK_FORMAL := rtl/assert/ntw_mshr_formal_sva.sv rtl/assert/ntw_mshr_replay_formal_sva.sv \
   rtl/assert/ntw_bank_formal_sva.sv rtl/assert/ntw_bank_progress_formal_sva.sv
@@ -77,6 +78,9 @@ formal-sva-mshr: $(SVA_BANK_DIR)/Vtb_bank
 	    one_set) args="$(BANK_ARGS_one_set)";; \
 	    snoops_one_set) args="$(BANK_ARGS_snoops_one_set)";; \
 	    atomics_snoops) args="$(BANK_ARGS_atomics_snoops)";; \
+	    maintenance) args="$(BANK_ARGS_maintenance)";; \
+	    maintenance_snoops) args="$(BANK_ARGS_maintenance_snoops)";; \
+	    flush_race) args="$(BANK_ARGS_flush_race)";; \
 	  esac; \
 	  if $(SVA_BANK_DIR)/Vtb_bank $(BANK_RUN) $$args > $(SVA_BANK_DIR).$$test.log 2>&1 && \
 	     grep -q "TEST PASSED" $(SVA_BANK_DIR).$$test.log; then result=PASS; else result=FAIL; status=1; fi; \
