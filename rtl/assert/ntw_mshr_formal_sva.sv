@@ -29,9 +29,11 @@ module ntw_mshr_formal_sva
 
   // a snoop held in an mshr is taken at s0 within SnoopBound cycles, not counting the cycles in
   // which s0 takes the snoop of another mshr first. The proof wrapper bounds the latencies
-  // around the unit; in simulation the bound only catches a stall.
+  // around the unit; in simulation the bound only catches a stall. At the formal configuration
+  // a held snoop waits at most 43 counted cycles: the device memory read (8), the fill pass
+  // (6), the four replays ahead of it (7 each) and one cycle at s0.
 `ifdef FORMAL
-  localparam int unsigned SnoopBound = 40;
+  localparam int unsigned SnoopBound = 44;
   localparam int unsigned AgeWidth = 6;
 `else
   localparam int unsigned SnoopBound = 5000;

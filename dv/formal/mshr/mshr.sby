@@ -14,7 +14,7 @@ prove: mode prove
 snoop_cover: mode cover
 snoop_cover: depth 30
 snoop_bmc: mode bmc
-snoop_bmc: depth 46
+snoop_bmc: depth 51
 
 [engines]
 bmc: smtbmc yices

@@ -442,6 +442,7 @@ module ntw_mshr_formal
   localparam logic [3:0] StateEvictWait = 4'd1;
   localparam logic [3:0] StateBiasWait = 4'd3;
   localparam logic [3:0] StateHostWait = 4'd5;
+  localparam logic [3:0] StateMemReq = 4'd6;
   localparam logic [3:0] StateMemWait = 4'd7;
 
   logic [Offers-1:0] offer_held;
@@ -541,6 +542,9 @@ module ntw_mshr_formal
       cover (snoop_park_s2 && u_dut.entry_q[snoop_index_s2].granted
              && (u_dut.list_count[snoop_index_s2] != '0));
       cover (snoop_take_s0 && (u_checker.snoop_age_q[mshr_issue_snoop_index] >= 6'd12));
+      cover (snoop_park_s2 && u_dut.entry_q[snoop_index_s2].granted
+             && (u_dut.entry_q[snoop_index_s2].state == StateMemReq)
+             && (32'(u_dut.list_count[snoop_index_s2]) == Cfg.replay_entries));
 `endif
     end
   end
