@@ -19,7 +19,8 @@ module ntw_bank_router_formal_sva
     input logic [Cfg.num_banks-1:0] bank_router_pop,
     input logic [Cfg.num_banks-1:0][CreditWidth-1:0] credit_q,
     input logic [Cfg.num_banks-1:0][CreditWidth-1:0] queue_count,
-    input logic [Cfg.num_banks-1:0][1:0] slot_valid_q
+    input logic [Cfg.num_banks-1:0][1:0] slot_valid_q,
+    input logic [Cfg.num_banks-1:0] pop_q
 );
 
   localparam int unsigned Ports = Cfg.num_ports;
@@ -70,15 +71,20 @@ module ntw_bank_router_formal_sva
 
   assign bank_pop = router_bank_valid & bank_router_pop;
 
-  // queue occupancy against credits
+  // queue occupancy against credits. Every queue place is a credit, an entry pushed or queued,
+  // or a pop whose credit returns next cycle.
   logic [Banks-1:0] count_ok;
   logic [Banks-1:0] push_ok;
+  logic [Banks-1:0] credit_sum_ok;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       count_ok[bank] = (32'(queue_count[bank]) <= Depth) && (32'(credit_q[bank]) <= Depth);
       push_ok[bank] = (32'(queue_count[bank]) + 32'(slot_valid_q[bank][0]) +
                        32'(slot_valid_q[bank][1])) <= (Depth + 32'(bank_pop[bank]));
+      credit_sum_ok[bank] = (32'(credit_q[bank]) + 32'(queue_count[bank])
+                             + 32'(slot_valid_q[bank][0]) + 32'(slot_valid_q[bank][1])
+                             + 32'(pop_q[bank])) == Depth;
     end
   end
 
@@ -255,6 +261,7 @@ module ntw_bank_router_formal_sva
     if (rst_n) begin
       assert (&count_ok);
       assert (&push_ok);
+      assert (&credit_sum_ok);
     end
   end
 `else
@@ -264,6 +271,8 @@ module ntw_bank_router_formal_sva
     assert property (@(posedge clk) disable iff (!rst_n) count_ok[bank]);
     assert_push_room :
     assert property (@(posedge clk) disable iff (!rst_n) push_ok[bank]);
+    assert_credit_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_sum_ok[bank]);
   end
 `endif
 
@@ -285,6 +294,7 @@ bind ntw_bank_router ntw_bank_router_formal_sva #(
     .bank_router_pop(bank_router_pop),
     .credit_q(credit_q),
     .queue_count(queue_count),
-    .slot_valid_q(slot_valid_q)
+    .slot_valid_q(slot_valid_q),
+    .pop_q(pop_q)
 );
 `endif

@@ -117,7 +117,8 @@ module ntw_bank_router_formal
       .bank_router_pop(bank_router_pop),
       .credit_q(u_dut.credit_q),
       .queue_count(u_dut.queue_count),
-      .slot_valid_q(u_dut.slot_valid_q)
+      .slot_valid_q(u_dut.slot_valid_q),
+      .pop_q(u_dut.pop_q)
   );
 
 endmodule
