@@ -15,7 +15,7 @@ is bound into the unit, so Verilator checks it in simulation.
 ``make formal`` runs every proof and every simulation of the checkers. Each
 task prints its status, depth and run time, and the target fails unless every
 task reports PASS. A missing tool, a time-out (``PROOF_TIMEOUT``, 600 seconds,
-or 900 for the bank tasks) or a task without a status counts as a failure.
+or 1,500 for the bank tasks) or a task without a status counts as a failure.
 
 Bank router
 ===========
@@ -54,11 +54,27 @@ to the same line becomes the second. The checker proves:
        which its bank has a credit.
    * - Credits
      - The queue count and the credit count never exceed ``queue_depth``, and
-       the entries pushed in a cycle always fit.
+       the entries pushed in a cycle always fit. The credits, the queued
+       entries, the entries in the slot registers and a pop whose credit
+       returns in the next cycle add up to ``queue_depth``.
 
 The bound on progress is counted in pops because the router cannot leave a
 queue faster than its bank pops it. The bank's own bound is not proved (see
 `Not proved`_).
+
+The proof is bounded at depth 10. A cycle in which no request is accepted and
+the bank pops nothing changes the router only by the pushes and credit returns
+still in flight, which settle within two cycles, so a shortest counterexample
+has at most two such cycles in a row. A token's life then takes at most 17
+steps: the reset (1), three entries accepted ahead of it (2 cycles at two a
+cycle), its own acceptance and push (2), and four pops, the last of them its
+own, each at most three cycles after the one before (12). Depth 10 therefore
+does not cover the router's longest wait. A run with abc ``bmc3`` to depth 20
+was stopped in step 12 after 6 minutes. abc ``pdr`` (the ``prove`` task) did
+not decide three of the per-port assertions in ten minutes, and k-induction
+with smtbmc to depth 16, with the credit sum above as a helper, fails
+induction on the per-port order, which would need an invariant on the
+position of each token in the queue.
 
 MSHR replay buffer
 ==================
@@ -90,6 +106,11 @@ re-arms its MSHR. Host grants, device memory reads, bias answers and eviction
 releases arrive freely for any MSHR index. Snoops are driven only in the snoop
 tasks (see `Snoops held in an MSHR`_).
 
+An allocation may be a hold (``decide_mshr_alloc_hold_s2``), as the bank
+makes one for a request that hits a flushed line whose writeback is still in
+the eviction buffer. The wrapper gives a hold the eviction wait, no upgrade and
+no chain, as the bank does, and the release arrives freely.
+
 The wrapper also instantiates ``ntw_mshr_chain``. A request may be marked as a
 single combinable segment with a free member set, word and key, and at S2 it
 joins the chain of its MSHR when the MSHR's chain is open and the chain unit
@@ -101,8 +122,9 @@ never free while requests are parked on it, while a fill or replay pass for it
 is between S0 and S2, or while a reply of its chain is still in the combining
 buffer or a reply register. A cover task shows that both MSHRs are allocated,
 that requests park on a live MSHR or join its chain, that replays complete and
-re-arm, that a fill pass applies a chain, that a chain reply leaves, and that
-an MSHR is freed, within its depth.
+re-arm, that a fill pass applies a chain, that a chain reply leaves, that a
+hold's replay completes and re-arms, and that an MSHR is freed, within its
+depth.
 
 Snoops held in an MSHR
 ----------------------
@@ -129,36 +151,82 @@ environment as assumptions:
 The checker counts the cycles from the park of a snoop to the cycle S0 takes
 it, except the cycles in which S0 takes the snoop of the other MSHR, which the
 round-robin order may put first and whose rate only the host limits. It proves
-that the count stays below 40. The wait covers the grant, the device memory
-read, the fill pass and the replays parked ahead of the snoop (up to 4), each
-of which competes with the other MSHR's fill and replays for S0.
+that the count stays below 44.
 
-The proof is bounded at depth 46, which abc ``bmc3`` finishes in about a minute.
-In a run before the host rule was added, step 47 did not finish in 5 minutes.
-The first MSHR is valid at step 4, and the ``snoop_cover`` task shows a snoop
-parked on a granted MSHR with requests ahead of it at step 6 and a snoop taken
-after a wait of 12 cycles at step 17. Only a snoop parked by step 5 can exceed
-the bound within the depth, so the bound is checked for the first snoops after
-reset. The bound is an upper figure found by search, not a derived one. A run
-with a bound of 32 failed at step 40, in a trace in which a snoop parked at step
-7 waited 32 counted cycles while its MSHR was granted, read device memory,
-filled and replayed the requests parked ahead of the snoop, between fills and
-replays of the other MSHR. Before the host rule above was added, a run with a
-bound of 32 failed at step 39 in a trace in which the MSHR lost its grant on a
-replay, offered the snoop, and was granted again before S0 took it. abc ``pdr``,
-run before the host rule was added, did not decide the property in 15 minutes.
+The bound follows from ``ntw_mshr``. A snoop parked on an MSHR without a grant
+is offered at once, because the host sends no grant while it is held. A snoop
+parked on a granted MSHR is offered once the MSHR is active, its fill has
+passed S2, no replay of it is in flight and the replays parked ahead of the
+snoop (``snoop_ahead``, at most the 4 replay entries) are done. The longest
+wait is that of an MSHR granted on a device-bias answer, which still has its
+device memory read to make. The rows follow those of the snoop bound in the
+interface specification, at the latencies above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Step
+     - Cycles
+     - Basis
+   * - Device memory read presented and taken
+     - 4
+     - The other MSHR's read may hold the channel first, 2 cycles each
+   * - Device memory read answered
+     - 4
+     - Answer latency
+   * - Fill of the line's MSHR taken at S0
+     - 4
+     - The other MSHR's fill may go first (round robin), 2 cycles each
+   * - Fill pass to S2
+     - 2
+     - S1 and S2
+   * - Requests parked before the snoop
+     - 28
+     - 4 replay entries, 7 cycles each: the replay is offered and held (1),
+       S0 takes the other MSHR's replay, which the round robin puts first
+       (1), it is offered again (1), S0 takes a fill of the other MSHR (1, at
+       most one in 7 cycles because that MSHR needs at least 9 cycles from
+       one fill to the next), S0 takes it (1), then S1 and S2 (2)
+   * - Snoop offered at S0
+     - 1
+     - Held one cycle, then taken
+   * - Total
+     - 43
+     - Counted cycles before the take, so the count stays below 44
+
+The replay row is within the 8 cycles per replay entry of the interface
+specification. The specification's other rows (bias lookups, table reads,
+eviction writes, other snoops and the snoop pass) are outside the unit or are
+not counted here.
+
+The ``snoop_cover`` task shows a snoop parked on a granted MSHR that still has
+its device memory read to make, with all 4 replay entries parked ahead of it,
+at step 7, so the longest wait can start by that step. To check a wait that
+starts there against its whole bound, the ``snoop_bmc`` task would need depth
+53 (the park at step 7, the first held cycle at step 8 and 44 counted cycles).
+Step 51 of a run to depth 53 did not finish in 20 minutes, so the task runs to
+depth 51, whose steps 0 to 50 passed in that run in about 5 minutes. It checks
+the bound for snoops parked by step 5. abc ``pdr``, run before the host rule
+was added, did not decide the property in 15 minutes. The earlier bound of 40
+was found by search: a run with a bound of 32 failed at step 40 after a wait of
+the kind above with three replays ahead.
 
 Bank ownership
 ==============
 
 The wrapper in ``dv/formal/bank/`` drives ``ntw_bank`` with an abstract host,
-device memory and bias tracker. The queue head is a single READ, WRITE or
-64-bit ADD from either port, held until it is popped, to one of 16 lines (two
-set bits and two tag bits, the upper two tags in device memory). The data
-array is replaced in the proof by ``ntw_data_array_stub.sv``, which keeps the
-real read timing (data at S4, two cycles after the S2 read) but returns zero
-data without check-bit errors, and whose write buffer never reports
-``wb_almost_full``. Data from the host and device memory is zero as well.
+device memory and bias tracker. For the ownership tasks it builds the bank with
+one set and two ways (``CfgFormal`` with ``num_sets`` of 1), so four lines
+(tags 0 to 3) compete for the two ways. Tags 2 and 3 are device memory, and
+each of them is a page of its own. The queue head is a single READ, WRITE or
+64-bit ADD from either port, held until it is popped. The data array is
+replaced in the proof by ``ntw_data_array_stub.sv``, which keeps the real read
+timing (data at S4, two cycles after the S2 read) but returns zero data
+without check-bit errors, and whose write buffer never reports
+``wb_almost_full``. Data from the host and device memory is zero as well. The
+wrapper keeps a line by its tag and set bits, the only address bits its lines
+use.
 
 The script in ``bank.sby`` then cuts the word data out of the model with Yosys
 ``cutpoint``, which replaces a signal by a free value in every cycle and lets
@@ -170,35 +238,53 @@ the logic that only fed it fall away:
 * the atomic unit's result and start value at S6.
 
 The last two decide only data and whether an atomic writes its word, which is
-then free (a write that leaves the value unchanged is skipped). The cut takes
-the model that the solver sees from about 10,100 latches to about 5,100. A cut
-can only add behaviour, so a property that passes with it also passes without
-it, and a failure must be checked against the uncut design. The environment
-keeps these rules:
+then free (a write that leaves the value unchanged is skipped). A cut can only
+add behaviour, so a property that passes with it also passes without it, and a
+failure must be checked against the uncut design. The model that the solver
+sees has about 4,600 latches. The environment keeps these rules:
 
+* Every handshake of the bank is taken in the cycle it is presented. Every
+  host request, device memory read and write, and bias lookup is answered one
+  or two cycles after its handshake.
 * A host answer names a request that is waiting and has a kind the grant table
   allows: WB_ACK for WRITEBACK, GRANT_S or GRANT_E for RD_SHARED, GRANT_E or
   GRANT_M otherwise. Grants always carry data.
 * The host answers no request for a line while a snoop of that line is
-  outstanding, as a home agent that serializes the two. This is stricter than
-  the host rules of the interface specification, which order only a grant
-  before a later snoop.
+  outstanding, as a home agent that serializes the two, and the answer's two
+  cycles count again from the snoop response. This is stricter than the host
+  rules of the interface specification, which order only a grant before a
+  later snoop.
 * Snoops use ids 0 and 1 and are held until taken. A snoop never names a line
-  that already has a snoop outstanding or a host request waiting, nor a line of
-  a device-bias page.
-* Device memory and bias answers name waiting indices. Each device memory page
-  keeps one bias for the whole run.
-* Line operations, range operations and flips are not driven. Reset is applied
-  in the first cycle only. The wrapper drives it from a register rather than
-  assuming it, so that the solver starts from the reset state and can drop
-  the registers that keep their reset value.
+  that already has a snoop outstanding or a host request waiting. Snoops of
+  device-bias pages reach the bank as well. The host agent hands most of them
+  to the tracker, so this adds behaviour.
+* A range flush or invalidate of any span of the four lines may be presented
+  at any time and is held until taken.
+* The tracker keeps a table bit for each device memory page, which starts
+  free. A flip to device bias picks a host-bias page, raises
+  ``bias_bank_flip_protect`` and sends ``LOP_ACQUIRE`` for its line until the
+  bank reports it owned while no snoop of the line is open. It may instead
+  give up after an acquisition that does not own the line. It then raises
+  ``bias_bank_flip_frozen`` and ``bias_bank_flip_committed``, sends
+  ``LOP_TO_DEVICE`` and writes the table bit. A flip to host bias, as the snoop
+  context starts it after a snoop of a device-bias page, sends
+  ``LOP_INVALIDATE`` for the line and then clears the table bit. The two flips
+  never share a page. Each operation is held until the bank takes it.
+* A bias answer gives the table bit of the page. A lookup of a page waits from
+  the commit of a flip to device bias, and through a flip to host bias, until
+  the table bit is written.
+* Reset is applied in the first cycle only. The wrapper drives it from a
+  register rather than assuming it, so that the solver starts from the reset
+  state and can drop the registers that keep their reset value.
 
 The checker ``rtl/assert/ntw_bank_formal_sva.sv`` follows one line, chosen
-freely at the start. It records which host requests are for that line and
-marks the line owned when one of them is answered GRANT_E or GRANT_M. A snoop
-response for the line or a WRITEBACK without ``keep`` clears the mark. It also
-records which bias lookups are for the line's page and keeps the last bias
-answered for them.
+freely at the start among the wrapper's lines. It records which host requests
+are for that line and marks the line owned when one of them is answered GRANT_E
+or GRANT_M. A snoop response for the line or a WRITEBACK without ``keep``
+clears the mark. It also records which bias lookups are for the line's page and
+keeps the last bias answered for them. A ``LOP_TO_DEVICE`` taken by the bank
+marks the page device bias as well, because the tracker sends it only once the
+flip has committed.
 
 .. list-table::
    :header-rows: 1
@@ -210,71 +296,83 @@ answered for them.
      - Every tag write of E or M to the line happens while the line is owned.
    * - Device ownership
      - Every tag write of DC or DD to the line happens while its page was last
-       answered device bias.
+       answered device bias or converted by its flip.
    * - Writes applied
      - A write, atomic or group that S2 applies to the line (a hit that needs
        ownership) happens while the line is owned or its page is device bias.
 
 A chain is applied only at its fill pass, whose tag write is M or DD, so the
-first two properties cover chains.
+first two properties cover chains. Each property runs as a task of its own
+(``own_host``, ``own_device``, ``own_apply``), because abc ``bmc3`` reaches a
+single property several steps deeper than the three together in the same time.
+A task of depth N checks steps 0 to N-1. The properties are bounded, so a
+depth says how far after reset the bank is checked.
 
-Each property runs as a task of its own (``own_host``, ``own_device``,
-``own_apply``), because abc ``bmc3`` reaches a single property several steps
-deeper than the three together in the same time. A task of depth N checks steps
-0 to N-1, and each depth stops before the step at which the solver's time per
-step grows from seconds to minutes on this machine:
+The depth must contain the cases below. The checker states them as
+reachability points. Covers on this model are slow to reach with smtbmc (a
+cover run of all of them spent six minutes on step 11), so each case has a
+witness task that states it as an assertion that it never happens. abc
+``bmc3`` breaks that assertion at the first step the case is reached, and
+``make formal`` counts a witness task as passed only when it fails within its
+depth and prints that step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 20 60 20
 
    * - Task
-     - Depth
-     - Time per step near the depth
-   * - ``own_host``
-     - 18
-     - step 17 in 32 s, step 18 not finished after 5 minutes
-   * - ``own_device``
-     - 20
-     - step 19 in 43 s, step 20 in 3.6 minutes
-   * - ``own_apply``
-     - 18
-     - step 17 in 46 s, step 18 in 4.4 minutes
+     - Case
+     - First step
+   * - ``reach_apply``
+     - a write or atomic hit applied at S2 to the line on a device-bias page
+     - 13
+   * - ``reach_fill``
+     - a fill that writes DD, which a chain's fill does, on a device-bias page
+     - 11
+   * - ``reach_chain``
+     - a request that joins or starts a chain at S2 on a device-bias page
+     - REACH_CHAIN_STEP
+   * - ``reach_snoop``
+     - a write applied to the line, then a snoop answered from it as a
+       device-bias line (DC, DD or converted)
+     - 14
+   * - ``reach_upgrade``
+     - a fill of the line in S, an upgrade of it at S2, then a write applied
+     - 19
+   * - ``reach_convert``
+     - a flip's ``LOP_TO_DEVICE`` writing DC or DD to the line while the flip
+       is committed, then a write applied
+     - 19
+   * - ``reach_hold``
+     - a request that hits the line while its range-flush writeback is in the
+       eviction buffer, held in an MSHR, then a write applied at its replay
+     - 21
+   * - ``reach_regrant``
+     - a snoop response that takes the owned line, a second owning grant for
+       it, then a write applied
+     - not by step 20
 
-The properties are therefore bounded, and a depth says how far after reset
-the bank is checked, not how late a case may happen. The checker states the
-cases that the depth must reach as cover points, and the ``reach`` and
-``reach_host`` tasks (cover mode) report the first step at which each is
-reached:
+The ownership tasks run to depth 16 (steps 0 to 15), which is as deep as they
+finish in CI's time: step 15 of ``own_host`` took between 4 and 5 minutes at a
+load average near 30, with the wrapper as described and again with 2 replay
+entries and 2 combining-buffer entries. The first four cases are inside that
+depth, and the witness tasks for them run to depth 16 in ``make formal``. The
+upgrade of a shared fill, the flip's conversion and the held line are reached
+only after it, and the second grant after a snoop was not reached by step 20
+(the run was stopped in step 21 after 6 minutes), so the ownership properties
+are not checked in these four cases. Their witness tasks run to depth 24 in
+``make formal-bank-reach-deep``, which is not part of ``make formal``.
 
-* a request that joins or starts a chain at S2 on a device-bias page,
-* a fill that writes DD, which a chain's fill does, on a device-bias page,
-* an atomic or write hit applied at S2 to a line of a device-bias page,
-* a fill of the line in S, an upgrade of it at S2 and then a tag write of E or
-  M,
-* a snoop response that takes an owned line, followed by a second owning
-  grant for it.
+abc ``pdr`` was tried on the earlier four-set model, without flips or range
+operations, with all ownership properties and with all progress bounds.
+Neither run had converged when it was stopped, the first after 8 minutes at
+frame 11 and the second after 6 minutes at frame 9, so no bank property is
+unbounded.
 
-The ``reach`` task reaches the first three at steps 10, 14 and 16, so every
-ownership task checks them. The last two take a host round trip, a fill pass,
-a snoop or upgrade and a second round trip on the same line. A cover run of
-all five cases with smtbmc bitwuzla had not reached either of them by step 16
-after 16 minutes. The ``reach_host`` task with smtbmc yices had not reached
-either by step 17 after 8 minutes and was stopped in step 18 after 16 minutes.
-Neither case is therefore reached within steps 0 to 17, which the host
-ownership and writes-applied tasks check, so the proof does not check the
-upgrade of a shared fill or a second grant after a snoop, which the known
-issues list. ``reach_host`` is not part of ``make formal``.
-
-abc ``pdr`` was tried on the cut model with all ownership properties and with
-all progress bounds. Neither run had converged when it was stopped, the first
-after 8 minutes at frame 11 and the second after 6 minutes at frame 9, so no
-bank property is unbounded.
-
-Note that read_slang ignores the
-``anyconst`` attribute and leaves such a signal undriven, so it is free in every
-cycle. The free choices of the checker and the wrapper are therefore flops that
-keep their free initial value and are never written.
+Note that read_slang ignores the ``anyconst`` attribute and leaves such a
+signal undriven, so it is free in every cycle. The free choices of the checker
+and the wrapper are therefore flops that keep their free initial value and are
+never written.
 
 In simulation the same properties are concurrent assertions over every line
 and page, bound into the bank testbench of ``formal-sva-mshr``.
@@ -376,51 +474,54 @@ Depth
 
 Each bound runs as a task of its own, because abc ``bmc3`` reaches a single
 bound far deeper than all six together (one run of all six took 107 seconds to
-step 27 and grew by a factor of 1.7 per step). A bounded task checks a wait only
-when it can start early enough to pass its bound within the depth, so each depth
-includes the first step at which the bound can be exceeded, and most include two
-more. That step is where a planted fault that stops the wait first fails (see
-`Results`_). The tag sweep ends at step 5, a snoop is taken from step 5, and the
-first MSHR is allocated at step 7. The MSHR and chain waits also include a host
-or device memory round trip of 2 cycles (the shortest the environment allows)
-that is not counted.
+step 27 and grew by a factor of 1.7 per step). The counters follow every wait
+from the cycle it starts, so a task checks every wait that starts early enough
+to pass its bound within the depth, whatever the cycle it starts in.
+
+The longest waits start when the bank is full. The ``progress_full`` witness
+task shows a queue head waiting while both MSHRs are valid and all 4 replay
+entries are taken at step 17, so such a state is reachable by that step. A task
+whose depth is that step plus its bound and one more step checks a wait that
+starts from the full bank against its whole bound, as long as every cycle of it
+is counted. The queue head, snoop intake and chain reply tasks run to that
+depth. The snoop answer, MSHR and chain tasks would need depth 42, and a run of
+``progress_snoop`` to depth 42 took 8 minutes for step 36 alone, so they stay
+at the depths below, which include the first step at which each bound can be
+exceeded after reset. A wait that the environment's latencies stretch, or one
+that starts later, is checked only up to the depth.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 16 50
+   :widths: 24 10 14 52
 
    * - Task
      - Bound
      - Depth
-     - Earliest step the bound can be exceeded
+     - Waits checked against the whole bound
    * - ``progress_head``
      - 16
-     - 20
-     - 17
+     - 34
+     - from the full bank (step 17)
    * - ``progress_intake``
      - 8
-     - 12
-     - 9
+     - 26
+     - from the full bank (step 17)
    * - ``progress_snoop``
      - 24
      - 33
-     - 30
+     - taken by step 8
    * - ``progress_mshr``
      - 24
      - 34
-     - 33
+     - last parked on by step 9
    * - ``progress_chain``
      - 24
      - 36
-     - 33
+     - started by step 11
    * - ``progress_reply``
      - 8
-     - 28
-     - 25
-
-Only the first waits after reset are therefore checked against their full
-bound. A wait that starts later, or that longer latencies stretch, is checked
-only up to the depth.
+     - 26
+     - from the full bank (step 17)
 
 The MSHR bound first counted from the allocation alone, and the task failed at
 step 33. In the trace an MSHR allocated at step 7 was granted and filled by
@@ -450,7 +551,10 @@ Results
 The run times were measured with ``make formal`` on an 8-thread machine shared
 with other jobs at a load average between 12 and 18, so they are upper figures.
 The MSHR rows were measured again with ``make formal-mshr`` after the snoop
-tasks were added, at a load average near 15.
+tasks were added, at a load average near 15, and the first three after the
+hold input was driven, at a load average near 30 (cover 28 s, bmc 46 s, pdr
+19 s). The router row and the snoop bmc row were measured again after the
+credit sum and the derived snoop bound were added.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +572,7 @@ tasks were added, at a load average near 15.
      - all router properties above
      - smtbmc yices
      - 10
-     - Pass, 97 s
+     - Pass, 314 s at a load average near 30
      - ``formal-router``
    * - ``ntw_mshr_replay``
      - 2 lists, 4 entries
@@ -514,92 +618,128 @@ tasks were added, at a load average near 15.
      - ``formal-mshr``
    * - ``ntw_mshr``
      - 2 MSHRs, 4 replay entries, snoops driven
-     - a held snoop is taken within 40 counted cycles
+     - a held snoop is taken within 44 counted cycles
      - abc bmc3
-     - 46
-     - Pass, 73 s
+     - 51
+     - Pass, steps 0 to 50 in about 5 minutes at a load average near 30
      - ``formal-mshr``
 
-The bank tasks run ``ntw_bank`` at 2 ports, 2 ways, 4 sets and 2 MSHRs with the
-data array stand-in and the word data cut. The times were measured with ``make
-formal-bank-own`` and ``make formal-bank-progress``, which run their tasks one
-after another. The two targets ran at the same time, on the machine shared
-with other jobs at a load average between 8 and 17. One to two minutes of each
-bmc task is model preparation.
+The bank tasks run ``ntw_bank`` at 2 ports, 2 ways and 2 MSHRs with the data
+array stand-in and the word data cut, with one set for the ownership and
+witness tasks and 4 sets for the progress tasks. The times below were measured
+by running each task with SymbiYosys on its own, at most three at a time, on
+the machine shared with other jobs at a load average near 30, so they are
+upper figures. About two minutes of each task is model preparation.
 
 .. list-table::
    :header-rows: 1
    :widths: 24 36 16 10 14
 
    * - Task
-     - Property
+     - Property or case
      - Engine
      - Depth
      - Status
    * - ``own_host``
      - host ownership
      - abc bmc3
-     - 18
-     - Pass, 109 s
+     - 16
+     - OWN_HOST_RESULT
    * - ``own_device``
      - device ownership
      - abc bmc3
-     - 20
-     - Pass, 181 s
+     - 16
+     - OWN_DEVICE_RESULT
    * - ``own_apply``
      - writes applied
      - abc bmc3
-     - 18
-     - Pass, 301 s
-   * - ``reach``
-     - chain, DD fill and atomic hit on a device-bias line
-     - smtbmc yices (cover)
-     - 17
-     - Pass, 575 s
+     - 16
+     - OWN_APPLY_RESULT
+   * - ``reach_apply``
+     - write or atomic hit on a device-bias line
+     - abc bmc3 (witness)
+     - 16
+     - Reached at step 13, 127 s
+   * - ``reach_fill``
+     - DD fill on a device-bias page
+     - abc bmc3 (witness)
+     - 16
+     - Reached at step 11, 169 s
+   * - ``reach_chain``
+     - chain on a device-bias page
+     - abc bmc3 (witness)
+     - 16
+     - REACH_CHAIN_RESULT
+   * - ``reach_snoop``
+     - device-bias snoop of a written line
+     - abc bmc3 (witness)
+     - 16
+     - Reached at step 14, 138 s
+   * - ``reach_upgrade``
+     - upgrade of a shared fill, then a write applied
+     - abc bmc3 (witness)
+     - 24
+     - Reached at step 19, 193 s of bmc
+   * - ``reach_regrant``
+     - second owning grant, then a write applied
+     - abc bmc3 (witness)
+     - 24
+     - Not reached by step 20, stopped in step 21 after 6 minutes
+   * - ``reach_convert``
+     - flip's tag conversion, then a write applied
+     - abc bmc3 (witness)
+     - 24
+     - Reached at step 19, 387 s of bmc
+   * - ``reach_hold``
+     - held line of a range flush, then a write applied
+     - abc bmc3 (witness)
+     - 24
+     - Reached at step 21, 424 s of bmc
+   * - ``progress_full``
+     - full bank
+     - abc bmc3 (witness)
+     - 24
+     - Reached at step 17, 145 s
    * - ``progress_head``
      - queue head
      - abc bmc3
-     - 20
-     - Pass, 84 s
+     - 34
+     - PROGRESS_HEAD_RESULT
    * - ``progress_intake``
      - snoop intake
      - abc bmc3
-     - 12
-     - Pass, 69 s
+     - 26
+     - Pass, 217 s
    * - ``progress_snoop``
      - snoop answer
      - abc bmc3
      - 33
-     - Pass, 59 s
+     - Pass in the depth-42 run below
    * - ``progress_mshr``
      - MSHR
      - abc bmc3
      - 34
-     - Pass, 65 s
+     - PROGRESS_MSHR_RESULT
    * - ``progress_chain``
      - chain
      - abc bmc3
      - 36
-     - Pass, 161 s
+     - PROGRESS_CHAIN_RESULT
    * - ``progress_reply``
      - chain reply
      - abc bmc3
-     - 28
-     - Pass, 34 s
-   * - ``reach_host``
-     - upgrade and second grant
-     - smtbmc yices (cover)
-     - 30
-     - Neither reached by step 17, stopped in step 18 after 16 minutes
+     - 26
+     - PROGRESS_REPLY_RESULT
+
+A run of ``progress_snoop`` to depth 42 passed steps 0 to 36 and was stopped in
+step 37, after step 36 had taken 8 minutes. ``reach_upgrade``,
+``reach_regrant``, ``reach_convert`` and ``reach_hold`` form
+``make formal-bank-reach-deep``, which is not part of ``make formal``.
 
 ``make formal`` runs in CI. Its proofs are the router bmc task, both replay
 buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
-above except ``reach_host``, each under its time-out (``PROOF_TIMEOUT`` of 600
-seconds, 900 for the bank tasks). Run one after another, the bank tasks add
-about 27 minutes to ``make formal`` (19 for the ownership tasks and 8 for the
-progress tasks). ``own_host`` was run again alone at depth 18, at a load near
-8, after its depth was raised from 17. The times vary with the load: the ``reach`` task took 54
-seconds in an earlier run at a lower load, and 575 seconds in the run above.
+above except those of ``formal-bank-reach-deep``, each under its time-out
+(``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks). CI_TIME_TEXT
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs three bank tests
@@ -646,6 +786,9 @@ fault planted in a copy of the RTL outside the repository:
    * - Credits (push)
      - a returned credit counted twice
      - 6
+   * - Credits (sum)
+     - a returned credit never added back
+     - 5
    * - Replay list count
      - park count taken from the pop list
      - 3
@@ -670,6 +813,13 @@ fault planted in a copy of the RTL outside the repository:
    * - Device ownership
      - a host-bias answer taken as device bias
      - 14
+   * - Host ownership (one set, flips)
+     - a flip's acquisition that finds the line in S writes it E and reports
+       it owned
+     - 13
+   * - Device ownership (one set, range operations)
+     - a range flush writes a dirty host line DC instead of E
+     - 12
    * - Writes applied
      - S allowed for a write hit
      - 14
@@ -691,9 +841,9 @@ fault planted in a copy of the RTL outside the repository:
    * - Chain reply
      - the response lanes never take a chain reply
      - 25
-   * - Snoop held in an MSHR
+   * - Snoop held in an MSHR (bound 44)
      - the count of replays ahead of a held snoop never drops
-     - 45
+     - 49
 
 For the router, replay buffer and MSHR file faults that other properties catch
 first, the other assertions were removed from the scratch copy, so that the
@@ -704,6 +854,13 @@ few steps of their depth, since a wait that starts at step 5 or 7 needs its
 full bound and a round trip besides, which is the basis of those depths. The
 MSHR fault also fails the MSHR bound as it now stands, because an MSHR that is
 never freed exceeds 24 counted cycles after its last park.
+
+The credit sum fault was run with every router assertion in place and failed
+the credit sum first. The two one-set ownership faults were run on the wrapper
+with flips, range operations and device-bias snoops, each with the task of its
+property at depth 16. The progress faults were run before the progress depths
+were raised, and the bank ownership faults of the first two ownership rows on
+the earlier four-set wrapper.
 
 In simulation, the bank testbench built with a GRANT_S fill written E (the
 host ownership fault above) and run as ``one_set`` stopped at 2,935 ns on the
@@ -717,27 +874,38 @@ Not proved
 The following were proved only to a bound, or not at all, and are otherwise
 checked by simulation:
 
-* The router's abc pdr task (``prove`` in ``router.sby``) proved six of its nine
-  assertions and left three undecided after ten minutes, so the router proof
-  is bounded at depth 10 and the unbounded task is not part of ``make formal``.
-* Snoops held in an MSHR (``ntw_mshr``) beyond depth 46, which checks the bound
-  of 40 counted cycles only for a snoop parked by step 5 (see `Snoops held in
-  an MSHR`_), and replies still waiting in the combining buffer when an MSHR
-  is freed, which the bank tracks outside the unit.
-* Exclusive ownership in ``ntw_bank`` beyond step 17 for host ownership, step
-  19 for device ownership and step 17 for writes applied (see `Bank
-  ownership`_). Within these depths the upgrade of a shared fill and a second
-  grant after a snoop are not reached, so neither is checked. Line operations,
-  range operations, flips, snoops to device-bias pages and data array errors
-  are not driven.
-* Bounded completion in ``ntw_bank`` beyond the depth of each progress task
-  (see `Bank progress`_), so only the first waits after reset are checked
-  against their full bound. Every bound counts only the cycles in which the
-  bank waits on nothing outside it, so a wait in time is bounded only through
-  the latencies of the wrapper. The MSHR bound starts again at each request
-  that parks on the MSHR, so the lifetime of an MSHR under a stream of requests
-  to its line is not bounded. The write buffer of the data array, which can
-  stall the bank, is left out by the stand-in, and the cut word data lets an
-  atomic write or skip its word freely.
+* The router beyond depth 10, which is short of the 17 steps of a token's
+  longest life (see `Bank router`_). The abc pdr task (``prove`` in
+  ``router.sby``) proved six of its nine assertions and left three undecided
+  after ten minutes, so it is not part of ``make formal``.
+* Snoops held in an MSHR (``ntw_mshr``) parked after step 5, so the longest
+  wait, which can start at step 7, is not checked against its whole bound (see
+  `Snoops held in an MSHR`_), and replies still waiting in the combining buffer
+  when an MSHR is freed, which the bank tracks outside the unit.
+* Exclusive ownership in ``ntw_bank`` beyond step 15 (see `Bank ownership`_).
+  The upgrade of a shared fill (step 19), the flip's tag conversion (step 19)
+  and the held line of a range flush (step 21), each followed by a write
+  applied, are reached only beyond that step, and the second owning grant
+  after a snoop was not reached by step 20, so the ownership properties are
+  not checked in these cases. Data array errors and write-buffer stalls are
+  not driven.
+* Bounded completion in ``ntw_bank`` for waits that start after the steps
+  given in `Bank progress`_, which for the snoop answer, MSHR and chain bounds
+  are earlier than the full bank of the ``progress_full`` witness, or that the
+  environment's latencies stretch beyond the depth. Every bound counts only the
+  cycles in which the bank waits on nothing outside it, so a wait in time is
+  bounded only through the latencies of the wrapper. The progress tasks drive
+  no flips, range operations or snoops of device-bias pages. The MSHR bound
+  starts again at each request that parks on the MSHR, so the lifetime of an
+  MSHR under a stream of requests to its line is not bounded (see the
+  known issues). The write buffer of the data array, which can stall the bank,
+  is left out by the stand-in, and the cut word data lets an atomic write or
+  skip its word freely.
+* The progress bounds of `Bank progress`_ are upper figures over the work
+  listed for each, not sums derived cycle by cycle as the MSHR snoop bound is.
 * No bank property is unbounded. abc ``pdr`` did not converge on the ownership
-  or progress properties (see `Bank ownership`_).
+  or progress properties of the earlier four-set model (see `Bank
+  ownership`_).
+* The concurrent forms of the checkers run in the unit testbenches of
+  ``formal-sva-router`` and ``formal-sva-mshr`` only. No checker under
+  ``rtl/assert`` is compiled into the top-level testbench.

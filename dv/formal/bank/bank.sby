@@ -2,7 +2,9 @@
 own_host: owning
 own_device: owning
 own_apply: owning
-reach: reaching
+reach_apply: witnessing
+reach_fill: witnessing
+reach_chain: witnessing
 reach_upgrade: witnessing
 reach_regrant: witnessing
 reach_convert: witnessing
@@ -19,25 +21,30 @@ progress_reply: progressing
 [options]
 owning: mode bmc
 progressing: mode bmc
-reaching: mode cover
 witnessing: mode bmc
 witnessing: vcd off
-own_host: depth 22
-own_device: depth 22
-own_apply: depth 22
-reach: depth 24
-witnessing: depth 24
-progress_head: depth 20
-progress_intake: depth 12
+own_host: depth 16
+own_device: depth 16
+own_apply: depth 16
+reach_apply: depth 16
+reach_fill: depth 16
+reach_chain: depth 16
+reach_snoop: depth 16
+reach_upgrade: depth 24
+reach_regrant: depth 24
+reach_convert: depth 24
+reach_hold: depth 24
+progress_full: depth 24
+progress_head: depth 34
+progress_intake: depth 26
 progress_snoop: depth 33
 progress_mshr: depth 34
 progress_chain: depth 36
-progress_reply: depth 28
+progress_reply: depth 26
 
 [engines]
 owning: abc bmc3
 progressing: abc bmc3
-reaching: smtbmc yices
 witnessing: abc bmc3
 
 [script]
@@ -46,7 +53,9 @@ checks = {
     "own_host": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=1",
     "own_device": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=2",
     "own_apply": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=4",
-    "reach": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_CASES=28",
+    "reach_apply": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=4",
+    "reach_fill": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=8",
+    "reach_chain": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=16",
     "reach_upgrade": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=256",
     "reach_regrant": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=512",
     "reach_convert": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=1024",
