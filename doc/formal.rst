@@ -331,7 +331,7 @@ depth and prints that step.
      - 11
    * - ``reach_chain``
      - a request that joins or starts a chain at S2 on a device-bias page
-     - REACH_CHAIN_STEP
+     - 7
    * - ``reach_snoop``
      - a write applied to the line, then a snoop answered from it as a
        device-bias line (DC, DD or converted)
@@ -353,9 +353,10 @@ depth and prints that step.
      - not by step 20
 
 The ownership tasks run to depth 16 (steps 0 to 15), which is as deep as they
-finish in CI's time: step 15 of ``own_host`` took between 4 and 5 minutes at a
-load average near 30, with the wrapper as described and again with 2 replay
-entries and 2 combining-buffer entries. The first four cases are inside that
+finish in CI's time. Steps 13, 14 and 15 of ``own_host`` took 29, 123 and 379
+seconds at a load average near 30, so each step takes about three times as
+long as the one before. A second attempt with 2 replay entries and 2
+combining-buffer entries took 4.6 minutes for step 15 as well. The first four cases are inside that
 depth, and the witness tasks for them run to depth 16 in ``make formal``. The
 upgrade of a shared fill, the flip's conversion and the held line are reached
 only after it, and the second grant after a snoop was not reached by step 20
@@ -380,8 +381,11 @@ and page, bound into the bank testbench of ``formal-sva-mshr``.
 Bank progress
 =============
 
-The progress tasks use the same wrapper with ``BANK_PROGRESS`` defined, which
-add the environment's latencies as assumptions:
+The progress tasks use the same wrapper with ``BANK_PROGRESS`` defined, at
+the 4 sets of ``CfgFormal`` and 16 lines (two set bits and two tag bits). They
+drive no range operations or flips, keep each device memory page's bias for
+the whole run and send no snoop to a device-bias page. They add the
+environment's latencies as assumptions:
 
 * Every handshake the bank starts (host request, device memory read and write,
   bias lookup, snoop response, response lanes) completes within 2 cycles of
@@ -532,7 +536,11 @@ cycles at step 33 with every request answered in turn. An MSHR therefore stays
 valid without a bound while requests to its line keep arriving, which the known
 issues list, and the bound now starts again at each request that parks on the
 MSHR or joins its chain. With that change step 33, the last step of the task,
-passes in 40 seconds, while step 34 did not finish in 7 minutes.
+passes in 40 seconds, while step 34 did not finish in 7 minutes. With the change to
+``ntw_mshr`` that takes no parked request after an MSHR's first fill pass,
+which is not merged here, the bound counted from the allocation alone passed
+steps 0 to 33, and step 34 did not finish in 9 minutes. The restart can be
+dropped once that change is in.
 
 A first run with a chain reply bound of 2 counted cycles failed at step 22. A
 chain reply of port 0 became valid while S7 held a reply for the same port in
@@ -644,17 +652,17 @@ upper figures. About two minutes of each task is model preparation.
      - host ownership
      - abc bmc3
      - 16
-     - OWN_HOST_RESULT
+     - Pass, 668 s
    * - ``own_device``
      - device ownership
      - abc bmc3
      - 16
-     - OWN_DEVICE_RESULT
+     - Pass, 169 s
    * - ``own_apply``
      - writes applied
      - abc bmc3
      - 16
-     - OWN_APPLY_RESULT
+     - Pass, 309 s
    * - ``reach_apply``
      - write or atomic hit on a device-bias line
      - abc bmc3 (witness)
@@ -669,7 +677,7 @@ upper figures. About two minutes of each task is model preparation.
      - chain on a device-bias page
      - abc bmc3 (witness)
      - 16
-     - REACH_CHAIN_RESULT
+     - Reached at step 7, 165 s
    * - ``reach_snoop``
      - device-bias snoop of a written line
      - abc bmc3 (witness)

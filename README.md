@@ -208,8 +208,10 @@ own conversion (about 160 s of one core), and `top_large_hot_range_race` then
 runs for about 520 s. It took 434 s in the last plain CI run, and the small
 build's version takes 1.21 times as long on the coverage build (169 s against
 140 s, run one after the other at a load average near 7). The proofs, the mutants and elaboration share the
-same window. The bank proofs that `make formal` is to gain (up to about 15
-minutes each on one core) fit in it if they start first among the proofs. All
+same window. The bank proofs of `make formal` (three ownership
+tasks, five witness tasks and six progress tasks) took from 2 to 11 minutes
+each when run alone at a load average near 30, and fit in it if they start
+first among the proofs. All
 steps together take about 12,700 s of processor time (the suite 6,325 s, the
 mutants about 2,200 s, the proofs about 3,300 s with the bank proofs, lint and
 elaboration about 900 s), so on 2 cores the run is expected to take about 106
