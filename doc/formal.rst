@@ -206,7 +206,7 @@ at step 7, so the longest wait can start by that step. To check a wait that
 starts there against its whole bound, the ``snoop_bmc`` task would need depth
 53 (the park at step 7, the first held cycle at step 8 and 44 counted cycles).
 Step 51 of a run to depth 53 did not finish in 20 minutes, so the task runs to
-depth 51, whose steps 0 to 50 passed in that run in about 5 minutes. It checks
+depth 51, which passes in about 3 minutes. It checks
 the bound for snoops parked by step 5. abc ``pdr``, run before the host rule
 was added, did not decide the property in 15 minutes. The earlier bound of 40
 was found by search: a run with a bound of 32 failed at step 40 after a wait of
@@ -361,8 +361,10 @@ depth, and the witness tasks for them run to depth 16 in ``make formal``. The
 upgrade of a shared fill, the flip's conversion and the held line are reached
 only after it, and the second grant after a snoop was not reached by step 20
 (the run was stopped in step 21 after 6 minutes), so the ownership properties
-are not checked in these four cases. Their witness tasks run to depth 24 in
-``make formal-bank-reach-deep``, which is not part of ``make formal``.
+are not checked in these four cases, except that a run of ``own_device`` alone
+passed steps 0 to 19 and so covers the conversion for device ownership (see
+`Results`_). Their witness tasks run to depth 24 in ``make
+formal-bank-reach-deep``, which is not part of ``make formal``.
 
 abc ``pdr`` was tried on the earlier four-set model, without flips or range
 operations, with all ownership properties and with all progress bounds.
@@ -487,11 +489,12 @@ task shows a queue head waiting while both MSHRs are valid and all 4 replay
 entries are taken at step 17, so such a state is reachable by that step. A task
 whose depth is that step plus its bound and one more step checks a wait that
 starts from the full bank against its whole bound, as long as every cycle of it
-is counted. The queue head, snoop intake and chain reply tasks run to that
-depth. The snoop answer, MSHR and chain tasks would need depth 42, and a run of
-``progress_snoop`` to depth 42 took 8 minutes for step 36 alone, so they stay
-at the depths below, which include the first step at which each bound can be
-exceeded after reset. A wait that the environment's latencies stretch, or one
+is counted. The snoop intake and chain reply tasks run to that depth. The
+queue head task would need depth 34, and step 30 alone took 5 minutes, so it
+runs to depth 31. The snoop answer, MSHR and chain tasks would need depth 42,
+and a run of ``progress_snoop`` to depth 42 took 8 minutes for step 36 alone,
+so they stay at the depths below, which include the first step at which each
+bound can be exceeded after reset. A wait that the environment's latencies stretch, or one
 that starts later, is checked only up to the depth.
 
 .. list-table::
@@ -504,8 +507,8 @@ that starts later, is checked only up to the depth.
      - Waits checked against the whole bound
    * - ``progress_head``
      - 16
-     - 34
-     - from the full bank (step 17)
+     - 31
+     - started by step 14
    * - ``progress_intake``
      - 8
      - 26
@@ -629,7 +632,7 @@ credit sum and the derived snoop bound were added.
      - a held snoop is taken within 44 counted cycles
      - abc bmc3
      - 51
-     - Pass, steps 0 to 50 in about 5 minutes at a load average near 30
+     - Pass, 168 s at a load average near 30
      - ``formal-mshr``
 
 The bank tasks run ``ntw_bank`` at 2 ports, 2 ways and 2 MSHRs with the data
@@ -711,8 +714,8 @@ upper figures. About two minutes of each task is model preparation.
    * - ``progress_head``
      - queue head
      - abc bmc3
-     - 34
-     - PROGRESS_HEAD_RESULT
+     - 31
+     - Pass, steps 0 to 30 in 612 s of a run to depth 34
    * - ``progress_intake``
      - snoop intake
      - abc bmc3
@@ -722,37 +725,51 @@ upper figures. About two minutes of each task is model preparation.
      - snoop answer
      - abc bmc3
      - 33
-     - Pass in the depth-42 run below
+     - Pass, steps 0 to 32 in 243 s of a run to depth 42
    * - ``progress_mshr``
      - MSHR
      - abc bmc3
      - 34
-     - PROGRESS_MSHR_RESULT
+     - Pass, 212 s
    * - ``progress_chain``
      - chain
      - abc bmc3
      - 36
-     - PROGRESS_CHAIN_RESULT
+     - Pass, 698 s
    * - ``progress_reply``
      - chain reply
      - abc bmc3
      - 26
-     - PROGRESS_REPLY_RESULT
+     - Pass, 164 s
 
 A run of ``progress_snoop`` to depth 42 passed steps 0 to 36 and was stopped in
-step 37, after step 36 had taken 8 minutes. ``reach_upgrade``,
+step 37, after step 36 had taken 8 minutes. A run of ``own_device`` to depth 24
+passed steps 0 to 19, so device ownership holds through the flip's tag
+conversion and the write applied after it (step 19), and took 997 seconds of
+bmc for them. ``reach_upgrade``,
 ``reach_regrant``, ``reach_convert`` and ``reach_hold`` form
 ``make formal-bank-reach-deep``, which is not part of ``make formal``.
 
 ``make formal`` runs in CI. Its proofs are the router bmc task, both replay
 buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
 above except those of ``formal-bank-reach-deep``, each under its time-out
-(``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks). CI_TIME_TEXT
+(``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks).
+
+``make formal`` was not run as a whole after these changes. Measured alone at
+a load average near 30, its bank tasks add up to 4,036 seconds and the router
+and MSHR tasks to 615 seconds. The replay buffer and combining unit tasks were not
+run again, and ``formal-sva-router`` and ``formal-sva-mshr`` passed. Spread over three jobs, the bank,
+router and MSHR tasks come to about 26 minutes at that load, so ``make
+formal`` is at the edge of CI's half hour there. The longest task is
+``own_host`` (668 seconds). At the load averages of the earlier runs (8 to 18)
+the same tasks took two to four times less.
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
-with the router checker bound, and ``formal-sva-mshr`` runs three bank tests
-(``one_set``, ``snoops_one_set``, ``atomics_snoops``) with the MSHR, replay
-buffer, bank ownership and bank progress checkers bound. In simulation the
+with the router checker bound, and ``formal-sva-mshr`` runs six bank tests
+(``one_set``, ``snoops_one_set``, ``atomics_snoops``, ``maintenance``,
+``maintenance_snoops``, ``flush_race``) with the MSHR, replay buffer, bank
+ownership and bank progress checkers bound. The last three send bias line
+operations, range walks and requests that hold on a flushed line. In simulation the
 router checker watches every accepted request in turn. To show that the
 concurrent forms run, a scratch copy of the checkers with every simulation
 bound of the bank progress and MSHR snoop checkers set to 2 cycles was built

@@ -35,7 +35,7 @@ reach_regrant: depth 24
 reach_convert: depth 24
 reach_hold: depth 24
 progress_full: depth 24
-progress_head: depth 34
+progress_head: depth 31
 progress_intake: depth 26
 progress_snoop: depth 33
 progress_mshr: depth 34
