@@ -80,12 +80,14 @@ Units
        write buffer, scrub on correct and poison marking
    * - Combining unit
      - ``ntw_combine``, ``ntw_map_from_op``, ``ntw_map_compose``,
-       ``ntw_map_segments``, ``ntw_map_rebase``, ``ntw_map_constant``
+       ``ntw_map_segments``, ``ntw_map_rebase``, ``ntw_map_constant``,
+       ``ntw_map_add``, ``ntw_map_clamp``
      - Segmented Ladner-Fischer prefix over map composition, eight inputs wide
        and three levels deep, and the segment count used at issue. The
        boundary rule, the re-expression of a constant in a segment's family
        and the constant-map test are single modules shared with the ALU and
-       the MSHR chains
+       the MSHR chains, and composition and application use the same lane
+       adder and clamp
    * - Atomic ALU
      - ``ntw_atomic_alu``, ``ntw_map_apply``, ``ntw_fp32_add``
      - Applies one segment's map per cycle with forwarding, CAS in the same

@@ -12,6 +12,8 @@ rtl/core/ntw_req_port.sv
 rtl/core/ntw_bank_queue.sv
 rtl/core/ntw_bank_router.sv
 rtl/core/ntw_map_from_op.sv
+rtl/core/ntw_map_add.sv
+rtl/core/ntw_map_clamp.sv
 rtl/core/ntw_map_compose.sv
 rtl/core/ntw_map_rebase.sv
 rtl/core/ntw_map_constant.sv

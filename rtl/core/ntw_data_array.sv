@@ -331,9 +331,22 @@ module ntw_data_array
 
   // s3 forwarding from the buffer, the staged write and the write arriving this cycle, newest
   // last; every write not yet in the sub-array when the s3 access is made is among them
+  localparam int unsigned LateWrites = 2;
+
   logic [WordsPerLine-1:0] s3_fwd_mask;
   logic [WordsPerLine-1:0] s3_fwd_poison;
   logic [DataWidth-1:0] s3_fwd_data;
+  logic [LateWrites-1:0] late_hit;
+  logic [LateWrites-1:0][WordsPerLine-1:0] late_mask;
+  logic [LateWrites-1:0][WordsPerLine-1:0] late_poison;
+  logic [LateWrites-1:0][DataWidth-1:0] late_data;
+
+  // the staged write, then the write arriving this cycle
+  assign late_hit[0] = staged_valid_q && (staged_set_q == s3_set_q) && (staged_way_q == s3_way_q);
+  assign late_hit[1] = wr_valid && (wr_set_index == s3_set_q) && (wr_way_index == s3_way_q);
+  assign late_mask   = {wr_word_mask, staged_mask_q};
+  assign late_poison = {wr_poison, staged_poison_q};
+  assign late_data   = {wr_data, staged_data_q};
 
   always_comb begin
     s3_fwd_mask   = '0;
@@ -350,21 +363,15 @@ module ntw_data_array
         end
       end
     end
-    if (staged_valid_q && (staged_set_q == s3_set_q) && (staged_way_q == s3_way_q)) begin
-      for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
-        if (staged_mask_q[word_idx]) begin
-          s3_fwd_mask[word_idx] = 1'b1;
-          s3_fwd_poison[word_idx] = staged_poison_q[word_idx];
-          s3_fwd_data[word_idx*WordWidth+:WordWidth] = staged_data_q[word_idx*WordWidth+:WordWidth];
-        end
-      end
-    end
-    if (wr_valid && (wr_set_index == s3_set_q) && (wr_way_index == s3_way_q)) begin
-      for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
-        if (wr_word_mask[word_idx]) begin
-          s3_fwd_mask[word_idx] = 1'b1;
-          s3_fwd_poison[word_idx] = wr_poison[word_idx];
-          s3_fwd_data[word_idx*WordWidth+:WordWidth] = wr_data[word_idx*WordWidth+:WordWidth];
+    for (int unsigned late = 0; late < LateWrites; late++) begin
+      if (late_hit[late]) begin
+        for (int unsigned word_idx = 0; word_idx < WordsPerLine; word_idx++) begin
+          if (late_mask[late][word_idx]) begin
+            s3_fwd_mask[word_idx] = 1'b1;
+            s3_fwd_poison[word_idx] = late_poison[late][word_idx];
+            s3_fwd_data[word_idx*WordWidth+:WordWidth] =
+                late_data[late][word_idx*WordWidth+:WordWidth];
+          end
         end
       end
     end

@@ -48,7 +48,7 @@ checks = {
     "progress_reply": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=32",
 }
 checker = "ntw_bank_progress_formal_sva.sv" if task.startswith("progress") else "ntw_bank_formal_sva.sv"
-output("read_slang -D FORMAL %s --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_rr_arb_reg.sv ntw_rr_arb_hold.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv %s ntw_bank_formal.sv" % (checks[task], checker))
+output("read_slang -D FORMAL %s --top ntw_bank_formal ntw_pkg.sv ntw_fifo.sv ntw_rr_arb.sv ntw_rr_arb_reg.sv ntw_rr_arb_hold.sv ntw_secded_enc.sv ntw_secded_dec.sv ntw_ram_1p.sv ntw_ram_1r1w.sv ntw_tag_pipe.sv ntw_data_array_stub.sv ntw_map_from_op.sv ntw_map_add.sv ntw_map_clamp.sv ntw_map_compose.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_map_segments.sv ntw_combine.sv ntw_fp32_add.sv ntw_atomic_alu.sv ntw_evict_wb.sv ntw_mshr_replay.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_bank_reply.sv ntw_bank_walker.sv ntw_bank_pkg.sv ntw_bank_issue.sv ntw_bank_lookup.sv ntw_bank_data.sv ntw_bank.sv %s ntw_bank_formal.sv" % (checks[task], checker))
 --pycode-end--
 prep -top ntw_bank_formal
 async2sync
@@ -82,6 +82,8 @@ opt_clean
 ../../../rtl/core/ntw_tag_pipe.sv
 ntw_data_array_stub.sv
 ../../../rtl/core/ntw_map_from_op.sv
+../../../rtl/core/ntw_map_add.sv
+../../../rtl/core/ntw_map_clamp.sv
 ../../../rtl/core/ntw_map_compose.sv
 ../../../rtl/core/ntw_map_apply.sv
 ../../../rtl/core/ntw_map_rebase.sv

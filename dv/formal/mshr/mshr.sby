@@ -24,8 +24,8 @@ snoop_cover: smtbmc yices
 snoop_bmc: abc bmc3
 
 [script]
-~snooped: read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_rr_arb_hold.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
-snooped: read_slang -D FORMAL -D MSHR_SNOOP --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_rr_arb_hold.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
+~snooped: read_slang -D FORMAL --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_rr_arb_hold.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_add.sv ntw_map_clamp.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
+snooped: read_slang -D FORMAL -D MSHR_SNOOP --top ntw_mshr_formal ntw_pkg.sv ntw_rr_arb.sv ntw_rr_arb_hold.sv ntw_ram_1r1w.sv ntw_mshr_replay.sv ntw_map_add.sv ntw_map_clamp.sv ntw_map_apply.sv ntw_map_rebase.sv ntw_map_constant.sv ntw_mshr_chain.sv ntw_mshr.sv ntw_mshr_formal_sva.sv ntw_mshr_formal.sv
 prep -top ntw_mshr_formal
 memory_map
 opt -full
@@ -37,6 +37,8 @@ async2sync
 ../../../rtl/common/ntw_rr_arb_hold.sv
 ../../../rtl/common/ntw_ram_1r1w.sv
 ../../../rtl/core/ntw_mshr_replay.sv
+../../../rtl/core/ntw_map_add.sv
+../../../rtl/core/ntw_map_clamp.sv
 ../../../rtl/core/ntw_map_apply.sv
 ../../../rtl/core/ntw_map_rebase.sv
 ../../../rtl/core/ntw_map_constant.sv

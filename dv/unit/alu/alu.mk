@@ -1,4 +1,5 @@
-ALU_SOURCES := rtl/ntw_pkg.sv rtl/core/ntw_map_apply.sv rtl/core/ntw_map_constant.sv rtl/core/ntw_fp32_add.sv \
+ALU_SOURCES := rtl/ntw_pkg.sv rtl/core/ntw_map_add.sv rtl/core/ntw_map_clamp.sv \
+  rtl/core/ntw_map_apply.sv rtl/core/ntw_map_constant.sv rtl/core/ntw_fp32_add.sv \
   rtl/core/ntw_atomic_alu.sv rtl/assert/ntw_atomic_alu_sva.sv rtl/assert/ntw_fp32_add_sva.sv \
   dv/unit/alu/tb_alu.sv
 

@@ -3,7 +3,8 @@ BANK_RTL := rtl/ntw_pkg.sv rtl/common/ntw_fifo.sv rtl/common/ntw_rr_arb.sv \
   rtl/common/ntw_rr_arb_reg.sv rtl/common/ntw_rr_arb_hold.sv \
   rtl/common/ntw_secded_enc.sv rtl/common/ntw_secded_dec.sv rtl/common/ntw_ram_1p.sv \
   rtl/common/ntw_ram_1r1w.sv rtl/core/ntw_tag_pipe.sv rtl/core/ntw_data_array.sv \
-  rtl/core/ntw_map_from_op.sv rtl/core/ntw_map_compose.sv rtl/core/ntw_map_apply.sv \
+  rtl/core/ntw_map_from_op.sv rtl/core/ntw_map_add.sv rtl/core/ntw_map_clamp.sv \
+  rtl/core/ntw_map_compose.sv rtl/core/ntw_map_apply.sv \
   rtl/core/ntw_map_rebase.sv rtl/core/ntw_map_constant.sv \
   rtl/core/ntw_map_segments.sv \
   rtl/core/ntw_combine.sv rtl/core/ntw_fp32_add.sv rtl/core/ntw_atomic_alu.sv \

@@ -1,7 +1,7 @@
 # combining unit: map primitives and ntw_combine testbenches
 COMBINE_BUILD := $(BUILD)/combine
-COMBINE_MAP_RTL := rtl/ntw_pkg.sv rtl/core/ntw_map_apply.sv rtl/core/ntw_map_compose.sv \
-  rtl/core/ntw_map_from_op.sv
+COMBINE_MAP_RTL := rtl/ntw_pkg.sv rtl/core/ntw_map_add.sv rtl/core/ntw_map_clamp.sv \
+  rtl/core/ntw_map_apply.sv rtl/core/ntw_map_compose.sv rtl/core/ntw_map_from_op.sv
 COMBINE_TB_PKG := dv/unit/combine/combine_model_pkg.sv dv/unit/combine/combine_encode_pkg.sv
 COMBINE_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   --build-jobs 2
