@@ -328,13 +328,16 @@ holds its exclusive prefix within the chain, its port, tag, size and lane.
    * - Stage
      - Work
    * - S1
-     - Looks up the word map of the matched MSHR, checks the key, and assigns
-       buffer entries and a pool slot out of those free and not assigned to
-       the operation in S2
+     - Assigns buffer entries and a pool slot out of those free and not
+       assigned to the operation in S2, and registers the matched MSHR
    * - S2
-     - Joins when the chain is open, the entry is a single segment whose key
-       fits the word map, and its entries and slot were found. The entries
-       and the word's table entry are taken here
+     - Looks up the word map of that MSHR and checks the key. The lookup
+       comes a cycle after the table write of the operation ahead, so it
+       needs no bypass and does not wait for that operation's tag read and
+       allocation. Joins when the
+       chain is open, the entry is a single segment whose key fits the word
+       map, and its entries and slot were found. The entries and the word's
+       table entry are taken here
    * - S4
      - The word map is the carry-in of the combining unit, with the map
        written at S5 by the operation ahead bypassed in

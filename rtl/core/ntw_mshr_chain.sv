@@ -134,7 +134,7 @@ module ntw_mshr_chain
   assign chain_free_count = EntryCountWidth'($countones(~entry_valid_q));
   assign chain_pool_free_count = PoolCountWidth'($countones(~pool_valid_q));
 
-  // s1: entries for each member, the word's map and the key check
+  // s1: entries for each member and a pool slot
   logic [Entries-1:0] assigned_s2_q;
   logic [PoolWidth-1:0] pool_slot_s2_q;
   logic [Entries-1:0] entry_free_s1;
@@ -144,31 +144,9 @@ module ntw_mshr_chain
   logic [Ports-1:0] member_placed_s1;
   logic [PoolWidth-1:0] pool_slot_s1;
   logic pool_room_s1;
-  logic map_hit_s1;
-  chain_key_t map_key_s1;
-  logic [PoolWidth-1:0] map_slot_s1;
   chain_key_t lead_key_s1;
-  chain_key_t new_key_s1;
-  segment_key_t map_segment_key_s1;
-  segment_key_t lead_segment_key_s1;
-  logic map_word_mode_s1;
-  logic lead_word_mode_s1;
-  logic key_ok_s1;
-  logic rebase_s1;
   logic single_segment_s1;
   logic entry_room_s1;
-
-  // registered s1 results used at s2
-  logic map_hit_s2_q;
-  logic [PoolWidth-1:0] map_slot_s2_q;
-  chain_key_t new_key_s2_q;
-  chain_key_t lead_key_s2_q;
-  logic rebase_s2_q;
-  logic [WordIdxWidth-1:0] word_s2_q;
-  logic [Ports-1:0] ports_s2_q;
-  logic [Ports-1:0][EntryWidth-1:0] member_entry_s2_q;
-  logic map_hit_s2;
-  chain_key_t key_s2;
 
   assign entry_free_s1 = ~entry_valid_q & ~assigned_s2_q;
 
@@ -210,22 +188,6 @@ module ntw_mshr_chain
 
   assign pool_room_s1 = (pool_free_s1 != '0);
 
-  // the op in s2 may be creating this word's map now
-  always_comb begin
-    map_hit_s1 = table_valid_q[mshr_chain_match_index_s1][pipe_chain_word_s1];
-    map_key_s1 = table_key_q[mshr_chain_match_index_s1][pipe_chain_word_s1];
-    map_slot_s1 = table_slot_q[mshr_chain_match_index_s1][pipe_chain_word_s1];
-    if (decide_chain_alloc_s2 && (decide_chain_alloc_index_s2 == mshr_chain_match_index_s1)) begin
-      map_hit_s1 = 1'b0;
-    end
-    if (decide_chain_s2 && (decide_chain_mshr_s2 == mshr_chain_match_index_s1)
-        && (word_s2_q == pipe_chain_word_s1)) begin
-      map_hit_s1 = 1'b1;
-      map_key_s1 = key_s2;
-      map_slot_s1 = map_hit_s2 ? map_slot_s2_q : pool_slot_s2_q;
-    end
-  end
-
   assign lead_key_s1 = '{
           family: combine_chain_lead_family_s1,
           two_lane: combine_chain_lead_two_lane_s1,
@@ -234,41 +196,23 @@ module ntw_mshr_chain
       };
   assign single_segment_s1 = (combine_chain_segment_count_s1 == SegmentCountWidth'(1));
 
-  // 64-bit add and clamp keys, which take no 32-bit constant
-  assign map_segment_key_s1 = '{family: map_key_s1.family, two_lane: map_key_s1.two_lane};
-  assign lead_segment_key_s1 = '{family: lead_key_s1.family, two_lane: lead_key_s1.two_lane};
-  assign map_word_mode_s1 = segment_word_mode(map_segment_key_s1);
-  assign lead_word_mode_s1 = segment_word_mode(lead_segment_key_s1);
-
-  // a word map of loads only is the identity and takes any key
-  always_comb begin
-    key_ok_s1  = 1'b1;
-    rebase_s1  = 1'b0;
-    new_key_s1 = map_key_s1;
-    if (!map_hit_s1 || (map_key_s1.family == FAM_NONE)) begin
-      new_key_s1 = lead_key_s1;
-    end else if (lead_key_s1.flexible) begin
-      key_ok_s1 = !(lead_key_s1.narrow && map_word_mode_s1);
-      new_key_s1.narrow = map_key_s1.narrow || lead_key_s1.narrow;
-    end else if (map_key_s1.flexible) begin
-      key_ok_s1  = !(map_key_s1.narrow && lead_word_mode_s1);
-      rebase_s1  = 1'b1;
-      new_key_s1 = lead_key_s1;
-    end else begin
-      key_ok_s1 = (lead_key_s1.family == map_key_s1.family)
-          && (lead_key_s1.two_lane == map_key_s1.two_lane);
-    end
-  end
+  logic candidate_s2_q;
+  logic room_s2_q;
+  logic pool_room_s2_q;
+  logic [MshrIndexWidth-1:0] mshr_s2_q;
+  logic [WordIdxWidth-1:0] word_s2_q;
+  chain_key_t lead_key_s2_q;
+  logic [Ports-1:0] ports_s2_q;
+  logic [Ports-1:0][EntryWidth-1:0] member_entry_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_decide_join_ok_s2 <= 1'b0;
+      candidate_s2_q <= 1'b0;
       chain_decide_fresh_ok_s2 <= 1'b0;
       assigned_s2_q <= '0;
       pool_slot_s2_q <= '0;
     end else begin
-      chain_decide_join_ok_s2 <= pipe_chain_candidate_s1 && single_segment_s1 && entry_room_s1
-          && key_ok_s1 && (map_hit_s1 || pool_room_s1);
+      candidate_s2_q <= pipe_chain_candidate_s1;
       chain_decide_fresh_ok_s2 <= pipe_chain_candidate_s1 && single_segment_s1 && entry_room_s1
           && pool_room_s1;
       assigned_s2_q <= pipe_chain_candidate_s1 ? assigned_s1 : '0;
@@ -277,30 +221,80 @@ module ntw_mshr_chain
   end
 
   always_ff @(posedge clk) begin
-    map_hit_s2_q <= map_hit_s1;
-    map_slot_s2_q <= map_slot_s1;
-    new_key_s2_q <= new_key_s1;
-    lead_key_s2_q <= lead_key_s1;
-    rebase_s2_q <= rebase_s1;
+    room_s2_q <= single_segment_s1 && entry_room_s1;
+    pool_room_s2_q <= pool_room_s1;
+    mshr_s2_q <= mshr_chain_match_index_s1;
     word_s2_q <= pipe_chain_word_s1;
+    lead_key_s2_q <= lead_key_s1;
     ports_s2_q <= pipe_chain_ports_s1;
     member_entry_s2_q <= member_entry_s1;
   end
 
-  // s2: entries and the word map taken; a fresh mshr joins with no map yet
+  // s2: the word's map and the key check
+  //
+  // The table is read here rather than at s1, so that the join check does not wait for the
+  // allocation and decision of the op ahead, which are late in s2 behind the tag read. That
+  // op has written the table by now, so the read needs no bypass.
+  logic table_hit_s2;
+  chain_key_t table_key_s2;
+  logic [PoolWidth-1:0] table_slot_s2;
+  segment_key_t table_segment_key_s2;
+  segment_key_t lead_segment_key_s2;
+  logic table_word_mode_s2;
+  logic lead_word_mode_s2;
+  logic key_ok_s2;
+  logic rebase_s2;
+  chain_key_t new_key_s2;
+  logic map_hit_s2;
+  chain_key_t key_s2;
+
+  assign table_hit_s2 = table_valid_q[mshr_s2_q][word_s2_q];
+  assign table_key_s2 = table_key_q[mshr_s2_q][word_s2_q];
+  assign table_slot_s2 = table_slot_q[mshr_s2_q][word_s2_q];
+
+  // 64-bit add and clamp keys, which take no 32-bit constant
+  assign table_segment_key_s2 = '{family: table_key_s2.family, two_lane: table_key_s2.two_lane};
+  assign lead_segment_key_s2 = '{family: lead_key_s2_q.family, two_lane: lead_key_s2_q.two_lane};
+  assign table_word_mode_s2 = segment_word_mode(table_segment_key_s2);
+  assign lead_word_mode_s2 = segment_word_mode(lead_segment_key_s2);
+
+  // a word map of loads only is the identity and takes any key
+  always_comb begin
+    key_ok_s2  = 1'b1;
+    rebase_s2  = 1'b0;
+    new_key_s2 = table_key_s2;
+    if (!table_hit_s2 || (table_key_s2.family == FAM_NONE)) begin
+      new_key_s2 = lead_key_s2_q;
+    end else if (lead_key_s2_q.flexible) begin
+      key_ok_s2 = !(lead_key_s2_q.narrow && table_word_mode_s2);
+      new_key_s2.narrow = table_key_s2.narrow || lead_key_s2_q.narrow;
+    end else if (table_key_s2.flexible) begin
+      key_ok_s2  = !(table_key_s2.narrow && lead_word_mode_s2);
+      rebase_s2  = 1'b1;
+      new_key_s2 = lead_key_s2_q;
+    end else begin
+      key_ok_s2 = (lead_key_s2_q.family == table_key_s2.family)
+          && (lead_key_s2_q.two_lane == table_key_s2.two_lane);
+    end
+  end
+
+  assign chain_decide_join_ok_s2 = candidate_s2_q && room_s2_q && key_ok_s2
+      && (table_hit_s2 || pool_room_s2_q);
+
+  // entries and the word map taken; a fresh mshr joins with no map yet
   append_t append_s2;
 
-  // with no mshr at s1 the table row read there belongs to another line
-  assign map_hit_s2 = map_hit_s2_q && !decide_chain_alloc_s2;
-  assign key_s2 = map_hit_s2 ? new_key_s2_q : lead_key_s2_q;
+  // with no mshr at s1 the table row read belongs to another line
+  assign map_hit_s2 = table_hit_s2 && !decide_chain_alloc_s2;
+  assign key_s2 = map_hit_s2 ? new_key_s2 : lead_key_s2_q;
 
   always_comb begin
     append_s2 = '0;
     append_s2.valid = decide_chain_s2;
     append_s2.fresh = !map_hit_s2;
-    append_s2.rebase = map_hit_s2 && rebase_s2_q;
+    append_s2.rebase = map_hit_s2 && rebase_s2;
     append_s2.key = key_s2;
-    append_s2.slot = map_hit_s2 ? map_slot_s2_q : pool_slot_s2_q;
+    append_s2.slot = map_hit_s2 ? table_slot_s2 : pool_slot_s2_q;
     append_s2.ports = ports_s2_q;
     append_s2.entry = member_entry_s2_q;
   end
