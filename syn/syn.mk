@@ -60,24 +60,39 @@ ntw_stem_top = $(word 1,$(subst ., ,$(call ntw_stem_run,$(1))))
 ntw_stem_params = Cfg $(NTW_CFG_$(call ntw_stem_build,$(1))) \
   $(wordlist 2,9,$(subst ., ,$(call ntw_stem_run,$(1))))
 
-# summary check of top $(1), parameters $(2), stage $(3), variant $(4)
+# summary check of top $(1), parameters $(2), stage $(3), variant $(4), and
+# $(5) part or bank for the parts and the glue of a split bank
 #
 # Every figure must be present and numeric, every slack at least 0 and
 # finite, and the summary complete. An unknown line fails the check too, and
 # so does a path report without paths or with a line that does not parse.
+#
+# A part's setup slack may be negative only while its register setup slack
+# (every path that starts or ends at a register or macro) is met, so that the
+# failing paths run from an input to an output. The check then prints them from
+# the budget list, and the split run fails unless each meets the clock inside
+# the bank (the glue's budget_slack figures).
 define ntw_check
-status=0; awk -v stage=$(3) ' \
+status=0; awk -v stage=$(3) -v mode=$(5) ' \
   BEGIN { need["setup_slack_WC"]; need["hold_slack_WC"]; need["setup_slack_BC"]; \
           need["hold_slack_BC"]; need["cells"]; need["macros"]; need["flops"]; \
-          if (stage == "route") need["unrouted_nets"]; bad = 0 } \
+          if (stage == "route") need["unrouted_nets"]; \
+          if (mode == "part") { need["register_setup_slack_WC"]; need["register_setup_slack_BC"] } \
+          bad = 0 } \
   NF != 2 || $$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/ { print "unparsed: " $$0; bad = 1; next } \
   $$1 == "complete" { complete = 1; next } \
   $$1 == "unsized_worst_WC" { printf "  %-16s %s\n", $$1, $$2; next } \
+  mode == "bank" && $$1 ~ /^budget_slack_[a-z0-9_]+_(WC|BC)$$/ { need[$$1] } \
   !($$1 in need) { print "unknown figure: " $$1; bad = 1; next } \
   { seen[$$1] = $$2; printf "  %-16s %s\n", $$1, $$2 } \
+  mode == "part" && $$1 ~ /^setup_slack_/ && $$2 < 0 { budget[$$1] = $$2; next } \
   $$1 ~ /slack/ && ($$2 < 0 || $$2 > 1e20) { print "failed: " $$1 " " $$2; bad = 1 } \
   $$1 == "unrouted_nets" && $$2 != 0 { print "failed: unrouted nets"; bad = 1 } \
   END { for (name in need) if (!(name in seen)) { print "missing: " name; bad = 1 } \
+        for (name in budget) { corner = substr(name, length("setup_slack_") + 1); \
+          if (("register_" name) in seen && seen["register_" name] >= 0) \
+            printf "  budget only      %s %s ps on input to output paths, timed in the bank\n", name, budget[name]; \
+          else { print "failed: " name " " budget[name]; bad = 1 } } \
         if (!complete) { print "summary incomplete"; bad = 1 } \
         exit bad }' $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3).rpt || status=1; \
 awk 'NR == 1 { if ($$0 != "slack_ps levels startpoint endpoint") { print "unparsed path header: " $$0; bad = 1 } next } \
@@ -85,7 +100,24 @@ awk 'NR == 1 { if ($$0 != "slack_ps levels startpoint endpoint") { print "unpars
   NR == 2 { printf "  worst path       %s to %s, %s ps\n", $$3, $$4, $$1 } \
   END { if (NR < 2) { print "no path in the path report"; bad = 1 } exit bad }' \
   $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3)_paths.rpt || status=1; \
+$(if $(filter part,$(5)),$(call ntw_budget_check,$(call ntw_reports,$(1),$(2),$(4)))) \
 exit $$status
+endef
+
+# budget list of a part in report folder $(1): every line parses, every
+# slack is negative, and a corner with a negative setup slack has a line
+define ntw_budget_check
+awk -v summary=$(1)/ntw_synth.rpt ' \
+  BEGIN { while ((getline line < summary) > 0) { split(line, field, " "); \
+            if (field[1] ~ /^setup_slack_(WC|BC)$$/ && field[2] < 0) failing[substr(field[1], 13)] = 1 } } \
+  NR == 1 { if ($$0 != "corner slack_ps startpoint endpoint") { print "unparsed budget header: " $$0; bad = 1 } next } \
+  NF != 4 || $$1 !~ /^(WC|BC)$$/ || $$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$2 > 0 { print "unparsed budget line: " $$0; bad = 1; next } \
+  !($$1 in worst) || $$2 < worst[$$1] { worst[$$1] = $$2; route[$$1] = $$3 " to " $$4 } \
+  { count[$$1]++ } \
+  END { if (NR < 1) { print "no budget list"; bad = 1 } \
+        for (corner in worst) printf "  budget paths     %d at %s, worst %s, %s ps\n", count[corner], corner, route[corner], worst[corner]; \
+        for (corner in failing) if (!(corner in worst)) { print "no budget line for " corner; bad = 1 } \
+        exit bad }' $(1)/ntw_synth_budget.rpt || status=1;
 endef
 
 .PHONY: syn-ram-check
@@ -111,9 +143,16 @@ syn-time-%:
 	@echo "synth $*:"
 	@$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth)
 
-# the summary check alone, of a unit run (build@run) or a whole block (build)
+# the summary check alone, of a unit run (build@run) or a whole block (build),
+# and of a bank part (build@part) or a bank's glue (build)
 syn-check-%:
 	@$(if $(findstring @,$*),$(call ntw_check,$(call ntw_stem_top,$*),$(call ntw_stem_params,$*),synth),$(call ntw_check,$*,,synth,block))
+
+syn-part-check-%:
+	@$(call ntw_check,$(call ntw_stem_run,$*),,synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)),part)
+
+syn-bank-check-%:
+	@$(call ntw_check,ntw_bank,,synth,split_$(NTW_CFG_$*),bank)
 
 # whole block from the unit timing models
 #
@@ -205,11 +244,18 @@ ntw_bank_reports = $(call ntw_reports,ntw_bank,,split_$(NTW_CFG_$(1)))
 ntw_part_results = $(call ntw_results,$(2),,$(call ntw_part_variant,$(1)))
 ntw_part_reports = $(call ntw_reports,$(2),,$(call ntw_part_variant,$(1)))
 ntw_part_netlists = $(foreach part,$(NTW_BANK_PARTS),$(call ntw_part_results,$(1),$(part))/ntw_sized.v)
-ntw_part_files = $(call ntw_part_netlists,$(1)) \
+ntw_part_budgets = $(foreach part,$(NTW_BANK_PARTS),$(call ntw_part_reports,$(1),$(part))/ntw_synth_budget.rpt)
+ntw_part_files = $(call ntw_part_netlists,$(1)) $(call ntw_part_budgets,$(1)) \
   $(foreach part,$(NTW_BANK_PARTS),$(call ntw_part_reports,$(1),$(part))/ntw_synth.rpt)
 
 syn-bank-%:
 	rm -f $(call ntw_bank_reports,$*)/ntw_synth.rpt
+	$(MAKE) --no-print-directory syn-split-$*
+	$(MAKE) --no-print-directory -k $(foreach part,$(NTW_BANK_PARTS),syn-part-$*@$(part)); \
+	  parts=$$?; $(MAKE) --no-print-directory syn-bank-glue-$* && exit $$parts
+
+# elaboration and split alone, after which single parts can be run again
+syn-split-%:
 	$(call ntw_flow,ntw_bank,Cfg $(NTW_CFG_$*),clean_synth do-yosys-canonicalize,elab_$(NTW_CFG_$*))
 	rm -rf $(call ntw_split_dir,$*)
 	mkdir -p $(call ntw_split_dir,$*)
@@ -217,8 +263,6 @@ syn-bank-%:
 	  NTW_SPLIT_INPUT=$(call ntw_results,ntw_bank,,elab_$(NTW_CFG_$*))/1_1_yosys_canonicalize.rtlil \
 	  NTW_SPLIT_PARTS="$(NTW_BANK_PARTS)" \
 	  $(YOSYS) -q -l $(call ntw_split_dir,$*)/split.log -c $(abspath syn/split.tcl)
-	$(MAKE) --no-print-directory -k $(foreach part,$(NTW_BANK_PARTS),syn-part-$*@$(part)); \
-	  parts=$$?; $(MAKE) --no-print-directory syn-bank-glue-$* && exit $$parts
 
 # one part of a split bank, build@part, from the split netlist
 syn-part-%:
@@ -235,7 +279,7 @@ syn-part-time-%:
 	rm -f $(call ntw_part_reports,$(call ntw_stem_build,$*),$(call ntw_stem_run,$*))/ntw_synth.rpt
 	$(call ntw_flow,$(call ntw_stem_run,$*),,NTW_PART=1 NTW_WRITE_MODEL=0 $(call ntw_timing_args,$(call ntw_stem_run,$*)),$(call ntw_part_variant,$(call ntw_stem_build,$*)))
 	@echo "synth $(call ntw_stem_build,$*) bank part $(call ntw_stem_run,$*):"
-	@$(call ntw_check,$(call ntw_stem_run,$*),,synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)))
+	@$(call ntw_check,$(call ntw_stem_run,$*),,synth,$(call ntw_part_variant,$(call ntw_stem_build,$*)),part)
 
 # the bank's glue with every part as its sized netlist
 #
@@ -257,12 +301,14 @@ syn-bank-glue-%:
 	  $(if $(filter $*,$(NTW_BLOCK_BUILDS)),NTW_MODEL_CELL=ntw_bank,NTW_WRITE_MODEL=0) \
 	  NTW_GLUE_NETLIST=$(abspath $(call ntw_bank_results,$*)/1_2_yosys.v) \
 	  NTW_PART_NETLISTS="$(abspath $(call ntw_part_netlists,$*))" \
+	  NTW_SPLIT_LISTING=$(abspath $(call ntw_split_dir,$*)/parts.txt) \
+	  NTW_PART_BUDGETS="$(foreach part,$(NTW_BANK_PARTS),$(part)=$(abspath $(call ntw_part_reports,$*,$(part))/ntw_synth_budget.rpt))" \
 	  sta -no_splash -exit $(abspath $(call ntw_split_dir,$*)/timing_run.tcl) \
 	  > $(abspath $(call ntw_split_dir,$*)/timing.log) 2>&1 \
 	  || { tail -20 $(abspath $(call ntw_split_dir,$*)/timing.log); exit 1; }
 	$(if $(and $(filter $*,$(NTW_BLOCK_BUILDS)),$(filter-out 0,$(or $(NTW_WRITE_MODEL),1))),$(call ntw_models,$(call ntw_bank_results,$*)))
 	@echo "synth $* bank from its parts:"
-	@$(call ntw_check,ntw_bank,,synth,split_$(NTW_CFG_$*))
+	@$(call ntw_check,ntw_bank,,synth,split_$(NTW_CFG_$*),bank)
 
 # Modules loaded from the library folders are not dependencies of the flow's
 # synthesis step, so every run starts from a clean result.

@@ -194,6 +194,95 @@ foreach path_end $path_ends {
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
   $::env(REPORTS_DIR)/ntw_${report_stem}_worst.rpt
 
+# port budgets of a bank part
+#
+# A part's input to output path is timed against both 30% port budgets, which
+# leaves it 40% of the period, although inside the bank it runs between flops
+# of two other parts. The part gives the worst setup slack of every path that
+# starts or ends at a register or macro, and lists its failing input to output
+# paths, so that the split run can time those paths inside the bank instead.
+set part_run [expr {$stage eq "synth" && [info exists ::env(NTW_PART)] && $::env(NTW_PART) ne ""}]
+if {$part_run} {
+  set register_clocks [all_registers -edge_triggered -clock_pins]
+  set register_data [all_registers -edge_triggered -data_pins]
+  set budget [open $::env(REPORTS_DIR)/ntw_synth_budget.rpt w]
+  puts $budget "corner slack_ps startpoint endpoint"
+  foreach corner $::env(CORNERS) {
+    set register_slack [sta::worst_slack -max -corner $corner]
+    if {[llength $register_data] > 0} {
+      set register_slack 1e30
+      foreach ends [list [list -from $register_clocks] [list -to $register_data]] {
+        foreach path_end [find_timing_paths {*}$ends -path_delay max -corner $corner \
+            -group_path_count 1 -endpoint_path_count 1] {
+          set register_slack [expr {min($register_slack, [$path_end slack] * 1e12)}]
+        }
+      }
+    }
+    figure "register_setup_slack_$corner" [format %.1f $register_slack]
+    foreach path_end [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max \
+        -corner $corner -slack_max 0 -group_path_count 100000 -endpoint_path_count 1] {
+      set pins [[$path_end path] pins]
+      puts $budget [format "%s %.1f %s %s" $corner [expr {[$path_end slack] * 1e12}] \
+        [get_full_name [lindex $pins end]] [get_full_name [$path_end pin]]]
+    }
+  }
+  close $budget
+}
+
+# part paths that missed their port budgets, timed inside the split bank
+#
+# NTW_PART_BUDGETS pairs each part with its budget list, and the split's
+# listing gives the part's module, whose name ends in the instance. Every
+# output named in a list must be found and must have a timed path in the bank.
+if {$stage eq "bank"} {
+  set listing [open $::env(NTW_SPLIT_LISTING)]
+  while {[gets $listing line] >= 0} {
+    set instance_of([lindex $line 0]) [regsub {^.*\.} [lindex $line 1] {}]
+  }
+  close $listing
+  set budget_worst $::env(REPORTS_DIR)/ntw_synth_budget_worst.rpt
+  file delete $budget_worst
+  foreach entry $::env(NTW_PART_BUDGETS) {
+    lassign [split $entry =] part budget_file
+    if {![info exists instance_of($part)]} {
+      error "part $part is not in the split listing"
+    }
+    set instance $instance_of($part)
+    set budget [open $budget_file]
+    if {[gets $budget line] < 0 || $line ne "corner slack_ps startpoint endpoint"} {
+      error "unparsed budget header in $budget_file"
+    }
+    set outputs {}
+    while {[gets $budget line] >= 0} {
+      if {[llength $line] != 4 || ![string is double -strict [lindex $line 1]]} {
+        error "unparsed budget line in $budget_file: $line"
+      }
+      set output $instance/[lindex $line 3]
+      if {$output ni $outputs} {
+        lappend outputs $output
+      }
+    }
+    close $budget
+    if {[llength $outputs] == 0} {
+      continue
+    }
+    set pins [get_pins $outputs]
+    if {[llength $pins] != [llength $outputs]} {
+      error "budget outputs of $instance not found in the bank"
+    }
+    foreach corner $::env(CORNERS) {
+      set path_ends [find_timing_paths -through $pins -path_delay max -corner $corner \
+        -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $path_ends] == 0} {
+        error "no path through the budget outputs of $instance at $corner"
+      }
+      figure "budget_slack_${part}_$corner" [format %.1f [expr {[[lindex $path_ends 0] slack] * 1e12}]]
+      report_checks -through $pins -path_delay max -corner $corner -fields {fanout} -digits 1 \
+        >> $budget_worst
+    }
+  }
+}
+
 # sized netlist, which the model and a split bank's glue run read
 if {$stage eq "synth"} {
   write_verilog $::env(RESULTS_DIR)/ntw_sized.v
