@@ -280,6 +280,9 @@ Make targets
        the split of the last ``syn-bank-<build>``.
    * - ``make syn-part-time-<build>@<part>``
      - The timing step alone, on a part already synthesized.
+   * - ``make syn-split-<build>``
+     - The bank's elaboration and split alone, after which single parts can
+       be run again.
    * - ``make syn-bank-glue-<build>``
      - The bank's glue timed with the parts already made.
    * - ``make syn-time-<build>@<run>``
@@ -290,6 +293,8 @@ Make targets
      - The whole block of a build, from unit runs already made.
    * - ``make syn-check-<build>@<run>``, ``make syn-check-<build>``
      - The summary check alone, of a unit run or a whole block.
+   * - ``make syn-part-check-<build>@<part>``, ``make syn-bank-check-<build>``
+     - The summary check alone, of a bank part or a bank's glue.
    * - ``make synth-<top>``
      - One unit or build synthesized flat with its default parameters.
    * - ``make pnr``
@@ -335,6 +340,23 @@ The model step of ``make syn-bank-glue-ntw_large`` stopped with ``missing:``
 at the WC model script when the flow's variable file still held
 ``NTW_WRITE_MODEL=0`` from an earlier run, which led to the file being removed
 before each run.
+
+The part rule was tried with ``make syn-part-check-ntw_large@ntw_bank_walker``
+on copies of the walker's reports from ``make
+syn-part-time-ntw_large@ntw_bank_walker``. With the WC setup slack set to
+-74.6 ps and two WC lines in its budget list, the check printed ``budget
+only`` and the worst listed path and passed. It failed with the register setup
+slack also negative, with no WC line in the list, with a list line of three
+fields, with the list missing and with a register figure missing, and it
+passed on the unchanged copy.
+The glue's side was tried with ``make syn-bank-check-ntw_large`` on copies of
+the large bank's summary from 6c21801. It passed with WC and BC budget
+figures of the walker added at 439.7 ps and 1,021.0 ps, and failed with the WC
+figure at -12.0 ps, with a budget figure that names no part and with the
+bank's own WC setup slack at -20.0 ps. It passed on the unchanged copy. The
+OpenSTA side, which finds the listed outputs in the bank, has run only with
+empty lists, because no part of the large bank missed its budgets on
+6c21801.
 
 Hierarchical synthesis
 ======================
@@ -469,6 +491,23 @@ sized, because the flow cannot build a database around parts that have no
 abstract. The bank's cells, flops and macros are counted over the glue and the
 parts' netlists.
 
+A part's port budgets assume that each of its ports meets a flop of another
+unit within 30% of the period. Inside the bank most of them meet another part,
+so an input to output path of a part is often a middle piece of a path that
+is timed whole in the glue. The part's timing step therefore also gives its
+register setup slack at each corner (``register_setup_slack_WC`` and
+``_BC``, every path that starts or ends at a flop or macro) and lists every
+input to output path that fails, with its worst input, in
+``ntw_synth_budget.rpt``. A part passes with a negative setup slack only when
+its register setup slack at that corner is met and the list holds a path for
+that corner. The check then prints ``budget only`` and the count and worst of
+the listed paths. The glue run finds the worst path inside the bank through the
+listed outputs of each part at each corner (``budget_slack_<part>_<corner>``,
+with full reports in ``ntw_synth_budget_worst.rpt``). The split run fails when
+any of these is negative, when a part's list is missing or has a line that
+does not parse, or when a listed output is not a pin of the bank. Every other
+miss of a part fails it as before.
+
 Timing models are not written for the parts. With ``write_timing_model``, the
 model of ``ntw_bank_issue`` (20,269 cells, 1,181 input bits) took 2.5 minutes
 for one corner, and the parts have up to 4,214 input bits, so models would
@@ -504,6 +543,204 @@ array becomes flops.
 
 Results
 =======
+
+The large bank on 6c21801
+-------------------------
+
+The large bank was split and timed from its parts on the RTL of 6c21801 with
+``make syn-bank-ntw_large NTW_FLOW_MEMORY=10000000 NTW_NUM_CORES=2
+NTW_BLOCK_BUILDS=``, so the bank's timing models were not written. The run
+took 67 minutes on a machine shared with other flow and simulation runs,
+about 20 of them in ``ntw_mshr_chain``. Slack is after sizing, with ideal
+clocks and no wires, and a part's ports carry the budgets of the constraint
+file. The run meets 3.125 ns at both corners and every part meets its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (``syn-part-ntw_large@<part>``)
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``ntw_bank_issue``
+     - 20,905
+     - 3,991
+     - 0
+     - 349.1 / 80.3
+     - 823.9 / 38.5
+     - ``mshr_issue_snoop_valid`` to ``bank_router_pop``
+   * - ``ntw_bank_lookup``
+     - 13,239
+     - 1,945
+     - 0
+     - 744.6 / 80.3
+     - 1,007.3 / 38.5
+     - ``victim_tag_s2[0]`` to ``victim_class_s2[0]``
+   * - ``ntw_bank_walker``
+     - 10,056
+     - 214
+     - 0
+     - 126.2 / 69.6
+     - 710.1 / 33.5
+     - ``way_tag_s2[97]`` to ``walk_line_s2[1]``
+   * - ``ntw_fifo_snoop_defer``
+     - 1,102
+     - 207
+     - 0
+     - 1,869.8 / 93.9
+     - 2,037.4 / 43.3
+     - ``head_q[0]`` to ``pop_data[10]``
+   * - ``ntw_mshr_chain``
+     - 350,415
+     - 16,381
+     - 0
+     - 328.1 / 67.2
+     - 1,070.8 / 30.8
+     - ``drain_q[1541]`` to ``chain_reply_rsp[3730]``
+   * - ``ntw_combine``
+     - 96,518
+     - 6,607
+     - 0
+     - 188.6 / 80.3
+     - 733.6 / 38.5
+     - ``s1_op[0]`` to ``s1_lead_family[1]``
+   * - ``ntw_bank_data``
+     - 39,663
+     - 7,479
+     - 0
+     - 464.6 / 67.2
+     - 871.2 / 30.8
+     - ``chain_data_write_mask_s6[5]`` to ``alu_word_s5[18]``
+   * - ``ntw_atomic_alu``
+     - 21,459
+     - 1,296
+     - 0
+     - 763.2 / 80.3
+     - 1,520.9 / 38.5
+     - ``s5_word_key[13]`` to ``g_fadd.u_fp32_add.smaller_1_q[0]``
+   * - ``ntw_bank_reply``
+     - 233,318
+     - 42,048
+     - 0
+     - 996.0 / 99.2
+     - 1,125.8 / 45.8
+     - ``pipe_reply_valid_s7[0]`` to ``reply_chain_ready[0]``
+   * - ``ntw_fifo_snoop_rsp``
+     - 4,545
+     - 1,046
+     - 0
+     - 1,888.6 / 104.0
+     - 2,047.0 / 50.9
+     - ``head_q`` to ``pop_data[411]``
+   * - ``ntw_tag_pipe``
+     - 50,303
+     - 5,104
+     - 22
+     - 313.0 / 54.9
+     - 798.7 / 1.4
+     - ``s2_pending_ways[5]`` to ``s2_victim_state[1]``
+   * - ``ntw_data_array``
+     - 78,353
+     - 8,665
+     - 384
+     - 1,081.3 / 67.6
+     - 1,558.0 / 7.5
+     - ``g_sub[1].u_ram.g_macro.read_row_q[1]`` to ``s4_rd_data[261]``
+   * - ``ntw_mshr``
+     - 68,600
+     - 6,582
+     - 41
+     - 723.1 / 78.4
+     - 1,004.2 / 36.5
+     - ``pipe_mshr_line_s1[34]`` to ``mshr_pipe_match_index_s1[1]``
+   * - ``ntw_evict_wb``
+     - 66,003
+     - 6,970
+     - 0
+     - 538.0 / 79.5
+     - 916.2 / 37.3
+     - ``bank_evict_match_line_s1[33]`` to ``evict_bank_match_data_s1[143]``
+   * - Bank from its parts (``syn-bank-glue-ntw_large``)
+     - 1,055,165
+     - 108,583
+     - 447
+     - 103.0 / 54.9
+     - 864.5 / 1.4
+     - ``mem_bank_wr_rsp[4]`` to ``u_chain/chain_decide_join_ok_s2``
+
+The path that failed on b283a57 by 663.7 ps, from the tag macros' read data
+to the chain's S2 join decision, no longer sets the figure, because the tag
+pipe now compares the stored code words with the flip page's code word beside
+the hit compare. The chain's S2 registers are still the 12 worst endpoints
+(103.0 ps to 234.2 ps), now from the input ``mem_bank_wr_rsp`` (45 cells)
+through the eviction buffer's release, the lookup and walker decisions, the
+MSHR's allocation and its S1 bypass, and the chain's S1 table read with its
+bypass and key check. The next are the lookup's eviction match registers from
+the tag pipe's S2 set (215.4 ps), ``bank_router_pop`` against its output
+budget (294.4 ps, from ``u_mshr/entry_q[328]``) and the replay list count
+(318.2 ps). The BC hold slack of 1.4 ps is the tag pipe's own, before any
+clock tree.
+
+Units of the small build on 6c21801
+-----------------------------------
+
+Each unit below was run alone on the RTL of 6c21801 with two cores and a
+memory limit of 6 GB (``NTW_FLOW_MEMORY=6000000``), timing models included,
+beside a large bank run. Every one meets 3.125 ns at both corners, and each
+gives the same figures as its last run on an earlier source with the same RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``make syn-unit-ntw_small@ntw_req_port``
+     - 9,559
+     - 1,840
+     - 0
+     - 961.2 / 84.8
+     - 1,110.7 / 39.4
+     - ``bank_port_rsp_valid[0]`` to ``port_bank_rsp_ready[2]``
+   * - ``make syn-unit-ntw_small@ntw_ctrl``
+     - 20,340
+     - 3,101
+     - 0
+     - 647.3 / 79.2
+     - 961.9 / 37.0
+     - ``apb_paddr[4]`` to ``apb_prdata[21]``
+   * - ``make syn-unit-ntw_small@ntw_devmem_port``
+     - 9,680
+     - 1,168
+     - 0
+     - 929.4 / 80.5
+     - 1,098.1 / 37.3
+     - ``axi_aw_ready`` to ``mem_bank_wr_ready[1]``
+   * - ``make syn-unit-ntw_small@ntw_host_agent``
+     - 64,228
+     - 10,245
+     - 16
+     - 620.6 / 77.4
+     - 948.0 / 35.9
+     - ``ctrl_host_devmem_base[0]`` to ``host_ctrl_event_snoop``
+   * - ``make syn-unit-ntw_small@ntw_bank_router``
+     - 97,477
+     - 8,266
+     - 136
+     - 511.7 / 80.3
+     - 903.9 / 33.5
+     - ``port_router_req[621]`` to ``router_port_ready[1]``
+
+The runs took 44 s (request port), 4.4 minutes (control block), 1.5 minutes
+(device memory port), 11.7 minutes (host agent) and 17.8 minutes (router),
+each with its two timing models.
 
 The small bank on 69b3f4e
 -------------------------
