@@ -16,14 +16,15 @@ module ntw_mshr_chain_sva
     input logic rst_n,
     input logic decide_chain_s2,
     input logic [Entries-1:0] assigned_s2_q,
-    input logic [Ports-1:0] pipe_chain_ports_s1,
+    input logic [Ports-1:0] ports_s2_q,
     input logic [Entries-1:0] entry_valid_q,
     input logic [Entries-1:0] entry_based,
     input logic [Entries-1:0] drained,
     input logic [Ports-1:0] drain_take,
     input logic [Ports-1:0][EntryWidth-1:0] drain_entry,
     input logic append_s5_valid,
-    input logic [Entries-1:0] append_s5_entries,
+    input logic [Ports-1:0] append_s5_ports,
+    input logic [Ports-1:0][EntryWidth-1:0] append_s5_entry,
     input logic [PoolEntries-1:0] pool_valid_q,
     input logic [Mshrs-1:0][WordsPerLine-1:0] table_valid_q,
     input logic [Mshrs-1:0][WordsPerLine-1:0][PoolWidth-1:0] table_slot_q,
@@ -39,7 +40,7 @@ module ntw_mshr_chain_sva
   // a chain takes one free entry per member
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_chain_s2 |-> ((assigned_s2_q & entry_valid_q) == '0)
-        && ($countones(assigned_s2_q) == $countones($past(pipe_chain_ports_s1))));
+        && ($countones(assigned_s2_q) == $countones(ports_s2_q)));
 
   // an entry leaves the buffer only by the drain, once its base is known, and only once
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
@@ -47,16 +48,16 @@ module ntw_mshr_chain_sva
       entry_valid_q[entry] && !drained[entry] |=> entry_valid_q[entry]);
     assert property (@(posedge clk) disable iff (!rst_n)
       drained[entry] |-> entry_valid_q[entry] && entry_based[entry]);
-
-    // the prefix is written into an entry the chain took, before the fill bases it
-    assert property (@(posedge clk) disable iff (!rst_n)
-      append_s5_valid && append_s5_entries[entry] |-> entry_valid_q[entry]
-          && !entry_based[entry]);
   end
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     assert property (@(posedge clk) disable iff (!rst_n)
       drain_take[port] |-> drained[drain_entry[port]]);
+
+    // the prefix is written into the entry the member took, before the fill bases it
+    assert property (@(posedge clk) disable iff (!rst_n)
+      append_s5_valid && append_s5_ports[port] |-> entry_valid_q[append_s5_entry[port]]
+          && !entry_based[append_s5_entry[port]]);
 
     // a reply holds until the lane takes it
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,14 +100,15 @@ bind ntw_mshr_chain ntw_mshr_chain_sva #(
     .rst_n(rst_n),
     .decide_chain_s2(decide_chain_s2),
     .assigned_s2_q(assigned_s2_q),
-    .pipe_chain_ports_s1(pipe_chain_ports_s1),
+    .ports_s2_q(ports_s2_q),
     .entry_valid_q(entry_valid_q),
     .entry_based(entry_based),
     .drained(drained),
     .drain_take(drain_take),
     .drain_entry(drain_entry),
     .append_s5_valid(append_s5_q.valid),
-    .append_s5_entries(append_s5_q.entries),
+    .append_s5_ports(append_s5_q.ports),
+    .append_s5_entry(append_s5_q.entry),
     .pool_valid_q(pool_valid_q),
     .table_valid_q(table_valid_q),
     .table_slot_q(table_slot_q),

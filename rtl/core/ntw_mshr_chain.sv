@@ -91,15 +91,15 @@ module ntw_mshr_chain
     logic rebase;
     chain_key_t key;
     logic [PoolWidth-1:0] slot;
-    logic [Entries-1:0] entries;
-    logic [Entries-1:0][PortWidth-1:0] entry_port;
+    logic [Ports-1:0] ports;
+    logic [Ports-1:0][EntryWidth-1:0] entry;
   } append_t;
 
   typedef struct packed {
     logic valid;
     logic [PoolWidth-1:0] slot;
-    logic [Entries-1:0] entries;
-    logic [Entries-1:0][PortWidth-1:0] entry_port;
+    logic [Ports-1:0] ports;
+    logic [Ports-1:0][EntryWidth-1:0] entry;
   } write_t;
 
   typedef struct packed {
@@ -139,8 +139,8 @@ module ntw_mshr_chain
   logic [PoolWidth-1:0] pool_slot_s2_q;
   logic [Entries-1:0] entry_free_s1;
   logic [PoolEntries-1:0] pool_free_s1;
+  logic [Ports-1:0][EntryWidth-1:0] member_entry_s1;
   logic [Entries-1:0] assigned_s1;
-  logic [Entries-1:0][PortWidth-1:0] entry_port_s1;
   logic [Ports-1:0] member_placed_s1;
   logic [PoolWidth-1:0] pool_slot_s1;
   logic pool_room_s1;
@@ -154,18 +154,18 @@ module ntw_mshr_chain
   always_comb begin
     logic [EntryCountWidth-1:0] free_rank;
     logic [SegmentCountWidth-1:0] member_rank;
+    member_entry_s1 = '0;
     member_placed_s1 = '0;
     assigned_s1 = '0;
-    entry_port_s1 = '0;
     member_rank = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
       free_rank = '0;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (pipe_chain_ports_s1[port] && entry_free_s1[entry]
             && (32'(free_rank) == 32'(member_rank))) begin
+          member_entry_s1[port] = EntryWidth'(entry);
           member_placed_s1[port] = 1'b1;
           assigned_s1[entry] = 1'b1;
-          entry_port_s1[entry] = PortWidth'(port);
         end
         free_rank = free_rank + EntryCountWidth'(entry_free_s1[entry]);
       end
@@ -202,7 +202,8 @@ module ntw_mshr_chain
   logic [MshrIndexWidth-1:0] mshr_s2_q;
   logic [WordIdxWidth-1:0] word_s2_q;
   chain_key_t lead_key_s2_q;
-  logic [Entries-1:0][PortWidth-1:0] entry_port_s2_q;
+  logic [Ports-1:0] ports_s2_q;
+  logic [Ports-1:0][EntryWidth-1:0] member_entry_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +226,8 @@ module ntw_mshr_chain
     mshr_s2_q <= mshr_chain_match_index_s1;
     word_s2_q <= pipe_chain_word_s1;
     lead_key_s2_q <= lead_key_s1;
-    entry_port_s2_q <= entry_port_s1;
+    ports_s2_q <= pipe_chain_ports_s1;
+    member_entry_s2_q <= member_entry_s1;
   end
 
   // s2: the word's map and the key check
@@ -293,8 +295,8 @@ module ntw_mshr_chain
     append_s2.rebase = map_hit_s2 && rebase_s2;
     append_s2.key = key_s2;
     append_s2.slot = map_hit_s2 ? table_slot_s2 : pool_slot_s2_q;
-    append_s2.entries = assigned_s2_q;
-    append_s2.entry_port = entry_port_s2_q;
+    append_s2.ports = ports_s2_q;
+    append_s2.entry = member_entry_s2_q;
   end
 
   // s3 to s5
@@ -322,8 +324,8 @@ module ntw_mshr_chain
       append_s5_q <= '{
           valid: append_s4_q.valid,
           slot: append_s4_q.slot,
-          entries: append_s4_q.entries,
-          entry_port: append_s4_q.entry_port
+          ports: append_s4_q.ports,
+          entry: append_s4_q.entry
       };
       fill_s3_q <= decide_chain_fill_s2;
       fill_s4_q <= fill_s3_q;
@@ -484,7 +486,6 @@ module ntw_mshr_chain
 
   for (genvar port = 0; port < Ports; port++) begin : g_reply
     logic [WordWidth-1:0] reply;
-    logic [WordWidth-1:0] reply_word;
 
     ntw_map_apply #(
         .Width(WordWidth)
@@ -497,21 +498,18 @@ module ntw_mshr_chain
     assign drain_push[port] = drain_q[port].valid && reply_chain_ready[port];
     assign chain_reply_valid[port] = drain_q[port].valid;
 
-    // a 32-bit reply keeps its own half of the word and zeros the other
-    assign reply_word[WordWidth-1:WordWidth/2] = (drain_q[port].size64 || drain_q[port].half) ?
-        reply[WordWidth-1:WordWidth/2] : '0;
-    assign reply_word[WordWidth/2-1:0] = (drain_q[port].size64 || !drain_q[port].half) ?
-        reply[WordWidth/2-1:0] : '0;
-
-    // word placed by a decode of its index, not a shift across the line
     always_comb begin
       chain_reply_rsp[port] = '0;
       chain_reply_rsp[port].tag = drain_q[port].tag;
       chain_reply_rsp[port].status = drain_q[port].poison ? ST_POISON : ST_OK;
-      for (int unsigned word = 0; word < WordsPerLine; word++) begin
-        if (32'(drain_q[port].word) == word) begin
-          chain_reply_rsp[port].data[word*WordWidth+:WordWidth] = reply_word;
-        end
+      if (drain_q[port].size64) begin
+        chain_reply_rsp[port].data[drain_q[port].word*WordWidth+:WordWidth] = reply;
+      end else if (drain_q[port].half) begin
+        chain_reply_rsp[port].data[drain_q[port].word*WordWidth+WordWidth/2+:WordWidth/2] =
+            reply[WordWidth-1:WordWidth/2];
+      end else begin
+        chain_reply_rsp[port].data[drain_q[port].word*WordWidth+:WordWidth/2] =
+            reply[WordWidth/2-1:0];
       end
     end
   end
@@ -548,16 +546,16 @@ module ntw_mshr_chain
     if (!rst_n) begin
       entry_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if (decide_chain_s2 && assigned_s2_q[entry]) begin
-          entry_q[entry].based <= 1'b0;
-          entry_q[entry].base_poison <= 1'b0;
-          entry_q[entry].mshr <= decide_chain_mshr_s2;
-          entry_q[entry].port <= entry_port_s2_q[entry];
-          entry_q[entry].tag <= decide_chain_members_s2[entry_port_s2_q[entry]].tag;
-          entry_q[entry].size64 <= decide_chain_members_s2[entry_port_s2_q[entry]].size64;
-          entry_q[entry].half <= decide_chain_members_s2[entry_port_s2_q[entry]].half;
-          entry_q[entry].word <= word_s2_q;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (decide_chain_s2 && ports_s2_q[port]) begin
+          entry_q[member_entry_s2_q[port]].based <= 1'b0;
+          entry_q[member_entry_s2_q[port]].base_poison <= 1'b0;
+          entry_q[member_entry_s2_q[port]].mshr <= decide_chain_mshr_s2;
+          entry_q[member_entry_s2_q[port]].port <= PortWidth'(port);
+          entry_q[member_entry_s2_q[port]].tag <= decide_chain_members_s2[port].tag;
+          entry_q[member_entry_s2_q[port]].size64 <= decide_chain_members_s2[port].size64;
+          entry_q[member_entry_s2_q[port]].half <= decide_chain_members_s2[port].half;
+          entry_q[member_entry_s2_q[port]].word <= word_s2_q;
         end
       end
       for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -570,9 +568,9 @@ module ntw_mshr_chain
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (append_s5_q.valid && append_s5_q.entries[entry]) begin
-        entry_prefix_q[entry] <= combine_chain_prefix_map_s5[append_s5_q.entry_port[entry]];
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (append_s5_q.valid && append_s5_q.ports[port]) begin
+        entry_prefix_q[append_s5_q.entry[port]] <= combine_chain_prefix_map_s5[port];
       end
     end
     for (int unsigned entry = 0; entry < Entries; entry++) begin
