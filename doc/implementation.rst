@@ -684,6 +684,97 @@ budget (294.4 ps, from ``u_mshr/entry_q[328]``) and the replay list count
 (318.2 ps). The BC hold slack of 1.4 ps is the tag pipe's own, before any
 clock tree.
 
+Area of the MSHR chain
+----------------------
+
+``ntw_mshr_chain`` is the largest part of the bank (350,415 cells and 16,381
+flops on 6c21801, about four times ``ntw_combine``). Its cells were counted
+by what they feed, on the part's mapped netlist from ``make
+syn-part-ntw_large@ntw_mshr_chain`` (``1_2_yosys.v``, read into Yosys with the
+ASAP7 libraries): for every register group and output, the cells in its input
+cone, with the cone stopping at flops. A cell can lie in several cones, so the
+table also gives the cells that feed that group alone. The Yosys ``stat`` of
+the elaborated part, not flattened, puts 33,300 of Yosys's own gates in the 25
+submodules (16 ``ntw_map_apply`` at 1,930 each, 8 ``ntw_map_constant`` at 217
+and the carry-in's ``ntw_map_rebase``) and 258,645 in the chain's own logic,
+of which 223,898 are two-input multiplexers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Logic (register group or output it feeds)
+     - Flops
+     - Cells in the cone
+     - Cells feeding it alone
+   * - Entry select of the 8 reply registers (``drain_q``)
+     - 1,672
+     - 103,025
+     - 93,456
+   * - Fill pass words with their word maps from the pool and the map apply
+       (``chain_data_write_s6``), and their poison
+     - 520
+     - 80,631
+     - 13,426
+   * - Prefix write into the 32 buffer entries (``entry_prefix_q``)
+     - 4,288
+     - 61,840
+     - 59,848
+   * - Base word of each entry (``entry_base_q``)
+     - 2,048
+     - 32,372
+     - 29,142
+   * - Reply map apply and word placement (output ``chain_reply_rsp``)
+     - 0
+     - 17,754
+     - 15,678
+   * - Word map pool write (``pool_map_q``)
+     - 4,288
+     - 12,838
+     - 10,276
+   * - Carry-in (output ``chain_combine_carry_s4``)
+     - 0
+     - 12,367
+     - 8,016
+   * - Entry fields written at S2 (``entry_q``)
+     - 768
+     - 8,666
+     - 6,433
+   * - Everything else
+     - 2,797
+     -
+     - 12,686
+   * - Cells in more than one cone
+     -
+     -
+     - 85,073
+
+The reply registers' selects, the fill pass and the prefix writes hold most of
+the part. Each of the 8 ports takes its next based entry from any of the 32
+buffer entries, so each reply register selects 211 bits out of 32. The fill
+pass reads a 134-bit word map from the 32-slot pool for each of the 8 words of
+the line, and each chained request's prefix can go to any of the 32 entries.
+These follow from a buffer and a pool shared by every port and word.
+
+One change was tried on e5d15e5: the buffer entries were written by entry
+from the port recorded at S1, in place of a loop over the ports with an entry
+compare, and a reply word was placed in the 512-bit response by a decode of
+its index in place of a part select at a variable offset. Yosys's own gate
+count of the part fell from 275,589 to 196,590 (the prefix write from 69,040
+gates to 30,048 and the word placement from 49,192 to 20,192), but the
+mapped part grew to 360,145 cells and 16,663 flops (``make
+syn-part-ntw_large@ntw_mshr_chain``, WC setup +400.0 ps). In the mapped
+netlist the prefix write grew from 61,840 to 74,179 cells, and the word
+placement (18,080) and the entry fields (8,681) did not change, because abc
+had already reduced the old multiplexers with constant inputs and maps the
+8-input selects by a binary index worse than the old one-hot chains. The
+change was reverted.
+
+The reply registers hold a 134-bit prefix map and a 64-bit base word for each
+port, and the map is applied after the register, although the reply needs
+only the 64-bit result. Applying the map before the register would remove
+1,072 flops with their enable multiplexers and keep the selects. That change
+has not been made.
+
 Units of the small build on 6c21801
 -----------------------------------
 
@@ -1799,6 +1890,16 @@ stage reports, at WC with placement or global routing parasitics.
 
 Not run
 -------
+
+On 6c21801 the small bank, the small bias tracker and every large unit other
+than the bank were not run, because the bank runs and the other flow and
+simulation runs on the shared machine took the time there was. The large
+router was not run for the same reason (its last run, on an earlier source,
+had 952,385 cells). Neither whole block was timed. ``make syn-block-ntw_small``
+needs the small bank's timing model, which only ``make syn-bank-ntw_small``
+writes, and ``make syn-block-ntw_large`` needs the router's model and the
+large bank's, which the bank run above did not write (``NTW_BLOCK_BUILDS``
+empty).
 
 Only the runs in the tables of the section on 17c06c8 were made on that
 source. The large build's device memory manager 1, bias tracker, host agent
