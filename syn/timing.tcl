@@ -203,22 +203,9 @@ report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
 # paths, so that the split run can time those paths inside the bank instead.
 set part_run [expr {$stage eq "synth" && [info exists ::env(NTW_PART)] && $::env(NTW_PART) ne ""}]
 if {$part_run} {
-  set register_clocks [all_registers -edge_triggered -clock_pins]
-  set register_data [all_registers -edge_triggered -data_pins]
   set budget [open $::env(REPORTS_DIR)/ntw_synth_budget.rpt w]
   puts $budget "corner slack_ps startpoint endpoint"
   foreach corner $::env(CORNERS) {
-    set register_slack [sta::worst_slack -max -corner $corner]
-    if {[llength $register_data] > 0} {
-      set register_slack 1e30
-      foreach ends [list [list -from $register_clocks] [list -to $register_data]] {
-        foreach path_end [find_timing_paths {*}$ends -path_delay max -corner $corner \
-            -group_path_count 1 -endpoint_path_count 1] {
-          set register_slack [expr {min($register_slack, [$path_end slack] * 1e12)}]
-        }
-      }
-    }
-    figure "register_setup_slack_$corner" [format %.1f $register_slack]
     foreach path_end [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max \
         -corner $corner -slack_max 0 -group_path_count 100000 -endpoint_path_count 1] {
       set pins [[$path_end path] pins]
@@ -227,6 +214,18 @@ if {$part_run} {
     }
   }
   close $budget
+
+  # The input to output paths are cut for the register figure. A search from
+  # every register's clock pin took minutes on the larger parts, where the
+  # exception is one timing update. Nothing after this point in a part's run
+  # times a path.
+  set has_registers [expr {[llength [all_registers -edge_triggered -data_pins]] > 0}]
+  if {$has_registers} {
+    set_false_path -from [all_inputs -no_clocks] -to [all_outputs]
+  }
+  foreach corner $::env(CORNERS) {
+    figure "register_setup_slack_$corner" [format %.1f [sta::worst_slack -max -corner $corner]]
+  }
 }
 
 # part paths that missed their port budgets, timed inside the split bank
