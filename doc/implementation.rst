@@ -684,6 +684,27 @@ budget (294.4 ps, from ``u_mshr/entry_q[328]``) and the replay list count
 (318.2 ps). The BC hold slack of 1.4 ps is the tag pipe's own, before any
 clock tree.
 
+The chain's join check at S2
+----------------------------
+
+The chain's S2 registers were the 12 worst endpoints of the large bank on
+6c21801, because the chain read its word map table at S1 with a bypass from
+the operation in S2, whose decision and MSHR allocation come late in S2. The
+chain now reads the table at S2 (61a8205, see the architecture's chain append
+stages), a cycle after that operation's write, and gives its join check to the
+lookup from S2 flops, so those paths end at the chain's registered MSHR index
+instead. ``python3 dv/run_tests.py --filter bank_ --jobs 2`` (33 tests) and
+``--filter top_small_`` (93 tests, on a small top build) passed on the chain
+of e5d15e5, which also held the reverted area change below, and both passed
+again on 9e2f73c, whose RTL is that of 61a8205. No row of the mutant
+table names ``ntw_mshr_chain.sv``, so no mutant run applies to it.
+
+The part was synthesized only on e5d15e5 (``make
+syn-part-ntw_large@ntw_mshr_chain``, 360,145 cells, 16,663 flops, WC setup
++400.0 ps and hold +67.2 ps, BC setup +1,081.6 ps and hold +30.8 ps, worst
+path ``drain_q[352]`` to ``chain_reply_rsp[1032]``). The chain of 61a8205
+alone has not been synthesized.
+
 Area of the MSHR chain
 ----------------------
 
