@@ -506,7 +506,9 @@ listed outputs of each part at each corner (``budget_slack_<part>_<corner>``,
 with full reports in ``ntw_synth_budget_worst.rpt``). The split run fails when
 any of these is negative, when a part's list is missing or has a line that
 does not parse, or when a listed output is not a pin of the bank. Every other
-miss of a part fails it as before.
+miss of a part fails it as before. The list and the register figure lengthen
+a part's timing step, most for ``ntw_bank_reply``, whose step took 11 minutes
+with them on a machine at a load of about 30.
 
 Timing models are not written for the parts. With ``write_timing_model``, the
 model of ``ntw_bank_issue`` (20,269 cells, 1,181 input bits) took 2.5 minutes
@@ -704,6 +706,20 @@ syn-part-ntw_large@ntw_mshr_chain``, 360,145 cells, 16,663 flops, WC setup
 +400.0 ps and hold +67.2 ps, BC setup +1,081.6 ps and hold +30.8 ps, worst
 path ``drain_q[352]`` to ``chain_reply_rsp[1032]``). The chain of 61a8205
 alone has not been synthesized.
+
+The bank was then timed with that chain and the other 13 parts of the 6c21801
+run, whose RTL is unchanged: ``make syn-split-ntw_large`` and ``make
+syn-part-ntw_large@ntw_mshr_chain`` on e5d15e5, ``make
+syn-part-time-ntw_large@<part>`` for the 13 parts copied from the 6c21801 run
+(which also wrote their register figures and budget lists, all empty), and
+``make syn-bank-glue-ntw_large NTW_WRITE_MODEL=0`` on 9e3815a. The bank holds
+1,064,895 cells, 108,865 flops and 447 macros and meets 3.125 ns by 215.4 ps
+at WC (hold +54.9 ps, BC setup +864.5 ps, BC hold +1.4 ps), against 103.0 ps
+with the S1 table read. No chain register is among its 20 worst endpoints. The
+worst path now runs 64 cells from the tag pipe's S2 set register to the
+lookup's eviction match (``u_lookup/evict_match_s2_q``), followed by
+``bank_router_pop`` against its output budget (294.4 ps) and the replay list
+count (319.4 ps). The bank's timing model was not written.
 
 Area of the MSHR chain
 ----------------------
