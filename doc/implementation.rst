@@ -552,7 +552,7 @@ The large bank on 6c21801
 The large bank was split and timed from its parts on the RTL of 6c21801 with
 ``make syn-bank-ntw_large NTW_FLOW_MEMORY=10000000 NTW_NUM_CORES=2
 NTW_BLOCK_BUILDS=``, so the bank's timing models were not written. The run
-took 67 minutes on a machine shared with other flow and simulation runs,
+took 62 minutes on a machine shared with other flow and simulation runs,
 about 20 of them in ``ntw_mshr_chain``. Slack is after sizing, with ideal
 clocks and no wires, and a part's ports carry the budgets of the constraint
 file. The run meets 3.125 ns at both corners and every part meets its own.
