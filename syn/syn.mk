@@ -1,5 +1,6 @@
 NTW_SYNTH_TOP ?= ntw_large
-NTW_PNR_UNITS ?= ntw_combine ntw_atomic_alu
+NTW_PNR_UNITS ?= ntw_large@ntw_devmem_port ntw_small@ntw_req_port ntw_large@ntw_req_port \
+  ntw_small@ntw_ctrl ntw_combine ntw_atomic_alu
 
 # reduced sizes for layout, as parameter name value pairs; ntw_combine is past
 # 40,000 cells at full width
@@ -277,16 +278,30 @@ synth-%:
 
 pnr: $(addprefix pnr-,$(NTW_PNR_UNITS))
 
+# A layout run is named like a unit run (build@unit) and takes the build's
+# Cfg, or names a bare top. NTW_PNR_PARAMS_<run> adds or overrides parameters
+# for a reduced size. Each run has a variant named after it, so that it never
+# cleans a synthesis run of the same unit.
+ntw_pnr_top = $(if $(findstring @,$(1)),$(call ntw_stem_top,$(1)),$(1))
+ntw_pnr_params = $(strip $(if $(findstring @,$(1)),$(call ntw_stem_params,$(1))) $(NTW_PNR_PARAMS_$(1)))
+ntw_pnr_variant = pnr_$(subst .,_,$(subst @,_,$(1)))
+ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(1)),$(2),$(call ntw_pnr_variant,$(1)))
+ntw_pnr_reports = $(call ntw_reports,$(call ntw_pnr_top,$(1)),,$(call ntw_pnr_variant,$(1)))
+
 pnr-%:
-	rm -f $(call ntw_reports,$*,$(NTW_PNR_PARAMS_$*))/ntw_route.rpt
-	$(call ntw_flow,$*,$(NTW_PNR_PARAMS_$*),clean_all)
-	$(call ntw_flow,$*,$(NTW_PNR_PARAMS_$*),route)
-	$(call ntw_flow,$*,$(NTW_PNR_PARAMS_$*),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_route NTW_STAGE=route)
+	rm -f $(call ntw_pnr_reports,$*)/ntw_route.rpt
+	$(call ntw_pnr_flow,$*,clean_all)
+	$(call ntw_pnr_flow,$*,$(NTW_PNR_FLOW_ARGS_$*) route)
+	$(call ntw_pnr_flow,$*,run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_route NTW_STAGE=route)
+	$(MAKE) --no-print-directory pnr-check-$*
+
+# the layout checks alone, on a finished run
+pnr-check-%:
 	@echo "pnr $*:"
-	@$(call ntw_check,$*,$(NTW_PNR_PARAMS_$*),route)
-	@test -f $(call ntw_reports,$*,$(NTW_PNR_PARAMS_$*))/5_route_drc.rpt \
+	@$(call ntw_check,$(call ntw_pnr_top,$*),,route,$(call ntw_pnr_variant,$*))
+	@test -f $(call ntw_pnr_reports,$*)/5_route_drc.rpt \
 	  || { echo "missing: router DRC report"; exit 1; }
-	@violations=$$(grep -c "violation type" $(call ntw_reports,$*,$(NTW_PNR_PARAMS_$*))/5_route_drc.rpt); \
+	@violations=$$(grep -c "violation type" $(call ntw_pnr_reports,$*)/5_route_drc.rpt); \
 	  echo "  drc_violations   $$violations"; \
 	  test "$$violations" -eq 0 || { echo "failed: router DRC violations"; exit 1; }
 	@echo "pnr $*: routed, no DRC violation, timing met at both corners"
