@@ -1,10 +1,18 @@
 NTW_SYNTH_TOP ?= ntw_large
-NTW_PNR_UNITS ?= ntw_large@ntw_devmem_port ntw_small@ntw_req_port ntw_large@ntw_req_port \
+NTW_PNR_UNITS ?= ntw_small@ntw_req_port ntw_large@ntw_devmem_port ntw_large@ntw_req_port \
   ntw_small@ntw_ctrl ntw_combine ntw_atomic_alu
 
 # reduced sizes for layout, as parameter name value pairs; ntw_combine is past
 # 40,000 cells at full width
 NTW_PNR_PARAMS_ntw_combine ?= Width 16
+
+# Units whose pins outnumber the places on the edge of a 40% die get a lower
+# utilization, so that every pin fits at the default pin spacing of the
+# placer. The figure is the pin count over about ten pins per micron of edge,
+# with a tenth to spare.
+NTW_PNR_FLOW_ARGS_ntw_large@ntw_req_port ?= CORE_UTILIZATION=3
+NTW_PNR_FLOW_ARGS_ntw_small@ntw_req_port ?= CORE_UTILIZATION=10
+NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=3
 
 # full-size builds, synthesized unit by unit
 #
