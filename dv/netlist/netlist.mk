@@ -1,0 +1,62 @@
+# gate-level tests of ntw_top at a reduced configuration, outside CI
+NETLIST_BUILD := $(BUILD)/netlist
+# ntw_netlist_top holds the configuration, because the flow cannot pass a
+# struct literal as a parameter
+NETLIST_TOP := ntw_netlist_top
+NETLIST_FLOW_ARGS := NTW_TOP_FILE=$(abspath dv/netlist/$(NETLIST_TOP).sv) \
+  VERILOG_FILES="$(abspath rtl/ntw_pkg.sv dv/netlist/ntw_netlist_pkg.sv dv/netlist/$(NETLIST_TOP).sv)"
+NETLIST_MAPPED = $(call ntw_results,$(NETLIST_TOP),,netlist)/1_2_yosys.v
+NETLIST_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
+NETLIST_MACROS = $(wildcard dv/syn/fake*.sv)
+NETLIST_MACRO_LIBS = $(foreach macro,$(basename $(notdir $(NETLIST_MACROS))),\
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+NETLIST_BENCH = rtl/ntw_pkg.sv dv/netlist/ntw_netlist_pkg.sv dv/top/ntw_tb_pkg.sv dv/top/ntw_tb_axi_mem.sv \
+  dv/top/ntw_tb_host.sv dv/netlist/ntw_netlist_tb.sv
+NETLIST_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module ntw_netlist_tb \
+  -Idv/top -o Vntw_netlist_tb
+NETLIST_SEED ?= 1
+
+.PHONY: netlist netlist-synth netlist-flat netlist-reset netlist-test netlist-rtl
+
+netlist: netlist-reset netlist-test
+
+# the flow's synthesis step, with the macros of syn/config.mk
+netlist-synth:
+	$(call ntw_flow,$(NETLIST_TOP),,$(NETLIST_FLOW_ARGS) clean_synth,netlist)
+	$(call ntw_flow,$(NETLIST_TOP),,$(NETLIST_FLOW_ARGS) synth,netlist)
+
+# Verilator does not read Liberty, so the cells become Yosys logic and the
+# netlist is flattened; the macros stay black boxes for the models in dv/syn
+netlist-flat:
+	test -f $(NETLIST_MAPPED) || { echo "missing: $(NETLIST_MAPPED), run make netlist-synth"; exit 1; }
+	mkdir -p $(NETLIST_BUILD)
+	$(YOSYS) -q -l $(NETLIST_BUILD)/flat.log -p "$(foreach lib,$(NETLIST_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  $(foreach lib,$(NETLIST_MACRO_LIBS),read_liberty -lib $(lib);) read_verilog $(NETLIST_MAPPED); \
+	  hierarchy -check -top $(NETLIST_TOP); flatten; opt_clean; write_verilog -noattr $(NETLIST_BUILD)/flat.v"
+
+# from X in Icarus with the platform's cell models
+netlist-reset:
+	test -f $(NETLIST_MAPPED) || { echo "missing: $(NETLIST_MAPPED), run make netlist-synth"; exit 1; }
+	mkdir -p $(NETLIST_BUILD)
+	iverilog -g2012 -o $(NETLIST_BUILD)/reset.vvp -s ntw_netlist_reset_tb \
+	  $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v $(NETLIST_MACROS) \
+	  $(NETLIST_MAPPED) dv/netlist/ntw_netlist_reset_tb.sv
+	vvp -n $(NETLIST_BUILD)/reset.vvp | tee $(NETLIST_BUILD)/reset.log
+	grep -q "^RESET PASSED" $(NETLIST_BUILD)/reset.log
+
+# reads and writes against the reference model of the top-level testbench
+netlist-test: netlist-flat
+	$(VERILATOR) $(NETLIST_VFLAGS) -Mdir $(NETLIST_BUILD)/test \
+	  $(NETLIST_MACROS) $(NETLIST_BUILD)/flat.v $(NETLIST_BENCH) > $(NETLIST_BUILD)/test_build.log 2>&1 \
+	  || { tail -40 $(NETLIST_BUILD)/test_build.log; exit 1; }
+	$(NETLIST_BUILD)/test/Vntw_netlist_tb +seed=$(NETLIST_SEED) | tee $(NETLIST_BUILD)/test.log
+	grep -q "^TEST PASSED" $(NETLIST_BUILD)/test.log
+
+# the same testbench on the RTL at the same configuration
+netlist-rtl:
+	$(VERILATOR) $(NETLIST_VFLAGS) -DNTW_ASAP7_MACROS -Mdir $(NETLIST_BUILD)/rtl -f rtl/ntw.f \
+	  $(NETLIST_MACROS) dv/netlist/$(NETLIST_TOP).sv $(filter-out rtl/ntw_pkg.sv,$(NETLIST_BENCH)) > $(NETLIST_BUILD)/rtl_build.log 2>&1 \
+	  || { tail -40 $(NETLIST_BUILD)/rtl_build.log; exit 1; }
+	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) | tee $(NETLIST_BUILD)/rtl.log
+	grep -q "^TEST PASSED" $(NETLIST_BUILD)/rtl.log
