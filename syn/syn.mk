@@ -295,6 +295,7 @@ ntw_pnr_params = $(strip $(if $(findstring @,$(1)),$(call ntw_stem_params,$(1)))
 ntw_pnr_variant = pnr_$(subst .,_,$(subst @,_,$(1)))
 ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(1)),$(2),$(call ntw_pnr_variant,$(1)))
 ntw_pnr_reports = $(call ntw_reports,$(call ntw_pnr_top,$(1)),,$(call ntw_pnr_variant,$(1)))
+ntw_pnr_logs = $(NTW_SYN_BUILD)/$(call ntw_pnr_top,$(1))/logs/asap7/$(call ntw_pnr_top,$(1))/$(call ntw_pnr_variant,$(1))
 
 pnr-%:
 	rm -f $(call ntw_pnr_reports,$*)/ntw_route.rpt
@@ -312,6 +313,11 @@ pnr-check-%:
 	@violations=$$(grep -c "violation type" $(call ntw_pnr_reports,$*)/5_route_drc.rpt); \
 	  echo "  drc_violations   $$violations"; \
 	  test "$$violations" -eq 0 || { echo "failed: router DRC violations"; exit 1; }
+	@area=$$(grep -h "^Design area" $(call ntw_pnr_logs,$*)/5_2_route.log | tail -n 1); \
+	  test -n "$$area" || { echo "missing: design area in the detailed routing log"; exit 1; }; \
+	  echo "$$area" | grep -Eq "^Design area [0-9.]+ um\^2 [0-9.]+% utilization\.$$" \
+	  || { echo "unparsed: $$area"; exit 1; }; \
+	  echo "  $$area" | sed "s/Design area/area            /"
 	@echo "pnr $*: routed, no DRC violation, timing met at both corners"
 
 # tiled macro wrappers against a reference, with the macro models in dv/syn
