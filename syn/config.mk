@@ -66,3 +66,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# layout only: hold repair may add as many buffers as it needs
+export PRE_CTS_TCL = $(NTW_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(NTW_ROOT)/syn/pnr_hold.tcl

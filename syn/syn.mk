@@ -297,9 +297,11 @@ ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(
 ntw_pnr_reports = $(call ntw_reports,$(call ntw_pnr_top,$(1)),,$(call ntw_pnr_variant,$(1)))
 ntw_pnr_logs = $(NTW_SYN_BUILD)/$(call ntw_pnr_top,$(1))/logs/asap7/$(call ntw_pnr_top,$(1))/$(call ntw_pnr_variant,$(1))
 
+# NTW_PNR_RESUME=1 keeps the steps a run has finished, for a change that
+# touches only later steps
 pnr-%:
 	rm -f $(call ntw_pnr_reports,$*)/ntw_route.rpt
-	$(call ntw_pnr_flow,$*,clean_all)
+	$(if $(filter 1,$(NTW_PNR_RESUME)),,$(call ntw_pnr_flow,$*,clean_all))
 	$(call ntw_pnr_flow,$*,$(NTW_PNR_FLOW_ARGS_$*) route)
 	$(call ntw_pnr_flow,$*,run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_route NTW_STAGE=route)
 	$(MAKE) --no-print-directory pnr-check-$*
