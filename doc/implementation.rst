@@ -1579,3 +1579,198 @@ b283a57). On b283a57 the large router was not run (its last run, on an
 earlier source, had 952,385 cells). ``NTW_WRITE_MODEL=0`` skips the timing
 models where the block run is not wanted. ``make pnr`` of ``ntw_atomic_alu``
 and the gate-level simulation of a routed netlist have not been run.
+
+Layout unit by unit
+===================
+
+Layout takes one unit at a time through the stock flow to detailed routing,
+with the configuration and constraint file of synthesis. A run is named like a
+unit run of synthesis (``make pnr-<build>@<unit>``) and takes the build's
+``Cfg``. A bare top name (``make pnr-ntw_combine``) takes the unit's default
+parameters. ``NTW_PNR_PARAMS_<run>`` adds or overrides parameters, which is how
+a unit past 40,000 cells is laid out at a reduced size of the same RTL. Each
+run keeps its results under a flow variant of its own (``pnr_<build>_<unit>``),
+so it never cleans a synthesis run of the same unit. ``NTW_PNR_RESUME=1`` keeps
+the steps a run has already finished, for a change that touches only later
+steps.
+
+A run passes when every check below holds. The checks read the flow's reports
+after the timing step of ``syn/timing.tcl`` has run on the routed database with
+propagated clocks and extracted parasitics. A missing report or a line that
+does not parse fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Source
+     - Pass
+   * - Setup and hold slack at WC and BC
+     - ``ntw_route.rpt``
+     - every slack at least 0 ps
+   * - Unrouted nets
+     - ``ntw_route.rpt``
+     - 0
+   * - Worst setup paths
+     - ``ntw_route_paths.rpt``
+     - present, every line parsed
+   * - Router DRC violations
+     - ``5_route_drc.rpt``
+     - report present, no violation
+   * - Area and utilization
+     - last ``Design area`` line of ``5_2_route.log``
+     - present and parsed
+
+The check alone runs as ``make pnr-check-<run>``. On a made-up set of reports
+in a copy of the build folder it passes, and it fails once for each of these
+faults: a negative hold slack at BC, an extra line in the summary, a summary
+without its last line, a router DRC violation, a missing DRC report and a
+routing log without its area line. It also fails on the stopped run of the
+small request port below, whose summary was never written.
+
+Floorplan
+---------
+
+The request ports and the device memory port have far more pins than cells
+would give edge at 40% utilization. The placer puts about ten pins on a micron
+of die edge at its default spacing, so these runs are given a lower core
+utilization (``NTW_PNR_FLOW_ARGS_<run>``), chosen so that the pins fit with a
+tenth to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Pins
+     - Core utilization
+   * - ``ntw_small@ntw_req_port``
+     - 3,919
+     - 10%
+   * - ``ntw_large@ntw_devmem_port``
+     - 6,983
+     - 3%
+   * - ``ntw_large@ntw_req_port``
+     - 10,231
+     - 3%
+
+At 40% the large request port stopped in pin placement (10,231 pins against
+3,392 places) and so did the device memory port (6,983 against 2,404).
+
+Hold repair
+-----------
+
+The minimum input delay of the constraint file starts at the ideal clock edge,
+while the capturing flops sit behind the clock tree. After clock tree synthesis
+most input-to-flop paths therefore miss hold. In the small request port 1,589
+endpoints missed it, by up to 107.7 ps. The resizer fixes them with hold
+buffers, but its default limit of buffers (a fifth of the instances) stopped
+clock tree synthesis at -52.5 ps. ``syn/pnr_hold.tcl`` raises the limit in the
+clock tree and global routing steps, and the small request port then met hold
+with 4,194 buffers (18% more area). A clock latency on the input minimum delays
+of the constraint file would remove most of these buffers. That change has not
+been made.
+
+Results on 12f1c52
+------------------
+
+No run has passed. The small request port is the only unit that reached
+detailed routing, where the router ran out of its 8 GB memory limit
+(``NTW_FLOW_MEMORY=8000000``) at 30% of its first iteration, with 794
+violations open. The figures below are the flow's own, after global routing
+with estimated parasitics, and are not a pass. Every run used two cores
+(``NTW_NUM_CORES=2``) at a machine load near 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Utilization
+     - Setup / hold slack (ps)
+     - Result
+   * - ``make pnr-ntw_small@ntw_req_port``
+     - full (small build)
+     - 18,304 with 4,194 hold buffers
+     - 2,002
+     - 14.6%
+     - 927.3 / 26.5, worst over WC and BC after global routing
+     - detailed routing out of memory
+
+The small request port ran from synthesis to placement on 37932ab and was
+resumed (``NTW_PNR_RESUME=1``) at clock tree synthesis on 12f1c52, after the
+hold buffer limit had stopped that step. The RTL was the same in both.
+
+Not run
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reason
+   * - Large request port (19,297 cells at synthesis)
+     - stopped in pin placement at 40% utilization; the run at 3% was
+       queued behind the small port and not started in the time given
+   * - Large device memory port (9,680 cells, also the small build's)
+     - stopped in pin placement at 40% utilization; not started again
+   * - Small control block (20,340 cells)
+     - not started in the time given
+   * - Large control block (41,598 cells)
+     - past 40,000 cells; the small build's control block is its reduced
+       size and was not run either
+   * - Router, host agent, bias tracker, and the bank's data array, tag
+       pipe, MSHR and replay buffer
+     - not started in the time given; none has a reduced size chosen yet,
+       and every one but the replay buffer (not synthesized alone) and the
+       small tag pipe (23,119 cells) is past 40,000 cells in the build
+   * - ``ntw_combine`` at ``Width 16``, ``ntw_atomic_alu``
+     - not run again on this source
+
+Two fixes in the flow setup came out of the runs that stopped: the lower
+utilization of pin-bound units and the raised hold buffer limit. The memory of
+detailed routing is the open problem. A unit of 18,000 cells should not need
+8 GB. The cause has not been found, but pin access alone took 17 minutes in
+global routing, which points at the 3,919 pins on the die edge.
+
+Gate-level test
+---------------
+
+``make netlist`` (outside CI) tests a synthesized netlist of ``ntw_top`` at a
+reduced configuration, ``CfgNetlist``. It is ``CfgFormal`` with 256 sets in
+place of 4: two ports, one bank, two ways, two MSHRs and one AXI4 manager. The
+RTL returns wrong read data at 4 and at 8 sets with the same testbench, so 256
+sets is the smallest tried that works. The flow cannot pass a struct literal
+as a parameter, so a wrapper (``ntw_netlist_top``) holds the configuration and
+is synthesized by the flow's synthesis step (``make netlist-synth``) with the
+RAM macros of the flow configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Pass
+   * - ``make netlist-reset``
+     - Icarus, the mapped netlist with the platform's RVT cell models and
+       ``empty.v``, the macro models of ``dv/syn``, everything starting from
+       X. Valid and select inputs are held low, ready inputs high, and every
+       data input is left open.
+     - every valid, ready, PSLVERR and interrupt output known in the first
+       cycle after reset is released and in every cycle until the ports open
+   * - ``make netlist-test``
+     - Verilator, the netlist with the Liberty cells read into Yosys and
+       flattened. Reads and writes of random lines in the host, host-bias and
+       device-bias classes, three lines to a set so that victims are written
+       back, then every written line read back. The memory and host models
+       and the reference model are those of the top-level testbench.
+     - every response equal to the reference model, at least 100 checks
+   * - ``make netlist-rtl``
+     - The same test on the RTL.
+     - as above
+
+``make netlist-rtl`` passes on 5159965 with 1,030 checks. The synthesis of the
+netlist was still in abc after 70 minutes at a machine load near 30 when this
+was written, so ``make netlist-reset`` and ``make netlist-test`` have not run,
+and the netlist has no result. A routed netlist has not been simulated.

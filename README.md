@@ -128,7 +128,8 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
 | `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, with the bank split at its instances, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
-| `make pnr` | Layout unit by unit, with `ntw_combine` at a reduced word width (outside CI) |
+| `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit, with the build's configuration), with `ntw_combine` at a reduced word width (outside CI) |
+| `make netlist` | Gate-level tests of `ntw_top` at a reduced configuration: reset from X in Icarus and reads and writes against the reference model in Verilator (`make netlist-synth` first, outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test
 COVERAGE=1` followed by `make coverage`, `make mutants` and `make formal`. The
@@ -244,6 +245,35 @@ in its row.
 The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
 step and measured 81.9% and 86.8%.
+
+### Layout
+
+No unit has passed `make pnr`. Pass means every net routed, no router DRC
+violation and no negative setup or hold slack at WC and BC at 3.125 ns. The
+table gives the one unit that reached detailed routing, with the flow's
+figures after global routing (`doc/implementation.rst`, Layout unit by unit).
+
+| Unit | Size laid out | Cells | Area | Utilization | Setup / hold slack, worst of WC and BC | Result |
+|---|---|---|---|---|---|---|
+| Small request port (`make pnr-ntw_small@ntw_req_port`, 12f1c52) | full | 18,304 (4,194 hold buffers) | 2,002 um² | 14.6% | 927.3 / 26.5 ps after global routing | detailed routing ran out of its 8 GB limit |
+
+The large request port and the device memory port stopped in pin placement at
+40% utilization and were not started again at the lower utilization now set.
+The control blocks, router, host agent, bias tracker and the bank's data
+array, tag pipe, MSHR and replay buffer were not run for lack of time, so no
+reduced size has been chosen for the units past 40,000 cells.
+
+### Netlist
+
+`make netlist` tests the flow's synthesized netlist of `ntw_top` at
+`CfgNetlist` (2 ports, 1 bank, 2 ways, 2 MSHRs, 1 AXI4 manager and 256 sets,
+in `dv/netlist/ntw_netlist_pkg.sv`). At 4 and 8 sets the RTL returns wrong
+read data, so the formal configuration's 4 sets are not used. The reset test
+runs in Icarus from X and checks every valid, ready and interrupt output in
+the first cycle after reset. The read and write test runs in Verilator
+against the reference model of the top-level testbench. The same test passes
+on the RTL (`make netlist-rtl`, 1,030 checks, 5159965). The netlist's
+synthesis had not finished, so neither netlist test has run.
 
 Not yet measured: the large router and both whole blocks (`make synth`), and
 any finished layout (`make pnr`).
