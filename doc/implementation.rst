@@ -1697,10 +1697,25 @@ with estimated parasitics, and are not a pass. Every run used two cores
      - 14.6%
      - 927.3 / 26.5, worst over WC and BC after global routing
      - detailed routing out of memory
+   * - ``make pnr-ntw_large@ntw_devmem_port``
+     - full (both builds)
+     - not counted
+     - 1,654 before clock tree synthesis
+     - 4%
+     - hold -354.6 before repair, -44.4 after 18,441 hold buffers (WC)
+     - clock tree synthesis stopped at the raised buffer limit
 
 The small request port ran from synthesis to placement on 37932ab and was
 resumed (``NTW_PNR_RESUME=1``) at clock tree synthesis on 12f1c52, after the
-hold buffer limit had stopped that step. The RTL was the same in both.
+hold buffer limit had stopped that step. The device memory port was resumed
+the same way after its placement. The RTL was the same in both commits.
+
+The device memory port shows the cost of the low utilization. On a die of 4%
+its clock tree is long enough that 1,165 input paths missed hold by up to
+354.6 ps, and 18,441 hold buffers (78.5% more area) left it at -44.4 ps. Denser
+pins (a second pair of pin layers, or one track between pins) would allow a
+smaller die, and a clock latency on the input minimum delays would remove the
+cause.
 
 Not run
 -------
@@ -1712,9 +1727,8 @@ Not run
      - Reason
    * - Large request port (19,297 cells at synthesis)
      - stopped in pin placement at 40% utilization; the run at 3% was
-       queued behind the small port and not started in the time given
-   * - Large device memory port (9,680 cells, also the small build's)
-     - stopped in pin placement at 40% utilization; not started again
+       stopped in global placement to free the machine, because it would
+       meet the hold problem of the device memory port
    * - Small control block (20,340 cells)
      - not started in the time given
    * - Large control block (41,598 cells)
@@ -1728,9 +1742,10 @@ Not run
    * - ``ntw_combine`` at ``Width 16``, ``ntw_atomic_alu``
      - not run again on this source
 
-Two fixes in the flow setup came out of the runs that stopped: the lower
-utilization of pin-bound units and the raised hold buffer limit. The memory of
-detailed routing is the open problem. A unit of 18,000 cells should not need
+Two changes to the flow setup came out of the runs that stopped: the lower
+utilization of pin-bound units and the raised hold buffer limit. The hold of
+input paths on a large die and the memory of detailed routing are the open
+problems. A unit of 18,000 cells should not need
 8 GB. The cause has not been found, but pin access alone took 17 minutes in
 global routing, which points at the 3,919 pins on the die edge.
 

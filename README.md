@@ -256,10 +256,14 @@ figures after global routing (`doc/implementation.rst`, Layout unit by unit).
 | Unit | Size laid out | Cells | Area | Utilization | Setup / hold slack, worst of WC and BC | Result |
 |---|---|---|---|---|---|---|
 | Small request port (`make pnr-ntw_small@ntw_req_port`, 12f1c52) | full | 18,304 (4,194 hold buffers) | 2,002 um² | 14.6% | 927.3 / 26.5 ps after global routing | detailed routing ran out of its 8 GB limit |
+| Device memory port, both builds (`make pnr-ntw_large@ntw_devmem_port`, 12f1c52) | full | not counted | 1,654 um² before clock tree synthesis | 4% | hold -44.4 ps at WC after 18,441 hold buffers | clock tree synthesis stopped at the buffer limit |
 
-The large request port and the device memory port stopped in pin placement at
-40% utilization and were not started again at the lower utilization now set.
-The control blocks, router, host agent, bias tracker and the bank's data
+The pin-bound units are laid out at a low utilization, so that their pins fit
+on the die edge. On the large die of the device memory port the input paths
+miss hold by up to 354.6 ps behind the clock tree, because the constraint
+file's input minimum delay has no clock latency. The large request port
+stopped in pin placement at 40% utilization, and its run at 3% was stopped in
+global placement. The control blocks, router, host agent, bias tracker and the bank's data
 array, tag pipe, MSHR and replay buffer were not run for lack of time, so no
 reduced size has been chosen for the units past 40,000 cells.
 
