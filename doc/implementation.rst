@@ -1785,7 +1785,25 @@ RAM macros of the flow configuration.
      - The same test on the RTL.
      - as above
 
-``make netlist-rtl`` passes on 5159965 with 1,030 checks. The synthesis of the
-netlist was still in abc after 70 minutes at a machine load near 30 when this
-was written, so ``make netlist-reset`` and ``make netlist-test`` have not run,
-and the netlist has no result. A routed netlist has not been simulated.
+The netlist of ``make netlist-synth`` on 5159965 holds 477,759 cells, of which
+75,381 are flops, and 116 macros (96 ``fakeram7_256x32`` and 20
+``fakeregfile_128x64``). The step took 92 minutes at a machine load near 30,
+most of it in abc.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make netlist-rtl``
+     - passes, 1,030 checks
+   * - ``make netlist-reset``
+     - passes: the ports open in cycle 259 after release, and no control
+       output is unknown in any of the 259 cycles
+   * - ``make netlist-test``
+     - not finished (see below)
+
+The reset check was shown to fail on a copy of the netlist in which the
+inverter that drives ``irq`` takes an open data input: ``irq`` was unknown in
+every checked cycle. The reference-model check was shown to fail on the RTL at
+8 sets (37 wrong reads). A routed netlist has not been simulated.

@@ -276,8 +276,10 @@ read data, so the formal configuration's 4 sets are not used. The reset test
 runs in Icarus from X and checks every valid, ready and interrupt output in
 the first cycle after reset. The read and write test runs in Verilator
 against the reference model of the top-level testbench. The same test passes
-on the RTL (`make netlist-rtl`, 1,030 checks, 5159965). The netlist's
-synthesis had not finished, so neither netlist test has run.
+on the RTL (`make netlist-rtl`, 1,030 checks, 5159965). On the netlist of
+5159965 (477,759 cells, 116 macros) the reset test passes (`make
+netlist-reset`): no control output is unknown from the first cycle after reset
+to cycle 259, when the ports open.
 
 Not yet measured: the large router and both whole blocks (`make synth`), and
 any finished layout (`make pnr`).
