@@ -1801,7 +1801,10 @@ most of it in abc.
      - passes: the ports open in cycle 259 after release, and no control
        output is unknown in any of the 259 cycles
    * - ``make netlist-test``
-     - not finished (see below)
+     - not finished: Verilator took 14 minutes and 10.9 GB to translate the
+       flattened netlist (250 MB), and its C++ build, then on one job, was
+       stopped at 6 of 168 files when the time ran out. The target now
+       builds on two jobs (``NETLIST_BUILD_JOBS``).
 
 The reset check was shown to fail on a copy of the netlist in which the
 inverter that drives ``irq`` takes an open data input: ``irq`` was unknown in

@@ -16,6 +16,7 @@ NETLIST_BENCH = rtl/ntw_pkg.sv dv/netlist/ntw_netlist_pkg.sv dv/top/ntw_tb_pkg.s
 NETLIST_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module ntw_netlist_tb \
   -Idv/top -o Vntw_netlist_tb
 NETLIST_SEED ?= 1
+NETLIST_BUILD_JOBS ?= 2
 
 .PHONY: netlist netlist-synth netlist-flat netlist-reset netlist-test netlist-rtl
 
@@ -47,7 +48,7 @@ netlist-reset:
 
 # reads and writes against the reference model of the top-level testbench
 netlist-test: netlist-flat
-	$(VERILATOR) $(NETLIST_VFLAGS) -Mdir $(NETLIST_BUILD)/test \
+	$(VERILATOR) $(NETLIST_VFLAGS) --build-jobs $(NETLIST_BUILD_JOBS) -Mdir $(NETLIST_BUILD)/test \
 	  $(NETLIST_MACROS) $(NETLIST_BUILD)/flat.v $(NETLIST_BENCH) > $(NETLIST_BUILD)/test_build.log 2>&1 \
 	  || { tail -40 $(NETLIST_BUILD)/test_build.log; exit 1; }
 	$(NETLIST_BUILD)/test/Vntw_netlist_tb +seed=$(NETLIST_SEED) | tee $(NETLIST_BUILD)/test.log

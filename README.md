@@ -279,7 +279,9 @@ against the reference model of the top-level testbench. The same test passes
 on the RTL (`make netlist-rtl`, 1,030 checks, 5159965). On the netlist of
 5159965 (477,759 cells, 116 macros) the reset test passes (`make
 netlist-reset`): no control output is unknown from the first cycle after reset
-to cycle 259, when the ports open.
+to cycle 259, when the ports open. The read and write test on the netlist
+(`make netlist-test`) has not run to the end: its Verilator build of the
+flattened netlist was stopped in the C++ compile for lack of time.
 
 Not yet measured: the large router and both whole blocks (`make synth`), and
 any finished layout (`make pnr`).
