@@ -1,9 +1,18 @@
 NTW_SYNTH_TOP ?= ntw_large
-NTW_PNR_UNITS ?= ntw_combine ntw_atomic_alu
+NTW_PNR_UNITS ?= ntw_small@ntw_req_port ntw_large@ntw_devmem_port ntw_large@ntw_req_port \
+  ntw_small@ntw_ctrl ntw_combine ntw_atomic_alu
 
 # reduced sizes for layout, as parameter name value pairs; ntw_combine is past
 # 40,000 cells at full width
 NTW_PNR_PARAMS_ntw_combine ?= Width 16
+
+# Units whose pins outnumber the places on the edge of a 40% die get a lower
+# utilization, so that every pin fits at the default pin spacing of the
+# placer. The figure is the pin count over about ten pins per micron of edge,
+# with a tenth to spare.
+NTW_PNR_FLOW_ARGS_ntw_large@ntw_req_port ?= CORE_UTILIZATION=3
+NTW_PNR_FLOW_ARGS_ntw_small@ntw_req_port ?= CORE_UTILIZATION=10
+NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=3
 
 # full-size builds, synthesized unit by unit
 #
@@ -323,18 +332,40 @@ synth-%:
 
 pnr: $(addprefix pnr-,$(NTW_PNR_UNITS))
 
+# A layout run is named like a unit run (build@unit) and takes the build's
+# Cfg, or names a bare top. NTW_PNR_PARAMS_<run> adds or overrides parameters
+# for a reduced size. Each run has a variant named after it, so that it never
+# cleans a synthesis run of the same unit.
+ntw_pnr_top = $(if $(findstring @,$(1)),$(call ntw_stem_top,$(1)),$(1))
+ntw_pnr_params = $(strip $(if $(findstring @,$(1)),$(call ntw_stem_params,$(1))) $(NTW_PNR_PARAMS_$(1)))
+ntw_pnr_variant = pnr_$(subst .,_,$(subst @,_,$(1)))
+ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(1)),$(2),$(call ntw_pnr_variant,$(1)))
+ntw_pnr_reports = $(call ntw_reports,$(call ntw_pnr_top,$(1)),,$(call ntw_pnr_variant,$(1)))
+ntw_pnr_logs = $(NTW_SYN_BUILD)/$(call ntw_pnr_top,$(1))/logs/asap7/$(call ntw_pnr_top,$(1))/$(call ntw_pnr_variant,$(1))
+
+# NTW_PNR_RESUME=1 keeps the steps a run has finished, for a change that
+# touches only later steps
 pnr-%:
-	rm -f $(call ntw_reports,$*,$(NTW_PNR_PARAMS_$*))/ntw_route.rpt
-	$(call ntw_flow,$*,$(NTW_PNR_PARAMS_$*),clean_all)
-	$(call ntw_flow,$*,$(NTW_PNR_PARAMS_$*),route)
-	$(call ntw_flow,$*,$(NTW_PNR_PARAMS_$*),run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_route NTW_STAGE=route)
+	rm -f $(call ntw_pnr_reports,$*)/ntw_route.rpt
+	$(if $(filter 1,$(NTW_PNR_RESUME)),,$(call ntw_pnr_flow,$*,clean_all))
+	$(call ntw_pnr_flow,$*,$(NTW_PNR_FLOW_ARGS_$*) route)
+	$(call ntw_pnr_flow,$*,run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_route NTW_STAGE=route)
+	$(MAKE) --no-print-directory pnr-check-$*
+
+# the layout checks alone, on a finished run
+pnr-check-%:
 	@echo "pnr $*:"
-	@$(call ntw_check,$*,$(NTW_PNR_PARAMS_$*),route)
-	@test -f $(call ntw_reports,$*,$(NTW_PNR_PARAMS_$*))/5_route_drc.rpt \
+	@$(call ntw_check,$(call ntw_pnr_top,$*),,route,$(call ntw_pnr_variant,$*))
+	@test -f $(call ntw_pnr_reports,$*)/5_route_drc.rpt \
 	  || { echo "missing: router DRC report"; exit 1; }
-	@violations=$$(grep -c "violation type" $(call ntw_reports,$*,$(NTW_PNR_PARAMS_$*))/5_route_drc.rpt); \
+	@violations=$$(grep -c "violation type" $(call ntw_pnr_reports,$*)/5_route_drc.rpt); \
 	  echo "  drc_violations   $$violations"; \
 	  test "$$violations" -eq 0 || { echo "failed: router DRC violations"; exit 1; }
+	@area=$$(grep -h "^Design area" $(call ntw_pnr_logs,$*)/5_2_route.log | tail -n 1); \
+	  test -n "$$area" || { echo "missing: design area in the detailed routing log"; exit 1; }; \
+	  echo "$$area" | grep -Eq "^Design area [0-9.]+ um\^2 [0-9.]+% utilization\.$$" \
+	  || { echo "unparsed: $$area"; exit 1; }; \
+	  echo "  $$area" | sed "s/Design area/area            /"
 	@echo "pnr $*: routed, no DRC violation, timing met at both corners"
 
 # tiled macro wrappers against a reference, with the macro models in dv/syn
