@@ -368,6 +368,8 @@ module ntw_bank
   logic [DataWidth-1:0] evict_data_s6;
   logic evict_data_poison_s6;
   logic [Ports-1:0] reply_issue_available;
+  logic [Ports-1:0] reply_issue_line_available;
+  logic reserve_line_s0;
   logic [Ports-1:0] reply_valid_s7;
   lane_rsp_t [Ports-1:0] reply_rsp_s7;
   logic ecc_ce_s5;
@@ -425,7 +427,9 @@ module ntw_bank
       .mshr_free_count(mshr_free_count),
       .replay_free_count(replay_free_count),
       .reply_issue_available(reply_issue_available),
+      .reply_issue_line_available(reply_issue_line_available),
       .reserve_ports_s0(reserve_ports_s0),
+      .reserve_line_s0(reserve_line_s0),
       .snoop_occupied(snoop_occupied),
       .snoop_release_s2(snoop_release_s2),
       .snoop_push_s7(snoop_push_s7),
@@ -918,8 +922,10 @@ module ntw_bank
       .clk(clk),
       .rst_n(rst_n),
       .issue_reply_reserve_s0(reserve_ports_s0),
+      .issue_reply_line_s0(reserve_line_s0),
       .decide_reply_release_s2(reply_release_s2),
       .reply_issue_available(reply_issue_available),
+      .reply_issue_line_available(reply_issue_line_available),
       .pipe_reply_valid_s7(reply_valid_s7),
       .pipe_reply_rsp_s7(reply_rsp_s7),
       .mshr_reply_late_valid(mshr_reply_late_valid),

@@ -71,7 +71,9 @@ module ntw_bank_issue
     input logic [MshrCountWidth-1:0] mshr_free_count,
     input logic [ReplayCountWidth-1:0] replay_free_count,
     input logic [Ports-1:0] reply_issue_available,
+    input logic [Ports-1:0] reply_issue_line_available,
     output logic [Ports-1:0] reserve_ports_s0,
+    output logic reserve_line_s0,
     input logic [SnoopSlotWidth-1:0] snoop_occupied,
     input logic snoop_release_s2,
     input logic snoop_push_s7,
@@ -128,6 +130,9 @@ module ntw_bank_issue
   logic mshr_walk_free;
   logic fill_lanes_free;
   logic [Ports-1:0] fill_answer_ports;
+  logic [Ports-1:0] reply_line_ports_s0;
+  logic [Ports-1:0] request_line_ports;
+  logic replay_single;
   logic resources_free;
   op_t op_s0;
 
@@ -312,7 +317,8 @@ module ntw_bank_issue
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
   assign resources_free = mshr_room
       && (32'(replay_free_q) > 32'(reserve_in_flight))
-      && ((request_ports & ~reply_issue_available) == '0);
+      && ((request_ports & ~reply_issue_available) == '0)
+      && ((request_line_ports & ~reply_issue_line_available) == '0);
 
   // The free counts come from registers to keep the entry states off the router pop. Each
   // holds last cycle's count less the entry that the operation then at s2 may have taken, so
@@ -360,17 +366,19 @@ module ntw_bank_issue
       && !mshr_issue_snoop_valid && defer_empty && host_bank_snp_valid
       && snoop_slot_available && !snoop_blocked;
   assign take_snoop = take_snoop_defer || take_snoop_mshr || take_snoop_host;
-  // A fill with data answers only the reads whose ports have a lane slot, and the mshr answers
-  // the others later from its buffer. A fill without data reads its reads' line from the array,
-  // so it waits for every lane and lets the next mshr's fill go first meanwhile.
-  assign fill_lanes_free = ((mshr_issue_fill_ports & ~reply_issue_available) == '0);
-  assign fill_answer_ports = mshr_issue_fill_ports & reply_issue_available;
+  // A fill with data answers only the reads whose ports have a lane slot and a line slot, and
+  // the mshr answers the others later from its buffer. A fill without data reads its reads' line
+  // from the array, so it waits for every port and lets the next mshr's fill go first meanwhile.
+  assign reply_line_ports_s0 = reply_issue_available & reply_issue_line_available;
+  assign fill_lanes_free = ((mshr_issue_fill_ports & ~reply_line_ports_s0) == '0);
+  assign fill_answer_ports = mshr_issue_fill_ports & reply_line_ports_s0;
   assign take_fill = issue_enable && !segment_hold && !take_snoop && mshr_issue_fill_valid
       && (fill_lanes_free || mshr_issue_fill_has_data) && !fill_blocked;
   assign skip_fill = mshr_issue_fill_valid && !take_fill && !fill_lanes_free
       && !mshr_issue_fill_has_data;
   assign take_replay = issue_enable && !segment_hold && !take_snoop && !take_fill
       && mshr_issue_replay_valid && ((mshr_issue_replay_ports & ~reply_issue_available) == '0)
+      && (!replay_single || ((mshr_issue_replay_ports & ~reply_issue_line_available) == '0))
       && !replay_blocked;
   assign take_walk = issue_enable && !segment_hold && !take_snoop && !take_fill && !take_replay
       && walk_issue_valid && !walk_blocked && mshr_walk_free;
@@ -382,6 +390,20 @@ module ntw_bank_issue
 
   assign bank_router_pop = from_router;
   assign bank_host_snp_ready = take_snoop_host;
+
+  // line slots: a read from the queue, one per fill pass, and a replay of one request, whose
+  // opcode is not known before s1
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      request_line_ports[port] = request_ports[port] && !request_entry.is_group
+          && (request_entry.member[port].op == OP_READ);
+    end
+  end
+
+  assign replay_single = (mshr_issue_replay_ports != '0)
+      && ((mshr_issue_replay_ports & (mshr_issue_replay_ports - 1'b1)) == '0);
+  assign reserve_line_s0 = (take_fill && (fill_answer_ports != '0)) || (take_replay && replay_single)
+      || (take_request && (request_line_ports != '0));
 
   always_comb begin
     reserve_ports_s0 = '0;
