@@ -96,8 +96,8 @@ Units
        32-entry replay buffer that parks requests in arrival order
    * - Response lanes
      - ``ntw_bank_reply``
-     - Reserves a response slot per port at S0 and holds replies until the
-       port takes them
+     - Reserves a word entry per answered port and a line slot per line
+       reply at S0, and holds replies until the port takes them
    * - Eviction buffer
      - ``ntw_evict_wb``
      - 12 entries per bank for dirty victims and range writebacks, one write
@@ -124,9 +124,9 @@ Bank pipeline
 
 A bank issues one queue entry, fill, snoop or maintenance operation per cycle
 at S0, and nothing after S0 stalls. A queue entry issues only once the bank
-has reserved what its worst case needs (an MSHR, a replay entry, and a
-response slot in every port it answers). Unused reservations are returned at
-S2. Combining-buffer entries and word maps are not reserved at S0, because an
+has reserved what its worst case needs (an MSHR, a replay entry, a response
+slot in every port it answers, and a line slot when its reply can be a line).
+Unused reservations are returned at S2. Combining-buffer entries and word maps are not reserved at S0, because an
 atomic that finds none free at S1 parks in its reserved replay entry.
 
 .. list-table::
@@ -191,6 +191,82 @@ the same array write as the lookup's own state write. The lookup one cycle
 behind read the array before the rewrite and does not report the way again.
 Poison received with a fill is logged at S5 of the fill pass, with the way the
 line was installed in.
+
+Reply storage
+-------------
+
+Reply storage is sized to the traffic. Each port has a lane of ten word
+entries, and the bank has 16 line slots of 512 bits that its lanes share. Only
+a READ reply carries a line. An atomic reply carries one word at its offset,
+and WRITE and ERROR replies carry zero data, so each of these fits a word
+entry. A bank issues at most one line READ per cycle, and a fill pass answers
+all of its reads with one line, so the line slots need to cover one line
+reply per cycle and not one per port.
+
+.. list-table:: Word entry
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Contents
+   * - ``tag``, ``status``
+     - Tag and status of the reply
+   * - ``on_line``
+     - The data is the line in slot ``line``
+   * - ``line``
+     - Line slot, 0 to 15
+   * - ``word``, ``position``
+     - The reply's only nonzero 64-bit word and its index in the line, used
+       when ``on_line`` is low
+
+The response a port sees is the slot's line, or else ``word`` placed at
+``position`` with every other bit zero. The lane output is unchanged
+(``lane_rsp_t``), so the request ports do not see the split.
+
+An operation issues at S0 only when its port reservations can be made:
+
+* A word entry in the lane of every port it answers. A lane gives one while
+  its reserved and occupied entries number fewer than ten.
+* One line slot if the operation can answer with a line. These are a READ
+  from the queue, a fill pass that answers reads, whose reads share the one
+  slot because they all get the line as it arrived, and a replay of a single
+  request, whose opcode is read only at S1. The pool gives one while its
+  reserved and occupied slots number fewer than 16.
+* For each port that a line slot answers, a place in the port's share. A port
+  may hold at most six line slots, counted over reservations in flight and
+  slots whose line it has not yet taken. A fill pass counts its slot against
+  every port it answers.
+
+A fill pass with data answers only the reads whose ports pass these checks,
+and its other reads become late reads. A fill pass without data waits until
+every one of its ports passes them.
+
+A reservation ends at S2 when its operation gives no reply (a miss, a parked
+request or a cancel), and a line reservation ends there when every port of the
+operation is released. Otherwise the operation answers at S7, exactly seven
+cycles after S0, and replies to every port it still holds. Its line is then
+written into a free slot, and each port's word entry names the slot. A line
+slot is free again once every port that it answers has taken its response.
+
+A reservation lasts from S0 until the port takes the response, about nine
+cycles. Ten word entries therefore let a port be answered every cycle, and
+ten line slots carry one line reply per cycle. The six further slots keep
+that rate while one port that holds ``port_rsp_ready`` low keeps its full
+share, so the line READs of the other ports go on at the full rate. Two held
+ports leave four slots to the others, and three can take all 16. A held
+port's own requests still wait for its lane, which stops the bank queue
+behind them as the interface specification describes.
+
+Late reads of the MSHR file, one at a time per bank, take a word entry and a
+line slot. A chain reply takes a word entry only. Each enters its lane in a
+cycle without an S7 reply to that port, and a late read also needs a cycle
+without an S7 line, because the slots have one write per cycle. Both keep
+one place free in the lane, and a late read one in the pool and one in the
+port's share, so a reservation made at S0 in the same cycle still fits.
+
+The line slots are flops. Every port can take a line in the same cycle, so up
+to eight slots are read per cycle, which a RAM wrapper with one read port
+cannot serve, and a line written at S7 is read by its port in the next cycle.
 
 Bias lookups
 ============

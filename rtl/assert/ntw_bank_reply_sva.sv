@@ -46,6 +46,8 @@ module ntw_bank_reply_sva
     return count;
   endfunction
 
+  int unsigned push_words[Ports];
+
   for (genvar port = 0; port < Ports; port++) begin : g_lane
     // reservations never go negative and always cover the lane
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -61,10 +63,9 @@ module ntw_bank_reply_sva
       late_push[port] |-> !push_s7[port] && !chain_push[port]);
 
     // a word entry keeps one word of the reply, so the reply must have no other
+    assign push_words[port] = nonzero_words(push_rsp[port].data);
     assert property (@(posedge clk) disable iff (!rst_n)
-      lane_push[port] && !push_on_line[port] |-> nonzero_words(
-        push_rsp[port].data
-    ) <= 1);
+      lane_push[port] && !push_on_line[port] |-> push_words[port] <= 1);
 
     // line slots: a port's share, and a reference for every line entry in its lane
     assert property (@(posedge clk) disable iff (!rst_n) 32'(port_line_q[port]) <= LineShare);
