@@ -1484,11 +1484,52 @@ Flops by unit, counted from the instance names of the bank netlist:
      - 3,939
      - Issue window, 3,044 bits
 
-The response lanes are 42% of the bank's flops. Each slot holds a whole line
-for the round trip from S0 reservation to the port's acceptance, which the
-per-port reservation needs, but most replies are a word or less, so a shared
-line buffer with narrow slots would be far smaller. That change has not been
-made.
+The response lanes are 42% of the bank's flops in this netlist, because each
+slot held a whole line. They have since been replaced by word entries and
+line slots shared by the bank's lanes (see `Reply storage`_).
+
+Reply storage
+-------------
+
+The response lanes were synthesized alone as a unit of the large build with
+``make syn-unit-ntw_large@ntw_bank_reply NTW_FLOW_MEMORY=6000000
+NTW_NUM_CORES=2 NTW_WRITE_MODEL=0``, once on 6c21801 (ten 524-bit entries per
+port) and once on f4b77cf (ten 84-bit word entries per port and 16 line slots
+of 512 bits). Slack is after sizing, with ideal clocks and no wires, and the
+ports carry the budgets of the constraint file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sources
+     - Cells
+     - Flops
+     - Area (um2)
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - 6c21801
+     - 234,559
+     - 42,048
+     - 32,604
+     - 1,008.6 / 104.2
+     - 1,131.8 / 51.1
+     - ``pipe_reply_valid_s7[3]`` to ``reply_chain_ready[3]``
+   * - f4b77cf
+     - 208,346
+     - 15,276
+     - 23,069
+     - 853.8 / 79.6
+     - 1,058.6 / 36.8
+     - ``pipe_reply_valid_s7[4]`` to ``reply_mshr_late_ready[4]``
+
+Flops fall by 64% and area by 29%, while cells fall by 11% only. The read
+side now dominates. Each port chooses its line among 16 slots, which is
+8 x 512 x 16 select terms, and the netlist holds 64,534 AND2 cells besides
+the OR trees behind them. Fewer line slots, or slots that only some ports can
+read, would shrink it. The 227,814 cells given above for the bank split on
+b283a57 come from a different run (``syn-part``) and are not comparable with a
+unit run.
 
 Area of the router and the combining unit
 -----------------------------------------
