@@ -157,7 +157,6 @@ module ntw_bank
   logic take_snoop_defer;
   logic take_snoop_mshr;
   logic take_fill;
-  logic skip_fill;
   logic take_replay;
   logic take_walk;
   logic [Ports-1:0] reserve_ports_s0;
@@ -195,6 +194,7 @@ module ntw_bank
   logic [Mshrs-1:0] mshr_closed;
   logic [Ports-1:0] fill_room_ports;
   logic [Ports-1:0] replay_room_ports;
+  logic replay_single;
   logic mshr_issue_replay_valid;
   logic [MshrIndexWidth-1:0] mshr_issue_replay_index;
   logic [Ports-1:0] mshr_issue_replay_ports;
@@ -234,6 +234,8 @@ module ntw_bank
   logic [Ports-1:0] mshr_reply_late_valid;
   logic [Ports-1:0] reply_mshr_late_ready;
   lane_rsp_t mshr_reply_late_rsp;
+  logic mshr_reply_late_line;
+  logic [Ports-1:0] mshr_reply_late_pending;
   // the free counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(Cfg.cbuf_entries+1)-1:0] chain_free_count;
@@ -377,6 +379,8 @@ module ntw_bank
   logic [DataWidth-1:0] evict_data_s6;
   logic evict_data_poison_s6;
   logic [Ports-1:0] reply_issue_available;
+  logic [Ports-1:0] reply_issue_line_available;
+  logic reserve_line_s0;
   logic [Ports-1:0] reply_valid_s7;
   lane_rsp_t [Ports-1:0] reply_rsp_s7;
   logic ecc_ce_s5;
@@ -418,7 +422,6 @@ module ntw_bank
       .mshr_issue_fill_tags(mshr_issue_fill_tags),
       .mshr_issue_fill_readers(mshr_issue_fill_ports),
       .take_fill(take_fill),
-      .skip_fill(skip_fill),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(replay_room_ports),
@@ -436,7 +439,9 @@ module ntw_bank
       .mshr_free_count(mshr_free_count),
       .replay_free_count(replay_free_count),
       .reply_issue_available(reply_issue_available),
+      .reply_issue_line_available(reply_issue_line_available),
       .reserve_ports_s0(reserve_ports_s0),
+      .reserve_line_s0(reserve_line_s0),
       .snoop_occupied(snoop_occupied),
       .snoop_release_s2(snoop_release_s2),
       .snoop_push_s7(snoop_push_s7),
@@ -952,8 +957,15 @@ module ntw_bank
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Ports-1:0] store_ports_s7;
 
-  assign fill_room_ports   = mshr_issue_fill_ports & reply_issue_available;
-  assign replay_room_ports = mshr_issue_replay_ports & reply_issue_available;
+  // Room is a word entry, and for a reply that can be a line also a line slot within the port's
+  // share. A port without it is answered from the reply store, so a fill pass or a replay never
+  // waits on a held port.
+  assign replay_single = (mshr_issue_replay_ports != '0)
+      && ((mshr_issue_replay_ports & (mshr_issue_replay_ports - 1'b1)) == '0);
+  assign fill_room_ports = mshr_issue_fill_ports & reply_issue_available
+      & reply_issue_line_available;
+  assign replay_room_ports = mshr_issue_replay_ports & reply_issue_available
+      & (replay_single ? reply_issue_line_available : '1);
 
   always_comb begin
     store_s2 = '0;
@@ -995,13 +1007,17 @@ module ntw_bank
       .clk(clk),
       .rst_n(rst_n),
       .issue_reply_reserve_s0(reserve_ports_s0),
+      .issue_reply_line_s0(reserve_line_s0),
       .decide_reply_release_s2(reply_release_s2),
       .reply_issue_available(reply_issue_available),
+      .reply_issue_line_available(reply_issue_line_available),
       .pipe_reply_valid_s7(reply_valid_s7 & ~store_s7.first),
       .pipe_reply_rsp_s7(reply_rsp_s7),
       .mshr_reply_late_valid(mshr_reply_late_valid),
       .reply_mshr_late_ready(reply_mshr_late_ready),
       .mshr_reply_late_rsp(mshr_reply_late_rsp),
+      .mshr_reply_late_line(mshr_reply_late_line),
+      .mshr_reply_late_pending(mshr_reply_late_pending),
       .chain_reply_valid(chain_reply_valid),
       .reply_chain_ready(chain_reply_ready),
       .chain_reply_rsp(chain_reply_rsp),
@@ -1194,7 +1210,6 @@ module ntw_bank
       .mshr_issue_fill_ports(mshr_issue_fill_ports),
       .mshr_issue_fill_tags(mshr_issue_fill_tags),
       .issue_mshr_fill_take_s0(take_fill),
-      .issue_mshr_fill_skip_s0(skip_fill),
       .issue_mshr_fill_answer_ports_s0(reserve_ports_s0),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
@@ -1219,6 +1234,8 @@ module ntw_bank
       .mshr_reply_late_valid(mshr_reply_late_valid),
       .reply_mshr_late_ready(reply_mshr_late_ready),
       .mshr_reply_late_rsp(mshr_reply_late_rsp),
+      .mshr_reply_late_line(mshr_reply_late_line),
+      .mshr_reply_late_pending(mshr_reply_late_pending),
       .mshr_host_req_valid(bank_host_req_valid),
       .host_mshr_req_ready(host_bank_req_ready),
       .mshr_host_req(bank_host_req),

@@ -59,7 +59,9 @@ module ntw_mshr_replay
     // stored replies to the lanes
     output logic [Ports-1:0] store_reply_valid,
     input logic [Ports-1:0] reply_store_ready = '0,
-    output lane_rsp_t store_reply_rsp
+    output lane_rsp_t store_reply_rsp,
+    output logic store_reply_line,
+    output logic [Ports-1:0] store_reply_pending
 );
 
   localparam int unsigned BodyWidth = $bits(bank_entry_t);
@@ -379,6 +381,15 @@ module ntw_mshr_replay
   end
 
   assign drain_push_s1 = drain_valid_s1_q && reply_store_ready[drain_port_s1_q];
+  assign store_reply_line = line_q[drain_slot_s1_q];
+
+  // written replies per port, whether or not their lane has room
+  always_comb begin
+    store_reply_pending = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      store_reply_pending |= (first_q[slot] | second_q[slot]) & written_q[slot];
+    end
+  end
 
   // slot state
   always_ff @(posedge clk or negedge rst_n) begin

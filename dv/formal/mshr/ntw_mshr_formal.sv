@@ -317,7 +317,6 @@ module ntw_mshr_formal
       .mshr_issue_fill_ports(mshr_issue_fill_ports),
       .mshr_issue_fill_tags(mshr_issue_fill_tags),
       .issue_mshr_fill_take_s0(issue_fill_s0),
-      .issue_mshr_fill_skip_s0(1'b0),
       .issue_mshr_fill_answer_ports_s0(mshr_issue_fill_ports),
       .mshr_issue_replay_valid(mshr_issue_replay_valid),
       .mshr_issue_replay_index(mshr_issue_replay_index),
