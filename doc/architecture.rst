@@ -124,20 +124,13 @@ Bank pipeline
 
 A bank issues one queue entry, fill, snoop or maintenance operation per cycle
 at S0, and nothing after S0 stalls. A queue entry issues only once the bank
-<<<<<<< HEAD
-has reserved what its worst case needs (an MSHR, a replay entry, and a
-response slot in every port it answers). A fill pass or a replay reserves a
-slot only in the ports that have one, and the bank keeps the other replies in
-its reply store (see `MSHR file and chains`_). Unused reservations are
-returned at S2. Combining-buffer entries and word maps are not reserved at S0,
-because an atomic that finds none free at S1 parks in its reserved replay
-entry.
-=======
-has reserved what its worst case needs (an MSHR, a replay entry, a response
-slot in every port it answers, and a line slot when its reply can be a line).
-Unused reservations are returned at S2. Combining-buffer entries and word maps are not reserved at S0, because an
-atomic that finds none free at S1 parks in its reserved replay entry.
->>>>>>> 67da932ee5adc8cbfe1d332a977797c096376490
+has reserved what its worst case needs (an MSHR, a replay entry, a word entry
+in every port it answers, and a line slot when its reply can be a line). A
+fill pass or a replay reserves only in the ports that have room, and the bank
+keeps the other replies in its reply store (see `MSHR file and chains`_).
+Unused reservations are returned at S2. Combining-buffer entries and word maps
+are not reserved at S0, because an atomic that finds none free at S1 parks in
+its reserved replay entry.
 
 .. list-table::
    :header-rows: 1
@@ -247,9 +240,11 @@ An operation issues at S0 only when its port reservations can be made:
   slots whose line it has not yet taken. A fill pass counts its slot against
   every port it answers.
 
-A fill pass with data answers only the reads whose ports pass these checks,
-and its other reads become late reads. A fill pass without data waits until
-every one of its ports passes them.
+A queue entry waits until every check passes. A fill pass, with or without
+data, and a replay never wait. A port that fails any of the checks for them
+has no room, and its reply goes to the reply store and drains into the lane
+later. For a replay, the line checks apply only when it replays a single
+request.
 
 A reservation ends at S2 when its operation gives no reply (a miss, a parked
 request or a cancel), and a line reservation ends there when every port of the
@@ -267,12 +262,38 @@ ports leave four slots to the others, and three can take all 16. A held
 port's own requests still wait for its lane, which stops the bank queue
 behind them as the interface specification describes.
 
-Late reads of the MSHR file, one at a time per bank, take a word entry and a
-line slot. A chain reply takes a word entry only. Each enters its lane in a
-cycle without an S7 reply to that port, and a late read also needs a cycle
-without an S7 line, because the slots have one write per cycle. Both keep
-one place free in the lane, and a late read one in the pool and one in the
-port's share, so a reservation made at S0 in the same cycle still fits.
+Stored replies drain one at a time per bank. A stored line takes a word entry
+and a line slot when it drains, and a stored word or a chain reply takes a
+word entry only. Each enters its lane in a cycle without an S7 reply to that
+port, and a stored line also needs a cycle without an S7 line, because the
+slots have one write per cycle. Each keeps one place free in the lane, and a
+stored line one in the pool and one in the port's share, so a reservation
+made at S0 in the same cycle still fits.
+
+A port answered at S7 in every cycle, such as a hot word, would keep these
+replies out of its lane for as long as its stream lasts. A waiting reply
+therefore takes priority after 16 cycles:
+
+.. list-table:: Drain priority
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Effect
+   * - A stored or chain reply of the port has waited 16 cycles while the
+       port's lane held at most eight responses
+     - The port takes no reservation at S0 until the reply has entered its
+       lane
+   * - The waiting reply is a stored one
+     - No operation of the bank claims a line slot at S0 in the same period,
+       and the stored line keeps no slot back for one
+   * - The lane holds nine or ten responses
+     - The count starts again, because a port that holds
+       ``port_rsp_ready`` low cannot take the reply
+
+A fill pass or a replay that meets a port in this state answers it from the
+reply store. The S0 reservations of the port end, and S7 is free for the
+reply, seven cycles after the port was stopped.
 
 The line slots are flops. Every port can take a line in the same cycle, so up
 to eight slots are read per cycle, which a RAM wrapper with one read port
@@ -464,9 +485,10 @@ Buffer entries drain into the response lanes, one entry per port per cycle,
 through a reply register per port that applies the prefix to the filled word.
 A chain reply enters a lane only in a cycle without an S7 reply or a stored
 reply to that port and while the lane has two free slots, so a reservation
-made at S0 in the same cycle still fits. The MSHR is freed only when its
-buffer entries and reply registers are empty and its replay list is done. Its
-replies in the reply store do not hold it.
+made at S0 in the same cycle still fits, and it takes priority over the
+port's reservations after a wait (see `Reply storage`_). The MSHR is freed
+only when its buffer entries and reply registers are empty and its replay list
+is done. Its replies in the reply store do not hold it.
 
 Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.
