@@ -410,16 +410,17 @@ the same way while the MSHR has no fill data yet, no write or atomic has
 reached the line, nothing is parked and no snoop waits. The MSHR holds two
 reads per port (their tags), and a third read from a port parks. The fill pass
 answers the first read of each port at S7, before its chain is applied,
-through a response lane slot reserved at S0 when the port has one. A second
-read of a port, and a first read whose port had no slot, get the same line
-from the reply store. A recorded read therefore precedes every chained atomic,
+through a word entry and a line slot reserved at S0 when the port has room
+(see `Reply storage`_). A second read of a port, and a first read whose port
+had no room, get the same line from the reply store, which keeps two tags per
+port. A recorded read therefore precedes every chained atomic,
 and a read that arrives after an atomic has joined parks and sees the chain's
 result.
 
 Neither a fill pass nor a replay waits for a full lane, because a port that
 holds its responses would otherwise hold the line's fill, the snoop waiting on
-it and the other ports' requests to the line. A reply whose port has no lane
-slot at S0 is kept in the bank's reply store and drains into its lane later.
+it and the other ports' requests to the line. A reply whose port has no room
+at S0 is kept in the bank's reply store and drains into its lane later.
 The store has one slot for each of the 32 replay entries and one for each
 MSHR. A replay that leaves replies keeps its entry's slot, and the entry is
 not reused, until they have drained. A fill pass that leaves replies takes its
@@ -427,10 +428,11 @@ MSHR's slot, so that MSHR index is not allocated again until they have
 drained, but the MSHR itself is freed as usual and its line is free for a new
 one. A slot holds the line of a line reply (a read, or the reads of a fill
 pass), or one word per port for a write, an atomic or the members of a group,
-with each port's tag and status. Replies are written from S7, one segment at a
-time for a group, and drain one at a time per bank into a lane slot left over
-after the reservations, ahead of chain replies. The fill buffers are read only
-by fill passes.
+with each port's tag, its second read's tag and its status. Replies are
+written from S7, one segment at a time for a group, and drain one at a time
+per bank into a word entry left over after the reservations, ahead of chain
+replies. A stored line takes a line slot only as it drains. The fill buffers
+are read only by fill passes, so a freed MSHR's buffer can be reused at once.
 
 Each chained word has a composed map in a pool of 32
 word maps per bank, keyed on family and lane mode as a combining segment is.

@@ -119,6 +119,8 @@ BANK_ARGS_invalidate_update := +requests=1500 +sets=2 +tags=12 +write_percent=40
 # with data find their reads' lanes full and leave late reads while snoops park
 BANK_ARGS_held_replay := +requests=0 +bound_case=held_replay +require0=store_replay \
   +require1=snoop_park
+BANK_ARGS_drain_priority := +requests=0 +bound_case=drain_priority +require0=store_fill \
+  +require1=drain_urgent
 BANK_ARGS_two_reads := +requests=0 +bound_case=two_reads +require0=second_read
 BANK_ARGS_acquire_stream := +requests=0 +bound_case=acquire_stream +require0=closed_cancel
 BANK_ARGS_held_lanes := +requests=3000 +sets=1 +tags=10 +write_percent=10 +burst_percent=60 \

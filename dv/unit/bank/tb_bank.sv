@@ -1355,6 +1355,7 @@ module tb_bank;
                   && ((dut.mshr_read_ports[dut.mshr_match_index_s2_q] & dut.op_s2_q.ports) != '0));
       count_event("closed_cancel", dut.cancel_s2 && dut.mshr_live_s2
                   && dut.mshr_closed[dut.mshr_match_index_s2_q]);
+      count_event("drain_urgent", dut.u_reply.drain_urgent != '0);
     end
   end
 
@@ -2000,6 +2001,8 @@ module tb_bank;
   localparam int unsigned HeldCycles = 15000;
   localparam int unsigned AcquireBound = 2000;
   localparam int unsigned HeldLaneDepth = 10;
+  localparam int unsigned DrainBound = 200;
+  localparam int unsigned DrainStreamGroups = 2000;
   string bound_case;
   int unsigned chain_joins;
   int unsigned chain_atomics;
@@ -2080,6 +2083,47 @@ module tb_bank;
           repeat (HeldCycles / 4) @(negedge clk);
           port_hold[0] = 1'b0;
           drain("held replay");
+        end
+      end
+      // A read whose fill pass finds its port's lane full is kept in the reply store. Once the
+      // port opens, a hot word on every port answers it in every cycle, and the stored read must
+      // still come back well before the stream ends.
+      "drain_priority": begin
+        for (int unsigned round = 0; round < 4; round++) begin
+          int unsigned tag;
+          longint unsigned start;
+          bit streaming;
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          warm = chain_line(CHAIN_HOST);
+          void'(make_request(0, warm, OP_READ, 1));
+          void'(make_request(0, pool[0], OP_READ, 1));
+          drain("drain priority warm up");
+          port_hold[0] = 1'b1;
+          for (int unsigned read = 0; read < HeldLaneDepth; read++) begin
+            void'(make_request(0, warm, OP_READ, 1));
+          end
+          tag = next_tag[0];
+          void'(make_request(0, line, (round < 2) ? OP_READ : OP_WRITE, 1));
+          wait_granted(line);
+          repeat (100) @(negedge clk);
+          port_hold[0] = 1'b0;
+          start = cycle;
+          streaming = 1;
+          fork
+            begin
+              hot_word(DrainStreamGroups);
+              streaming = 0;
+            end
+          join_none
+          while (outstanding[0][tag].busy && streaming) begin
+            @(negedge clk);
+          end
+          checks++;
+          if (outstanding[0][tag].busy || (cycle - start > DrainBound)) begin
+            fail($sformatf("drain priority: stored reply of port 0 took %0d cycles under a hot word",
+                           cycle - start));
+          end
+          wait fork;
         end
       end
       // Two reads of one port, then every port's combinable atomics to one word of the same

@@ -67,8 +67,9 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   with UPGRADE or RD_OWN. Reads that reach a read miss before any write or
   atomic are answered by its fill pass, two per port, and atomics behind them
   join the chain, which a shared fill applies after its UPGRADE. Replies of a
-  fill pass or a replay whose port has no response lane slot wait in a reply
-  store with a slot per replay entry and per MSHR, so a port that holds its
+  fill pass or a replay whose port has no word entry, line slot or line share
+  in its response lane wait in a reply store with a slot per replay entry and
+  per MSHR, so a port that holds its
   responses holds neither the fill, nor a snoop held in the MSHR, nor the
   other ports' requests to the line. An MSHR takes no parked request after its
   first fill pass, which bounds its lifetime from allocation. A request that
