@@ -64,6 +64,8 @@ module ntw_bank_reply_sva
     assert property (@(posedge clk) disable iff (!rst_n) late_push[port] |-> push_ready[port]);
     assert property (@(posedge clk) disable iff (!rst_n)
       late_push[port] |-> !push_s7[port] && !chain_push[port]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      late_push[port] |-> (push_on_line[port] == late_line));
 
     // a word entry keeps one word of the reply, so the reply must have no other
     assign push_words[port] = nonzero_words(push_rsp[port].data);
@@ -89,12 +91,11 @@ module ntw_bank_reply_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     reserve_line |-> (reserve != '0) && ((reserve & ~line_available) == '0));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(late_push));
-  assert property (@(posedge clk) disable iff (!rst_n) !(line_write_s7 && (late_push != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(line_write_s7 && (late_push != '0) && late_line));
   assert property (@(posedge clk) disable iff (!rst_n) line_write_s7 |-> push_s7 == claim_ports_s7);
   assert property (@(posedge clk) disable iff (!rst_n)
     line_write |-> line_ports_q[free_index] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (late_push != '0) |-> (line_write == late_line));
 
   cover property (@(posedge clk) disable iff (!rst_n) 32'(line_count_q) == LineSlots);
   cover property (@(posedge clk) disable iff (!rst_n) line_write_s7 && !$onehot(push_s7));

@@ -132,6 +132,7 @@ module ntw_bank_reply
   logic [Ports-1:0][WaitWidth-1:0] drain_wait_q;
   logic [Ports-1:0][WaitWidth-1:0] drain_wait_next;
   logic [Ports-1:0] drain_waiting;
+  logic [Ports-1:0] port_held_q;
   logic [Ports-1:0] drain_urgent;
   logic store_urgent;
   logic line_keep;
@@ -145,22 +146,33 @@ module ntw_bank_reply
   end
 
   // A port answered at s7 every cycle would keep its stored and chain replies out for good. Once
-  // one has waited DrainWait cycles while the lane has two entries free of responses, the port
-  // takes no reservation, and for a stored reply no operation claims a line slot, until the
-  // reply is pushed. The count restarts while the port holds its responses.
+  // one has waited DrainWait cycles, the port takes no reservation, and for a stored reply no
+  // operation claims a line slot, until the reply is pushed. The count and the priority pause
+  // while the port refuses a response, because a held port would otherwise stop every line
+  // read of the bank.
   for (genvar port = 0; port < Ports; port++) begin : g_drain_wait
     assign drain_waiting[port] = (mshr_reply_late_pending[port] || chain_reply_valid[port])
-        && !late_push[port] && !chain_push[port]
-        && ((32'(occupied[port]) + 2) <= LaneDepth);
-    assign drain_wait_next[port] = !drain_waiting[port] ? '0
-        : (drain_urgent[port] ? drain_wait_q[port] : drain_wait_q[port] + 1'b1);
-    assign drain_urgent[port] = (32'(drain_wait_q[port]) == DrainWait);
+        && !late_push[port] && !chain_push[port];
+    always_comb begin
+      if (!drain_waiting[port]) begin
+        drain_wait_next[port] = '0;
+      end else if (port_held_q[port] || (32'(drain_wait_q[port]) == DrainWait)) begin
+        drain_wait_next[port] = drain_wait_q[port];
+      end else begin
+        drain_wait_next[port] = drain_wait_q[port] + 1'b1;
+      end
+    end
+    assign drain_urgent[port] = (32'(drain_wait_q[port]) == DrainWait) && !port_held_q[port];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         drain_wait_q[port] <= '0;
-      end else if (drain_wait_next[port] != drain_wait_q[port]) begin
-        drain_wait_q[port] <= drain_wait_next[port];
+        port_held_q[port]  <= 1'b0;
+      end else begin
+        if (drain_wait_next[port] != drain_wait_q[port]) begin
+          drain_wait_q[port] <= drain_wait_next[port];
+        end
+        port_held_q[port] <= bank_port_rsp_valid[port] && !port_bank_rsp_ready[port];
       end
     end
   end

@@ -2000,7 +2000,10 @@ module tb_bank;
   // acquisition under a stream of requests, and two reads of one port ahead of a chain.
   localparam int unsigned HeldCycles = 15000;
   localparam int unsigned AcquireBound = 2000;
+  // a lane keeps ten replies, at most six of them lines, so a held port fills it with six reads
+  // and four writes and none of its requests waits at the head of the queue
   localparam int unsigned HeldLaneDepth = 10;
+  localparam int unsigned HeldLineShare = 6;
   localparam int unsigned DrainBound = 200;
   localparam int unsigned DrainStreamGroups = 2000;
   string bound_case;
@@ -2068,7 +2071,7 @@ module tb_bank;
             void'(make_request(0, line, OP_READ, 1));
           end
           for (int unsigned read = 0; read < HeldLaneDepth; read++) begin
-            void'(make_request(0, warm, OP_READ, 1));
+            void'(make_request(0, warm, (read < HeldLineShare) ? OP_READ : OP_WRITE, 1));
           end
           wait_granted(line);
           inject_snoop(line, (round % 2 == 0) ? SNP_INV : SNP_SHARED);
@@ -2099,11 +2102,11 @@ module tb_bank;
           void'(make_request(0, pool[0], OP_READ, 1));
           drain("drain priority warm up");
           port_hold[0] = 1'b1;
-          for (int unsigned read = 0; read < HeldLaneDepth; read++) begin
-            void'(make_request(0, warm, OP_READ, 1));
-          end
           tag = next_tag[0];
           void'(make_request(0, line, (round < 2) ? OP_READ : OP_WRITE, 1));
+          for (int unsigned read = 0; read < HeldLaneDepth; read++) begin
+            void'(make_request(0, warm, (read < HeldLineShare) ? OP_READ : OP_WRITE, 1));
+          end
           wait_granted(line);
           repeat (100) @(negedge clk);
           port_hold[0] = 1'b0;
