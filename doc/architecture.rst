@@ -244,7 +244,9 @@ A queue entry waits until every check passes. A fill pass, with or without
 data, and a replay never wait. A port that fails any of the checks for them
 has no room, and its reply goes to the reply store and drains into the lane
 later. For a replay, the line checks apply only when it replays a single
-request.
+request. A port's share therefore also limits how many line READs it can have
+answered while it holds ``port_rsp_ready`` low. Its seventh waits at the head
+of the bank queue, as any request of a held port waits for its lane.
 
 A reservation ends at S2 when its operation gives no reply (a miss, a parked
 request or a cancel), and a line reservation ends there when every port of the
@@ -280,16 +282,15 @@ therefore takes priority after 16 cycles:
 
    * - Condition
      - Effect
-   * - A stored or chain reply of the port has waited 16 cycles while the
-       port's lane held at most eight responses
+   * - A stored or chain reply of the port has waited 16 cycles
      - The port takes no reservation at S0 until the reply has entered its
        lane
    * - The waiting reply is a stored one
      - No operation of the bank claims a line slot at S0 in the same period,
        and the stored line keeps no slot back for one
-   * - The lane holds nine or ten responses
-     - The count starts again, because a port that holds
-       ``port_rsp_ready`` low cannot take the reply
+   * - The port refused a response in the previous cycle
+     - The count and the priority pause, because a port that holds
+       ``port_rsp_ready`` low would otherwise stop every line READ of the bank
 
 A fill pass or a replay that meets a port in this state answers it from the
 reply store. The S0 reservations of the port end, and S7 is free for the
