@@ -2004,7 +2004,9 @@ module tb_bank;
   // and four writes and none of its requests waits at the head of the queue
   localparam int unsigned HeldLaneDepth = 10;
   localparam int unsigned HeldLineShare = 6;
-  localparam int unsigned DrainBound = 200;
+  // ten held replies to take, the 16-cycle wait, seven cycles to s7 and two of the drain, with
+  // margin; without the priority the reply came back after 74 to 172 cycles
+  localparam int unsigned DrainBound = 64;
   localparam int unsigned DrainStreamGroups = 2000;
   string bound_case;
   int unsigned chain_joins;
@@ -2122,6 +2124,8 @@ module tb_bank;
             @(negedge clk);
           end
           checks++;
+          $display("RESULT drain priority round %0d: stored reply back %0d cycles after the port opened",
+                   round, cycle - start);
           if (outstanding[0][tag].busy || (cycle - start > DrainBound)) begin
             fail($sformatf("drain priority: stored reply of port 0 took %0d cycles under a hot word",
                            cycle - start));
