@@ -1,6 +1,7 @@
   localparam int unsigned PortHoldCycles = 20000;
-  // response lane slots per port in a bank
+  // response lane entries per port in a bank, of which at most six hold lines
   localparam int unsigned LaneSlots = 10;
+  localparam int unsigned LaneLines = 6;
   localparam int unsigned BiasLookupRow = 4;
 `ifdef NTW_SMALL
   localparam int unsigned FillPassRow = 16;
@@ -104,7 +105,11 @@
 
     flip_stage = "port 0 held";
     rsp_ready_pct[0] = 0;
-    foreach (hits[i]) send(0, make_read(hits[i]));
+    // six reads take the port's line share, so writes fill the rest of its lane
+    foreach (hits[i]) begin
+      if (i < LaneLines) send(0, make_read(hits[i]));
+      else send(0, make_write(hits[i], random_line(), '1), MODE_PREDICT, 0, '1);
+    end
     while (queued() != 0) @(posedge clk);
     wait_cycles(32);
     for (int p = 1; p < Ports; p++) begin
