@@ -98,8 +98,8 @@ Units
        32-entry replay buffer that parks requests in arrival order
    * - Response lanes
      - ``ntw_bank_reply``
-     - Reserves a response slot per port at S0 and holds replies until the
-       port takes them
+     - Reserves a word entry per answered port and a line slot per line
+       reply at S0, and holds replies until the port takes them
    * - Eviction buffer
      - ``ntw_evict_wb``
      - 12 entries per bank for dirty victims and range writebacks, one write
@@ -126,13 +126,13 @@ Bank pipeline
 
 A bank issues one queue entry, fill, snoop or maintenance operation per cycle
 at S0, and nothing after S0 stalls. A queue entry issues only once the bank
-has reserved what its worst case needs (an MSHR, a replay entry, and a
-response slot in every port it answers). A fill pass or a replay reserves a
-slot only in the ports that have one, and the bank keeps the other replies in
-its reply store (see `MSHR file and chains`_). Unused reservations are
-returned at S2. Combining-buffer entries and word maps are not reserved at S0,
-because an atomic that finds none free at S1 parks in its reserved replay
-entry.
+has reserved what its worst case needs (an MSHR, a replay entry, a word entry
+in every port it answers, and a line slot when its reply can be a line). A
+fill pass or a replay reserves only in the ports that have room, and the bank
+keeps the other replies in its reply store (see `MSHR file and chains`_).
+Unused reservations are returned at S2. Combining-buffer entries and word maps
+are not reserved at S0, because an atomic that finds none free at S1 parks in
+its reserved replay entry.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +196,111 @@ the same array write as the lookup's own state write. The lookup one cycle
 behind read the array before the rewrite and does not report the way again.
 Poison received with a fill is logged at S5 of the fill pass, with the way the
 line was installed in.
+
+Reply storage
+-------------
+
+Reply storage is sized to the traffic. Each port has a lane of ten word
+entries, and the bank has 16 line slots of 512 bits that its lanes share. Only
+a READ reply carries a line. An atomic reply carries one word at its offset,
+and WRITE and ERROR replies carry zero data, so each of these fits a word
+entry. A bank issues at most one line READ per cycle, and a fill pass answers
+all of its reads with one line, so the line slots need to cover one line
+reply per cycle and not one per port.
+
+.. list-table:: Word entry
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Contents
+   * - ``tag``, ``status``
+     - Tag and status of the reply
+   * - ``on_line``
+     - The data is the line in slot ``line``
+   * - ``line``
+     - Line slot, 0 to 15
+   * - ``word``, ``position``
+     - The reply's only nonzero 64-bit word and its index in the line, used
+       when ``on_line`` is low
+
+The response a port sees is the slot's line, or else ``word`` placed at
+``position`` with every other bit zero. The lane output is unchanged
+(``lane_rsp_t``), so the request ports do not see the split.
+
+An operation issues at S0 only when its port reservations can be made:
+
+* A word entry in the lane of every port it answers. A lane gives one while
+  its reserved and occupied entries number fewer than ten.
+* One line slot if the operation can answer with a line. These are a READ
+  from the queue, a fill pass that answers reads, whose reads share the one
+  slot because they all get the line as it arrived, and a replay of a single
+  request, whose opcode is read only at S1. The pool gives one while its
+  reserved and occupied slots number fewer than 16.
+* For each port that a line slot answers, a place in the port's share. A port
+  may hold at most six line slots, counted over reservations in flight and
+  slots whose line it has not yet taken. A fill pass counts its slot against
+  every port it answers.
+
+A queue entry waits until every check passes. A fill pass, with or without
+data, and a replay never wait. A port that fails any of the checks for them
+has no room, and its reply goes to the reply store and drains into the lane
+later. For a replay, the line checks apply only when it replays a single
+request. A port's share therefore also limits how many line READs it can have
+answered while it holds ``port_rsp_ready`` low. Its seventh waits at the head
+of the bank queue, as any request of a held port waits for its lane.
+
+A reservation ends at S2 when its operation gives no reply (a miss, a parked
+request or a cancel), and a line reservation ends there when every port of the
+operation is released. Otherwise the operation answers at S7, exactly seven
+cycles after S0, and replies to every port it still holds. Its line is then
+written into a free slot, and each port's word entry names the slot. A line
+slot is free again once every port that it answers has taken its response.
+
+A reservation lasts from S0 until the port takes the response, about nine
+cycles. Ten word entries therefore let a port be answered every cycle, and
+ten line slots carry one line reply per cycle. The six further slots keep
+that rate while one port that holds ``port_rsp_ready`` low keeps its full
+share, so the line READs of the other ports go on at the full rate. Two held
+ports leave four slots to the others, and three can take all 16. A held
+port's own requests still wait for its lane, which stops the bank queue
+behind them as the interface specification describes.
+
+Stored replies drain one at a time per bank. A stored line takes a word entry
+and a line slot when it drains, and a stored word or a chain reply takes a
+word entry only. Each enters its lane in a cycle without an S7 reply to that
+port, and a stored line also needs a cycle without an S7 line, because the
+slots have one write per cycle. Each keeps one place free in the lane, and a
+stored line one in the pool and one in the port's share, so a reservation
+made at S0 in the same cycle still fits.
+
+A port answered at S7 in every cycle, such as a hot word, would keep these
+replies out of its lane for as long as its stream lasts. A waiting reply
+therefore takes priority after 16 cycles:
+
+.. list-table:: Drain priority
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Effect
+   * - A stored or chain reply of the port has waited 16 cycles
+     - The port takes no reservation at S0 until the reply has entered its
+       lane
+   * - The waiting reply is a stored one
+     - No operation of the bank claims a line slot at S0 in the same period,
+       and the stored line keeps no slot back for one
+   * - The port refused a response in the previous cycle
+     - The count and the priority pause, because a port that holds
+       ``port_rsp_ready`` low would otherwise stop every line READ of the bank
+
+A fill pass or a replay that meets a port in this state answers it from the
+reply store. The S0 reservations of the port end, and S7 is free for the
+reply, seven cycles after the port was stopped.
+
+The line slots are flops. Every port can take a line in the same cycle, so up
+to eight slots are read per cycle, which a RAM wrapper with one read port
+cannot serve, and a line written at S7 is read by its port in the next cycle.
 
 Bias lookups
 ============
@@ -326,16 +431,17 @@ the same way while the MSHR has no fill data yet, no write or atomic has
 reached the line, nothing is parked and no snoop waits. The MSHR holds two
 reads per port (their tags), and a third read from a port parks. The fill pass
 answers the first read of each port at S7, before its chain is applied,
-through a response lane slot reserved at S0 when the port has one. A second
-read of a port, and a first read whose port had no slot, get the same line
-from the reply store. A recorded read therefore precedes every chained atomic,
+through a word entry and a line slot reserved at S0 when the port has room
+(see `Reply storage`_). A second read of a port, and a first read whose port
+had no room, get the same line from the reply store, which keeps two tags per
+port. A recorded read therefore precedes every chained atomic,
 and a read that arrives after an atomic has joined parks and sees the chain's
 result.
 
 Neither a fill pass nor a replay waits for a full lane, because a port that
 holds its responses would otherwise hold the line's fill, the snoop waiting on
-it and the other ports' requests to the line. A reply whose port has no lane
-slot at S0 is kept in the bank's reply store and drains into its lane later.
+it and the other ports' requests to the line. A reply whose port has no room
+at S0 is kept in the bank's reply store and drains into its lane later.
 The store has one slot for each of the 32 replay entries and one for each
 MSHR. A replay that leaves replies keeps its entry's slot, and the entry is
 not reused, until they have drained. A fill pass that leaves replies takes its
@@ -343,10 +449,11 @@ MSHR's slot, so that MSHR index is not allocated again until they have
 drained, but the MSHR itself is freed as usual and its line is free for a new
 one. A slot holds the line of a line reply (a read, or the reads of a fill
 pass), or one word per port for a write, an atomic or the members of a group,
-with each port's tag and status. Replies are written from S7, one segment at a
-time for a group, and drain one at a time per bank into a lane slot left over
-after the reservations, ahead of chain replies. The fill buffers are read only
-by fill passes.
+with each port's tag, its second read's tag and its status. Replies are
+written from S7, one segment at a time for a group, and drain one at a time
+per bank into a word entry left over after the reservations, ahead of chain
+replies. A stored line takes a line slot only as it drains. The fill buffers
+are read only by fill passes, so a freed MSHR's buffer can be reused at once.
 
 Each chained word has a composed map in a pool of 32
 word maps per bank, keyed on family and lane mode as a combining segment is.
@@ -404,9 +511,10 @@ Buffer entries drain into the response lanes, one entry per port per cycle,
 through a reply register per port that applies the prefix to the filled word.
 A chain reply enters a lane only in a cycle without an S7 reply or a stored
 reply to that port and while the lane has two free slots, so a reservation
-made at S0 in the same cycle still fits. The MSHR is freed only when its
-buffer entries and reply registers are empty and its replay list is done. Its
-replies in the reply store do not hold it.
+made at S0 in the same cycle still fits, and it takes priority over the
+port's reservations after a wait (see `Reply storage`_). The MSHR is freed
+only when its buffer entries and reply registers are empty and its replay list
+is done. Its replies in the reply store do not hold it.
 
 Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.

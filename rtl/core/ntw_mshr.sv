@@ -90,7 +90,6 @@ module ntw_mshr
     output logic [Ports-1:0] mshr_issue_fill_ports,
     output logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags,
     input logic issue_mshr_fill_take_s0,
-    input logic issue_mshr_fill_skip_s0,
     input logic [Ports-1:0] issue_mshr_fill_answer_ports_s0,
     output logic mshr_issue_replay_valid,
     output logic [IndexWidth-1:0] mshr_issue_replay_index,
@@ -119,6 +118,8 @@ module ntw_mshr
     output logic [Ports-1:0] mshr_reply_late_valid,
     input logic [Ports-1:0] reply_mshr_late_ready,
     output lane_rsp_t mshr_reply_late_rsp,
+    output logic mshr_reply_late_line,
+    output logic [Ports-1:0] mshr_reply_late_pending,
 
     // host agent
     output logic mshr_host_req_valid,
@@ -311,7 +312,9 @@ module ntw_mshr
       .pipe_store_second_tags_s7(pipe_store_second_tags_s7),
       .store_reply_valid(mshr_reply_late_valid),
       .reply_store_ready(reply_mshr_late_ready),
-      .store_reply_rsp(mshr_reply_late_rsp)
+      .store_reply_rsp(mshr_reply_late_rsp),
+      .store_reply_line(mshr_reply_late_line),
+      .store_reply_pending(mshr_reply_late_pending)
   );
 
   // A fill pass whose reads find a full lane, or that answers a second read of a port, leaves
@@ -384,7 +387,7 @@ module ntw_mshr
       .clk(clk),
       .rst_n(rst_n),
       .request(fill_ready),
-      .advance(issue_mshr_fill_take_s0 || issue_mshr_fill_skip_s0),
+      .advance(issue_mshr_fill_take_s0),
       .grant(fill_grant)
   );
 
