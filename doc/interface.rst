@@ -344,7 +344,10 @@ a response slot for each request before it issues it, so a port that holds
 ``port_rsp_ready`` low will, after some time, stop the acceptance of requests
 on every port. Host snoops, fills and maintenance keep making progress while
 this happens, and so do requests already issued that wait on the same line as
-a request of the held port.
+a request of the held port. A bank keeps at most ten responses of one port
+that the port has not taken, at most six of them line READ responses. A
+request of a held port that would need an eleventh, or a seventh line, waits
+at the head of its bank's queue.
 
 Ordering
 --------
