@@ -850,3 +850,142 @@ as stated.
        cycle of the commit, one before and one after. It expects RSP_S and an
        abort up to the commit, and RSP_I, with data from M, and completion
        after it, changing once.
+
+The reply storage sized to the traffic, the MSHR that closes to new parks
+after its first fill pass with its reply store, and the bias tracker's turn
+for a walk's table write were read against the requirements by a reviewer who
+had no part in them and was given only the changed text of the architecture
+and of the interface specification. The three changes were made side by side,
+and the cases found are rows I1 to I11.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - I1
+     - The reply change answered a read whose port had no room at its fill
+       pass later from the MSHR's fill buffer, while the MSHR change frees an
+       MSHR without waiting for such reads. A new miss then reuses the MSHR
+       index and its device read overwrites the buffer, and the late read
+       returns another line's data.
+     - High
+     - No reply is read from a fill buffer. The reply store keeps the whole
+       line from S7, and its drain reads only the store, so a freed MSHR's
+       buffers can be reused at once. Fixed.
+     - ``bank_held_replay`` and ``top_*_port_hold_snoop`` hold a port whose
+       replies go to the store while the line's MSHR frees and other lines
+       miss, and compare every reply with the reference model.
+   * - I2
+     - The reply change made a fill pass without data and a replay of one
+       request wait for a line slot. A port that holds its responses with its
+       six line slots full then holds that fill pass, and a snoop waiting in
+       the MSHR for it, for as long as it holds.
+     - High
+     - A port without a word entry, a line slot or its share has no room. A
+       fill pass or a replay answers only the ports with room and never waits,
+       and the other replies go to the reply store. Fixed.
+     - ``top_*_port_hold_snoop`` answers the snoop in 34 cycles (small) with
+       port 0 held for 20,000 cycles, and ``bank_held_replay``.
+   * - I3
+     - The MSHR records two reads per port. If the reply store kept one tag
+       per port, a port with no room at the fill pass would lose one of the
+       two replies.
+     - High
+     - Not a fault. A store slot keeps a first and a second tag per port, and
+       both reads share the fill pass's status.
+     - ``bank_two_reads`` and ``top_*_two_reads_chain`` send two reads of one
+       port ahead of a chain, and ``bank_held_replay`` holds the port.
+   * - I4
+     - A stored reply or a chain reply enters its lane only in a cycle without
+       an S7 reply to its port and with room beyond the S0 reservations. A
+       port answered every cycle, as on a hot word, keeps another MSHR's
+       reply out of the lane for the whole stream.
+     - Medium
+     - Once a stored or chain reply has waited 16 cycles, its port takes no
+       S0 reservation until that reply is in the lane, and a waiting line
+       reply also stops new line slot claims in the bank. The count pauses
+       while the port refuses a response, so a held port never stops the
+       bank's other line READs. Fixed.
+     - ``bank_drain_priority`` requires the stored reply within 64 cycles
+       under a hot word on its port. The design takes 15 to 42 cycles, and a
+       copy without the priority takes 74 to 172. No top-level test drives it
+       (known issue ``reply_drain_priority``).
+   * - I5
+     - The MSHR lifetime table (2,302 cycles large, 1,742 small) allows 12 or
+       16 cycles for the fill pass and chain replies, but 32 atomics of one
+       port chained on one word drain at one reply per cycle after S7. A
+       host-memory victim's WRITEBACK waits for its turn at the host agent, and
+       a snoop that takes the line adds a request, while the table has one
+       re-arm and no WRITEBACK row.
+     - Medium
+     - Not fixed. The table is a derived figure, not a proved one, and the
+       rows named are missing from it (known issue ``mshr_lifetime_rows``).
+     - None yet. ``bank_acquire_stream`` measures an acquisition behind a
+       streamed line at 158 cycles, far inside the table.
+   * - I6
+     - After a GRANT_S fill pass a replayed atomic finds the line in S and the
+       MSHR sends UPGRADE. A later replayed atomic that finds the combining
+       buffer or the word maps full at S1 parks again in its own entry, so the
+       replay list can grow after the first fill pass and the lifetime table's
+       single pass over 32 entries does not hold.
+     - Medium
+     - Not fixed (known issue ``mshr_replay_repark``).
+     - None yet.
+   * - I7
+     - A flip to device bias acquires a line with an MSHR only after that
+       MSHR frees, and a bank walker acquires one line at a time. With reads
+       allocating a new MSHR just ahead of each acquisition, two lines of one
+       bank can take 2 x 2,851 cycles, over the stated 4,096 cycles plus three
+       host answers. A port that holds a chained reply keeps the MSHR, and so
+       the flip, from ending.
+     - Medium
+     - Not fixed. The acquisition still waits for the MSHR rather than asking
+       through it (known issues ``flip_acquire_behind_mshr`` and
+       ``mshr_chain_reply_hold``).
+     - ``top_*_flip_hot_line`` streams reads and atomics at one line through
+       a flip and passes on the small and large builds, which does not reach
+       the two-line case.
+   * - I8
+     - The specification promises that requests waiting on the same line as a
+       held port's request keep making progress. A held chained reply keeps
+       the MSHR of line L live, and a READ of another port to L arriving after
+       the first fill pass is cancelled until an MSHR frees.
+     - Medium
+     - Not fixed (known issue ``mshr_chain_reply_hold``).
+     - None yet. ``top_*_port_hold_snoop`` holds a port whose write and atomic
+       park behind a write, so its atomic never joins a chain.
+   * - I9
+     - Each copy's compare of its oldest miss with the recently installed
+       words is registered, and the fill is taken a cycle later. If an install
+       or a drop rewrote the hit slot in between, the miss would be answered
+       with another page's word.
+     - High
+     - Not a fault. Installs and drops happen only in the table unit's finish
+       state, which is followed by its answer state before it can take a fill
+       again, and a fill is taken only with its copy's oldest miss unchanged
+       for a cycle, so the registered compare is never older than the slots.
+     - ``mem_bias_tracker`` and its seed run, and the ``top_*_flip`` tests.
+   * - I10
+     - A snoop whose bias check misses the bias cache may find a walk's
+       table read-modify-write (a read and a 128-cycle write) taking the table
+       unit ahead of its read, and with two contexts waiting, two of them. The
+       snoop bound's table-read row counts reads only.
+     - Medium
+     - Not fixed. The row does not count a walk's table write, which could
+       already run ahead of a snoop read before the 48-read turn was added
+       (known issue ``snoop_bound_table_write``).
+     - None yet.
+   * - I11
+     - The specification allows at most 51 snoop table reads between a walk's
+       last line operation and its table write, and the walk table's
+       table-read row counts 65 reads ahead of the walk's read.
+     - Low
+     - Both hold. The 51 counts reads presented after the walk asks for the
+       table, and the 65 of the row also counts the 16 already in flight and
+       the table unit's own read. The row's basis says so.
+     - ``mem_bias_tracker`` checks the 51 for every snoop-started walk.
