@@ -69,5 +69,5 @@ seeds: $(foreach build,$(SEED_BUILDS),$(BUILD)/top_$(build)/Vntw_tb)
 	@passed=$$(grep -c '^PASS' $(SEED_DIR)/runs.txt); failed=$$(grep -c '^FAIL' $(SEED_DIR)/runs.txt); \
 	  expected=$$(( $(words $(SEED_BUILDS)) * $(words $(SEED_TESTS)) * $(words $(SEED_LIST)) )); \
 	  echo "$$passed passed, $$failed failed"; \
-	  test $$(( passed + failed )) -eq $$expected || { echo "$$(( expected - passed - failed )) runs left no result"; false; }; \
+	  if [ $$(( passed + failed )) -ne $$expected ]; then echo "$$(( expected - passed - failed )) runs left no result"; exit 1; fi; \
 	  test $$failed -eq 0

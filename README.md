@@ -253,3 +253,13 @@ by reading or by the proofs (a parked request that replays only when its port
 has a lane slot, one read per port recorded by an MSHR, an MSHR kept live by a
 stream of requests to its line, and the others) are listed in
 `dv/known_issues.txt`.
+
+`make seeds`, which CI does not run, runs the top-level tests `maint_traffic`,
+`hot_range_race`, `random` and `backpressure` with 20 seeds each on both builds
+(160 runs). The seeds are listed in `dv/top/top.mk`, and none of them is a seed
+of the suite. The target prints one line per run and a closing count of passes
+and failures, and it fails when a run fails, crashes, times out or leaves no
+result. On 6c21801 the small build passed all 80 of its runs, and no data error
+was seen. The large build's 80 runs have not been made, because its top-level
+build did not finish on the shared machine in the time available, so the large
+`maint_traffic` data error listed in `dv/known_issues.txt` is still open.
