@@ -330,6 +330,8 @@ module ntw_tb_host
         device_store.write(out.line_addr, message.data, '1);
         device_store.set_poison(out.line_addr, message.poison);
         device_snoop_data++;
+        // a host-bias line the snoop took may still have its dataless WRITEBACK on the way
+        if (state_of(out.line_addr) == DIR_E) wb_snooped[out.line_addr] = 1'b1;
       end
     end
     if (message.op == SRSP_S) begin
