@@ -1091,7 +1091,7 @@ module tb_bank;
     return '{op: op, size64: size64, half: half, operand: operand};
   endfunction
 
-  function automatic key_family_e key_of(input member_spec_t member);
+  function automatic key_family_e member_key_of(input member_spec_t member);
     case (member.op)
       OP_ADD: return KEY_ADD;
       OP_AND, OP_OR, OP_XOR: return KEY_BOOL;
@@ -1116,7 +1116,7 @@ module tb_bank;
       key_family_e family;
       bit narrow;
       bit fits;
-      family = key_of(members[index]);
+      family = member_key_of(members[index]);
       narrow = (members[index].op inside {OP_STORE, OP_SWAP}) && !members[index].size64;
       if (family != KEY_NONE) begin
         if (seg_family == KEY_NONE) begin
