@@ -294,7 +294,7 @@ flattened netlist was stopped in the C++ compile for lack of time.
 Not yet measured: the large router and both whole blocks (`make synth`), and
 any finished layout (`make pnr`).
 
-Open faults: no test of the suite is listed as failing. The weaknesses found
+Open faults: one test of the suite is listed, `top_large_maint_traffic_s211`, because it has not been run on the current source. The weaknesses found
 by reading or by the proofs (a chained reply to a port that holds its
 responses keeping its MSHR live, a third read of one port parking, a flip's
 acquisition waiting for the line's MSHR to free, and the others) are listed in
@@ -306,6 +306,12 @@ acquisition waiting for the line's MSHR to free, and the others) are listed in
 of the suite. The target prints one line per run and a closing count of passes
 and failures, and it fails when a run fails, crashes, times out or leaves no
 result. On 6c21801 the small build passed all 80 of its runs, and no data error
-was seen. The large build's 80 runs have not been made, because its top-level
-build did not finish on the shared machine in the time available, so the large
+was seen. The large build's runs were started on 375c392, before the reply
+storage merge, and 22 of its 80 had finished when this was written: 19 of the
+20 `maint_traffic` seeds and the first two `hot_range_race` seeds passed.
+`maint_traffic` seed 211 failed on a WRITEBACK that the host model refused for
+a host-bias device memory line whose eviction entry a snoop had answered. The
+interface specification has the host accept it, so the host model was fixed,
+and the seed is now the suite test `top_large_maint_traffic_s211`. No data
+error was seen, but the large sweep is not complete, so the large
 `maint_traffic` data error listed in `dv/known_issues.txt` is still open.
