@@ -306,7 +306,7 @@ acquisition waiting for the line's MSHR to free, and the others) are listed in
 of the suite. The target prints one line per run and a closing count of passes
 and failures, and it fails when a run fails, crashes, times out or leaves no
 result. On 6c21801 the small build passed all 80 of its runs, and no data error
-was seen. The large build's runs were started on 375c392, before the reply
+was seen. The large build's runs were started on 54a32d9, before the reply
 storage merge, and 22 of its 80 had finished when this was written: 19 of the
 20 `maint_traffic` seeds and the first two `hot_range_race` seeds passed.
 `maint_traffic` seed 211 failed on a WRITEBACK that the host model refused for
