@@ -426,6 +426,7 @@ module ntw_bank
       .mshr_issue_replay_index(mshr_issue_replay_index),
       .mshr_issue_replay_ports(replay_room_ports),
       .mshr_issue_replay_members(mshr_issue_replay_ports),
+      .mshr_issue_replay_single(replay_single),
       .mshr_issue_replay_fadd(mshr_issue_replay_fadd),
       .replay_line_s1(replay_entry_s1.line_addr),
       .replay_word_s1(replay_entry_s1.word_idx),

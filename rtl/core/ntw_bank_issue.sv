@@ -56,6 +56,7 @@ module ntw_bank_issue
     input logic [MshrIndexWidth-1:0] mshr_issue_replay_index,
     input logic [Ports-1:0] mshr_issue_replay_ports,
     input logic [Ports-1:0] mshr_issue_replay_members,
+    input logic mshr_issue_replay_single,
     input logic mshr_issue_replay_fadd,
     input logic [LineAddrWidth-1:0] replay_line_s1,
     input logic [WordIdxWidth-1:0] replay_word_s1,
@@ -132,7 +133,6 @@ module ntw_bank_issue
   logic mshr_walk_free;
   logic [Ports-1:0] fill_answer_ports;
   logic [Ports-1:0] request_line_ports;
-  logic replay_single;
   logic resources_free;
   op_t op_s0;
 
@@ -393,10 +393,8 @@ module ntw_bank_issue
     end
   end
 
-  assign replay_single = (mshr_issue_replay_members != '0)
-      && ((mshr_issue_replay_members & (mshr_issue_replay_members - 1'b1)) == '0);
   assign reserve_line_s0 = (take_fill && (fill_answer_ports != '0))
-      || (take_replay && replay_single && (mshr_issue_replay_ports != '0))
+      || (take_replay && mshr_issue_replay_single && (mshr_issue_replay_ports != '0))
       || (take_request && (request_line_ports != '0));
 
   always_comb begin
