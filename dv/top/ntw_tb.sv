@@ -879,6 +879,7 @@ module ntw_tb;
   `include "ntw_tb_tests_flip_limits.svh"
   `include "ntw_tb_tests_hot.svh"
   `include "ntw_tb_tests_bounds.svh"
+  `include "ntw_tb_tests_hold.svh"
 
   // test selection
 
