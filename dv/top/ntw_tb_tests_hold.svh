@@ -5,8 +5,10 @@
   // architecture (16 cycles waiting, then S0 to S7 and the lane output)
   localparam int unsigned DrainLimit = 64;
   localparam int unsigned DrainHotPerPort = 400;
+  localparam int unsigned DrainStreamPerPort = 1200;
+  localparam int unsigned DrainStreamLead = 100;
   localparam int DrainReadSlot = 400;
-  localparam int DrainHotSlot = 401;
+  localparam int DrainHotSlot = 402;
 
   // line and bank helpers
   function automatic logic [AddrWidth-1:0] page_line_in_bank(logic [AddrWidth-1:0] page, int unsigned bank,
@@ -61,6 +63,8 @@
     longint unsigned flip_took;
     longint unsigned flip_limit;
     longint unsigned opened;
+    longint unsigned drained;
+    longint unsigned flip_end;
     bit snoop_open_at_go;
     string why;
     flip_commit_start(8 * FlipLimit);
@@ -157,18 +161,20 @@
     rsp_ready_pct[0] = 100;
     opened = cycle;
     drain();
+    drained = cycle;
     wait_snoops();
     if (status[0]) flip_poll(FlipLimit, status);
+    flip_end = cycle - flip_started;
     why = flip_expect.finish(status);
     check(why == "", {"flip of the page:", why});
 
-    $display("RESULT chain_reply_hold %s: snoop answered after %0d cycles (bound %0d), other ports %s, flip %s (stated %0d, snoop %s at GO, status %b), port 0 done %0d cycles after it opened",
+    $display("RESULT chain_reply_hold %s: snoop answered after %0d cycles (bound %0d), other ports %s, flip %s (stated %0d, snoop %s at GO), every request done %0d cycles after port 0 opened, flip ended with status %b %0d cycles after GO",
              BuildName, snoop_time(targets[0]), FlipSnoopBound,
              others_done == '1 ? $sformatf("still open after %0d cycles of hold", opened - released) :
              $sformatf("done %0d cycles after the release", others_done - released),
              flip_took == '1 ? $sformatf("still busy %0d cycles after GO", flip_limit + 64) :
              $sformatf("ended %0d cycles after GO", flip_took), flip_limit, snoop_open_at_go ? "open" : "answered",
-             status[3:0], cycle - opened);
+             drained - opened, status[3:0], flip_end);
     check_snoop_time(targets[0], FlipSnoopBound, "snoop of a line whose chain replies a held port keeps");
     check(others_done != '1, $sformatf("requests of ports 1 to %0d still open after port 0 held its responses for %0d cycles",
                                        Ports - 1, PortHoldCycles));
@@ -349,6 +355,7 @@
     logic [AddrWidth-1:0] hits[$];
     longint unsigned opened;
     longint unsigned give_up;
+    longint unsigned filled;
     longint unsigned waited;
     longint unsigned replies_in_wait;
     start_test();
@@ -411,8 +418,45 @@
     for (int p = 0; p < Ports; p++) port_queue[p].delete();
     drain();
     close_slot(DrainHotSlot);
+
+    // a second read filled while the stream already answers the port in every cycle
+    cold = class_line_in_bank(CLASS_HOST, 3800, bank, 1);
+    u_host.hold_line[line_of_addr(cold)] = 1'b1;
+    send(0, make_read(cold), MODE_PREDICT, DrainReadSlot);
+    wait_request(cold, HREQ_RD_SHARED, 1, 2000);
+    check(host_ops(cold, HREQ_RD_SHARED) == 1, "the second READ that misses sent no RD_SHARED");
+    open_slot(DrainHotSlot + 1, hot);
+    for (int i = 0; i < int'(DrainStreamPerPort); i++) begin
+      for (int p = 0; p < Ports; p++) send(p, make_atomic(OP_ADD, 1'b1, hot, 64'(i + 1)), MODE_ORDER, DrainHotSlot + 1);
+    end
+    wait_cycles(DrainStreamLead);
+    drain_read_at = '1;
+    drain_port_replies = 0;
+    drain_watch_on = 1'b1;
+    u_host.hold_line.delete(line_of_addr(cold));
+    give_up = cycle + 4000;
+    while (!grant_taken.exists(line_of_addr(cold)) && cycle < give_up) @(posedge clk);
+    check(grant_taken.exists(line_of_addr(cold)), "the second READ's grant was never taken");
+    filled = grant_taken.exists(line_of_addr(cold)) ? grant_taken[line_of_addr(cold)] : cycle;
+    drain_port_replies = 0;
+    while (drain_read_at == '1 && cycle < filled + 4 * DrainLimit) @(posedge clk);
+    waited = drain_read_at == '1 ? '1 : drain_read_at - filled;
+    replies_in_wait = drain_port_replies;
+    drain_watch_on = 1'b0;
+    $display("RESULT reply_drain_hot_port %s: READ filled under the stream %s, port 0 took %0d replies in the %0d cycles from the grant, %0d requests still queued on port 0",
+             BuildName, waited == '1 ? $sformatf("not taken %0d cycles after its grant", 4 * DrainLimit) :
+             $sformatf("taken %0d cycles after its grant", waited), replies_in_wait, cycle - filled,
+             port_queue[0].size());
+    check(port_queue[0].size() != 0, "the stream on port 0 ended before the second READ was answered");
+    check(waited != '1 && waited <= DrainLimit,
+          $sformatf("READ of port 0 filled under the stream %s, limit %0d", waited == '1 ?
+                    $sformatf("not taken %0d cycles after its grant", 4 * DrainLimit) :
+                    $sformatf("taken %0d cycles after its grant", waited), DrainLimit));
+    for (int p = 0; p < Ports; p++) port_queue[p].delete();
+    drain();
+    close_slot(DrainHotSlot + 1);
     read_back();
-    minimum_checks = LaneSlots + 2 * Ports;
+    minimum_checks = LaneSlots + 4 * Ports;
   endtask
 
   initial begin
