@@ -164,7 +164,7 @@
     drained = cycle;
     wait_snoops();
     if (status[0]) flip_poll(FlipLimit, status);
-    flip_end = cycle - flip_started;
+    flip_end = flip_took != '1 ? flip_took : cycle - flip_started;
     why = flip_expect.finish(status);
     check(why == "", {"flip of the page:", why});
 
