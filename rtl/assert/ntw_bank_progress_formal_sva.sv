@@ -4,8 +4,9 @@ module ntw_bank_progress_formal_sva
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
-    localparam int unsigned MshrIndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
-    localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1)
+    localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1),
+    // the issue window of ntw_bank
+    localparam int unsigned WindowDepth = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,11 +22,6 @@ module ntw_bank_progress_formal_sva
     input host_snp_rsp_t bank_host_snp_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [Mshrs-1:0] mshr_valid,
-    input logic do_alloc_s2,
-    input logic [MshrIndexWidth-1:0] mshr_alloc_index_s2,
-    input logic do_park_s2,
-    input logic do_chain_s2,
-    input logic [MshrIndexWidth-1:0] mshr_match_index_s2_q,
     input logic [Mshrs-1:0] chain_mshr_busy,
     input logic [Ports-1:0] chain_reply_valid,
     input logic [Ports-1:0] chain_reply_ready,
@@ -72,15 +68,28 @@ module ntw_bank_progress_formal_sva
   // bank is held by its receiver. The environment's latencies therefore add to a wait but never
   // enter a bound, and the bounds hold for any latency, in simulation too.
 `ifdef FORMAL
-  localparam int unsigned QueueBound = 16;
-  localparam int unsigned SnoopTakeBound = 8;
-  localparam int unsigned SnoopBound = 24;
-  localparam int unsigned MshrBound = 24;
-  localparam int unsigned ChainBound = 24;
-  localparam int unsigned ReplyBound = 8;
+  // bounds at the proof's configuration, as sums of the work each wait can meet (see the bank
+  // progress section of the formal proofs document)
   localparam int unsigned SnoopIds = 2;
-  // an age saturates, so five bits hold every bound above
-  localparam int unsigned AgeWidth = 5;
+  localparam int unsigned Replays = Cfg.replay_entries;
+  localparam int unsigned Members = Cfg.cbuf_entries;
+  localparam int unsigned Sweep = Cfg.num_sets + 1;
+  localparam int unsigned ToDecide = 3;
+  localparam int unsigned ToAnswer = 8;
+  localparam int unsigned SnoopIssues = 2 * SnoopIds;
+  localparam int unsigned FillPass = SnoopIssues + (Mshrs - 1) + ToDecide;
+  localparam int unsigned Present = 2 * Mshrs;
+  localparam int unsigned Upgrade = Present + FillPass;
+  localparam int unsigned ReplyBound = ToAnswer + Replays + Mshrs;
+  localparam int unsigned QueueBound = Sweep + 2 + SnoopIssues + Mshrs + Replays + WindowDepth + 2;
+  localparam int unsigned SnoopTakeBound = Sweep + 2 * (SnoopIds - 1);
+  localparam int unsigned SnoopBound = ToDecide + 2 * (SnoopIds - 1) + Mshrs + 2
+      + Replays * ToDecide + ToAnswer + (SnoopIds - 1);
+  localparam int unsigned MshrBound = Present + FillPass + Replays * ToDecide + 1 + Upgrade;
+  localparam int unsigned ChainBound = Present + FillPass + Upgrade + (ToAnswer - ToDecide)
+      + Members * ReplyBound;
+  // an age saturates, so six bits hold every bound above
+  localparam int unsigned AgeWidth = 6;
 `else
   localparam int unsigned QueueBound = 5000;
   localparam int unsigned SnoopTakeBound = 5000;
@@ -212,15 +221,10 @@ module ntw_bank_progress_formal_sva
     end
   end
 
-  // mshrs from allocation, or from the last request that parked on them or joined their chain,
-  // to free; chains while busy; chain replies while held. Every request to the line of a valid
-  // mshr parks on it, so under a stream of such requests an mshr stays valid without a bound,
-  // and the bound starts again at each of them.
-  logic [MshrIndexWidth-1:0] mshr_joined_index_s2;
+  // mshrs from allocation to free, chains while busy, chain replies while held. An mshr waits for
+  // its own chain without a count, because the chain bound covers that wait.
   age_t [Mshrs-1:0] mshr_age_q;
   age_t [Mshrs-1:0] chain_age_q;
-
-  assign mshr_joined_index_s2 = do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q;
   age_t [Ports-1:0] reply_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,12 +234,8 @@ module ntw_bank_progress_formal_sva
       reply_age_q <= '0;
     end else begin
       for (int unsigned mshr = 0; mshr < Mshrs; mshr++) begin
-        mshr_age_q[mshr] <= step(mshr_age_q[mshr], mshr_valid[mshr], counted);
-        if ((do_alloc_s2 && (mshr_alloc_index_s2 == MshrIndexWidth'(mshr)))
-            || ((do_park_s2 || do_chain_s2) && (mshr_joined_index_s2 == MshrIndexWidth'(mshr))))
-        begin
-          mshr_age_q[mshr] <= '0;
-        end
+        mshr_age_q[mshr] <= step(mshr_age_q[mshr], mshr_valid[mshr],
+                                 counted && !chain_mshr_busy[mshr]);
         chain_age_q[mshr] <= step(chain_age_q[mshr], chain_mshr_busy[mshr], counted);
       end
       for (int unsigned port = 0; port < Ports; port++) begin
@@ -246,11 +246,13 @@ module ntw_bank_progress_formal_sva
   end
 
 `ifdef FORMAL
-  // the bank full: a queue head waits, every mshr is valid and every replay entry is taken. A
-  // witness task states it as an assertion that abc bmc3 breaks at the first step it is reached.
+  // the bank full: a queue head waits, every mshr is valid, every replay entry is taken and every
+  // snoop id is open. A witness task states it as an assertion that abc bmc3 breaks at the first
+  // step it is reached.
   logic bank_full;
 
-  assign bank_full = router_bank_valid && (&mshr_valid) && (replay_free_count == '0);
+  assign bank_full = router_bank_valid && (&mshr_valid) && (replay_free_count == '0)
+      && (&snoop_open_q);
 
 `ifdef BANK_PROGRESS_WITNESS
   always_comb begin

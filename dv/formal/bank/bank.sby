@@ -2,6 +2,8 @@
 own_host: owning
 own_device: owning
 own_apply: owning
+own_host_focus: owning
+own_apply_focus: owning
 reach_apply: witnessing
 reach_fill: witnessing
 reach_chain: witnessing
@@ -10,6 +12,7 @@ reach_regrant: witnessing
 reach_convert: witnessing
 reach_snoop: witnessing
 reach_hold: witnessing
+reach_regrant_focus: witnessing
 progress_full: witnessing
 progress_head: progressing
 progress_intake: progressing
@@ -26,6 +29,8 @@ witnessing: vcd off
 own_host: depth 16
 own_device: depth 16
 own_apply: depth 16
+own_host_focus: depth 24
+own_apply_focus: depth 24
 reach_apply: depth 16
 reach_fill: depth 16
 reach_chain: depth 16
@@ -34,13 +39,14 @@ reach_upgrade: depth 24
 reach_regrant: depth 24
 reach_convert: depth 24
 reach_hold: depth 24
-progress_full: depth 24
-progress_head: depth 31
-progress_intake: depth 26
-progress_snoop: depth 33
-progress_mshr: depth 34
-progress_chain: depth 36
-progress_reply: depth 26
+reach_regrant_focus: depth 24
+progress_full: depth 16
+progress_head: depth 25
+progress_intake: depth 11
+progress_snoop: depth 31
+progress_mshr: depth 38
+progress_chain: depth 60
+progress_reply: depth 19
 
 [engines]
 owning: abc bmc3
@@ -53,6 +59,8 @@ checks = {
     "own_host": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=1",
     "own_device": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=2",
     "own_apply": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=4",
+    "own_host_focus": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=1 -D BANK_REACH_FOCUS",
+    "own_apply_focus": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=4 -D BANK_REACH_FOCUS",
     "reach_apply": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=4",
     "reach_fill": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=8",
     "reach_chain": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=16",
@@ -60,6 +68,7 @@ checks = {
     "reach_regrant": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=512",
     "reach_convert": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=1024",
     "reach_hold": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=2048",
+    "reach_regrant_focus": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=512 -D BANK_REACH_FOCUS",
     "reach_snoop": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=4096",
     "progress_full": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_WITNESS",
     "progress_head": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=1",

@@ -18,6 +18,23 @@ module ntw_bank_formal
         bias_copies: 1,
         word_width: 4
     },
+`elsif BANK_PROGRESS
+    parameter cfg_t Cfg = '{
+        num_ports: 2,
+        num_banks: 1,
+        num_ways: 2,
+        num_sets: 1,
+        num_mshrs: 2,
+        cbuf_entries: 2,
+        replay_entries: 2,
+        evict_entries: 2,
+        num_axi: 1,
+        axi_reads: 4,
+        queue_depth: 4,
+        bias_entries: 4,
+        bias_copies: 1,
+        word_width: 4
+    },
 `else
     parameter cfg_t Cfg = CfgFormal,
 `endif
@@ -390,6 +407,16 @@ module ntw_bank_formal
   end
 `endif
 
+`ifdef BANK_REACH_FOCUS
+  // a witness may narrow its search to the followed line, with no flips or range operations,
+  // because a case reached here is reached at the same step by the full environment
+  always_comb begin
+    assume (line_at(entry_set, entry_tag) == dut.u_bank_formal_sva.watch_line_q);
+    assume (host_bank_snp.line_addr == dut.u_bank_formal_sva.watch_line_q);
+    assume (!flip_start && !unflip_start && !range_valid);
+  end
+`endif
+
   // no answer for a line while a snoop of it is outstanding, as a home agent serializes them
   logic answer_line_snooped;
 
@@ -706,8 +733,11 @@ module ntw_bank_formal
   // valid, and every open request is answered within AnswerWait cycles of its handshake. The
   // ownership tasks take every handshake at once and answer in one or two cycles.
 `ifdef BANK_PROGRESS
-  localparam int unsigned ReadyWait = 2;
-  localparam int unsigned AnswerWait = 4;
+  localparam int unsigned ReadyWait = 1;
+  localparam int unsigned AnswerWait = 1;
+`elsif BANK_REACH_FOCUS
+  localparam int unsigned ReadyWait = 0;
+  localparam int unsigned AnswerWait = 0;
 `else
   localparam int unsigned ReadyWait = 0;
   localparam int unsigned AnswerWait = 1;
