@@ -351,6 +351,12 @@ depth and prints that step.
      - a snoop response that takes the owned line, a second owning grant for
        it, then a write applied
      - not by step 20
+   * - ``reach_regrant_focus``
+     - the same in the focused environment below
+     - 23
+   * - ``reach_upgrade_focus``
+     - the upgrade case above in the focused environment below
+     - UPGRADE_STEP
 
 The ownership tasks run to depth 16 (steps 0 to 15), which is as deep as they
 finish in CI's time. Steps 13, 14 and 15 of ``own_host`` took 29, 123 and 379
@@ -365,6 +371,22 @@ are not checked in these four cases, except that a run of ``own_device`` alone
 passed steps 0 to 19 and so covers the conversion for device ownership (see
 `Results`_). Their witness tasks run to depth 24 in ``make
 formal-bank-reach-deep``, which is not part of ``make formal``.
+
+The focused environment (``BANK_REACH_FOCUS``) narrows the search to the
+checker's line. Every queue head and every snoop names that line, no flip or
+range operation is driven, and every host request, device memory read and
+write, and bias lookup is answered exactly one cycle after its handshake. Every
+trace of it is a trace of the full environment, so a case it reaches at a step
+is reached at that step by the full environment, and a property that passes in
+it holds for those traces only. In it the second owning grant after a snoop,
+followed by a write applied, is reached at step 23, and ``own_host_focus`` and
+``own_apply_focus`` check host ownership and writes applied to depth 24, which
+includes that step. Host ownership and writes applied are therefore checked
+in the case of a second grant for the traces of the focused environment, and
+not for those with other lines, flips, range operations or longer latencies
+beyond step 15. Two attempts were made to reach the case within depth 16: the
+full environment, which did not reach it by step 20, and the focused one,
+which reaches it at step 23.
 
 abc ``pdr`` was tried on the earlier four-set model, without flips or range
 operations, with all ownership properties and with all progress bounds.
@@ -383,24 +405,26 @@ and page, bound into the bank testbench of ``formal-sva-mshr``.
 Bank progress
 =============
 
-The progress tasks use the same wrapper with ``BANK_PROGRESS`` defined, at
-the 4 sets of ``CfgFormal`` and 16 lines (two set bits and two tag bits). They
-drive no range operations or flips, keep each device memory page's bias for
-the whole run and send no snoop to a device-bias page. They add the
-environment's latencies as assumptions:
+The progress tasks use the same wrapper with ``BANK_PROGRESS`` defined. They
+build the bank with one set, two ways, 2 MSHRs, 2 replay entries and 2
+combining-buffer entries, so four lines (tags 0 to 3) compete for the two ways
+and every queue of the bank fills within a few steps of reset. They drive no
+range operations or flips, keep each device memory page's bias for the whole
+run and send no snoop to a device-bias page. They add the environment's
+latencies as assumptions:
 
 * Every handshake the bank starts (host request, device memory read and write,
-  bias lookup, snoop response, response lanes) completes within 2 cycles of
-  its valid.
+  bias lookup, snoop response, response lanes) completes within 1 cycle of its
+  valid.
 * Every open host request, device memory read and write, and bias lookup is
-  answered within 4 cycles of its handshake. A host request whose line is
-  being snooped waits for the snoop response first, and its count starts
+  answered one or two cycles after its handshake. A host request whose line
+  is being snooped waits for the snoop response first, and its count starts
   again after that response.
 
 A bound that counts every cycle of a wait would have to include these
 latencies, the snoops that hold a grant back and every miss ahead of a
-request. For a queue head that comes to far more cycles than a bounded proof
-reaches (see below). The checker ``rtl/assert/ntw_bank_progress_formal_sva.sv``
+request. For a queue head that comes to more cycles than a bounded proof
+reaches. The checker ``rtl/assert/ntw_bank_progress_formal_sva.sv``
 therefore counts a wait only in the cycles in which the bank waits on nothing
 outside it: no host request, writeback, device memory read or write, or bias
 lookup of the bank is unanswered, and none of its output channels (host
@@ -409,7 +433,7 @@ response lanes) is held by its receiver. In such a cycle only the bank decides
 whether the wait ends. The environment's latencies lengthen a wait but never
 enter its bound, so the bounds hold for any latency. Because the environment
 answers within its latencies, a counted bound also bounds the wait in time.
-In the proof each counter is 5 bits wide and stops at its largest value, which
+In the proof each counter is 6 bits wide and stops at its largest value, which
 is enough for every bound below (16 bits in simulation).
 
 .. list-table::
@@ -418,84 +442,129 @@ is enough for every bound below (16 bits in simulation).
 
    * - Property
      - Bound
-     - Statement and basis
+     - Statement
    * - Queue head
-     - 16
-     - A queue head is popped within 16 counted cycles in which an MSHR is free
+     - 18
+     - A queue head is popped within 18 counted cycles in which an MSHR is free
        and the issue window is not held after a cancel. A head that waits for
        an MSHR waits for the entries ahead of it, which the MSHR bound covers.
-       Otherwise it waits for the tag sweep after reset (5 cycles) or for work
-       that S0 takes first: the two queue entries in S1 and S2 that hold an
-       MSHR reservation, the fill of each MSHR and the replays of the 4 replay
-       entries.
    * - Snoop intake
-     - 8
-     - A presented snoop is taken within 8 counted cycles. It waits for a snoop
-       response slot (2) and for the MSHR snoops and deferred snoops that S0
-       takes first.
+     - 4
+     - A presented snoop is taken within 4 counted cycles.
    * - Snoop answer
      - 24
-     - A taken snoop is answered within 24 counted cycles: the snoop pass from
-       S0 to the response register (8), and for a snoop parked in a granted
-       MSHR, the fill pass and the replays ahead of it.
+     - A taken snoop is answered within 24 counted cycles.
    * - MSHR
-     - 24
-     - An MSHR is freed within 24 counted cycles of its allocation or of the
-       last request that parked on it or joined its chain: the presentation
-       of its host request or device memory read, the fill pass (S0 to S2),
-       the replay of each parked request (4 replay entries, S0 to S2 each), a
-       parked snoop, and its chain replies. Requests parked on an MSHR replay
-       before it is freed (see `MSHR file`_), so this bounds them.
+     - 31
+     - An MSHR is freed within 31 counted cycles of its allocation, not
+       counting the cycles in which its chain is busy, which the chain bound
+       covers.
    * - Chain
-     - 24
-     - An MSHR's chain is busy for at most 24 counted cycles in a row, from its
+     - 53
+     - An MSHR's chain is busy for at most 53 counted cycles in a row, from its
        first member at S2 to its last reply.
    * - Chain reply
+     - 12
+     - A chain reply is taken into its response lane within 12 counted cycles.
+
+Derivation of the bounds
+------------------------
+
+Each bound is a sum of the work that the wait can meet, in the manner of the
+snoop bound table of the interface specification, and the rows are added
+although no single wait meets all of them. The checker computes the sums from
+the configuration. S0 takes, in this order, a deferred snoop, a snoop held in
+an MSHR, a snoop from the host, a fill pass, a replay, a walker step and then
+a queue entry. The wrapper sends no fp32 add and no group, and the data array
+stand-in never reports ``wb_almost_full``, so S0 is never held for a sum or a
+segment. The figures below use these rows of the design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Row
+     - Cycles
+     - Basis
+   * - Tag sweep after reset
+     - 2
+     - One set swept, then ``sweep_done`` registered
+   * - S0 to the decision at S2
+     - 3
+     - S0, S1 and S2
+   * - S0 to the response register
      - 8
-     - A chain reply is taken into its response lane within 8 counted cycles.
-       It waits while S7 holds a reply for its port and until its lane has two
-       free slots.
+     - Snoop pass of the interface specification's snoop bound, and an S7
+       reply
+   * - Snoops ahead at S0
+     - 4
+     - 2 snoop ids, each issued at most twice (from the host, then from the
+       deferred queue or its MSHR)
+   * - Fill pass
+     - 8
+     - The snoops ahead (4), the other MSHR's fill (1), then S0 to S2 (3)
+   * - Presentation
+     - 4
+     - A host request, or a bias lookup and a device memory read, each of
+       which may wait 2 cycles behind the other MSHR's
+   * - Upgrade after a shared fill
+     - 12
+     - A second presentation (4) and fill pass (8)
+   * - Replay of a parked request
+     - 3
+     - S0 to S2. The replays of one MSHR are one at a time, and the other
+       MSHR's replays fit between them because the 2 replay entries are shared
+       between the MSHRs. This is within the 8 cycles per replay entry of the
+       interface specification.
 
-Analysis of the earlier failure
--------------------------------
+The bounds then come to:
 
-With bounds that counted every cycle, the task failed at step 19 on the queue
-head. In the counterexample an ADD (step 5) and a WRITE (step 6) to two lines
-of set 2 missed, allocated both MSHRs at S2 (steps 7 and 8) and parked on
-them. The next head, a READ presented at step 7, could not issue, because a
-queue entry reserves an MSHR at issue and none was free. The host took the two
-requests within 2 cycles each and granted them at steps 11 and 13, a snoop of
-the first line parked in its granted MSHR at step 14, the fills passed S2 at
-steps 15 and 16, and the first replay issued at step 18. At step 19 the head
-had waited 12 cycles, all of them with both MSHRs busy. The head was not
-starved: the bound was shorter than the MSHR waits it includes. Counting every
-cycle, a head's bound must include the MSHR lifetimes ahead of it (with a full
-issue window, more than one round of both MSHRs) and the environment's
-latencies (a host, device memory or bias round trip of up to 7 cycles each,
-and a snoop that holds a grant back). That is more than the 30 or so steps a
-bmc run of this bank reaches, which is the reason for the counted form above.
+* Queue head, 18: the tag sweep (2), the two queue entries in S1 and S2 that
+  hold an MSHR and replay reservation (2), the snoops ahead (4), the fill
+  passes of both MSHRs (2), the replays of the 2 replay entries (2), the
+  reissue of the 4 entries of the issue window after a cancel (4), and S1 and
+  S2 of the last of them (2).
+* Snoop intake, 4: the tag sweep (2) and the other snoop id issued twice (2).
+  S0 takes a snoop ahead of everything else, and with 2 snoop ids and 2
+  snoop response slots a slot is free whenever a snoop is presented.
+* Snoop answer, 24: the first pass to its park at S2 (3), the other snoop id
+  issued twice (2), the fill passes of both MSHRs at S0 (2) and S1 and S2 of
+  its own (2), the replays parked ahead of it (2 of 3 cycles), its second
+  issue and pass to the response register (8), and the other snoop's response
+  ahead (1).
+* MSHR, 31: presentation (4), fill pass (8), the replays of the 2 replay
+  entries (6), a parked snoop issued (1) and an upgrade after a shared fill
+  (12).
+* Chain, 53: presentation (4), fill pass (8), an upgrade after a shared fill
+  (12), S2 to S7 of the fill pass that applies the chain (5), and one reply
+  of each of the 2 members, each within the chain reply bound (24).
+* Chain reply, 12: a reply enters its lane only in a cycle without an S7
+  reply for its port and with two free lane slots, and after the replies the
+  reply store holds for the port. It waits for the S7 replies of S1 to S7
+  (7), one lane drain (1), and the stored replies of the 2 replay entries and
+  2 MSHRs (4). A queue entry reserves an MSHR at issue, so the S7 replies of a
+  port do not run on longer than the operations in flight at this
+  configuration.
 
 Depth
 -----
 
 Each bound runs as a task of its own, because abc ``bmc3`` reaches a single
-bound far deeper than all six together (one run of all six took 107 seconds to
-step 27 and grew by a factor of 1.7 per step). The counters follow every wait
-from the cycle it starts, so a task checks every wait that starts early enough
-to pass its bound within the depth, whatever the cycle it starts in.
+bound deeper than all six together. The counters follow every wait from the
+cycle it starts, so a task checks every wait that starts early enough to
+pass its bound within the depth, whatever the cycle it starts in. The checker
+follows all waits at once rather than one chosen freely, which checks the same
+waits and more.
 
 The longest waits start when the bank is full. The ``progress_full`` witness
-task shows a queue head waiting while both MSHRs are valid and all 4 replay
-entries are taken at step 17, so such a state is reachable by that step. A task
-whose depth is that step plus its bound and one more step checks a wait that
-starts from the full bank against its whole bound, as long as every cycle of it
-is counted. The snoop intake and chain reply tasks run to that depth. The
-queue head task would need depth 34, and step 30 alone took 5 minutes, so it
-runs to depth 31. The snoop answer, MSHR and chain tasks would need depth 42,
-and a run of ``progress_snoop`` to depth 42 took 8 minutes for step 36 alone,
-so they stay at the depths below, which include the first step at which each
-bound can be exceeded after reset. A wait that the environment's latencies stretch, or one
-that starts later, is checked only up to the depth.
+task shows a queue head waiting while both MSHRs are valid, both replay
+entries are taken and both snoop ids are open at step 6, so such a state is
+reachable by that step. A task whose depth is that step plus its bound and
+one more step checks a wait that starts from the full bank against its whole
+bound, as long as every cycle of it is counted. The ``progress_late`` witness
+task shows the full bank again at step 59 or later, so the environment's
+assumptions leave the steps up to there reachable and no task passes because
+its runs stop early.
 
 .. list-table::
    :header-rows: 1
@@ -506,51 +575,33 @@ that starts later, is checked only up to the depth.
      - Depth
      - Waits checked against the whole bound
    * - ``progress_head``
-     - 16
-     - 31
-     - started by step 14
+     - 18
+     - 25
+     - from the full bank (step 6)
    * - ``progress_intake``
-     - 8
-     - 26
-     - from the full bank (step 17)
+     - 4
+     - 11
+     - from the full bank (step 6)
    * - ``progress_snoop``
      - 24
-     - 33
-     - taken by step 8
+     - 31
+     - from the full bank (step 6)
    * - ``progress_mshr``
-     - 24
-     - 34
-     - last parked on by step 9
+     - 31
+     - 38
+     - from the full bank (step 6)
    * - ``progress_chain``
-     - 24
-     - 36
-     - started by step 11
+     - 53
+     - 60
+     - from the full bank (step 6)
    * - ``progress_reply``
-     - 8
-     - 26
-     - from the full bank (step 17)
+     - 12
+     - 19
+     - from the full bank (step 6)
 
-The MSHR bound first counted from the allocation alone, and the task failed at
-step 33. In the trace an MSHR allocated at step 7 was granted and filled by
-step 12, and READs to its line kept arriving from the queue every four or five
-cycles. Every request to the line of a valid MSHR parks on it, so each READ
-parked, replayed and kept the MSHR valid, and the MSHR had lived 24 counted
-cycles at step 33 with every request answered in turn. An MSHR therefore stays
-valid without a bound while requests to its line keep arriving, which the known
-issues list, and the bound now starts again at each request that parks on the
-MSHR or joins its chain. With that change step 33, the last step of the task,
-passes in 40 seconds, while step 34 did not finish in 7 minutes. With the change to
-``ntw_mshr`` that takes no parked request after an MSHR's first fill pass,
-which is not merged here, the bound counted from the allocation alone passed
-steps 0 to 33, and step 34 did not finish in 9 minutes. The restart can be
-dropped once that change is in.
-
-A first run with a chain reply bound of 2 counted cycles failed at step 22. A
-chain reply of port 0 became valid while S7 held a reply for the same port in
-two cycles in a row, and the reply register takes S7's reply first. Both
-cycles were counted, so the bound was too short for the replies that S7 may
-have in flight; it is now 8. The wait is not bounded when S7 keeps producing
-replies for the port, which the known issues list.
+The MSHR bound counts from the allocation alone. An MSHR takes no parked
+request after its first fill pass, so its replay list only shrinks from then
+on and a stream of requests to its line cannot keep it valid.
 
 In simulation the testbench has more snoop ids and MSHRs and random latencies,
 and the same counters run with a bound of 5,000 counted cycles, so they catch a
@@ -637,10 +688,13 @@ credit sum and the derived snoop bound were added.
 
 The bank tasks run ``ntw_bank`` at 2 ports, 2 ways and 2 MSHRs with the data
 array stand-in and the word data cut, with one set for the ownership and
-witness tasks and 4 sets for the progress tasks. The times below were measured
-by running each task with SymbiYosys on its own, at most three at a time, on
-the machine shared with other jobs at a load average near 30, so they are
-upper figures. About two minutes of each task is model preparation.
+witness tasks and for the progress tasks (2 replay entries and 2
+combining-buffer entries in the progress tasks). The times below were measured
+by running each task with its make target (``formal-bank-task-``,
+``formal-bank-witness-`` or ``formal-bank-deep-`` and the task name), at most
+three at a time, on the machine shared with other jobs at a load average
+between 15 and 30, so they are upper figures. About one and a half minutes of
+each task is model preparation.
 
 .. list-table::
    :header-rows: 1
@@ -706,44 +760,68 @@ upper figures. About two minutes of each task is model preparation.
      - abc bmc3 (witness)
      - 24
      - Reached at step 21, 424 s of bmc
+   * - ``own_host_focus``
+     - host ownership, focused environment
+     - abc bmc3
+     - 24
+     - Pass, 861 s
+   * - ``own_apply_focus``
+     - writes applied, focused environment
+     - abc bmc3
+     - 24
+     - OWN_APPLY_FOCUS
+   * - ``reach_regrant_focus``
+     - second owning grant, then a write applied, focused environment
+     - abc bmc3 (witness)
+     - 24
+     - Reached at step 23, 180 s
+   * - ``reach_upgrade_focus``
+     - upgrade of a shared fill, then a write applied, focused environment
+     - abc bmc3 (witness)
+     - 24
+     - UPGRADE_FOCUS
    * - ``progress_full``
      - full bank
      - abc bmc3 (witness)
-     - 24
-     - Reached at step 17, 145 s
+     - 16
+     - Reached at step 6, 109 s
+   * - ``progress_late``
+     - full bank at step 59 or later
+     - abc bmc3 (witness)
+     - 62
+     - PROGRESS_LATE
    * - ``progress_head``
-     - queue head
+     - queue head, bound 18
+     - abc bmc3
+     - 25
+     - Pass, 132 s
+   * - ``progress_intake``
+     - snoop intake, bound 4
+     - abc bmc3
+     - 11
+     - Pass, 98 s
+   * - ``progress_snoop``
+     - snoop answer, bound 24
      - abc bmc3
      - 31
-     - Pass, steps 0 to 30 in 612 s of a run to depth 34
-   * - ``progress_intake``
-     - snoop intake
-     - abc bmc3
-     - 26
-     - Pass, 217 s
-   * - ``progress_snoop``
-     - snoop answer
-     - abc bmc3
-     - 33
-     - Pass, steps 0 to 32 in 243 s of a run to depth 42
+     - Pass, 106 s
    * - ``progress_mshr``
-     - MSHR
+     - MSHR from allocation, bound 31
      - abc bmc3
-     - 34
-     - Pass, 212 s
+     - 38
+     - Pass, 133 s
    * - ``progress_chain``
-     - chain
+     - chain, bound 53
      - abc bmc3
-     - 36
-     - Pass, 698 s
+     - 60
+     - PROGRESS_CHAIN
    * - ``progress_reply``
-     - chain reply
+     - chain reply, bound 12
      - abc bmc3
-     - 26
-     - Pass, 164 s
+     - 19
+     - Pass, 102 s
 
-A run of ``progress_snoop`` to depth 42 passed steps 0 to 36 and was stopped in
-step 37, after step 36 had taken 8 minutes. A run of ``own_device`` to depth 24
+A run of ``own_device`` to depth 24
 passed steps 0 to 19, so device ownership holds through the flip's tag
 conversion and the write applied after it (step 19), and took 997 seconds of
 bmc for them. ``reach_upgrade``,

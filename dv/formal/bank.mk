@@ -1,8 +1,10 @@
 # bank ownership and bank progress at the formal configuration, one task per property so that
 # each reaches its depth alone (see doc/formal.rst)
-BANK_OWN_TASKS := own_host own_device own_apply
-BANK_REACH_TASKS := reach_apply reach_fill reach_chain reach_snoop
+BANK_OWN_TASKS := own_host own_device own_apply own_host_focus own_apply_focus
+BANK_REACH_TASKS := reach_apply reach_fill reach_chain reach_snoop reach_regrant_focus \
+  reach_upgrade_focus
 BANK_REACH_DEEP_TASKS := reach_upgrade reach_regrant reach_convert reach_hold
+BANK_PROGRESS_WITNESSES := progress_full progress_late
 BANK_PROGRESS_TASKS := progress_head progress_intake progress_snoop progress_mshr progress_chain \
   progress_reply
 
@@ -13,7 +15,8 @@ formal-bank-own: $(addprefix formal-bank-task-,$(BANK_OWN_TASKS))
 formal-bank-reach: $(addprefix formal-bank-witness-,$(BANK_REACH_TASKS))
 # the cases beyond the ownership depth; not part of make formal (see doc/formal.rst)
 formal-bank-reach-deep: $(addprefix formal-bank-deep-,$(BANK_REACH_DEEP_TASKS))
-formal-bank-progress: formal-bank-witness-progress_full $(addprefix formal-bank-task-,$(BANK_PROGRESS_TASKS))
+formal-bank-progress: $(addprefix formal-bank-witness-,$(BANK_PROGRESS_WITNESSES)) \
+  $(addprefix formal-bank-task-,$(BANK_PROGRESS_TASKS))
 
 # one target a task, so that make -j spreads them over the cores; the limit leaves room for a
 # loaded machine, where the reach task has taken ten times its time alone

@@ -262,6 +262,28 @@ module ntw_bank_progress_formal_sva
   end
 `endif
 
+  // a snoop answered late in the run, which shows that the environment's assumptions leave every
+  // step up to there reachable
+`ifdef BANK_PROGRESS_LATE_WITNESS
+  localparam int unsigned LateStep = `BANK_PROGRESS_LATE_WITNESS;
+  logic [AgeWidth-1:0] run_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_step_q <= '0;
+    end else if (run_step_q != '1) begin
+      run_step_q <= run_step_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!(bank_host_snp_rsp_valid && host_bank_snp_rsp_ready
+                && (run_step_q >= AgeWidth'(LateStep))));
+    end
+  end
+`endif
+
   // a proof task may check a subset (queue head, snoop intake, snoop answer, mshr, chain, chain
   // reply, from bit 0), each to the depth its bound needs
 `ifndef BANK_PROGRESS_CHECKS

@@ -13,7 +13,9 @@ reach_convert: witnessing
 reach_snoop: witnessing
 reach_hold: witnessing
 reach_regrant_focus: witnessing
+reach_upgrade_focus: witnessing
 progress_full: witnessing
+progress_late: witnessing
 progress_head: progressing
 progress_intake: progressing
 progress_snoop: progressing
@@ -40,7 +42,9 @@ reach_regrant: depth 24
 reach_convert: depth 24
 reach_hold: depth 24
 reach_regrant_focus: depth 24
+reach_upgrade_focus: depth 24
 progress_full: depth 16
+progress_late: depth 62
 progress_head: depth 25
 progress_intake: depth 11
 progress_snoop: depth 31
@@ -69,8 +73,10 @@ checks = {
     "reach_convert": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=1024",
     "reach_hold": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=2048",
     "reach_regrant_focus": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=512 -D BANK_REACH_FOCUS",
+    "reach_upgrade_focus": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=256 -D BANK_REACH_FOCUS",
     "reach_snoop": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=4096",
     "progress_full": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_WITNESS",
+    "progress_late": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_LATE_WITNESS=58",
     "progress_head": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=1",
     "progress_intake": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=2",
     "progress_snoop": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=4",
