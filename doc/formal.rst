@@ -356,7 +356,7 @@ depth and prints that step.
      - 23
    * - ``reach_upgrade_focus``
      - the upgrade case above in the focused environment below
-     - UPGRADE_STEP
+     - 19
 
 The ownership tasks run to depth 16 (steps 0 to 15), which is as deep as they
 finish in CI's time. Steps 13, 14 and 15 of ``own_host`` took 29, 123 and 379
@@ -381,12 +381,14 @@ is reached at that step by the full environment, and a property that passes in
 it holds for those traces only. In it the second owning grant after a snoop,
 followed by a write applied, is reached at step 23, and ``own_host_focus`` and
 ``own_apply_focus`` check host ownership and writes applied to depth 24, which
-includes that step. Host ownership and writes applied are therefore checked
-in the case of a second grant for the traces of the focused environment, and
-not for those with other lines, flips, range operations or longer latencies
-beyond step 15. Two attempts were made to reach the case within depth 16: the
-full environment, which did not reach it by step 20, and the focused one,
-which reaches it at step 23.
+includes that step and the upgrade of a shared fill (step 19 in the focused
+environment as well). Host ownership and writes applied are therefore checked
+in these two cases for the traces of the focused environment, and not for
+those with other lines, flips, range operations or longer latencies beyond
+step 15. The focused witness tasks ``reach_regrant_focus`` and
+``reach_upgrade_focus`` run to depth 24 in ``make formal``. Two attempts were
+made to reach the second grant within depth 16: the full environment, which
+did not reach it by step 20, and the focused one, which reaches it at step 23.
 
 abc ``pdr`` was tried on the earlier four-set model, without flips or range
 operations, with all ownership properties and with all progress bounds.
@@ -562,9 +564,10 @@ entries are taken and both snoop ids are open at step 6, so such a state is
 reachable by that step. A task whose depth is that step plus its bound and
 one more step checks a wait that starts from the full bank against its whole
 bound, as long as every cycle of it is counted. The ``progress_late`` witness
-task shows the full bank again at step 59 or later, so the environment's
-assumptions leave the steps up to there reachable and no task passes because
-its runs stop early.
+task shows a run in which 12 snoops are answered, which it reaches at step
+LATE_STEP, so the environment's assumptions let the bank keep working at least
+that deep. An earlier form of it, the full bank again at step 59 or later, was
+not decided in 20 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -779,14 +782,14 @@ each task is model preparation.
      - upgrade of a shared fill, then a write applied, focused environment
      - abc bmc3 (witness)
      - 24
-     - UPGRADE_FOCUS
+     - Reached at step 19, 151 s
    * - ``progress_full``
      - full bank
      - abc bmc3 (witness)
      - 16
      - Reached at step 6, 109 s
    * - ``progress_late``
-     - full bank at step 59 or later
+     - 12 snoops answered
      - abc bmc3 (witness)
      - 62
      - PROGRESS_LATE
@@ -814,7 +817,7 @@ each task is model preparation.
      - chain, bound 53
      - abc bmc3
      - 60
-     - PROGRESS_CHAIN
+     - Pass, 391 s
    * - ``progress_reply``
      - chain reply, bound 12
      - abc bmc3
@@ -833,14 +836,14 @@ buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
 above except those of ``formal-bank-reach-deep``, each under its time-out
 (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks).
 
-``make formal`` was not run as a whole after these changes. Measured alone at
-a load average near 30, its bank tasks add up to 4,036 seconds and the router
-and MSHR tasks to 615 seconds. The replay buffer and combining unit tasks were not
-run again, and ``formal-sva-router`` and ``formal-sva-mshr`` passed. Spread over three jobs, the bank,
-router and MSHR tasks come to about 26 minutes at that load, so ``make
-formal`` is at the edge of CI's half hour there. The longest task is
-``own_host`` (668 seconds). At the load averages of the earlier runs (8 to 18)
-the same tasks took two to four times less.
+``make formal`` was not run as a whole after these changes. The bank tasks in
+it add up to BANK_SUM seconds measured one target at a time as in the table
+(``own_host``, ``own_device``, ``own_apply`` and the four full-environment
+witness tasks as measured before, since their wrapper and checker did not
+change), and the router and MSHR tasks to 615 seconds. Spread over three jobs
+that comes to about SPREAD minutes at a load average between 15 and 30, which
+is at the edge of CI's half hour. The longest task is ``own_host_focus`` (861
+seconds).
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs six bank tests
@@ -856,7 +859,7 @@ chain and MSHR snoop assertions. The snoop intake and chain reply assertions
 did not fire, because no such wait in these tests exceeded 2 counted cycles.
 
 Every property except those named below the table was shown to fail once on a
-fault planted in a copy of the RTL outside the repository:
+fault planted in a scratch copy of the RTL:
 
 .. list-table::
    :header-rows: 1
@@ -947,6 +950,10 @@ fault planted in a copy of the RTL outside the repository:
    * - Snoop held in an MSHR (bound 44)
      - the count of replays ahead of a held snoop never drops
      - 49
+   * - MSHR from allocation (bound 31)
+     - a request to the line of an MSHR past its first fill pass parks on it
+       instead of waiting for it to free
+     - 37
 
 For the router, replay buffer and MSHR file faults that other properties catch
 first, the other assertions were removed from the scratch copy, so that the
@@ -954,15 +961,19 @@ failure shows the property under test. Each bank and MSHR snoop fault was run
 alone in its own scratch copy with the task of its property, which checks no
 other property. The snoop answer, MSHR and chain faults fail only in the last
 few steps of their depth, since a wait that starts at step 5 or 7 needs its
-full bound and a round trip besides, which is the basis of those depths. The
-MSHR fault also fails the MSHR bound as it now stands, because an MSHR that is
-never freed exceeds 24 counted cycles after its last park.
+full bound and a round trip besides, which is the basis of those depths.
+
+The MSHR bound counted from allocation was run on the one-set progress
+wrapper with its task at depth 38, in a scratch copy with the park fault above,
+and failed at step 37. A second fault, a host snoop taken at S0 only when no
+fill pass is offered, did not fail the snoop intake bound of 4 within depth 11,
+so that bound is not shown to be tight.
 
 The credit sum fault was run with every router assertion in place and failed
 the credit sum first. The two one-set ownership faults were run on the wrapper
 with flips, range operations and device-bias snoops, each with the task of its
-property at depth 16. The progress faults were run before the progress depths
-were raised, and the bank ownership faults of the first two ownership rows on
+property at depth 16. The other progress faults were run on the earlier four-set wrapper and its
+bounds and not again on the one-set wrapper, and the bank ownership faults of the first two ownership rows on
 the earlier four-set wrapper.
 
 In simulation, the bank testbench built with a GRANT_S fill written E (the
@@ -990,22 +1001,24 @@ checked by simulation:
   and the held line of a range flush (step 21), each followed by a write
   applied, are reached only beyond that step, and the second owning grant
   after a snoop was not reached by step 20, so the ownership properties are
-  not checked in these cases. Data array errors and write-buffer stalls are
-  not driven.
-* Bounded completion in ``ntw_bank`` for waits that start after the steps
-  given in `Bank progress`_, which for the snoop answer, MSHR and chain bounds
-  are earlier than the full bank of the ``progress_full`` witness, or that the
-  environment's latencies stretch beyond the depth. Every bound counts only the
-  cycles in which the bank waits on nothing outside it, so a wait in time is
-  bounded only through the latencies of the wrapper. The progress tasks drive
-  no flips, range operations or snoops of device-bias pages. The MSHR bound
-  starts again at each request that parks on the MSHR, so the lifetime of an
-  MSHR under a stream of requests to its line is not bounded (see the
-  known issues). The write buffer of the data array, which can stall the bank,
-  is left out by the stand-in, and the cut word data lets an atomic write or
-  skip its word freely.
-* The progress bounds of `Bank progress`_ are upper figures over the work
-  listed for each, not sums derived cycle by cycle as the MSHR snoop bound is.
+  not checked in these cases with the full environment. The focused
+  environment reaches the second grant at step 23 and checks host ownership
+  and writes applied to depth 24 there, for its own traces only. Data array
+  errors and write-buffer stalls are not driven.
+* Bounded completion in ``ntw_bank`` at any configuration other than the
+  one-set progress wrapper (2 MSHRs, 2 replay entries, 2 combining-buffer
+  entries, 2 snoop ids), with latencies longer than those of the wrapper, or
+  for waits that the latencies stretch beyond the depth. Every bound counts
+  only the cycles in which the bank waits on nothing outside it, so a wait in
+  time is bounded only through the latencies of the wrapper. The progress
+  tasks drive no flips, range operations or snoops of device-bias pages. The
+  write buffer of the data array, which can stall the bank, is left out by the
+  stand-in, and the cut word data lets an atomic write or skip its word
+  freely.
+* The progress bounds of `Bank progress`_ are sums of rows, added although no
+  single wait meets all of them, so a fault that lengthens a wait but keeps it
+  within its sum is not caught. Of the one-set bounds only the MSHR bound was
+  shown to fail on a fault.
 * No bank property is unbounded. abc ``pdr`` did not converge on the ownership
   or progress properties of the earlier four-set model (see `Bank
   ownership`_).

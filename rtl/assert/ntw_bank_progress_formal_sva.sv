@@ -4,9 +4,7 @@ module ntw_bank_progress_formal_sva
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
-    localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1),
-    // the issue window of ntw_bank
-    localparam int unsigned WindowDepth = 4
+    localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,6 +69,8 @@ module ntw_bank_progress_formal_sva
   // bounds at the proof's configuration, as sums of the work each wait can meet (see the bank
   // progress section of the formal proofs document)
   localparam int unsigned SnoopIds = 2;
+  // issue window of ntw_bank
+  localparam int unsigned WindowDepth = 4;
   localparam int unsigned Replays = Cfg.replay_entries;
   localparam int unsigned Members = Cfg.cbuf_entries;
   localparam int unsigned Sweep = Cfg.num_sets + 1;
@@ -262,24 +262,23 @@ module ntw_bank_progress_formal_sva
   end
 `endif
 
-  // a snoop answered late in the run, which shows that the environment's assumptions leave every
-  // step up to there reachable
+  // snoops answered since reset; a witness shows a run that answers this many, which keeps the
+  // bank working deep into the run under the environment's assumptions
 `ifdef BANK_PROGRESS_LATE_WITNESS
-  localparam int unsigned LateStep = `BANK_PROGRESS_LATE_WITNESS;
-  logic [AgeWidth-1:0] run_step_q;
+  localparam int unsigned LateAnswers = `BANK_PROGRESS_LATE_WITNESS;
+  age_t answered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_step_q <= '0;
-    end else if (run_step_q != '1) begin
-      run_step_q <= run_step_q + 1'b1;
+      answered_q <= '0;
+    end else if (bank_host_snp_rsp_valid && host_bank_snp_rsp_ready && (answered_q != '1)) begin
+      answered_q <= answered_q + 1'b1;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      assert (!(bank_host_snp_rsp_valid && host_bank_snp_rsp_ready
-                && (run_step_q >= AgeWidth'(LateStep))));
+      assert (answered_q < AgeWidth'(LateAnswers));
     end
   end
 `endif

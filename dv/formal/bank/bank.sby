@@ -76,7 +76,7 @@ checks = {
     "reach_upgrade_focus": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=256 -D BANK_REACH_FOCUS",
     "reach_snoop": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=4096",
     "progress_full": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_WITNESS",
-    "progress_late": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_LATE_WITNESS=58",
+    "progress_late": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_LATE_WITNESS=12",
     "progress_head": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=1",
     "progress_intake": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=2",
     "progress_snoop": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=4",
