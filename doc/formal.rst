@@ -386,7 +386,10 @@ environment as well). Host ownership and writes applied are therefore checked
 in these two cases for the traces of the focused environment, and not for
 those with other lines, flips, range operations or longer latencies beyond
 step 15. The focused witness tasks ``reach_regrant_focus`` and
-``reach_upgrade_focus`` run to depth 24 in ``make formal``. Two attempts were
+``reach_upgrade_focus`` and ``own_host_focus`` run in ``make formal``.
+``own_apply_focus`` takes 17 minutes and would take ``make formal`` past CI's
+half hour, so it runs in ``make formal-bank-own-deep``, which is not part of
+``make formal``. Two attempts were
 made to reach the second grant within depth 16: the full environment, which
 did not reach it by step 20, and the focused one, which reaches it at step 23.
 
@@ -565,9 +568,10 @@ reachable by that step. A task whose depth is that step plus its bound and
 one more step checks a wait that starts from the full bank against its whole
 bound, as long as every cycle of it is counted. The ``progress_late`` witness
 task shows a run in which 12 snoops are answered, which it reaches at step
-LATE_STEP, so the environment's assumptions let the bank keep working at least
-that deep. An earlier form of it, the full bank again at step 59 or later, was
-not decided in 20 minutes.
+57, so the environment's assumptions let the bank keep working at least that
+deep. It takes 16 minutes and runs in ``make formal-bank-reach-deep``, which
+is not part of ``make formal``. An earlier form of it, the full bank again at
+step 59 or later, was not decided in 20 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -772,7 +776,7 @@ each task is model preparation.
      - writes applied, focused environment
      - abc bmc3
      - 24
-     - OWN_APPLY_FOCUS
+     - Pass, 1,024 s
    * - ``reach_regrant_focus``
      - second owning grant, then a write applied, focused environment
      - abc bmc3 (witness)
@@ -792,7 +796,7 @@ each task is model preparation.
      - 12 snoops answered
      - abc bmc3 (witness)
      - 62
-     - PROGRESS_LATE
+     - Reached at step 57, 962 s
    * - ``progress_head``
      - queue head, bound 18
      - abc bmc3
@@ -828,22 +832,26 @@ A run of ``own_device`` to depth 24
 passed steps 0 to 19, so device ownership holds through the flip's tag
 conversion and the write applied after it (step 19), and took 997 seconds of
 bmc for them. ``reach_upgrade``,
-``reach_regrant``, ``reach_convert`` and ``reach_hold`` form
-``make formal-bank-reach-deep``, which is not part of ``make formal``.
+``reach_regrant``, ``reach_convert``, ``reach_hold`` and ``progress_late``
+form ``make formal-bank-reach-deep``, and ``own_apply_focus`` forms ``make
+formal-bank-own-deep``. Neither is part of ``make formal``.
 
 ``make formal`` runs in CI. Its proofs are the router bmc task, both replay
 buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
-above except those of ``formal-bank-reach-deep``, each under its time-out
-(``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks).
+above except those of ``formal-bank-reach-deep`` and ``formal-bank-own-deep``,
+each under its time-out (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank
+tasks).
 
 ``make formal`` was not run as a whole after these changes. The bank tasks in
-it add up to BANK_SUM seconds measured one target at a time as in the table
-(``own_host``, ``own_device``, ``own_apply`` and the four full-environment
-witness tasks as measured before, since their wrapper and checker did not
-change), and the router and MSHR tasks to 615 seconds. Spread over three jobs
-that comes to about SPREAD minutes at a load average between 15 and 30, which
-is at the edge of CI's half hour. The longest task is ``own_host_focus`` (861
-seconds).
+it add up to 4,008 seconds, measured one target at a time as in the table.
+``own_host``, ``own_device``, ``own_apply`` and the four full-environment
+witness tasks were not run again, because the parts of the wrapper and checker
+that they build did not change, and their earlier figures are used. The router
+and MSHR tasks add 615 seconds, and the replay buffer and combining unit tasks
+were not run again. Spread over three jobs that comes to about 26 minutes at a
+load average between 15 and 30, about as long as before these changes and
+within CI's half hour. The longest task is ``own_host_focus`` (861 seconds).
+``formal-sva-mshr`` passed with the changed progress checker.
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs six bank tests

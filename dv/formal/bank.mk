@@ -1,19 +1,25 @@
 # bank ownership and bank progress at the formal configuration, one task per property so that
 # each reaches its depth alone (see doc/formal.rst)
-BANK_OWN_TASKS := own_host own_device own_apply own_host_focus own_apply_focus
+BANK_OWN_TASKS := own_host own_device own_apply own_host_focus
+BANK_OWN_DEEP_TASKS := own_apply_focus
 BANK_REACH_TASKS := reach_apply reach_fill reach_chain reach_snoop reach_regrant_focus \
   reach_upgrade_focus
-BANK_REACH_DEEP_TASKS := reach_upgrade reach_regrant reach_convert reach_hold
-BANK_PROGRESS_WITNESSES := progress_full progress_late
+BANK_REACH_DEEP_TASKS := reach_upgrade reach_regrant reach_convert reach_hold progress_late
+BANK_PROGRESS_WITNESSES := progress_full
 BANK_PROGRESS_TASKS := progress_head progress_intake progress_snoop progress_mshr progress_chain \
   progress_reply
 
-.PHONY: formal-bank formal-bank-own formal-bank-reach formal-bank-reach-deep formal-bank-progress
+.PHONY: formal-bank formal-bank-own formal-bank-own-deep formal-bank-reach formal-bank-reach-deep \
+  formal-bank-progress
 formal: formal-bank
 formal-bank: formal-bank-own formal-bank-reach formal-bank-progress
 formal-bank-own: $(addprefix formal-bank-task-,$(BANK_OWN_TASKS))
+# a second focused ownership task that would take make formal past its half hour; not part of
+# make formal (see doc/formal.rst)
+formal-bank-own-deep: $(addprefix formal-bank-task-,$(BANK_OWN_DEEP_TASKS))
 formal-bank-reach: $(addprefix formal-bank-witness-,$(BANK_REACH_TASKS))
-# the cases beyond the ownership depth; not part of make formal (see doc/formal.rst)
+# the cases beyond the ownership depth and the late progress witness; not part of make formal
+# (see doc/formal.rst)
 formal-bank-reach-deep: $(addprefix formal-bank-deep-,$(BANK_REACH_DEEP_TASKS))
 formal-bank-progress: $(addprefix formal-bank-witness-,$(BANK_PROGRESS_WITNESSES)) \
   $(addprefix formal-bank-task-,$(BANK_PROGRESS_TASKS))
