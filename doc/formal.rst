@@ -534,7 +534,7 @@ The bounds then come to:
   snoop response slots a slot is free whenever a snoop is presented.
 * Snoop answer, 24: the first pass to its park at S2 (3), the other snoop id
   issued twice (2), the fill passes of both MSHRs at S0 (2) and S1 and S2 of
-  its own (2), the replays parked ahead of it (2 of 3 cycles), its second
+  its own (2), the 2 replays parked ahead of it (3 cycles each), its second
   issue and pass to the response register (8), and the other snoop's response
   ahead (1).
 * MSHR, 31: presentation (4), fill pass (8), the replays of the 2 replay
@@ -564,14 +564,25 @@ waits and more.
 The longest waits start when the bank is full. The ``progress_full`` witness
 task shows a queue head waiting while both MSHRs are valid, both replay
 entries are taken and both snoop ids are open at step 6, so such a state is
-reachable by that step. A task whose depth is that step plus its bound and
-one more step checks a wait that starts from the full bank against its whole
-bound, as long as every cycle of it is counted. The ``progress_late`` witness
-task shows a run in which 12 snoops are answered, which it reaches at step
-57, so the environment's assumptions let the bank keep working at least that
-deep. It takes 16 minutes and runs in ``make formal-bank-reach-deep``, which
-is not part of ``make formal``. An earlier form of it, the full bank again at
-step 59 or later, was not decided in 20 minutes.
+reachable by that step. The other waits need more than that state:
+
+* ``progress_full_intake`` shows a queue head waiting, both MSHRs valid, both
+  replay entries taken and a snoop presented and not taken at step 13, because
+  a snoop can be presented only with a snoop id free.
+* ``progress_full_chain`` shows the full bank with a chain busy at step 10.
+* ``progress_full_reply`` shows the full bank with a chain reply waiting at
+  step 14, because a chain reply waits only after its chain has been applied.
+
+A task whose depth is the step of its witness plus its bound and one more step
+checks a wait that starts from that state against its whole bound, as long as
+every cycle of it is counted.
+
+The ``progress_late`` witness task shows a run in which 12 snoops are
+answered, which it reaches at step 57, so the environment's assumptions let
+the bank keep working at least that deep. It takes 16 minutes and runs in
+``make formal-bank-reach-deep``, which is not part of ``make formal``. An
+earlier form of it, the full bank again at step 59 or later, was not decided
+in 20 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -587,8 +598,8 @@ step 59 or later, was not decided in 20 minutes.
      - from the full bank (step 6)
    * - ``progress_intake``
      - 4
-     - 11
-     - from the full bank (step 6)
+     - 18
+     - from the full bank with a snoop presented (step 13)
    * - ``progress_snoop``
      - 24
      - 31
@@ -599,12 +610,12 @@ step 59 or later, was not decided in 20 minutes.
      - from the full bank (step 6)
    * - ``progress_chain``
      - 53
-     - 60
-     - from the full bank (step 6)
+     - 64
+     - from the full bank with a chain busy (step 10)
    * - ``progress_reply``
      - 12
-     - 19
-     - from the full bank (step 6)
+     - 27
+     - from the full bank with a chain reply waiting (step 14)
 
 The MSHR bound counts from the allocation alone. An MSHR takes no parked
 request after its first fill pass, so its replay list only shrinks from then
@@ -792,6 +803,21 @@ each task is model preparation.
      - abc bmc3 (witness)
      - 16
      - Reached at step 6, 109 s
+   * - ``progress_full_reply``
+     - full bank, a chain reply waiting
+     - abc bmc3 (witness)
+     - 30
+     - Reached at step 14, 99 s
+   * - ``progress_full_chain``
+     - full bank, a chain busy
+     - abc bmc3 (witness)
+     - 30
+     - Reached at step 10, 87 s
+   * - ``progress_full_intake``
+     - full bank but for a snoop id, a snoop presented
+     - abc bmc3 (witness)
+     - 30
+     - Reached at step 13, 112 s
    * - ``progress_late``
      - 12 snoops answered
      - abc bmc3 (witness)
@@ -805,8 +831,8 @@ each task is model preparation.
    * - ``progress_intake``
      - snoop intake, bound 4
      - abc bmc3
-     - 11
-     - Pass, 98 s
+     - 18
+     - INTAKE_RESULT
    * - ``progress_snoop``
      - snoop answer, bound 24
      - abc bmc3
@@ -820,13 +846,13 @@ each task is model preparation.
    * - ``progress_chain``
      - chain, bound 53
      - abc bmc3
-     - 60
-     - Pass, 391 s
+     - 64
+     - CHAIN_RESULT
    * - ``progress_reply``
      - chain reply, bound 12
      - abc bmc3
-     - 19
-     - Pass, 102 s
+     - 27
+     - Pass, 93 s
 
 A run of ``own_device`` to depth 24
 passed steps 0 to 19, so device ownership holds through the flip's tag
@@ -939,50 +965,48 @@ fault planted in a scratch copy of the RTL:
      - 14
    * - Queue head
      - S0 never takes a queue entry
-     - 17
+     - 19
    * - Snoop intake
      - S0 never takes a host snoop
-     - 9
+     - 5
    * - Snoop answer
      - a snoop response never enters the response queue
-     - 30
-   * - MSHR
-     - an MSHR is never freed
-     - 33
-   * - Chain
-     - the response lanes never take a chain reply
-     - 33
-   * - Chain reply
-     - the response lanes never take a chain reply
-     - 25
-   * - Snoop held in an MSHR (bound 44)
-     - the count of replays ahead of a held snoop never drops
-     - 49
-   * - MSHR from allocation (bound 31)
+     - 27
+   * - MSHR (from allocation)
      - a request to the line of an MSHR past its first fill pass parks on it
        instead of waiting for it to free
      - 37
+   * - Chain
+     - the response lanes never take a chain reply
+     - 59
+   * - Chain reply
+     - the response lanes never take a chain reply
+     - 26
+   * - Snoop held in an MSHR (bound 44)
+     - the count of replays ahead of a held snoop never drops
+     - 49
 
 For the router, replay buffer and MSHR file faults that other properties catch
 first, the other assertions were removed from the scratch copy, so that the
 failure shows the property under test. Each bank and MSHR snoop fault was run
 alone in its own scratch copy with the task of its property, which checks no
-other property. The snoop answer, MSHR and chain faults fail only in the last
-few steps of their depth, since a wait that starts at step 5 or 7 needs its
-full bound and a round trip besides, which is the basis of those depths.
-
-The MSHR bound counted from allocation was run on the one-set progress
-wrapper with its task at depth 38, in a scratch copy with the park fault above,
-and failed at step 37. A second fault, a host snoop taken at S0 only when no
-fill pass is offered, did not fail the snoop intake bound of 4 within depth 11,
-so that bound is not shown to be tight.
+other property. The progress faults were run on the one-set progress wrapper,
+each with its task at the depth given in `Bank progress`_, except the chain
+reply fault, which was run at depth 40. At the first chain reply depth of 19
+that fault passed, because no chain reply waits by step 6, and the depth now
+starts from the full bank with a chain reply waiting (step 14). The MSHR and
+chain faults fail in the last steps of their depth, since a wait that starts
+from the full bank needs its whole bound. The MSHR fault is the one that the
+change to take no parked request after an MSHR's first fill pass removed. A
+further fault, a host snoop taken at S0 only when no fill pass is offered, did
+not fail the snoop intake bound of 4 at the earlier intake depth of 11, so
+that bound is not shown to be tight.
 
 The credit sum fault was run with every router assertion in place and failed
 the credit sum first. The two one-set ownership faults were run on the wrapper
 with flips, range operations and device-bias snoops, each with the task of its
-property at depth 16. The other progress faults were run on the earlier four-set wrapper and its
-bounds and not again on the one-set wrapper, and the bank ownership faults of the first two ownership rows on
-the earlier four-set wrapper.
+property at depth 16. The bank ownership faults of the first two ownership rows
+were run on the earlier four-set wrapper.
 
 In simulation, the bank testbench built with a GRANT_S fill written E (the
 host ownership fault above) and run as ``one_set`` stopped at 2,935 ns on the
@@ -1025,8 +1049,8 @@ checked by simulation:
   freely.
 * The progress bounds of `Bank progress`_ are sums of rows, added although no
   single wait meets all of them, so a fault that lengthens a wait but keeps it
-  within its sum is not caught. Of the one-set bounds only the MSHR bound was
-  shown to fail on a fault.
+  within its sum is not caught. The faults that the bounds were shown to fail
+  on keep a wait from ending.
 * No bank property is unbounded. abc ``pdr`` did not converge on the ownership
   or progress properties of the earlier four-set model (see `Bank
   ownership`_).

@@ -5,7 +5,8 @@ BANK_OWN_DEEP_TASKS := own_apply_focus
 BANK_REACH_TASKS := reach_apply reach_fill reach_chain reach_snoop reach_regrant_focus \
   reach_upgrade_focus
 BANK_REACH_DEEP_TASKS := reach_upgrade reach_regrant reach_convert reach_hold progress_late
-BANK_PROGRESS_WITNESSES := progress_full
+BANK_PROGRESS_WITNESSES := progress_full progress_full_intake progress_full_reply \
+  progress_full_chain
 BANK_PROGRESS_TASKS := progress_head progress_intake progress_snoop progress_mshr progress_chain \
   progress_reply
 

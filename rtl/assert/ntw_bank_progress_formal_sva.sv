@@ -262,6 +262,34 @@ module ntw_bank_progress_formal_sva
   end
 `endif
 
+  // the same with a chain reply waiting, or with a chain busy, where the chain reply and chain
+  // bounds' longest waits start
+`ifdef BANK_PROGRESS_REPLY_WITNESS
+  always_comb begin
+    if (rst_n) begin
+      assert (!(bank_full && (chain_reply_valid != '0)));
+    end
+  end
+`endif
+
+  // a presented snoop needs a free snoop id, so its witness asks for the rest of the full bank
+`ifdef BANK_PROGRESS_INTAKE_WITNESS
+  always_comb begin
+    if (rst_n) begin
+      assert (!(router_bank_valid && (&mshr_valid) && (replay_free_count == '0)
+                && host_bank_snp_valid && !bank_host_snp_ready));
+    end
+  end
+`endif
+
+`ifdef BANK_PROGRESS_CHAIN_WITNESS
+  always_comb begin
+    if (rst_n) begin
+      assert (!(bank_full && (chain_mshr_busy != '0)));
+    end
+  end
+`endif
+
   // snoops answered since reset; a witness shows a run that answers this many, which keeps the
   // bank working deep into the run under the environment's assumptions
 `ifdef BANK_PROGRESS_LATE_WITNESS
