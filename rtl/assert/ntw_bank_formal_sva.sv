@@ -338,9 +338,26 @@ module ntw_bank_formal_sva
         || (device.exists(page_of(hit_line_s2)) && device[page_of(hit_line_s2)]);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) host_write_s2 |-> write_owned_s2);
-  assert property (@(posedge clk) disable iff (!rst_n) device_write_s2 |-> write_device_s2);
-  assert property (@(posedge clk) disable iff (!rst_n) apply_s2 |-> hit_owned_s2);
+  // The first clock edge can come before the reset synchronizer has cleared, with every flop at
+  // its random start value, so the checks wait until reset has been seen at an edge.
+  logic reset_seen_q;
+  logic checking;
+
+  initial begin
+    reset_seen_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
+  assert property (@(posedge clk) disable iff (!checking) host_write_s2 |-> write_owned_s2);
+  assert property (@(posedge clk) disable iff (!checking) device_write_s2 |-> write_device_s2);
+  assert property (@(posedge clk) disable iff (!checking) apply_s2 |-> hit_owned_s2);
 `endif
 
 endmodule

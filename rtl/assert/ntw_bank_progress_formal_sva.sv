@@ -365,14 +365,31 @@ module ntw_bank_progress_formal_sva
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  // The first clock edge can come before the reset synchronizer has cleared, with every flop at
+  // its random start value, so the checks wait until reset has been seen at an edge.
+  logic reset_seen_q;
+  logic checking;
+
+  initial begin
+    reset_seen_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
+  assert property (@(posedge clk) disable iff (!checking)
       router_bank_valid |-> head_age_q < AgeWidth'(QueueBound));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       host_bank_snp_valid |-> snoop_take_age_q < AgeWidth'(SnoopTakeBound));
-  assert property (@(posedge clk) disable iff (!rst_n) snoop_late == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_late == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) chain_late == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) reply_late == '0);
+  assert property (@(posedge clk) disable iff (!checking) snoop_late == '0);
+  assert property (@(posedge clk) disable iff (!checking) mshr_late == '0);
+  assert property (@(posedge clk) disable iff (!checking) chain_late == '0);
+  assert property (@(posedge clk) disable iff (!checking) reply_late == '0);
 `endif
 
 endmodule
