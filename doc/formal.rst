@@ -388,7 +388,7 @@ those with other lines, flips, range operations or longer latencies beyond
 step 15. The focused witness tasks ``reach_regrant_focus`` and
 ``reach_upgrade_focus`` and ``own_host_focus`` run in ``make formal``.
 ``own_apply_focus`` takes 17 minutes and would take ``make formal`` past CI's
-half hour, so it runs in ``make formal-bank-own-deep``, which is not part of
+half hour, so it runs in ``make formal-bank-long``, which is not part of
 ``make formal``. Two attempts were
 made to reach the second grant within depth 16: the full environment, which
 did not reach it by step 20, and the focused one, which reaches it at step 23.
@@ -610,12 +610,21 @@ in 20 minutes.
      - from the full bank (step 6)
    * - ``progress_chain``
      - 53
+     - 60
+     - started by step 6
+   * - ``progress_chain_full``
+     - 53
      - 64
      - from the full bank with a chain busy (step 10)
    * - ``progress_reply``
      - 12
      - 27
      - from the full bank with a chain reply waiting (step 14)
+
+``progress_chain_full`` takes 24 minutes, close to its time-out in ``make
+formal``, so it runs in ``make formal-bank-long``, which is not part of ``make
+formal``, and ``make formal`` runs the same bound as ``progress_chain`` to
+depth 60, which checks the chain waits that start by step 6.
 
 The MSHR bound counts from the allocation alone. An MSHR takes no parked
 request after its first fill pass, so its replay list only shrinks from then
@@ -704,10 +713,9 @@ credit sum and the derived snoop bound were added.
      - Pass, 168 s at a load average near 30
      - ``formal-mshr``
 
-The bank tasks run ``ntw_bank`` at 2 ports, 2 ways and 2 MSHRs with the data
-array stand-in and the word data cut, with one set for the ownership and
-witness tasks and for the progress tasks (2 replay entries and 2
-combining-buffer entries in the progress tasks). The times below were measured
+The bank tasks run ``ntw_bank`` at 2 ports, one set, 2 ways and 2 MSHRs with
+the data array stand-in and the word data cut, and the progress tasks with 2
+replay entries and 2 combining-buffer entries. The times below were measured
 by running each task with its make target (``formal-bank-task-``,
 ``formal-bank-witness-`` or ``formal-bank-deep-`` and the task name), at most
 three at a time, on the machine shared with other jobs at a load average
@@ -832,7 +840,7 @@ each task is model preparation.
      - snoop intake, bound 4
      - abc bmc3
      - 18
-     - INTAKE_RESULT
+     - Pass, 129 s
    * - ``progress_snoop``
      - snoop answer, bound 24
      - abc bmc3
@@ -846,8 +854,13 @@ each task is model preparation.
    * - ``progress_chain``
      - chain, bound 53
      - abc bmc3
+     - 60
+     - Pass, 391 s
+   * - ``progress_chain_full``
+     - chain, bound 53
+     - abc bmc3
      - 64
-     - CHAIN_RESULT
+     - Pass, 1,437 s
    * - ``progress_reply``
      - chain reply, bound 12
      - abc bmc3
@@ -860,21 +873,22 @@ conversion and the write applied after it (step 19), and took 997 seconds of
 bmc for them. ``reach_upgrade``,
 ``reach_regrant``, ``reach_convert``, ``reach_hold`` and ``progress_late``
 form ``make formal-bank-reach-deep``, and ``own_apply_focus`` forms ``make
-formal-bank-own-deep``. Neither is part of ``make formal``.
+formal-bank-long`` with ``progress_chain_full``. Neither is part of ``make
+formal``.
 
 ``make formal`` runs in CI. Its proofs are the router bmc task, both replay
 buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
-above except those of ``formal-bank-reach-deep`` and ``formal-bank-own-deep``,
+above except those of ``formal-bank-reach-deep`` and ``formal-bank-long``,
 each under its time-out (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank
 tasks).
 
 ``make formal`` was not run as a whole after these changes. The bank tasks in
-it add up to 4,008 seconds, measured one target at a time as in the table.
+it add up to 4,328 seconds, measured one target at a time as in the table.
 ``own_host``, ``own_device``, ``own_apply`` and the four full-environment
 witness tasks were not run again, because the parts of the wrapper and checker
 that they build did not change, and their earlier figures are used. The router
 and MSHR tasks add 615 seconds, and the replay buffer and combining unit tasks
-were not run again. Spread over three jobs that comes to about 26 minutes at a
+were not run again. Spread over three jobs that comes to about 27 minutes at a
 load average between 15 and 30, about as long as before these changes and
 within CI's half hour. The longest task is ``own_host_focus`` (861 seconds).
 ``formal-sva-mshr`` passed with the changed progress checker.
@@ -999,8 +1013,8 @@ chain faults fail in the last steps of their depth, since a wait that starts
 from the full bank needs its whole bound. The MSHR fault is the one that the
 change to take no parked request after an MSHR's first fill pass removed. A
 further fault, a host snoop taken at S0 only when no fill pass is offered, did
-not fail the snoop intake bound of 4 at the earlier intake depth of 11, so
-that bound is not shown to be tight.
+not fail the snoop intake bound of 4 at depth 11 or at the present depth of
+18, so that bound is not shown to be tight.
 
 The credit sum fault was run with every router assertion in place and failed
 the credit sum first. The two one-set ownership faults were run on the wrapper
@@ -1037,6 +1051,10 @@ checked by simulation:
   environment reaches the second grant at step 23 and checks host ownership
   and writes applied to depth 24 there, for its own traces only. Data array
   errors and write-buffer stalls are not driven.
+* The chain bound from the full bank with a chain busy in ``make formal``,
+  which runs it to depth 60 (waits started by step 6). The run to depth 64 is
+  in ``make formal-bank-long``. Writes applied in the focused environment to
+  depth 24 is likewise only in ``make formal-bank-long``.
 * Bounded completion in ``ntw_bank`` at any configuration other than the
   one-set progress wrapper (2 MSHRs, 2 replay entries, 2 combining-buffer
   entries, 2 snoop ids), with latencies longer than those of the wrapper, or

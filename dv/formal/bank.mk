@@ -1,7 +1,7 @@
 # bank ownership and bank progress at the formal configuration, one task per property so that
 # each reaches its depth alone (see doc/formal.rst)
 BANK_OWN_TASKS := own_host own_device own_apply own_host_focus
-BANK_OWN_DEEP_TASKS := own_apply_focus
+BANK_LONG_TASKS := own_apply_focus progress_chain_full
 BANK_REACH_TASKS := reach_apply reach_fill reach_chain reach_snoop reach_regrant_focus \
   reach_upgrade_focus
 BANK_REACH_DEEP_TASKS := reach_upgrade reach_regrant reach_convert reach_hold progress_late
@@ -10,14 +10,15 @@ BANK_PROGRESS_WITNESSES := progress_full progress_full_intake progress_full_repl
 BANK_PROGRESS_TASKS := progress_head progress_intake progress_snoop progress_mshr progress_chain \
   progress_reply
 
-.PHONY: formal-bank formal-bank-own formal-bank-own-deep formal-bank-reach formal-bank-reach-deep \
+.PHONY: formal-bank formal-bank-own formal-bank-long formal-bank-reach formal-bank-reach-deep \
   formal-bank-progress
 formal: formal-bank
 formal-bank: formal-bank-own formal-bank-reach formal-bank-progress
 formal-bank-own: $(addprefix formal-bank-task-,$(BANK_OWN_TASKS))
-# a second focused ownership task that would take make formal past its half hour; not part of
-# make formal (see doc/formal.rst)
-formal-bank-own-deep: $(addprefix formal-bank-task-,$(BANK_OWN_DEEP_TASKS))
+# proof tasks that would take make formal past its half hour: the second focused ownership task
+# and the chain bound from the full bank with a chain busy; not part of make formal (see
+# doc/formal.rst)
+formal-bank-long: $(addprefix formal-bank-long-,$(BANK_LONG_TASKS))
 formal-bank-reach: $(addprefix formal-bank-witness-,$(BANK_REACH_TASKS))
 # the cases beyond the ownership depth and the late progress witness; not part of make formal
 # (see doc/formal.rst)
@@ -29,6 +30,10 @@ formal-bank-progress: $(addprefix formal-bank-witness-,$(BANK_PROGRESS_WITNESSES
 # loaded machine, where the reach task has taken ten times its time alone
 formal-bank-task-%: PROOF_TIMEOUT = 1500
 formal-bank-task-%:
+	$(call proof_run,bank,bank.sby,$*)
+
+formal-bank-long-%: PROOF_TIMEOUT = 3600
+formal-bank-long-%:
 	$(call proof_run,bank,bank.sby,$*)
 
 # a witness task states the cases it must reach as an assertion, so that abc bmc3 can be used,

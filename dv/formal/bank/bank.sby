@@ -24,6 +24,7 @@ progress_intake: progressing
 progress_snoop: progressing
 progress_mshr: progressing
 progress_chain: progressing
+progress_chain_full: progressing
 progress_reply: progressing
 
 [options]
@@ -55,7 +56,8 @@ progress_head: depth 25
 progress_intake: depth 18
 progress_snoop: depth 31
 progress_mshr: depth 38
-progress_chain: depth 64
+progress_chain: depth 60
+progress_chain_full: depth 64
 progress_reply: depth 27
 
 [engines]
@@ -91,6 +93,7 @@ checks = {
     "progress_snoop": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=4",
     "progress_mshr": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=8",
     "progress_chain": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=16",
+    "progress_chain_full": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=16",
     "progress_reply": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=32",
 }
 checker = "ntw_bank_progress_formal_sva.sv" if task.startswith("progress") else "ntw_bank_formal_sva.sv"
