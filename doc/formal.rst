@@ -810,7 +810,7 @@ each task is model preparation.
      - full bank
      - abc bmc3 (witness)
      - 16
-     - Reached at step 6, 109 s
+     - Reached at step 6, 64 s
    * - ``progress_full_reply``
      - full bank, a chain reply waiting
      - abc bmc3 (witness)
@@ -883,7 +883,7 @@ each under its time-out (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank
 tasks).
 
 ``make formal`` was not run as a whole after these changes. The bank tasks in
-it add up to 4,328 seconds, measured one target at a time as in the table.
+it add up to 4,283 seconds, measured one target at a time as in the table.
 ``own_host``, ``own_device``, ``own_apply`` and the four full-environment
 witness tasks were not run again, because the parts of the wrapper and checker
 that they build did not change, and their earlier figures are used. The router

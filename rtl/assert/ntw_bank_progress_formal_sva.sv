@@ -262,22 +262,22 @@ module ntw_bank_progress_formal_sva
   end
 `endif
 
-  // the same with a chain reply waiting, or with a chain busy, where the chain reply and chain
-  // bounds' longest waits start
-`ifdef BANK_PROGRESS_REPLY_WITNESS
-  always_comb begin
-    if (rst_n) begin
-      assert (!(bank_full && (chain_reply_valid != '0)));
-    end
-  end
-`endif
-
   // a presented snoop needs a free snoop id, so its witness asks for the rest of the full bank
 `ifdef BANK_PROGRESS_INTAKE_WITNESS
   always_comb begin
     if (rst_n) begin
       assert (!(router_bank_valid && (&mshr_valid) && (replay_free_count == '0)
                 && host_bank_snp_valid && !bank_host_snp_ready));
+    end
+  end
+`endif
+
+  // the same with a chain reply waiting, or with a chain busy, where the chain reply and chain
+  // bounds' longest waits start
+`ifdef BANK_PROGRESS_REPLY_WITNESS
+  always_comb begin
+    if (rst_n) begin
+      assert (!(bank_full && (chain_reply_valid != '0)));
     end
   end
 `endif

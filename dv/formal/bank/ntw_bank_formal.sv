@@ -731,7 +731,8 @@ module ntw_bank_formal
 
   // latencies of the environment: every handshake completes within ReadyWait cycles of its
   // valid, and every open request is answered within AnswerWait cycles of its handshake. The
-  // ownership tasks take every handshake at once and answer in one or two cycles.
+  // ownership tasks take every handshake at once and answer in one or two cycles, and the
+  // focused tasks answer in exactly one.
 `ifdef BANK_PROGRESS
   localparam int unsigned ReadyWait = 1;
   localparam int unsigned AnswerWait = 1;
