@@ -113,7 +113,8 @@ Units
      - Carries requests, grants, snoops and snoop responses, routes snoops to
        banks and checks every host message against its state
    * - Bias tracker
-     - ``ntw_bias_tracker``
+     - ``ntw_bias_tracker``, ``ntw_bias_lookup``, ``ntw_bias_table``,
+       ``ntw_bias_snoop_reads``, ``ntw_bias_walker``
      - Caches the page bias table in 2,048 entries, one copy per manager group,
        and sequences page flips in both directions
    * - Control
@@ -325,6 +326,32 @@ the install, and each copy's compare of its oldest miss with the registered
 words is registered like its pending-page compare. No cycle therefore holds
 both the window offset and the line's word select, and the large build's
 install enables are driven from flops.
+
+The bias tracker is made of the units below. ``ntw_bias_tracker`` itself
+counts the open snoop checks, merges the answers to the banks and the host
+agent, records device-bias snoop pages for the walker and registers the flip
+page for the banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``ntw_bias_lookup``
+     - One copy of the bias cache per group of banks, with the lookup
+       arbiter, the entry RAM, the stage a and b compare and answer, and the
+       bank miss queue
+   * - ``ntw_bias_table``
+     - The table unit: choice of the next fill, the four recent words, the
+       entry valid bits shared by the copies, and the table line read,
+       read-modify-write and result
+   * - ``ntw_bias_snoop_reads``
+     - The snoop miss queue, the 16 snoop table reads in flight, the counters
+       that bound how often they pass the table unit, the read port shared with
+       the table unit and the queue of read answers
+   * - ``ntw_bias_walker``
+     - The flip contexts described under Page flips
 
 Page flips
 ==========

@@ -38,6 +38,10 @@ rtl/core/ntw_bank.sv
 rtl/core/ntw_devmem_port.sv
 rtl/core/ntw_host_agent.sv
 rtl/core/ntw_bias_walker.sv
+rtl/core/ntw_bias_pkg.sv
+rtl/core/ntw_bias_lookup.sv
+rtl/core/ntw_bias_table.sv
+rtl/core/ntw_bias_snoop_reads.sv
 rtl/core/ntw_bias_tracker.sv
 rtl/core/ntw_ctrl_log.sv
 rtl/core/ntw_ctrl_counters.sv

@@ -43,13 +43,7 @@ module ntw_bias_tracker_sva
     input logic command_device,
     input logic [PageAddrWidth-1:0] command_page,
     input logic host_room,
-    input logic table_reading,
-    input logic issue_load,
-    input logic snoop_table_req,
-    input logic command_table_req,
-    input logic command_table_update,
-    input logic table_take_snoop,
-    input logic table_take_command
+    input logic table_reading
 );
 
   // pages under snoop-started flips, as they stood in the previous cycle
@@ -122,27 +116,6 @@ module ntw_bias_tracker_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) passed_q <= PassWidth'(PassLimit));
   cover property (@(posedge clk) disable iff (!rst_n) passed_q == PassWidth'(PassLimit));
-
-  // a walker's table update waits for at most 48 snoop read loads
-  localparam int unsigned UpdateLimit = 48;
-  localparam int unsigned UpdateWidth = $clog2(UpdateLimit + 2);
-  logic update_requested;
-  logic [UpdateWidth-1:0] update_loads_q;
-
-  assign update_requested = snoop_table_req || (command_table_req && command_table_update);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_loads_q <= '0;
-    end else if (!update_requested || table_take_snoop || table_take_command) begin
-      update_loads_q <= '0;
-    end else if (issue_load && (update_loads_q <= UpdateWidth'(UpdateLimit))) begin
-      update_loads_q <= update_loads_q + 1'b1;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) update_loads_q <= UpdateWidth'(UpdateLimit));
-  cover property (@(posedge clk) disable iff (!rst_n) update_loads_q == UpdateWidth'(UpdateLimit));
 
   // the committed page answers device bias to every snoop check taken from the commit on
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,8 +29,11 @@ $(MEM_BUILD)/devmem_port/Vtb_devmem_port: $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_
 mem-devmem-port: $(MEM_BUILD)/devmem_port/Vtb_devmem_port
 	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
 
-MEM_BIAS := rtl/core/ntw_bias_walker.sv rtl/core/ntw_bias_tracker.sv \
-  rtl/assert/ntw_bias_walker_sva.sv rtl/assert/ntw_bias_tracker_sva.sv
+MEM_BIAS := rtl/core/ntw_bias_pkg.sv rtl/core/ntw_bias_walker.sv rtl/core/ntw_bias_lookup.sv \
+  rtl/core/ntw_bias_table.sv rtl/core/ntw_bias_snoop_reads.sv rtl/core/ntw_bias_tracker.sv \
+  rtl/assert/ntw_bias_walker_sva.sv rtl/assert/ntw_bias_lookup_sva.sv \
+  rtl/assert/ntw_bias_table_sva.sv rtl/assert/ntw_bias_snoop_reads_sva.sv \
+  rtl/assert/ntw_bias_tracker_sva.sv
 
 $(MEM_BUILD)/bias_tracker/Vtb_bias_tracker: $(MEM_COMMON) $(MEM_BIAS) dv/unit/mem/tb_bias_tracker.sv \
     dv/unit/mem/mem.vlt
