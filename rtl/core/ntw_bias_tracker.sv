@@ -477,8 +477,8 @@ module ntw_bias_tracker
   assign bias_ctrl_event_flip = bias_ctrl_done || table_done_snoop;
   assign bias_ctrl_event_flip_abort = bias_ctrl_aborted;
 
-  // fields this unit has no use for: line offsets of the base registers, the
-  // table slot and write errors (logged by the device memory port)
+  // fields this unit has no use for: line offsets of the base registers and
+  // write errors (logged by the device memory port)
   logic unused_inputs;
 
   assign unused_inputs = ^{ctrl_bias_table_base[LineOffsetWidth-1:0], mem_bias_wr_rsp,
