@@ -125,7 +125,6 @@ module ntw_bias_lookup
   logic accept_a;
   logic host_a;
   lookup_t lookup_a;
-  logic [TableWordWidth-1:0] word_a;
   logic [EntryIdxWidth-1:0] entry_idx_a;
   logic pending_a;
 
@@ -169,8 +168,7 @@ module ntw_bias_lookup
     end
     lookup_a = candidate[winner];
     host_a = (winner == RequesterWidth'(HostRequester));
-    word_a = word_of(lookup_a.page, ctrl_bias_devmem_page);
-    entry_idx_a = word_a[EntryIdxWidth-1:0];
+    entry_idx_a = word_of(lookup_a.page, ctrl_bias_devmem_page) [EntryIdxWidth-1:0];
     pending_a = page_pending(walker_pending_valid, walker_pending_page, lookup_a.page) ||
         (tracker_lookup_record_valid && (tracker_lookup_record_page == lookup_a.page));
     for (int unsigned member = 0; member < GroupBanks; member++) begin
@@ -231,7 +229,7 @@ module ntw_bias_lookup
   always_ff @(posedge clk) begin
     if (accept_a) begin
       lookup_b_q <= lookup_a;
-      tag_b_q <= word_a[TableWordWidth-1:EntryIdxWidth];
+      tag_b_q <= word_of(lookup_a.page, ctrl_bias_devmem_page) [TableWordWidth-1:EntryIdxWidth];
       bit_b_q <= bit_of(lookup_a.page, ctrl_bias_devmem_page);
     end
   end
