@@ -113,7 +113,8 @@ after ``make test COVERAGE=1`` over the whole suite (see Results).
      - 61/63 (96.8%)
      - 72/72 (100.0%)
    * - ``bias``
-     - ``ntw_bias_tracker``, ``ntw_bias_walker``
+     - ``ntw_bias_tracker``, ``ntw_bias_lookup``, ``ntw_bias_table``,
+       ``ntw_bias_snoop_reads``, ``ntw_bias_walker``
      - 118/118 (100.0%)
      - 164/166 (98.8%)
    * - ``devmem_port``

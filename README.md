@@ -84,7 +84,8 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   writeback channel of its own, grants and WB_ACK on separate channels, and
   snoop routing with pipelined bias checks for device-memory lines, answered
   by snoop ID in any order.
-* Bias tracker (`ntw_bias_tracker`, `ntw_bias_walker`): one cache copy of the
+* Bias tracker (`ntw_bias_tracker` with `ntw_bias_lookup`, `ntw_bias_table`,
+  `ntw_bias_snoop_reads` and `ntw_bias_walker`): one cache copy of the
   page bias table per manager group, snoop table reads ahead of miss reads
   (sixteen in flight), host-to-device flips that acquire each line once and
   abort on any loss or snoop before a one-cycle commit, a walk that converts
