@@ -35,10 +35,13 @@ module ntw_data_array
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned SubArrays = 4;
-  localparam int unsigned SubWidth = $clog2(SubArrays);
   localparam int unsigned Ways = Cfg.num_ways;
   localparam int unsigned Sets = Cfg.num_sets;
+  // below four sets every set has a sub-array of its own
+  localparam int unsigned MaxSubArrays = 4;
+  localparam int unsigned SubArrays = (Sets < MaxSubArrays) ? Sets : MaxSubArrays;
+  localparam int unsigned SubWidth = $clog2(SubArrays);
+  localparam int unsigned SubIdxWidth = (SubArrays > 1) ? SubWidth : 1;
   localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1;
   localparam int unsigned SubDepth = (Sets / SubArrays) * Ways;
@@ -58,6 +61,10 @@ module ntw_data_array
   function automatic logic [SubAddrWidth-1:0] sub_addr(input logic [SetWidth-1:0] set,
                                                        input logic [WayWidth-1:0] way);
     return SubAddrWidth'((32'(set) >> SubWidth) * Ways + 32'(way));
+  endfunction
+
+  function automatic logic [SubIdxWidth-1:0] sub_of(input logic [SetWidth-1:0] set);
+    return SubIdxWidth'(32'(set) & (SubArrays - 1));
   endfunction
 
   // request fields that the configuration uses
@@ -123,7 +130,7 @@ module ntw_data_array
   logic s3_valid_q;
   logic [SetWidth-1:0] s3_set_q;
   logic [WayWidth-1:0] s3_way_q;
-  logic [SubWidth-1:0] s3_sub;
+  logic [SubIdxWidth-1:0] s3_sub;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,7 +149,7 @@ module ntw_data_array
     end
   end
 
-  assign s3_sub = s3_set_q[SubWidth-1:0];
+  assign s3_sub = sub_of(s3_set_q);
 
   // write buffer, at most one entry per line
   logic [WbDepth-1:0] wb_valid_q;
@@ -184,9 +191,9 @@ module ntw_data_array
     drain_valid   = '0;
     through_valid = '0;
     for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
-      sub_slot[sub_idx] = s2_op_valid && (rd_set_index[SubWidth-1:0] == SubWidth'(sub_idx));
+      sub_slot[sub_idx] = s2_op_valid && (sub_of(rd_set_index) == SubIdxWidth'(sub_idx));
       for (int entry_idx = int'(WbDepth) - 1; entry_idx >= 0; entry_idx--) begin
-        if (wb_valid_q[entry_idx] && (wb_set_q[entry_idx][SubWidth-1:0] == SubWidth'(sub_idx))
+        if (wb_valid_q[entry_idx] && (sub_of(wb_set_q[entry_idx]) == SubIdxWidth'(sub_idx))
             && !(staged_valid_q && wr_match[entry_idx])) begin
           drain_select[sub_idx] = '0;
           drain_select[sub_idx][entry_idx] = 1'b1;
@@ -196,7 +203,7 @@ module ntw_data_array
       drain_valid[sub_idx] = drain_ready[sub_idx] && !sub_slot[sub_idx];
       through_valid[sub_idx] = staged_valid_q && !wr_merge && !sub_slot[sub_idx]
                             && !drain_ready[sub_idx]
-                            && (staged_set_q[SubWidth-1:0] == SubWidth'(sub_idx));
+                            && (sub_of(staged_set_q) == SubIdxWidth'(sub_idx));
     end
   end
 
@@ -379,7 +386,7 @@ module ntw_data_array
 
   // s3 to s4
   logic s4_valid_q;
-  logic [SubWidth-1:0] s4_sub_q;
+  logic [SubIdxWidth-1:0] s4_sub_q;
   logic [WordsPerLine-1:0] s4_fwd_mask_q;
   logic [WordsPerLine-1:0] s4_fwd_poison_q;
   logic [DataWidth-1:0] s4_fwd_data_q;

@@ -21,7 +21,7 @@ $(BUILD)/arrays/data_%/Vtb_data_array: $(ARRAYS_DATA_SOURCES)
 	  -o Vtb_data_array $(ARRAYS_DATA_SOURCES) >$(BUILD)/arrays/data_$*.build.log 2>&1 \
 	  || (cat $(BUILD)/arrays/data_$*.build.log; exit 1)
 
-# build 0 is the large configuration, 1 the small
+# build 0 is the large configuration, 1 the small, 2 to 4 the formal one at 4, 2 and 1 sets
 arrays-tag-test-%: $(BUILD)/arrays/tag_%/Vtb_tag_pipe
 	$(BUILD)/arrays/tag_$*/Vtb_tag_pipe +verilator+rand+reset+2 +verilator+seed+11
 

@@ -6,10 +6,24 @@ module tb_data_array
     parameter int unsigned Build = 0
 );
 
-  localparam cfg_t Cfg = (Build == 1) ? CfgSmall : CfgLarge;
+  // builds 2 to 4 are the formal configuration at 4, 2 and 1 sets
+  function automatic cfg_t build_cfg();
+    cfg_t cfg;
+    cfg = CfgLarge;
+    if (Build == 1) begin
+      cfg = CfgSmall;
+    end else if (Build >= 2) begin
+      cfg = CfgFormal;
+      cfg.num_sets = 4 >> (Build - 2);
+    end
+    return cfg;
+  endfunction
+
+  localparam cfg_t Cfg = build_cfg();
   localparam int unsigned Ways = Cfg.num_ways;
   localparam int unsigned Sets = Cfg.num_sets;
   localparam int unsigned Lines = Sets * Ways;
+  localparam int unsigned SubArrays = (Sets < 4) ? Sets : 4;
   localparam int unsigned ReadStage = 2;
   localparam int unsigned WriteStage = 6;
 
@@ -325,15 +339,15 @@ module tb_data_array
     end
     quiesce();
 
-    // hot lines: three share sub-array 0, the others spread
+    // hot lines: three share sub-array 0, the others spread; below 9 sets they wrap
     hot_lines = '{
         0,
-        4 * Ways + 3,
-        8 * Ways + 5,
-        Ways + 1,
-        2 * Ways + 2,
-        3 * Ways + 7,
-        5 * Ways,
+        (4 * Ways + 3) % Lines,
+        (8 * Ways + 5) % Lines,
+        (Ways + 1) % Lines,
+        (2 * Ways + 2) % Lines,
+        (3 * Ways + 7) % Lines,
+        (5 * Ways) % Lines,
         Ways - 1
     };
     repeat (20000) begin
@@ -343,7 +357,7 @@ module tb_data_array
 
     // distinct lines of one sub-array fill the buffer and raise the hold
     repeat (10000) begin
-      automatic int set = 4 * $urandom_range(Sets / 4 - 1);
+      automatic int set = SubArrays * $urandom_range(Sets / SubArrays - 1);
       bank_cycle(1'b1, random_op(set * Ways + $urandom_range(Ways - 1), 90, 2));
     end
     quiesce();
@@ -361,7 +375,8 @@ module tb_data_array
     // Reads at every distance behind the two writes, and one at rest, must see the new tenant.
     repeat (200) begin
       automatic int line = $urandom_range(Lines - 1);
-      automatic int neighbour = ((line_set(line) + 4) % Sets) * Ways + $urandom_range(Ways - 1);
+      automatic int neighbour = ((line_set(line) + SubArrays) % Sets) * Ways
+          + $urandom_range(Ways - 1);
       automatic op_t op = random_op(line, 100, 5);
       op.read = ($urandom_range(1) == 0);
       if (op.mask == '1) op.mask = 8'h5a;
