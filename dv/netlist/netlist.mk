@@ -16,9 +16,12 @@ NETLIST_BENCH = rtl/ntw_pkg.sv dv/netlist/ntw_netlist_pkg.sv dv/top/ntw_tb_pkg.s
 NETLIST_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module ntw_netlist_tb \
   -Idv/top -o Vntw_netlist_tb
 NETLIST_SEED ?= 1
+NETLIST_REQUESTS ?= 24
 NETLIST_BUILD_JOBS ?= 2
+NETLIST_REPLAY = $(abspath $(NETLIST_BUILD))/replay
 
-.PHONY: netlist netlist-synth netlist-flat netlist-reset netlist-test netlist-rtl
+.PHONY: netlist netlist-synth netlist-flat netlist-reset netlist-test netlist-verilator \
+  netlist-rtl netlist-rtl-build netlist-rtl-alias netlist-vectors
 
 netlist: netlist-reset netlist-test
 
@@ -46,8 +49,25 @@ netlist-reset:
 	vvp -n $(NETLIST_BUILD)/reset.vvp | tee $(NETLIST_BUILD)/reset.log
 	grep -q "^RESET PASSED" $(NETLIST_BUILD)/reset.log
 
-# reads and writes against the reference model of the top-level testbench
-netlist-test: netlist-flat
+# The RTL run writes the inputs and outputs of every cycle and the reference
+# model's responses, and Icarus replays the inputs on the netlist with the cell
+# models, because Verilator needs more than 10 GB for the flattened netlist
+netlist-vectors: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
+	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) \
+	  +vectors=$(NETLIST_REPLAY) | tee $(NETLIST_BUILD)/vectors.log
+	grep -q "^TEST PASSED" $(NETLIST_BUILD)/vectors.log
+
+netlist-test: netlist-vectors
+	test -f $(NETLIST_MAPPED) || { echo "missing: $(NETLIST_MAPPED), run make netlist-synth"; exit 1; }
+	iverilog -g2012 -o $(NETLIST_BUILD)/replay.vvp -s ntw_netlist_replay_tb -I$(NETLIST_BUILD) \
+	  -DNTW_REPLAY_VEC='"$(NETLIST_REPLAY).vec"' -DNTW_REPLAY_RSP='"$(NETLIST_REPLAY).rsp"' \
+	  $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v $(NETLIST_MACROS) \
+	  $(NETLIST_MAPPED) dv/netlist/ntw_netlist_replay_tb.sv
+	vvp -n $(NETLIST_BUILD)/replay.vvp | tee $(NETLIST_BUILD)/replay.log
+	grep -q "^REPLAY PASSED" $(NETLIST_BUILD)/replay.log
+
+# the same test in Verilator on the flattened netlist
+netlist-verilator: netlist-flat
 	$(VERILATOR) $(NETLIST_VFLAGS) --build-jobs $(NETLIST_BUILD_JOBS) -Mdir $(NETLIST_BUILD)/test \
 	  $(NETLIST_MACROS) $(NETLIST_BUILD)/flat.v $(NETLIST_BENCH) > $(NETLIST_BUILD)/test_build.log 2>&1 \
 	  || { tail -40 $(NETLIST_BUILD)/test_build.log; exit 1; }
@@ -55,9 +75,20 @@ netlist-test: netlist-flat
 	grep -q "^TEST PASSED" $(NETLIST_BUILD)/test.log
 
 # the same testbench on the RTL at the same configuration
-netlist-rtl:
+$(NETLIST_BUILD)/rtl/Vntw_netlist_tb: $(shell cat rtl/ntw.f) $(NETLIST_BENCH) dv/netlist/$(NETLIST_TOP).sv
+	mkdir -p $(NETLIST_BUILD)
 	$(VERILATOR) $(NETLIST_VFLAGS) -DNTW_ASAP7_MACROS -Mdir $(NETLIST_BUILD)/rtl -f rtl/ntw.f \
 	  $(NETLIST_MACROS) dv/netlist/$(NETLIST_TOP).sv $(filter-out rtl/ntw_pkg.sv,$(NETLIST_BENCH)) > $(NETLIST_BUILD)/rtl_build.log 2>&1 \
 	  || { tail -40 $(NETLIST_BUILD)/rtl_build.log; exit 1; }
-	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) | tee $(NETLIST_BUILD)/rtl.log
+
+netlist-rtl-build: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
+
+netlist-rtl: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
+	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) | tee $(NETLIST_BUILD)/rtl.log
 	grep -q "^TEST PASSED" $(NETLIST_BUILD)/rtl.log
+
+# lines of one set index that differ only in the set index bits above the set count
+netlist-rtl-alias: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
+	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) +alias \
+	  | tee $(NETLIST_BUILD)/rtl_alias.log
+	grep -q "^TEST PASSED" $(NETLIST_BUILD)/rtl_alias.log

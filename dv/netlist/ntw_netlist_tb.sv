@@ -181,6 +181,97 @@ module ntw_netlist_tb;
   ref_model model;
   logic [ReqTagWidth-1:0] next_tag;
 
+  // vectors for the gate-level replay
+  //
+  // Every cycle, at the falling edge, the inputs of the design, its outputs and a mask of
+  // the outputs that are defined in that cycle are written to one line. Data outputs count
+  // only while their valid is high, and nothing counts while reset is asserted.
+  localparam int unsigned InputBits = $bits({
+    rst_n, port_req_valid, port_req, port_rsp_ready, host_req_ready, host_wb_ready,
+    host_rsp_valid, host_rsp, host_ack_valid, host_ack, host_snp_valid, host_snp,
+    host_snp_rsp_ready, axi_aw_ready, axi_w_ready, axi_b_valid, axi_b, axi_ar_ready,
+    axi_r_valid, axi_r, apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb
+  });
+  localparam int unsigned OutputBits = $bits({
+    port_req_ready, port_rsp_valid, port_rsp, host_req_valid, host_req, host_wb_valid, host_wb,
+    host_rsp_ready, host_ack_ready, host_snp_ready, host_snp_rsp_valid, host_snp_rsp,
+    axi_aw_valid, axi_aw, axi_w_valid, axi_w, axi_b_ready, axi_ar_valid, axi_ar, axi_r_ready,
+    apb_prdata, apb_pready, apb_pslverr, irq
+  });
+
+  int vector_file;
+  int expect_file;
+  logic [InputBits-1:0] vector_in;
+  logic [OutputBits-1:0] vector_out;
+  logic [OutputBits-1:0] vector_care;
+  rsp_t [Ports-1:0] port_rsp_care;
+  axi_ax_t [Managers-1:0] axi_aw_care;
+  axi_w_t [Managers-1:0] axi_w_care;
+  axi_ax_t [Managers-1:0] axi_ar_care;
+
+  assign vector_in = {
+    rst_n, port_req_valid, port_req, port_rsp_ready, host_req_ready, host_wb_ready,
+    host_rsp_valid, host_rsp, host_ack_valid, host_ack, host_snp_valid, host_snp,
+    host_snp_rsp_ready, axi_aw_ready, axi_w_ready, axi_b_valid, axi_b, axi_ar_ready,
+    axi_r_valid, axi_r, apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb
+  };
+  assign vector_out = {
+    port_req_ready, port_rsp_valid, port_rsp, host_req_valid, host_req, host_wb_valid, host_wb,
+    host_rsp_ready, host_ack_ready, host_snp_ready, host_snp_rsp_valid, host_snp_rsp,
+    axi_aw_valid, axi_aw, axi_w_valid, axi_w, axi_b_ready, axi_ar_valid, axi_ar, axi_r_ready,
+    apb_prdata, apb_pready, apb_pslverr, irq
+  };
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) port_rsp_care[p] = port_rsp_valid[p] ? '1 : '0;
+    for (int m = 0; m < Managers; m++) begin
+      axi_aw_care[m] = axi_aw_valid[m] ? '1 : '0;
+      axi_w_care[m]  = axi_w_valid[m] ? '1 : '0;
+      axi_ar_care[m] = axi_ar_valid[m] ? '1 : '0;
+    end
+    vector_care = {
+      {Ports{1'b1}}, {Ports{1'b1}}, port_rsp_care, 1'b1, {$bits(host_req){host_req_valid}},
+      1'b1, {$bits(host_wb){host_wb_valid}}, 1'b1, 1'b1, 1'b1, 1'b1,
+      {$bits(host_snp_rsp){host_snp_rsp_valid}}, {Managers{1'b1}}, axi_aw_care,
+      {Managers{1'b1}}, axi_w_care, {Managers{1'b1}}, {Managers{1'b1}}, axi_ar_care,
+      {Managers{1'b1}}, {32{apb_psel && apb_penable && apb_pready && !apb_pwrite}}, 1'b1,
+      {apb_psel && apb_penable && apb_pready}, 1'b1
+    };
+    if (!rst_n) vector_care = '0;
+  end
+
+  always @(negedge clk) begin
+    if (vector_file != 0) $fdisplay(vector_file, "%h %h %h", vector_in, vector_out, vector_care);
+  end
+
+  // port widths for the replay bench, which cannot read the package
+  task automatic write_widths(string path);
+    int file;
+    file = $fopen(path, "w");
+    $fdisplay(file, "localparam integer Ports = %0d;", Ports);
+    $fdisplay(file, "localparam integer Managers = %0d;", Managers);
+    $fdisplay(file, "localparam integer InputBits = %0d;", InputBits);
+    $fdisplay(file, "localparam integer OutputBits = %0d;", OutputBits);
+    $fdisplay(file, "localparam integer ReqBits = %0d;", $bits(req_t));
+    $fdisplay(file, "localparam integer RspBits = %0d;", $bits(rsp_t));
+    $fdisplay(file, "localparam integer HostReqBits = %0d;", $bits(host_req));
+    $fdisplay(file, "localparam integer HostWbBits = %0d;", $bits(host_wb));
+    $fdisplay(file, "localparam integer HostRspBits = %0d;", $bits(host_rsp));
+    $fdisplay(file, "localparam integer HostAckBits = %0d;", $bits(host_ack));
+    $fdisplay(file, "localparam integer HostSnpBits = %0d;", $bits(host_snp));
+    $fdisplay(file, "localparam integer HostSnpRspBits = %0d;", $bits(host_snp_rsp));
+    $fdisplay(file, "localparam integer AxiAxBits = %0d;", $bits(axi_ax_t));
+    $fdisplay(file, "localparam integer AxiWBits = %0d;", $bits(axi_w_t));
+    $fdisplay(file, "localparam integer AxiBBits = %0d;", $bits(axi_b_t));
+    $fdisplay(file, "localparam integer AxiRBits = %0d;", $bits(axi_r_t));
+    $fclose(file);
+  endtask
+
+  final begin
+    if (vector_file != 0) $fclose(vector_file);
+    if (expect_file != 0) $fclose(expect_file);
+  end
+
   // apb driver
   task automatic apb_write(logic [11:0] addr, logic [31:0] data);
     int unsigned waited;
@@ -265,6 +356,13 @@ module ntw_netlist_tb;
     check(port_rsp[p].data === expected.data,
           $sformatf("port %0d %s %h: data %h, expected %h", p, request.op.name(), request.addr,
                     port_rsp[p].data, expected.data));
+    if (expect_file != 0) begin
+      rsp_t wanted;
+      wanted.tag = request.tag;
+      wanted.status = expected.status;
+      wanted.data = expected.data;
+      $fdisplay(expect_file, "%0d %h", p, wanted);
+    end
     @(posedge clk);
   endtask
 
@@ -285,7 +383,21 @@ module ntw_netlist_tb;
     logic [AddrWidth-1:0] bases[3];
     line_addr_t written[$];
     int unsigned seed;
+    int unsigned requests;
+    int unsigned tag_step;
+    string vector_path;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("requests=%d", requests)) requests = 24;
+    // With +alias the three lines of a set index differ in set index bits 2 and 3 instead of
+    // the tag, so below 16 sets they are told apart only by the bits above the set count.
+    tag_step = $test$plusargs("alias") ? 4 : 256;
+    vector_file = 0;
+    expect_file = 0;
+    if ($value$plusargs("vectors=%s", vector_path)) begin
+      write_widths({vector_path, ".svh"});
+      vector_file = $fopen({vector_path, ".vec"}, "w");
+      expect_file = $fopen({vector_path, ".rsp"}, "w");
+    end
     void'($urandom(seed));
     bases = '{HostBase, HostBiasBase, DevBiasBase};
     device_store = new(1'b0);
@@ -320,12 +432,12 @@ module ntw_netlist_tb;
     for (int c = 0; c < 3; c++) begin
       int unsigned p;
       p = c % Ports;
-      for (int i = 0; i < 24; i++) begin
+      for (int i = 0; i < int'(requests); i++) begin
         logic [AddrWidth-1:0] addr;
         int unsigned line;
         // twelve lines over four sets, three to a set at any set count
         line = $urandom % 12;
-        addr = bases[c] + 48'(64 * (line % 4 + 256 * (line / 4)));
+        addr = bases[c] + 48'(64 * (line % 4 + tag_step * (line / 4)));
         if ($urandom % 2) begin
           run_request(p, make_request(OP_WRITE, addr));
           written.push_back(addr >> LineOffsetWidth);
@@ -339,10 +451,11 @@ module ntw_netlist_tb;
     $display("checks run %0d, errors %0d", checks_run, errors_seen);
     if (errors_seen == 0 && checks_run >= 100) begin
       $display("TEST PASSED");
-      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "test failed");
     end
-    $display("TEST FAILED");
-    $fatal(1, "test failed");
+    $finish;
   end
 
 endmodule
