@@ -19,9 +19,16 @@ NETLIST_SEED ?= 1
 NETLIST_REQUESTS ?= 24
 NETLIST_BUILD_JOBS ?= 2
 NETLIST_REPLAY = $(abspath $(NETLIST_BUILD))/replay
+# The Icarus compile of the 4-set netlist with the platform's cell models
+# needs more than 5 GB, so by default every cell is replaced in place by its
+# Liberty function; NETLIST_CELL_MODELS=platform selects the platform's models
+NETLIST_CELL_MODELS ?= liberty
+NETLIST_SIM_SOURCES = $(if $(filter platform,$(NETLIST_CELL_MODELS)),\
+  $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v $(NETLIST_MAPPED),$(NETLIST_BUILD)/inline.v)
+NETLIST_SIM_DEPENDS = $(if $(filter platform,$(NETLIST_CELL_MODELS)),,netlist-cells)
 
 .PHONY: netlist netlist-synth netlist-flat netlist-reset netlist-test netlist-verilator \
-  netlist-rtl netlist-rtl-build netlist-rtl-alias netlist-vectors
+  netlist-rtl netlist-rtl-build netlist-rtl-alias netlist-vectors netlist-cells
 
 netlist: netlist-reset netlist-test
 
@@ -39,13 +46,24 @@ netlist-flat:
 	  $(foreach lib,$(NETLIST_MACRO_LIBS),read_liberty -lib $(lib);) read_verilog $(NETLIST_MAPPED); \
 	  hierarchy -check -top $(NETLIST_TOP); flatten; opt_clean; write_verilog -noattr $(NETLIST_BUILD)/flat.v"
 
-# from X in Icarus with the platform's cell models
-netlist-reset:
+# models of the netlist's cells from their Liberty functions, each compared in
+# Icarus with the platform's model of the cell
+netlist-cells:
+	test -f $(NETLIST_MAPPED) || { echo "missing: $(NETLIST_MAPPED), run make netlist-synth"; exit 1; }
+	mkdir -p $(NETLIST_BUILD)
+	python3 dv/netlist/ntw_netlist_cells.py --bench $(NETLIST_BUILD)/cells_tb.sv \
+	  --inline $(NETLIST_BUILD)/inline.v $(NETLIST_BUILD)/cells.v $(NETLIST_MAPPED) $(NETLIST_LIBS)
+	iverilog -g2012 -o $(NETLIST_BUILD)/cells.vvp -s ntw_netlist_cells_tb \
+	  $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_BUILD)/cells_tb.sv
+	vvp -n $(NETLIST_BUILD)/cells.vvp | tee $(NETLIST_BUILD)/cells.log
+	grep -q "^CELLS PASSED" $(NETLIST_BUILD)/cells.log
+
+# from X in Icarus
+netlist-reset: $(NETLIST_SIM_DEPENDS)
 	test -f $(NETLIST_MAPPED) || { echo "missing: $(NETLIST_MAPPED), run make netlist-synth"; exit 1; }
 	mkdir -p $(NETLIST_BUILD)
 	iverilog -g2012 -o $(NETLIST_BUILD)/reset.vvp -s ntw_netlist_reset_tb \
-	  $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v $(NETLIST_MACROS) \
-	  $(NETLIST_MAPPED) dv/netlist/ntw_netlist_reset_tb.sv
+	  $(NETLIST_SIM_SOURCES) $(NETLIST_MACROS) dv/netlist/ntw_netlist_reset_tb.sv
 	vvp -n $(NETLIST_BUILD)/reset.vvp | tee $(NETLIST_BUILD)/reset.log
 	grep -q "^RESET PASSED" $(NETLIST_BUILD)/reset.log
 
@@ -57,12 +75,11 @@ netlist-vectors: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
 	  +vectors=$(NETLIST_REPLAY) | tee $(NETLIST_BUILD)/vectors.log
 	grep -q "^TEST PASSED" $(NETLIST_BUILD)/vectors.log
 
-netlist-test: netlist-vectors
+netlist-test: netlist-vectors $(NETLIST_SIM_DEPENDS)
 	test -f $(NETLIST_MAPPED) || { echo "missing: $(NETLIST_MAPPED), run make netlist-synth"; exit 1; }
 	iverilog -g2012 -o $(NETLIST_BUILD)/replay.vvp -s ntw_netlist_replay_tb -I$(NETLIST_BUILD) \
 	  -DNTW_REPLAY_VEC='"$(NETLIST_REPLAY).vec"' -DNTW_REPLAY_RSP='"$(NETLIST_REPLAY).rsp"' \
-	  $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v $(NETLIST_MACROS) \
-	  $(NETLIST_MAPPED) dv/netlist/ntw_netlist_replay_tb.sv
+	  $(NETLIST_SIM_SOURCES) $(NETLIST_MACROS) dv/netlist/ntw_netlist_replay_tb.sv
 	vvp -n $(NETLIST_BUILD)/replay.vvp | tee $(NETLIST_BUILD)/replay.log
 	grep -q "^REPLAY PASSED" $(NETLIST_BUILD)/replay.log
 
