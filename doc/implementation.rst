@@ -2240,13 +2240,40 @@ Gate-level test
 ---------------
 
 ``make netlist`` (outside CI) tests a synthesized netlist of ``ntw_top`` at a
-reduced configuration, ``CfgNetlist``. It is ``CfgFormal`` with 256 sets in
-place of 4: two ports, one bank, two ways, two MSHRs and one AXI4 manager. The
-RTL returns wrong read data at 4 and at 8 sets with the same testbench, so 256
-sets is the smallest tried that works. The flow cannot pass a struct literal
-as a parameter, so a wrapper (``ntw_netlist_top``) holds the configuration and
-is synthesized by the flow's synthesis step (``make netlist-synth``) with the
-RAM macros of the flow configuration.
+reduced configuration, ``CfgNetlist``, which is ``CfgFormal``: two ports, one
+bank, two ways, four sets, two MSHRs and one AXI4 manager. The flow cannot
+pass a struct literal as a parameter, so a wrapper (``ntw_netlist_top``) holds
+the configuration and is synthesized by the flow's synthesis step (``make
+netlist-synth``) with the RAM macros of the flow configuration. At four sets
+the data array and the tag array are too small for a macro and are built from
+flops, so the only macros left are the 16 ``fakeregfile_128x64`` of the host
+agent's wait table.
+
+The read and write test cannot run on the netlist in Verilator, which needed
+10.9 GB to translate the flattened netlist of the earlier 256-set
+configuration. It is therefore split in two runs. The bench runs on the RTL in
+Verilator against the reference model and writes, at every falling clock edge,
+the design's inputs, its outputs and a mask of the outputs that are defined in
+that cycle, together with the reference model's response to every request.
+Icarus then applies the recorded inputs to the mapped netlist, starting from
+X, and compares the outputs at every falling edge. A data output is defined
+only while its valid is high, and no output is defined while reset is
+asserted.
+
+The Icarus compile of the 4-set netlist with the platform's cell models ran
+out of its 5 GB in 40 seconds, and Yosys ran out of the same limit while it
+read the netlist for ``make netlist-flat``. ``make netlist-cells`` therefore
+writes a model of every cell the netlist uses from the cell's Liberty function
+(the two flop types by hand, loading X on an unknown clock, reset or set), and
+compares each with the platform's model in Icarus: the combinational cells
+over every input value and the flops over 2,000 random steps of data, clock,
+reset and set. It then writes a copy of the netlist in which every cell is
+replaced in place by its function, and the flops of one clock, reset and set
+share one register vector and one process. Icarus keeps the events and
+signals of a scope in lists, so a copy with one process per flop did not
+finish elaborating. ``make netlist-reset`` and ``make netlist-test`` compile
+that copy, and ``NETLIST_CELL_MODELS=platform`` selects the platform's models
+and the mapped netlist instead.
 
 .. list-table::
    :header-rows: 1
@@ -2254,46 +2281,99 @@ RAM macros of the flow configuration.
    * - Target
      - Test
      - Pass
+   * - ``make netlist-cells``
+     - Icarus, every model written from the Liberty functions against the
+       platform's RVT model of the same cell.
+     - no output differs, exhaustive for combinational cells
    * - ``make netlist-reset``
-     - Icarus, the mapped netlist with the platform's RVT cell models and
-       ``empty.v``, the macro models of ``dv/syn``, everything starting from
-       X. Valid and select inputs are held low, ready inputs high, and every
-       data input is left open.
+     - Icarus, the netlist with its cells in place, the macro models of
+       ``dv/syn``, everything starting from X. Valid and select inputs are
+       held low, ready inputs high, and every data input is left open.
      - every valid, ready, PSLVERR and interrupt output known in the first
        cycle after reset is released and in every cycle until the ports open
-   * - ``make netlist-test``
-     - Verilator, the netlist with the Liberty cells read into Yosys and
-       flattened. Reads and writes of random lines in the host, host-bias and
-       device-bias classes, three lines to a set so that victims are written
-       back, then every written line read back. The memory and host models
-       and the reference model are those of the top-level testbench.
-     - every response equal to the reference model, at least 100 checks
    * - ``make netlist-rtl``
-     - The same test on the RTL.
-     - as above
+     - Verilator, the RTL. Reads and writes of random lines in the host,
+       host-bias and device-bias classes, three lines to a set so that victims
+       are written back, then every written line read back
+       (``NETLIST_REQUESTS`` per class, 24 by default). The memory and host
+       models and the reference model are those of the top-level testbench.
+     - every response equal to the reference model, at least 100 checks
+   * - ``make netlist-test``
+     - The run of ``make netlist-rtl`` with vectors, then the replay in Icarus
+       on the netlist as for ``make netlist-reset``.
+     - every defined output equal to the RTL run's in every cycle, and every
+       response equal to the reference model's, in order per port
+   * - ``make netlist-rtl-alias``
+     - As ``make netlist-rtl``, with the three lines of a set index 4 sets
+       apart instead of 256.
+     - as ``make netlist-rtl``
+   * - ``make netlist-verilator``
+     - Verilator, the netlist with the Liberty cells read into Yosys and
+       flattened, the same bench.
+     - as ``make netlist-rtl``
 
-The netlist of ``make netlist-synth`` on 5159965 holds 477,759 cells, of which
-75,381 are flops, and 116 macros (96 ``fakeram7_256x32`` and 20
-``fakeregfile_128x64``). The step took 92 minutes at a machine load near 30,
-most of it in abc.
+Below 256 sets a line's tag leaves out the set index bits at or above the set
+count. Two lines that differ only in those bits share a tag and a row, so they
+hit on each other, and a victim is written back under the upper set bits of
+the request that evicts it. The bench keeps those bits at zero. ``make
+netlist-rtl-alias`` does not, and fails at four sets with 66 errors while it
+passes at 256 sets. At two sets and at one set the plain bench fails as well,
+with 47 and 46 errors. The production builds have 256 sets. Below four sets
+the data array used to have sub-arrays of depth zero, so it did not elaborate.
+It now has one sub-array per set there (1fc7f32), and its bench runs at 4, 2
+and 1 sets.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
+     - Source
      - Result
    * - ``make netlist-rtl``
-     - passes, 1,030 checks
+     - 4ab947f
+     - passes, 1,117 checks (seed 1)
+   * - ``make netlist-rtl`` at 8 and at 4 sets
+     - 5354bef
+     - passes, seeds 1 to 300 at each
+   * - ``make netlist-rtl-alias``
+     - 4ab947f
+     - fails with 66 errors, and passes at 256 sets
+   * - ``make netlist-synth``
+     - 8da2623
+     - 542,819 cells, of which 86,488 flops (11,325 with asynchronous reset),
+       and 16 macros. Yosys took 54 minutes at a machine load near 23, most of
+       it in abc, and 2.0 GB.
+   * - ``make netlist-cells``
+     - 8da2623
+     - passes: 57 cell types, 4,806 checks
    * - ``make netlist-reset``
-     - passes: the ports open in cycle 259 after release, and no control
-       output is unknown in any of the 259 cycles
+     - 8da2623
+     - passes: the ports open 7 cycles after release, and no control output
+       is unknown in any of them. The compile took 1.5 minutes and 2.8 GB,
+       the run 17 seconds.
    * - ``make netlist-test``
-     - not finished: Verilator took 14 minutes and 10.9 GB to translate the
-       flattened netlist (250 MB), and its C++ build, then on one job, was
-       stopped at 6 of 168 files when the time ran out. The target now
-       builds on two jobs (``NETLIST_BUILD_JOBS``).
+     - 8da2623
+     - fails with 8 requests per class (seed 1). The RTL run passes with 412
+       checks and 35 responses. The netlist matches it in every defined output
+       up to cycle 1,330 and gives the first 8 responses equal to the
+       reference model's, but in cycle 1,331 it drives ``axi_ar_valid`` unknown where the RTL run has 0,
+       and 3,332 of the 4,662 cycles differ from then on.
 
-The reset check was shown to fail on a copy of the netlist in which the
-inverter that drives ``irq`` takes an open data input: ``irq`` was unknown in
-every checked cycle. The reference-model check was shown to fail on the RTL at
-8 sets (37 wrong reads). A routed netlist has not been simulated.
+A copy of the replayed netlist whose 75,163 flops without reset start at 0,
+as Verilator's do in the RTL run, matches the RTL run in all 4,662 cycles and
+gives all 35 responses equal to the reference model's. The unknown therefore
+comes from a flop without reset that is read before it is written, either by
+the design or only through the pessimism of the gate models. Which flop it is
+has not been found (known issue ``netlist_test``), and the replay with 24
+requests per class has not been run.
+
+The 256-set netlist of 5159965 had 477,759 cells, 75,381 flops and 116
+macros, and its reset test passed. The present netlist is larger because its
+arrays are flops and the reply storage has been added since.
+
+The replay was shown to fail against a stand-in for the netlist whose outputs
+are left open: every cycle after reset differed from the RTL run and no
+response was checked. The reset check was shown to fail on a copy of the
+4-set netlist in which ``irq`` is driven from an open data input (unknown in 7
+of 7 cycles), as it was on the 256-set netlist. ``make netlist-verilator`` was
+not run on this netlist, and a routed netlist has not been simulated.

@@ -160,7 +160,8 @@ def bench(models):
 
 # The netlist with every standard cell replaced by its function in place, so that the
 # simulator holds no scope per cell. The flops of one clock, reset and set share one register
-# vector and one process, because Icarus searches the events and signals of a scope in lists.
+# vector and one process, fed through one data vector, because Icarus searches the events and
+# signals of a scope in lists.
 def inline(netlist, output, functions):
     instance = re.compile(r"^  (\w+" + CELL_SUFFIX + r") (\S+(?: )?) \($")
     connection = re.compile(r"^    \.(\w+)\((.*)\),?$")
@@ -217,8 +218,10 @@ def inline(netlist, output, functions):
                               lambda word: net(word.group(1)) if word.group(1) != "b0"
                               and word.group(1) != "b1" else word.group(1), expression)
                 text_out.append(f"  assign {pins[out]} = {text};\n")
-    declarations = [f"  reg [{len(loads) - 1}:0] flop_state_{number};\n"
-                    for number, loads in enumerate(groups.values())]
+    declarations = []
+    for number, loads in enumerate(groups.values()):
+        declarations.append(f"  reg [{len(loads) - 1}:0] flop_state_{number};\n")
+        declarations.append(f"  wire [{len(loads) - 1}:0] flop_data_{number};\n")
     text_out[first_cell:first_cell] = declarations
     with open(output, "w") as target:
         target.writelines(text_out)
@@ -227,6 +230,8 @@ def inline(netlist, output, functions):
 # one process for the flops of a clock, reset and set, with the branches of flop_model
 def write_process(text_out, number, clock, reset, preset, loads):
     state = f"flop_state_{number}"
+    data = ",\n    ".join(reversed(loads))
+    text_out.append(f"  assign flop_data_{number} = {{\n    {data}}};\n")
     events = [f"posedge{clock}"] + [f"negedge{pin}" for pin in (reset, preset) if pin]
     text_out.append(f"  always @({' or '.join(events)})\n")
     condition = "if"
@@ -240,8 +245,7 @@ def write_process(text_out, number, clock, reset, preset, loads):
     if unknown:
         text_out.append(f"    {condition} ({unknown}) {state} <= 'x;\n")
         condition = "else if"
-    data = ",\n      ".join(reversed(loads))
-    text_out.append(f"    {condition} ({clock}=== 1'b1) {state} <= {{\n      {data}}};\n")
+    text_out.append(f"    {condition} ({clock}=== 1'b1) {state} <= flop_data_{number};\n")
     text_out.append(f"    else {state} <= 'x;\n")
 
 

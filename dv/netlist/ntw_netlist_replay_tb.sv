@@ -155,11 +155,21 @@ module ntw_netlist_replay_tb;
   reg [OutputBits-1:0] difference;
   reg done;
 
+  // differing output bits, numbered from the last output (irq) up
+  integer bit_index;
+  integer shown;
+
   task report_mismatch;
     begin
       $display("ERROR cycle %0d: outputs differ from the RTL run", cycle);
-      $display("  netlist %h", vector_out & care);
-      $display("  rtl     %h", rtl_out & care);
+      shown = 0;
+      for (bit_index = 0; bit_index < OutputBits; bit_index = bit_index + 1) begin
+        if (care[bit_index] && vector_out[bit_index] !== rtl_out[bit_index] && shown < 8) begin
+          $display("  output bit %0d: netlist %b, rtl %b", bit_index, vector_out[bit_index],
+                   rtl_out[bit_index]);
+          shown = shown + 1;
+        end
+      end
     end
   endtask
 

@@ -134,7 +134,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make model` | The Rumur models (outside CI) |
 | `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, with the bank split at its instances, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
 | `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit, with the build's configuration), with `ntw_combine` at a reduced word width (outside CI) |
-| `make netlist` | Gate-level tests of `ntw_top` at a reduced configuration: reset from X in Icarus and reads and writes against the reference model in Verilator (`make netlist-synth` first, outside CI) |
+| `make netlist` | Gate-level tests of `ntw_top` at a reduced configuration: reset from X in Icarus, and reads and writes against the reference model in Verilator on the RTL replayed on the netlist in Icarus (`make netlist-synth` first, outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test
 COVERAGE=1` followed by `make coverage`, `make mutants` and `make formal`. The
@@ -278,18 +278,35 @@ reduced size has been chosen for the units past 40,000 cells.
 ### Netlist
 
 `make netlist` tests the flow's synthesized netlist of `ntw_top` at
-`CfgNetlist` (2 ports, 1 bank, 2 ways, 2 MSHRs, 1 AXI4 manager and 256 sets,
-in `dv/netlist/ntw_netlist_pkg.sv`). At 4 and 8 sets the RTL returns wrong
-read data, so the formal configuration's 4 sets are not used. The reset test
-runs in Icarus from X and checks every valid, ready and interrupt output in
-the first cycle after reset. The read and write test runs in Verilator
-against the reference model of the top-level testbench. The same test passes
-on the RTL (`make netlist-rtl`, 1,030 checks, 5159965). On the netlist of
-5159965 (477,759 cells, 116 macros) the reset test passes (`make
-netlist-reset`): no control output is unknown from the first cycle after reset
-to cycle 259, when the ports open. The read and write test on the netlist
-(`make netlist-test`) has not run to the end: its Verilator build of the
-flattened netlist was stopped in the C++ compile for lack of time.
+`CfgNetlist`, which is `CfgFormal` (2 ports, 1 bank, 2 ways, 4 sets, 2 MSHRs
+and 1 AXI4 manager, in `dv/netlist/ntw_netlist_pkg.sv`). The reset test runs
+in Icarus from X and checks every valid, ready and interrupt output from the
+first cycle after reset. For the read and write test the bench runs on the RTL
+in Verilator against the reference model of the top-level testbench and
+records every cycle's inputs and outputs (`make netlist-rtl`, `make
+netlist-vectors`), and Icarus replays the inputs on the netlist from X (`make
+netlist-test`), because Verilator needed 10.9 GB for the flattened netlist of
+the earlier 256-set configuration. Icarus needs more than 5 GB for this
+netlist with the platform's cell models, so it runs a copy in which every cell
+is replaced by its Liberty function (`make netlist-cells`, which also checks
+each model against the platform's), in 1.5 minutes and 2.8 GB of compile.
+
+| Target | Source | Result |
+|---|---|---|
+| `make netlist-rtl` | 4ab947f | passes, 1,117 checks (seed 1, 24 requests per class) |
+| `make netlist-rtl` at 8 sets | 5354bef | passes, seeds 1 to 300 |
+| `make netlist-rtl-alias` | 4ab947f | fails, 66 errors (passes at 256 sets) |
+| `make netlist-synth` | 8da2623 | 542,819 cells, of which 86,488 flops, and 16 `fakeregfile_128x64` macros, in 54 minutes at a machine load near 23 |
+| `make netlist-cells` | 8da2623 | passes: the models of the 57 cell types used agree with the platform's models (4,806 checks) |
+| `make netlist-reset` | 8da2623 | passes: the ports open 7 cycles after release, and no control output is unknown before |
+| `make netlist-test` | 8da2623 | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses (known issue `netlist_test`) |
+
+Below 256 sets a line's tag leaves out the set index bits above the set count,
+so two lines that differ only there hit on each other (known issue
+`data_array_min_sets`). The bench keeps those bits at zero, and `make
+netlist-rtl-alias` does not. The netlist is larger than the 477,759 cells of
+the 256-set netlist on 5159965, because at 4 sets the data and tag arrays are
+flops instead of macros and the reply storage has been added since.
 
 Not yet measured: the large router and both whole blocks (`make synth`), and
 any finished layout (`make pnr`).
