@@ -2344,15 +2344,15 @@ and 1 sets.
        and 16 macros. Yosys took 54 minutes at a machine load near 23, most of
        it in abc, and 2.0 GB.
    * - ``make netlist-cells``
-     - 8da2623
+     - netlist of 8da2623, benches of 15d37ad
      - passes: 57 cell types, 4,806 checks
    * - ``make netlist-reset``
-     - 8da2623
+     - netlist of 8da2623, benches of 15d37ad
      - passes: the ports open 7 cycles after release, and no control output
        is unknown in any of them. The compile took 1.5 minutes and 2.8 GB,
        the run 17 seconds.
    * - ``make netlist-test``
-     - 8da2623
+     - netlist of 8da2623, benches of 15d37ad
      - fails with 8 requests per class (seed 1). The RTL run passes with 412
        checks and 35 responses. The netlist matches it in every defined output
        up to cycle 1,330 and gives the first 8 responses equal to the

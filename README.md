@@ -297,9 +297,9 @@ each model against the platform's), in 1.5 minutes and 2.8 GB of compile.
 | `make netlist-rtl` at 8 sets | 5354bef | passes, seeds 1 to 300 |
 | `make netlist-rtl-alias` | 4ab947f | fails, 66 errors (passes at 256 sets) |
 | `make netlist-synth` | 8da2623 | 542,819 cells, of which 86,488 flops, and 16 `fakeregfile_128x64` macros, in 54 minutes at a machine load near 23 |
-| `make netlist-cells` | 8da2623 | passes: the models of the 57 cell types used agree with the platform's models (4,806 checks) |
-| `make netlist-reset` | 8da2623 | passes: the ports open 7 cycles after release, and no control output is unknown before |
-| `make netlist-test` | 8da2623 | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses (known issue `netlist_test`) |
+| `make netlist-cells` | netlist of 8da2623, benches of 15d37ad | passes: the models of the 57 cell types used agree with the platform's models (4,806 checks) |
+| `make netlist-reset` | netlist of 8da2623, benches of 15d37ad | passes: the ports open 7 cycles after release, and no control output is unknown before |
+| `make netlist-test` | netlist of 8da2623, benches of 15d37ad | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses (known issue `netlist_test`) |
 
 Below 256 sets a line's tag leaves out the set index bits above the set count,
 so two lines that differ only there hit on each other (known issue
