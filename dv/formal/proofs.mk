@@ -17,16 +17,18 @@ define proof_run
 	    -d $(abspath $(PROOF_BUILD))/$(1)/$(basename $(2))_$$task $(2) $$task) > $$run.log 2>&1; \
 	  result=$$(head -n 1 $$run/status 2>/dev/null | cut -d' ' -f1); \
 	  depth=$$(sed -n "s/^$$task: depth //p" dv/formal/$(1)/$(2)); \
-	  if [ -z "$$depth" ]; then depth=unbounded; fi; \
+	  if [ -z "$$depth" ]; then depth=unbounded; \
+	  elif grep -q "^$$task: mode prove" dv/formal/$(1)/$(2); then depth="unbounded, k-induction $$depth"; fi; \
 	  echo "formal $(basename $(2)) $$task: $${result:-NO STATUS} (depth $$depth, $$(( $$(date +%s) - start )) s)"; \
 	  if [ "$$result" != "PASS" ]; then status=1; fi; \
 	done; \
 	exit $$status
 endef
 
-# abc pdr left part of the router proof undecided after ten minutes, so only the bmc runs here
+# k-induction with the checker's invariants on token places; the cover task reaches the longest
+# wait and an ordered pair
 formal-router:
-	$(call proof_run,router,router.sby,bmc)
+	$(call proof_run,router,router.sby,prove cover)
 
 formal-replay:
 	$(call proof_run,mshr,replay.sby,bmc prove)

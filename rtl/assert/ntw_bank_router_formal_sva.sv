@@ -4,7 +4,9 @@ module ntw_bank_router_formal_sva
     parameter cfg_t Cfg = CfgLarge,
     // low tag bits that tell requests in flight apart
     parameter int unsigned TagBits = ReqTagWidth,
-    localparam int unsigned CreditWidth = $clog2(Cfg.queue_depth + 1)
+    localparam int unsigned CreditWidth = $clog2(Cfg.queue_depth + 1),
+    localparam int unsigned QueuePtrWidth = (Cfg.queue_depth > 1) ? $clog2(Cfg.queue_depth) : 1,
+    localparam int unsigned RotationWidth = (Cfg.num_ports > 1) ? $clog2(Cfg.num_ports) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +22,15 @@ module ntw_bank_router_formal_sva
     input logic [Cfg.num_banks-1:0][CreditWidth-1:0] credit_q,
     input logic [Cfg.num_banks-1:0][CreditWidth-1:0] queue_count,
     input logic [Cfg.num_banks-1:0][1:0] slot_valid_q,
-    input logic [Cfg.num_banks-1:0] pop_q
+    input logic [Cfg.num_banks-1:0] pop_q,
+    // proof only: queue storage and pointers, the entries the slots push next, the rotation
+    // pointers and the requests held from the cycle before
+    input bank_entry_t [Cfg.num_banks-1:0][Cfg.queue_depth-1:0] queue_storage = '0,
+    input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_head = '0,
+    input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_tail = '0,
+    input bank_entry_t [Cfg.num_banks-1:0][1:0] slot_entry = '0,
+    input logic [Cfg.num_banks-1:0][RotationWidth-1:0] rotation_pointer = '0,
+    input logic [Cfg.num_ports-1:0] port_held = '0
 );
 
   localparam int unsigned Ports = Cfg.num_ports;
@@ -107,6 +117,94 @@ module ntw_bank_router_formal_sva
       end
     end
   end
+
+`ifdef FORMAL
+  // Every entry of a bank has a place: queue index i from the head, or slot s, which is pushed
+  // behind the queue's count entries. The rank of a place is the number of entries ahead of it.
+  localparam int unsigned Places = Depth + 2;
+  localparam int unsigned RankWidth = $clog2(Depth + 2);
+
+  if ((Depth & (Depth - 1)) != 0) begin : g_depth_check
+    $error("the induction invariants need a power-of-two queue depth");
+  end
+
+  bank_entry_t [Banks-1:0][Places-1:0] place_entry;
+  logic [Banks-1:0][Places-1:0] place_valid;
+  logic [Banks-1:0][Places-1:0][RankWidth-1:0] place_rank;
+  logic [Banks-1:0] pointer_ok;
+  logic [Banks-1:0] slot_order_ok;
+  logic [Banks-1:0][Places-1:0] single_ok;
+  logic [Ports-1:0] unique_ok;
+  logic [Ports-1:0] flight_ok;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        place_entry[bank][index] =
+            queue_storage[bank][QueuePtrWidth'(32'(queue_head[bank]) + index)];
+        place_valid[bank][index] = 32'(queue_count[bank]) > index;
+        place_rank[bank][index] = RankWidth'(index);
+      end
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        place_entry[bank][Depth+slot] = slot_entry[bank][slot];
+        place_valid[bank][Depth+slot] = slot_valid_q[bank][slot];
+        place_rank[bank][Depth+slot] = RankWidth'(32'(queue_count[bank]) + slot);
+      end
+      pointer_ok[bank] = queue_tail[bank] ==
+          QueuePtrWidth'(32'(queue_head[bank]) + 32'(queue_count[bank]));
+      slot_order_ok[bank] = !slot_valid_q[bank][1] || slot_valid_q[bank][0];
+
+      // an entry that is not a group carries its head port alone
+      for (int unsigned place = 0; place < Places; place++) begin
+        single_ok[bank][place] = 1'b1;
+        if (place_valid[bank][place] && !place_entry[bank][place].is_group) begin
+          for (int unsigned other = 0; other < Ports; other++) begin
+            if (place_entry[bank][place].member[other].valid !=
+                (place_entry[bank][place].port == PortIdWidth'(other))) begin
+              single_ok[bank][place] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // a tag of a port is carried by at most one entry, and only while it is in flight
+    for (int unsigned port = 0; port < Ports; port++) begin
+      unique_ok[port] = 1'b1;
+      flight_ok[port] = 1'b1;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        for (int unsigned place = 0; place < Places; place++) begin
+          if (place_valid[bank][place] && place_entry[bank][place].member[port].valid) begin
+            if (!flight_q[port][TagBits'(place_entry[bank][place].member[port].tag)]) begin
+              flight_ok[port] = 1'b0;
+            end
+            for (int unsigned other_bank = 0; other_bank < Banks; other_bank++) begin
+              for (int unsigned other = 0; other < Places; other++) begin
+                if (((other_bank != bank) || (other != place)) &&
+                    place_valid[other_bank][other] &&
+                    place_entry[other_bank][other].member[port].valid &&
+                    (TagBits'(place_entry[other_bank][other].member[port].tag) ==
+                     TagBits'(place_entry[bank][place].member[port].tag))) begin
+                  unique_ok[port] = 1'b0;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (&pointer_ok);
+      assert (&slot_order_ok);
+      assert (&single_ok);
+      assert (&unique_ok);
+      assert (&flight_ok);
+    end
+  end
+`endif
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     logic accept;
@@ -216,6 +314,86 @@ module ntw_bank_router_formal_sva
     assign wait_ok = (32'(wait_q) < Ports);
 
 `ifdef FORMAL
+    // token places
+    logic [Banks-1:0][Places-1:0] first_place;
+    logic [Banks-1:0][Places-1:0] second_place;
+    logic first_ok;
+    logic second_ok;
+    logic stale_ok;
+    logic wait_place_ok;
+
+    always_comb begin
+      first_ok  = !first_valid_q || (!first_stale_q && (32'(first_q.bank) < Banks) &&
+                                     flight_q[port][TagBits'(first_q.tag)]);
+      second_ok = !second_valid_q || (32'(second_bank_q) < Banks);
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        for (int unsigned place = 0; place < Places; place++) begin
+          first_place[bank][place] = place_valid[bank][place] &&
+              carries(place_entry[bank][place], port, first_q.tag);
+          second_place[bank][place] = place_valid[bank][place] &&
+              carries(place_entry[bank][place], port, second_tag_q);
+        end
+      end
+
+      // the first token sits intact in its bank, in the queue once aged, and its rank and
+      // the pops counted so far stay within the queue depth
+      if (first_valid_q) begin
+        if (first_place == '0) begin
+          first_ok = 1'b0;
+        end
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          for (int unsigned place = 0; place < Places; place++) begin
+            if (first_place[bank][place] && (
+                (BankIdWidth'(bank) != first_q.bank) ||
+                !intact(place_entry[bank][place], port, first_q) ||
+                ((place < Depth) != first_aged_q) ||
+                ((32'(place_rank[bank][place]) + 32'(first_pops_q)) >= Depth))) begin
+              first_ok = 1'b0;
+            end
+          end
+        end
+      end
+
+      // the second token sits in its bank behind the first
+      if (second_valid_q) begin
+        if (second_place == '0) begin
+          second_ok = 1'b0;
+        end
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          for (int unsigned place = 0; place < Places; place++) begin
+            if (second_place[bank][place] && (BankSelect'(bank) != second_bank_q)) begin
+              second_ok = 1'b0;
+            end
+            if (second_place[bank][place] && first_valid_q) begin
+              for (int unsigned ahead = 0; ahead < Places; ahead++) begin
+                if (first_place[bank][ahead] &&
+                    (place_rank[bank][ahead] >= place_rank[bank][place])) begin
+                  second_ok = 1'b0;
+                end
+              end
+            end
+          end
+        end
+      end
+
+      stale_ok = !first_stale_q || (!first_valid_q && !flight_q[port][TagBits'(first_q.tag)]);
+
+      // a refused request has moved up behind the pointer by one rank per refusal
+      wait_place_ok = (wait_q == '0) || (port_held[port] &&
+          ((32'(RotationWidth'(RotationWidth'(port) -
+                rotation_pointer[BankSelect'(port_router_bank[port])])) + 32'(wait_q))
+           < Ports));
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (first_ok);
+        assert (second_ok);
+        assert (stale_ok);
+        assert (wait_place_ok);
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
         assume (tag_fresh);
@@ -227,9 +405,19 @@ module ntw_bank_router_formal_sva
         assert (wait_ok);
       end
     end
+
+    // the longest wait in pops and refusals, and an ordered pair leaving
+    always_comb begin
+      if (rst_n) begin
+        cover (first_leaves && (32'(first_pops_q) == Depth - 1));
+        cover (32'(wait_q) == Ports - 1);
+        cover (second_leaves);
+      end
+    end
 `else
-    assume_tag_fresh :
-    assume property (@(posedge clk) disable iff (!rst_n) tag_fresh);
+    // requester rule, which the proof assumes and simulation checks on the request port
+    assert_tag_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n) tag_fresh);
 
     // nothing lost: a token reaches the head and leaves within the queue depth in pops
     assert_token_present :

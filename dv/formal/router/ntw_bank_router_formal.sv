@@ -101,6 +101,19 @@ module ntw_bank_router_formal
       .router_ctrl_group_size(router_ctrl_group_size)
   );
 
+  // queue state for the induction invariants; the formal queue keeps its entries in flops
+  localparam int unsigned QueuePtrWidth = (Cfg.queue_depth > 1) ? $clog2(Cfg.queue_depth) : 1;
+
+  bank_entry_t [Banks-1:0][Cfg.queue_depth-1:0] queue_storage;
+  logic [Banks-1:0][QueuePtrWidth-1:0] queue_head;
+  logic [Banks-1:0][QueuePtrWidth-1:0] queue_tail;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_queue_view
+    assign queue_storage[bank] = u_dut.g_queue[bank].u_queue.g_flops.storage_q;
+    assign queue_head[bank] = u_dut.g_queue[bank].u_queue.head_q;
+    assign queue_tail[bank] = u_dut.g_queue[bank].u_queue.tail_q;
+  end
+
   ntw_bank_router_formal_sva #(
       .Cfg(Cfg),
       .TagBits(TagBits)
@@ -118,7 +131,13 @@ module ntw_bank_router_formal
       .credit_q(u_dut.credit_q),
       .queue_count(u_dut.queue_count),
       .slot_valid_q(u_dut.slot_valid_q),
-      .pop_q(u_dut.pop_q)
+      .pop_q(u_dut.pop_q),
+      .queue_storage(queue_storage),
+      .queue_head(queue_head),
+      .queue_tail(queue_tail),
+      .slot_entry(u_dut.slot_entry),
+      .rotation_pointer(u_dut.pointer_q),
+      .port_held(held_q)
   );
 
 endmodule

@@ -1,15 +1,15 @@
 [tasks]
-bmc
 prove
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 10
 prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 12
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL --top ntw_bank_router_formal ntw_pkg.sv ntw_bank_queue.sv ntw_bank_router.sv ntw_bank_router_formal_sva.sv ntw_bank_router_formal.sv
