@@ -62,19 +62,49 @@ The bound on progress is counted in pops because the router cannot leave a
 queue faster than its bank pops it. The bank's own bound is not proved (see
 `Not proved`_).
 
-The proof is bounded at depth 10. A cycle in which no request is accepted and
-the bank pops nothing changes the router only by the pushes and credit returns
-still in flight, which settle within two cycles, so a shortest counterexample
-has at most two such cycles in a row. A token's life then takes at most 17
-steps: the reset (1), three entries accepted ahead of it (2 cycles at two a
-cycle), its own acceptance and push (2), and four pops, the last of them its
-own, each at most three cycles after the one before (12). Depth 10 therefore
-does not cover the router's longest wait. A run with abc ``bmc3`` to depth 20
-was stopped in step 12 after 6 minutes. abc ``pdr`` (the ``prove`` task) did
-not decide three of the per-port assertions in ten minutes, and k-induction
-with smtbmc to depth 16, with the credit sum above as a helper, fails
-induction on the per-port order, which would need an invariant on the
-position of each token in the queue.
+The proof is unbounded. The ``prove`` task runs k-induction of length 3 with
+smtbmc and yices, and the checker adds the invariants below for the proof only,
+which make every state that meets them for three cycles meet them in the
+fourth. An entry's place is its index from the queue head, or one of the two
+slot registers, which push behind the queued entries. The rank of a place is
+the number of entries ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - Statement
+   * - Queue pointers
+     - The tail pointer is the head pointer plus the count, modulo
+       ``queue_depth``, and slot 1 holds an entry only with slot 0.
+   * - Single entries
+     - An entry that is not a group carries its head port and no other.
+   * - Tag carriers
+     - A tag of a port is carried by at most one entry of all places, and only
+       while it is in flight.
+   * - First token
+     - Exactly one place carries the first token, in its own bank. The entry is
+       intact, it sits in a slot register in the cycle after acceptance and in
+       the queue from then on, and its rank plus the other pops counted so far
+       is below ``queue_depth``.
+   * - Second token
+     - The second token is carried in its bank, at a higher rank than the first
+       token while the first is still queued.
+   * - Stale token
+     - A token that has left is no longer valid and its tag is not in flight.
+   * - Refusals
+     - A port whose request was refused is still held, and its rank behind its
+       bank's rotation pointer plus the refusals counted so far is below
+       ``num_ports``.
+
+The invariants read the entry registers of the queue, which the formal
+configuration builds from flops, and need a power-of-two ``queue_depth``. A
+queue built on RAM halves, as a larger entry count selects, is checked in
+simulation only. The ``cover`` task shows within depth 12 that each port's
+token leaves after ``queue_depth - 1`` other pops (steps 6 and 7), that a
+request is refused once with credit (step 4) and that an ordered pair leaves
+(step 4).
 
 MSHR replay buffer
 ==================
@@ -564,8 +594,9 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
 The MSHR rows were measured again with ``make formal-mshr`` after the snoop
 tasks were added, at a load average near 15, and the first three after the
 hold input was driven, at a load average near 30 (cover 28 s, bmc 46 s, pdr
-19 s). The router row and the snoop bmc row were measured again after the
-credit sum and the derived snoop bound were added.
+19 s). The snoop bmc row was measured again after the derived snoop bound was
+added, and the router rows with ``make formal-router`` after the induction
+invariants were added.
 
 .. list-table::
    :header-rows: 1
@@ -580,10 +611,17 @@ credit sum and the derived snoop bound were added.
      - Target
    * - ``ntw_bank_router``
      - 2 ports, 1 bank, depth 4
-     - all router properties above
-     - smtbmc yices
-     - 10
-     - Pass, 314 s at a load average near 30
+     - all router properties and invariants above
+     - smtbmc yices (k-induction)
+     - unbounded
+     - Pass, 22 s at a load average near 14
+     - ``formal-router``
+   * - ``ntw_bank_router``
+     - 2 ports, 1 bank, depth 4
+     - longest wait, refusal, ordered pair
+     - smtbmc yices (cover)
+     - 12
+     - Pass, 7 s
      - ``formal-router``
    * - ``ntw_mshr_replay``
      - 2 lists, 4 entries
@@ -750,7 +788,7 @@ bmc for them. ``reach_upgrade``,
 ``reach_regrant``, ``reach_convert`` and ``reach_hold`` form
 ``make formal-bank-reach-deep``, which is not part of ``make formal``.
 
-``make formal`` runs in CI. Its proofs are the router bmc task, both replay
+``make formal`` runs in CI. Its proofs are the router induction and cover tasks, both replay
 buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
 above except those of ``formal-bank-reach-deep``, each under its time-out
 (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks).
@@ -881,7 +919,13 @@ MSHR fault also fails the MSHR bound as it now stands, because an MSHR that is
 never freed exceeds 24 counted cycles after its last park.
 
 The credit sum fault was run with every router assertion in place and failed
-the credit sum first. The two one-set ownership faults were run on the wrapper
+the credit sum first. The router faults of the table were run on the earlier
+bounded proof. On the induction proof, the fault that reads the queue head one
+entry late when two are held leaves the ``prove`` task undecided at length 3
+(induction fails, so ``make formal-router`` fails), and a base case of depth 8
+fails at step 4 on the tag carriers invariant. A rotation pointer that never
+moves fails the refusals invariant at step 4, and a double push that moves the
+tail by one place fails the queue pointers invariant at step 3. The two one-set ownership faults were run on the wrapper
 with flips, range operations and device-bias snoops, each with the task of its
 property at depth 16. The progress faults were run before the progress depths
 were raised, and the bank ownership faults of the first two ownership rows on
@@ -899,10 +943,6 @@ Not proved
 The following were proved only to a bound, or not at all, and are otherwise
 checked by simulation:
 
-* The router beyond depth 10, which is short of the 17 steps of a token's
-  longest life (see `Bank router`_). The abc pdr task (``prove`` in
-  ``router.sby``) proved six of its nine assertions and left three undecided
-  after ten minutes, so it is not part of ``make formal``.
 * Snoops held in an MSHR (``ntw_mshr``) parked after step 5, so the longest
   wait, which can start at step 7, is not checked against its whole bound (see
   `Snoops held in an MSHR`_), and replies still waiting in the combining buffer

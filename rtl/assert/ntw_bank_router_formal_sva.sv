@@ -25,12 +25,14 @@ module ntw_bank_router_formal_sva
     input logic [Cfg.num_banks-1:0] pop_q,
     // proof only: queue storage and pointers, the entries the slots push next, the rotation
     // pointers and the requests held from the cycle before
+    /* verilator lint_off UNUSEDSIGNAL */
     input bank_entry_t [Cfg.num_banks-1:0][Cfg.queue_depth-1:0] queue_storage = '0,
     input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_head = '0,
     input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_tail = '0,
     input bank_entry_t [Cfg.num_banks-1:0][1:0] slot_entry = '0,
     input logic [Cfg.num_banks-1:0][RotationWidth-1:0] rotation_pointer = '0,
     input logic [Cfg.num_ports-1:0] port_held = '0
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Ports = Cfg.num_ports;
