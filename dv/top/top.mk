@@ -7,7 +7,12 @@ TOP_BUILD_JOBS_small ?= $(TOP_BUILD_JOBS)
 TOP_BUILD_JOBS_models ?= $(TOP_BUILD_JOBS)
 TOP_SOURCES := dv/top/ntw_tb_pkg.sv dv/checkers/ntw_top_checker.sv dv/top/ntw_tb_axi_mem.sv \
   dv/top/ntw_tb_host.sv dv/top/ntw_tb.sv
-TOP_DEPENDS := $(TOP_SOURCES) dv/top/ntw_tb_tests.svh dv/top/top.mk $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
+# the proof checkers, bound into their units as concurrent assertions. The bank ownership and
+# progress checkers are left out because they check from the first edge, which comes before the
+# reset synchronizer has cleared, and fire there on random start values.
+TOP_FORMAL_SVA := rtl/assert/ntw_bank_router_formal_sva.sv rtl/assert/ntw_mshr_formal_sva.sv \
+  rtl/assert/ntw_mshr_replay_formal_sva.sv
+TOP_DEPENDS := $(TOP_SOURCES) $(TOP_FORMAL_SVA) dv/top/ntw_tb_tests.svh dv/top/top.mk $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 TOP_DEPENDS += dv/top/ntw_tb_tests_maint.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_chain.svh
 TOP_DEPENDS += dv/top/ntw_tb_tests_flip.svh
@@ -31,10 +36,10 @@ top-build-%: $(BUILD)/top_%/Vntw_tb
 	@true
 
 $(BUILD)/top_large/Vntw_tb: $(TOP_DEPENDS)
-	$(VERILATOR) $(TOP_VFLAGS) --build-jobs $(TOP_BUILD_JOBS_large) -Mdir $(BUILD)/top_large -f rtl/ntw_large.f $(TOP_SOURCES) > $(BUILD)/top_large.log 2>&1 || (tail -40 $(BUILD)/top_large.log; false)
+	$(VERILATOR) $(TOP_VFLAGS) --build-jobs $(TOP_BUILD_JOBS_large) -Mdir $(BUILD)/top_large -f rtl/ntw_large.f $(TOP_FORMAL_SVA) $(TOP_SOURCES) > $(BUILD)/top_large.log 2>&1 || (tail -40 $(BUILD)/top_large.log; false)
 
 $(BUILD)/top_small/Vntw_tb: $(TOP_DEPENDS)
-	$(VERILATOR) $(TOP_VFLAGS) --build-jobs $(TOP_BUILD_JOBS_small) -DNTW_SMALL -Mdir $(BUILD)/top_small -f rtl/ntw_small.f $(TOP_SOURCES) > $(BUILD)/top_small.log 2>&1 || (tail -40 $(BUILD)/top_small.log; false)
+	$(VERILATOR) $(TOP_VFLAGS) --build-jobs $(TOP_BUILD_JOBS_small) -DNTW_SMALL -Mdir $(BUILD)/top_small -f rtl/ntw_small.f $(TOP_FORMAL_SVA) $(TOP_SOURCES) > $(BUILD)/top_small.log 2>&1 || (tail -40 $(BUILD)/top_small.log; false)
 
 top-test:
 	$(PYTHON) dv/run_tests.py --filter top_

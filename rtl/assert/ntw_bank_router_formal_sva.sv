@@ -79,6 +79,21 @@ module ntw_bank_router_formal_sva
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+`ifndef FORMAL
+  // The first clock edge can come before the reset synchronizer has cleared, with every flop at
+  // its random start value, so the checks wait until reset has been seen at an edge.
+  logic reset_seen_q = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+`endif
+
   logic [Banks-1:0] bank_pop;
 
   assign bank_pop = router_bank_valid & bank_router_pop;
@@ -419,30 +434,30 @@ module ntw_bank_router_formal_sva
 `else
     // requester rule, which the proof assumes and simulation checks on the request port
     assert_tag_fresh :
-    assert property (@(posedge clk) disable iff (!rst_n) tag_fresh);
+    assert property (@(posedge clk) disable iff (!checking) tag_fresh);
 
     // nothing lost: a token reaches the head and leaves within the queue depth in pops
     assert_token_present :
-    assert property (@(posedge clk) disable iff (!rst_n) present_ok);
+    assert property (@(posedge clk) disable iff (!checking) present_ok);
     assert_token_pop_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) pop_bound_ok);
+    assert property (@(posedge clk) disable iff (!checking) pop_bound_ok);
     assert_token_intact :
-    assert property (@(posedge clk) disable iff (!rst_n) intact_ok);
+    assert property (@(posedge clk) disable iff (!checking) intact_ok);
 
     // nothing duplicated: a tag leaves once per acceptance
     assert_token_once :
-    assert property (@(posedge clk) disable iff (!rst_n) no_duplicate);
+    assert property (@(posedge clk) disable iff (!checking) no_duplicate);
 
     // same-line requests of one port leave in acceptance order
     assert_line_order :
-    assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+    assert property (@(posedge clk) disable iff (!checking) order_ok);
 
     // no starvation while the bank has credit
     assert_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_ok);
+    assert property (@(posedge clk) disable iff (!checking) wait_ok);
 
     cover_ordered_pair :
-    cover property (@(posedge clk) disable iff (!rst_n) second_leaves);
+    cover property (@(posedge clk) disable iff (!checking) second_leaves);
 `endif
   end
 
@@ -458,11 +473,11 @@ module ntw_bank_router_formal_sva
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     // credits never overrun the queue
     assert_count_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) count_ok[bank]);
+    assert property (@(posedge clk) disable iff (!checking) count_ok[bank]);
     assert_push_room :
-    assert property (@(posedge clk) disable iff (!rst_n) push_ok[bank]);
+    assert property (@(posedge clk) disable iff (!checking) push_ok[bank]);
     assert_credit_sum :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_sum_ok[bank]);
+    assert property (@(posedge clk) disable iff (!checking) credit_sum_ok[bank]);
   end
 `endif
 

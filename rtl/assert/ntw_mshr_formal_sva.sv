@@ -28,16 +28,22 @@ module ntw_mshr_formal_sva
 );
 
   // a snoop held in an mshr is taken at s0 within SnoopBound cycles, not counting the cycles in
-  // which s0 takes the snoop of another mshr first. The proof wrapper bounds the latencies
-  // around the unit; in simulation the bound only catches a stall. At the formal configuration
-  // a held snoop waits at most 43 counted cycles: the device memory read (8), the fill pass
-  // (6), the four replays ahead of it (7 each) and one cycle at s0.
+  // which s0 takes the snoop of another mshr first. At the formal configuration a held snoop
+  // waits at most 43 counted cycles: the device memory read (8), the fill pass (6), the four
+  // replays ahead of it (7 each) and one cycle at s0.
 `ifdef FORMAL
   localparam int unsigned SnoopBound = 44;
   localparam int unsigned AgeWidth = 6;
 `else
-  localparam int unsigned SnoopBound = 5000;
+  // In simulation the bound is the build's whole snoop bound from the interface specification,
+  // of which the held wait is a part. It assumes that device memory answers within 64 cycles
+  // and that the host holds host_snp_rsp_ready high.
+  localparam int unsigned SnoopBound = (Cfg == CfgSmall) ? 1514 : 1506;
   localparam int unsigned AgeWidth = 16;
+
+  if ((Cfg != CfgSmall) && (Cfg != CfgLarge)) begin : g_no_bound
+    $error("ntw_mshr_formal_sva: no snoop bound for this configuration");
+  end
 `endif
 
   // fill and replay passes between s0 and s2
@@ -123,9 +129,22 @@ module ntw_mshr_formal_sva
     end
   end
 `else
+  // The first clock edge can come before the reset synchronizer has cleared, with every flop at
+  // its random start value, so the checks wait until reset has been seen at an edge.
+  logic reset_seen_q = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checking);
 
   // at most one mshr per line
   assert_one_per_line :

@@ -118,17 +118,30 @@ module ntw_mshr_replay_formal_sva
     end
   end
 `else
+  // The first clock edge can come before the reset synchronizer has cleared, with every flop at
+  // its random start value, so the checks wait until reset has been seen at an edge.
+  logic reset_seen_q = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checking);
 
-  // bank rules
-  assume_append_reserved :
-  assume property (append_ok);
-  assume_pop_nonempty :
-  assume property (pop_ok);
-  assume_one_replay :
-  assume property (read_ok);
+  // bank rules, which the proof assumes and simulation checks on the bank
+  assert_append_reserved :
+  assert property (append_ok);
+  assert_pop_nonempty :
+  assert property (pop_ok);
+  assert_one_replay :
+  assert property (read_ok);
 
   // nothing lost or leaked: every list holds what was parked on it and not yet replayed
   assert_list_count :
