@@ -815,6 +815,45 @@ and run on the three tests. They stopped on the queue head, snoop answer, MSHR,
 chain and MSHR snoop assertions. The snoop intake and chain reply assertions
 did not fire, because no such wait in these tests exceeded 2 counted cycles.
 
+Top-level bench
+---------------
+
+The top-level builds of both configurations compile the router, MSHR file and
+replay buffer checkers, which bind themselves into every instance of their
+unit. Their bounds come from the build's ``cfg_t``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Assertion
+     - Large build
+     - Small build
+   * - Refusals with credit (router)
+     - 7
+     - 3
+   * - Other pops before a token leaves (router)
+     - 7
+     - 15
+   * - Held snoop taken (MSHR file)
+     - 1,506 cycles
+     - 1,514 cycles
+
+The held snoop bound is the build's whole snoop bound from the interface
+specification, of which the wait of a held snoop is a part. It therefore
+assumes, as the specification does, that the host holds
+``host_snp_rsp_ready`` high and that device memory answers within 64 cycles.
+Rules that a proof assumes are assertions in simulation: the requester's tag
+rule for the router, and the bank's park, pop and read rules for the replay
+buffer. The checkers start checking only after they have seen reset at a clock
+edge, because in the top-level bench the first edge comes before the reset
+synchronizer has cleared and every flop still holds its random start value.
+
+The bank ownership and progress checkers do not wait for reset in this way.
+Built into the small top-level bench, the progress checker of every bank fired
+at that first edge in ``top_small_random`` and ``top_small_hot_word``, so
+neither is part of the top-level builds.
+
 Every property except those named below the table was shown to fail once on a
 fault planted in a copy of the RTL outside the repository:
 
@@ -971,6 +1010,6 @@ checked by simulation:
 * No bank property is unbounded. abc ``pdr`` did not converge on the ownership
   or progress properties of the earlier four-set model (see `Bank
   ownership`_).
-* The concurrent forms of the checkers run in the unit testbenches of
-  ``formal-sva-router`` and ``formal-sva-mshr`` only. No checker under
-  ``rtl/assert`` is compiled into the top-level testbench.
+* The bank ownership and progress checkers run in the bank testbench of
+  ``formal-sva-mshr`` only, and not in the top-level testbench (see
+  `Top-level bench`_).

@@ -5,8 +5,11 @@ module ntw_bank_router_formal_sva
     // low tag bits that tell requests in flight apart
     parameter int unsigned TagBits = ReqTagWidth,
     localparam int unsigned CreditWidth = $clog2(Cfg.queue_depth + 1),
+    // widths of the proof's ports
+    /* verilator lint_off UNUSEDPARAM */
     localparam int unsigned QueuePtrWidth = (Cfg.queue_depth > 1) ? $clog2(Cfg.queue_depth) : 1,
     localparam int unsigned RotationWidth = (Cfg.num_ports > 1) ? $clog2(Cfg.num_ports) : 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,17 +25,18 @@ module ntw_bank_router_formal_sva
     input logic [Cfg.num_banks-1:0][CreditWidth-1:0] credit_q,
     input logic [Cfg.num_banks-1:0][CreditWidth-1:0] queue_count,
     input logic [Cfg.num_banks-1:0][1:0] slot_valid_q,
-    input logic [Cfg.num_banks-1:0] pop_q,
-    // proof only: queue storage and pointers, the entries the slots push next, the rotation
-    // pointers and the requests held from the cycle before
-    /* verilator lint_off UNUSEDSIGNAL */
-    input bank_entry_t [Cfg.num_banks-1:0][Cfg.queue_depth-1:0] queue_storage = '0,
-    input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_head = '0,
-    input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_tail = '0,
-    input bank_entry_t [Cfg.num_banks-1:0][1:0] slot_entry = '0,
-    input logic [Cfg.num_banks-1:0][RotationWidth-1:0] rotation_pointer = '0,
-    input logic [Cfg.num_ports-1:0] port_held = '0
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Cfg.num_banks-1:0] pop_q
+`ifdef FORMAL
+    ,
+    // queue storage and pointers, the entries the slots push next, the rotation pointers and the
+    // requests held from the cycle before
+    input bank_entry_t [Cfg.num_banks-1:0][Cfg.queue_depth-1:0] queue_storage,
+    input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_head,
+    input logic [Cfg.num_banks-1:0][QueuePtrWidth-1:0] queue_tail,
+    input bank_entry_t [Cfg.num_banks-1:0][1:0] slot_entry,
+    input logic [Cfg.num_banks-1:0][RotationWidth-1:0] rotation_pointer,
+    input logic [Cfg.num_ports-1:0] port_held
+`endif
 );
 
   localparam int unsigned Ports = Cfg.num_ports;
@@ -82,8 +86,12 @@ module ntw_bank_router_formal_sva
 `ifndef FORMAL
   // The first clock edge can come before the reset synchronizer has cleared, with every flop at
   // its random start value, so the checks wait until reset has been seen at an edge.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen_q;
   logic checking;
+
+  initial begin
+    reset_seen_q = 1'b0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

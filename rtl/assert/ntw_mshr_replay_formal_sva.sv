@@ -120,8 +120,12 @@ module ntw_mshr_replay_formal_sva
 `else
   // The first clock edge can come before the reset synchronizer has cleared, with every flop at
   // its random start value, so the checks wait until reset has been seen at an edge.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen_q;
   logic checking;
+
+  initial begin
+    reset_seen_q = 1'b0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
