@@ -236,9 +236,12 @@ at step 7, so the longest wait can start by that step. To check a wait that
 starts there against its whole bound, the ``snoop_bmc`` task would need depth
 53 (the park at step 7, the first held cycle at step 8 and 44 counted cycles).
 Step 51 of a run to depth 53 did not finish in 20 minutes, so the task runs to
-depth 51, which passes in about 3 minutes. It checks
-the bound for snoops parked by step 5. abc ``pdr``, run before the host rule
-was added, did not decide the property in 15 minutes. The earlier bound of 40
+depth 51, which passes in about 3 minutes. It checks the bound for snoops
+parked by step 5. A snoop parked at step 6 or 7 is not checked against it,
+because its count can reach only 43 or 42 within the depth. The wrapper is not cut to start the wait earlier, because fewer
+replay entries or MSHRs would change the rows of the bound that the task
+checks. abc ``pdr``, run before the host rule was added, did not decide the
+property in 15 minutes. The earlier bound of 40
 was found by search: a run with a bound of 32 failed at step 40 after a wait of
 the kind above with three replays ahead.
 
