@@ -63,9 +63,9 @@ queue faster than its bank pops it. The bank's own bound is not proved (see
 `Not proved`_).
 
 The proof is unbounded. The ``prove`` task runs k-induction of length 3 with
-smtbmc and yices, and the checker adds the invariants below for the proof only,
-which make every state that meets them for three cycles meet them in the
-fourth. An entry's place is its index from the queue head, or one of the two
+smtbmc and yices. For the proof only, the checker adds the invariants below,
+so that any three consecutive states that meet every assertion are followed by
+a fourth that meets them too. An entry's place is its index from the queue head, or one of the two
 slot registers, which push behind the queued entries. The rank of a place is
 the number of entries ahead of it.
 
@@ -238,10 +238,11 @@ starts there against its whole bound, the ``snoop_bmc`` task would need depth
 Step 51 of a run to depth 53 did not finish in 20 minutes, so the task runs to
 depth 51, which passes in about 3 minutes. It checks the bound for snoops
 parked by step 5. A snoop parked at step 6 or 7 is not checked against it,
-because its count can reach only 43 or 42 within the depth. The wrapper is not cut to start the wait earlier, because fewer
-replay entries or MSHRs would change the rows of the bound that the task
-checks. abc ``pdr``, run before the host rule was added, did not decide the
-property in 15 minutes. The earlier bound of 40
+because its count can reach only 43 or 42 within the depth. The wrapper is not
+cut to start the wait earlier, because fewer replay entries or MSHRs would
+change the rows of the bound that the task checks. abc ``pdr``, run before the
+host rule was added, did not decide the property in 15 minutes. The earlier
+bound of 40
 was found by search: a run with a bound of 32 failed at step 40 after a wait of
 the kind above with three replays ahead.
 
@@ -791,8 +792,8 @@ bmc for them. ``reach_upgrade``,
 ``reach_regrant``, ``reach_convert`` and ``reach_hold`` form
 ``make formal-bank-reach-deep``, which is not part of ``make formal``.
 
-``make formal`` runs in CI. Its proofs are the router induction and cover tasks, both replay
-buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
+``make formal`` runs in CI. Its proofs are the router induction and cover
+tasks, both replay buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
 above except those of ``formal-bank-reach-deep``, each under its time-out
 (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks).
 
@@ -823,13 +824,15 @@ Top-level bench
 
 The top-level builds of both configurations compile the router, MSHR file and
 replay buffer checkers, which bind themselves into every instance of their
-unit. Their bounds come from the build's ``cfg_t``:
+unit. The router bounds follow from the build's ``cfg_t``, and the held snoop
+bound is the build's total in the snoop bound table of the interface
+specification:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Assertion
+   * - Bound
      - Large build
      - Small build
    * - Refusals with credit (router)
@@ -856,6 +859,10 @@ The bank ownership and progress checkers do not wait for reset in this way.
 Built into the small top-level bench, the progress checker of every bank fired
 at that first edge in ``top_small_random`` and ``top_small_hot_word``, so
 neither is part of the top-level builds.
+
+To show a bound of the build firing, the router testbench of the small build
+was run on a scratch copy whose rotation pointer never moves. It stopped at
+1,879 ns on the refusal bound of port 3 (3 refusals with credit).
 
 Every property except those named below the table was shown to fail once on a
 fault planted in a copy of the RTL outside the repository:
