@@ -860,9 +860,20 @@ Built into the small top-level bench, the progress checker of every bank fired
 at that first edge in ``top_small_random`` and ``top_small_hot_word``, so
 neither is part of the top-level builds.
 
-To show a bound of the build firing, the router testbench of the small build
-was run on a scratch copy whose rotation pointer never moves. It stopped at
-1,879 ns on the refusal bound of port 3 (3 refusals with credit).
+With the three checkers bound, all 97 ``top_small`` tests of the test list
+passed, as did ``top_large_random``, ``top_large_hot_cold``,
+``top_large_hot_word``, ``top_large_hot_word_mixed``,
+``top_large_port_hold_snoop`` and ``top_large_flip_hot_line``. No checker
+assertion fired. The other large tests were not run with the checkers.
+
+To show the bounds of the build firing, two faults were planted in scratch
+copies. The router testbench of the small build, run on a copy whose rotation
+pointer never moves, stopped at 1,879 ns on the refusal bound of port 3 (3
+refusals with credit). The small top-level bench, built on a copy whose MSHRs
+never offer a snoop held on a granted MSHR, failed ``grant_snoop`` (seed 8)
+and ``port_hold_snoop`` (seed 141) on the held snoop bound of 1,514 cycles, at
+3,917 ns and 4,153 ns, after the testbench had reported the snoop unanswered
+1,515 cycles after its transfer.
 
 Every property except those named below the table was shown to fail once on a
 fault planted in a copy of the RTL outside the repository:
