@@ -797,7 +797,9 @@ tasks, both replay buffer tasks, the five MSHR tasks, the combining unit tasks a
 above except those of ``formal-bank-reach-deep``, each under its time-out
 (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank tasks).
 
-``make formal`` was not run as a whole after these changes. Measured alone at
+After the router induction was added, ``make formal-router`` took 25 s, and
+``make formal-replay`` and ``make formal-mshr`` together 199 s, at a load
+average near 20. ``make formal`` was not run as a whole after these changes. Measured alone at
 a load average near 30, its bank tasks add up to 4,036 seconds and the router
 and MSHR tasks to 615 seconds. The replay buffer and combining unit tasks were not
 run again, and ``formal-sva-router`` and ``formal-sva-mshr`` passed. Spread over three jobs, the bank,
