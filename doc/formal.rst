@@ -62,19 +62,49 @@ The bound on progress is counted in pops because the router cannot leave a
 queue faster than its bank pops it. The bank's own bound is not proved (see
 `Not proved`_).
 
-The proof is bounded at depth 10. A cycle in which no request is accepted and
-the bank pops nothing changes the router only by the pushes and credit returns
-still in flight, which settle within two cycles, so a shortest counterexample
-has at most two such cycles in a row. A token's life then takes at most 17
-steps: the reset (1), three entries accepted ahead of it (2 cycles at two a
-cycle), its own acceptance and push (2), and four pops, the last of them its
-own, each at most three cycles after the one before (12). Depth 10 therefore
-does not cover the router's longest wait. A run with abc ``bmc3`` to depth 20
-was stopped in step 12 after 6 minutes. abc ``pdr`` (the ``prove`` task) did
-not decide three of the per-port assertions in ten minutes, and k-induction
-with smtbmc to depth 16, with the credit sum above as a helper, fails
-induction on the per-port order, which would need an invariant on the
-position of each token in the queue.
+The proof is unbounded. The ``prove`` task runs k-induction of length 3 with
+smtbmc and yices. For the proof only, the checker adds the invariants below,
+so that any three consecutive states that meet every assertion are followed by
+a fourth that meets them too. An entry's place is its index from the queue head, or one of the two
+slot registers, which push behind the queued entries. The rank of a place is
+the number of entries ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - Statement
+   * - Queue pointers
+     - The tail pointer is the head pointer plus the count, modulo
+       ``queue_depth``, and slot 1 holds an entry only with slot 0.
+   * - Single entries
+     - An entry that is not a group carries its head port and no other.
+   * - Tag carriers
+     - A tag of a port is carried by at most one entry of all places, and only
+       while it is in flight.
+   * - First token
+     - Exactly one place carries the first token, in its own bank. The entry is
+       intact, it sits in a slot register in the cycle after acceptance and in
+       the queue from then on, and its rank plus the other pops counted so far
+       is below ``queue_depth``.
+   * - Second token
+     - The second token is carried in its bank, at a higher rank than the first
+       token while the first is still queued.
+   * - Stale token
+     - A token that has left is no longer valid and its tag is not in flight.
+   * - Refusals
+     - A port whose request was refused is still held, and its rank behind its
+       bank's rotation pointer plus the refusals counted so far is below
+       ``num_ports``.
+
+The invariants read the entry registers of the queue, which the formal
+configuration builds from flops, and need a power-of-two ``queue_depth``. A
+queue built on RAM halves, as a larger entry count selects, is checked in
+simulation only. The ``cover`` task shows within depth 12 that each port's
+token leaves after ``queue_depth - 1`` other pops (steps 6 and 7), that a
+request is refused once with credit (step 4) and that an ordered pair leaves
+(step 4).
 
 MSHR replay buffer
 ==================
@@ -206,9 +236,13 @@ at step 7, so the longest wait can start by that step. To check a wait that
 starts there against its whole bound, the ``snoop_bmc`` task would need depth
 53 (the park at step 7, the first held cycle at step 8 and 44 counted cycles).
 Step 51 of a run to depth 53 did not finish in 20 minutes, so the task runs to
-depth 51, which passes in about 3 minutes. It checks
-the bound for snoops parked by step 5. abc ``pdr``, run before the host rule
-was added, did not decide the property in 15 minutes. The earlier bound of 40
+depth 51, which passes in about 3 minutes. It checks the bound for snoops
+parked by step 5. A snoop parked at step 6 or 7 is not checked against it,
+because its count can reach only 43 or 42 within the depth. The wrapper is not
+cut to start the wait earlier, because fewer replay entries or MSHRs would
+change the rows of the bound that the task checks. abc ``pdr``, run before the
+host rule was added, did not decide the property in 15 minutes. The earlier
+bound of 40
 was found by search: a run with a bound of 32 failed at step 40 after a wait of
 the kind above with three replays ahead.
 
@@ -642,8 +676,9 @@ with other jobs at a load average between 12 and 18, so they are upper figures.
 The MSHR rows were measured again with ``make formal-mshr`` after the snoop
 tasks were added, at a load average near 15, and the first three after the
 hold input was driven, at a load average near 30 (cover 28 s, bmc 46 s, pdr
-19 s). The router row and the snoop bmc row were measured again after the
-credit sum and the derived snoop bound were added.
+19 s). The snoop bmc row was measured again after the derived snoop bound was
+added, and the router rows with ``make formal-router`` after the induction
+invariants were added.
 
 .. list-table::
    :header-rows: 1
@@ -658,10 +693,17 @@ credit sum and the derived snoop bound were added.
      - Target
    * - ``ntw_bank_router``
      - 2 ports, 1 bank, depth 4
-     - all router properties above
-     - smtbmc yices
-     - 10
-     - Pass, 314 s at a load average near 30
+     - all router properties and invariants above
+     - smtbmc yices (k-induction)
+     - unbounded
+     - Pass, 22 s at a load average near 14
+     - ``formal-router``
+   * - ``ntw_bank_router``
+     - 2 ports, 1 bank, depth 4
+     - longest wait, refusal, ordered pair
+     - smtbmc yices (cover)
+     - 12
+     - Pass, 7 s
      - ``formal-router``
    * - ``ntw_mshr_replay``
      - 2 lists, 4 entries
@@ -876,22 +918,20 @@ form ``make formal-bank-reach-deep``, and ``own_apply_focus`` forms ``make
 formal-bank-long`` with ``progress_chain_full``. Neither is part of ``make
 formal``.
 
-``make formal`` runs in CI. Its proofs are the router bmc task, both replay
-buffer tasks, the five MSHR tasks, the combining unit tasks and the bank tasks
-above except those of ``formal-bank-reach-deep`` and ``formal-bank-long``,
-each under its time-out (``PROOF_TIMEOUT`` of 600 seconds, 1,500 for the bank
-tasks).
+``make formal`` runs in CI. Its proofs are the router induction and cover
+tasks, both replay buffer tasks, the five MSHR tasks, the combining unit tasks
+and the bank tasks above except those of ``formal-bank-reach-deep`` and
+``formal-bank-long``, each under its time-out (``PROOF_TIMEOUT`` of 600
+seconds, 1,500 for the bank tasks).
 
-``make formal`` was not run as a whole after these changes. The bank tasks in
-it add up to 4,283 seconds, measured one target at a time as in the table.
-``own_host``, ``own_device``, ``own_apply`` and the four full-environment
-witness tasks were not run again, because the parts of the wrapper and checker
-that they build did not change, and their earlier figures are used. The router
-and MSHR tasks add 615 seconds, and the replay buffer and combining unit tasks
-were not run again. Spread over three jobs that comes to about 27 minutes at a
-load average between 15 and 30, about as long as before these changes and
-within CI's half hour. The longest task is ``own_host_focus`` (861 seconds).
-``formal-sva-mshr`` passed with the changed progress checker.
+Measured one target at a time at a load average between 15 and 30, the bank
+tasks of ``make formal`` add up to 4,283 seconds (``own_host``, ``own_device``,
+``own_apply`` and the four full-environment witness tasks were not run again,
+because the parts of the wrapper and checker that they build did not change,
+and their earlier figures are used). ``make formal-router`` took 25 seconds
+after the router induction was added, and ``make formal-replay`` and ``make
+formal-mshr`` together 199 seconds. The combining unit tasks were not run
+again. The longest task is ``own_host_focus`` (861 seconds).
 
 ``formal-sva-router`` runs the router testbench of the large and small builds
 with the router checker bound, and ``formal-sva-mshr`` runs six bank tests
@@ -905,6 +945,62 @@ bound of the bank progress and MSHR snoop checkers set to 2 cycles was built
 and run on the three tests. They stopped on the queue head, snoop answer, MSHR,
 chain and MSHR snoop assertions. The snoop intake and chain reply assertions
 did not fire, because no such wait in these tests exceeded 2 counted cycles.
+
+Top-level bench
+---------------
+
+The top-level builds of both configurations compile the router, MSHR file and
+replay buffer checkers, which bind themselves into every instance of their
+unit. The router bounds follow from the build's ``cfg_t``, and the held snoop
+bound is the build's total in the snoop bound table of the interface
+specification:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Bound
+     - Large build
+     - Small build
+   * - Refusals with credit (router)
+     - 7
+     - 3
+   * - Other pops before a token leaves (router)
+     - 7
+     - 15
+   * - Held snoop taken (MSHR file)
+     - 1,506 cycles
+     - 1,514 cycles
+
+The held snoop bound is the build's whole snoop bound from the interface
+specification, of which the wait of a held snoop is a part. It therefore
+assumes, as the specification does, that the host holds
+``host_snp_rsp_ready`` high and that device memory answers within 64 cycles.
+Rules that a proof assumes are assertions in simulation: the requester's tag
+rule for the router, and the bank's park, pop and read rules for the replay
+buffer. The checkers start checking only after they have seen reset at a clock
+edge, because in the top-level bench the first edge comes before the reset
+synchronizer has cleared and every flop still holds its random start value.
+
+The bank ownership and progress checkers do not wait for reset in this way.
+Built into the small top-level bench, the progress checker of every bank fired
+at that first edge in ``top_small_random`` and ``top_small_hot_word``, so
+neither is part of the top-level builds.
+
+With the three checkers bound, all 97 ``top_small`` tests of the test list
+passed, as did ``top_large_random``, ``top_large_hot_cold``,
+``top_large_hot_word``, ``top_large_hot_word_mixed``,
+``top_large_port_hold_snoop`` and ``top_large_flip_hot_line``. No checker
+assertion fired. The other large tests were not run with the checkers.
+
+To show the bounds of the build firing, two faults were planted in scratch
+copies. The router testbench of the small build, run on a copy whose rotation
+pointer never moves, stopped at 1,879 ns on the refusal bound of port 3 (3
+refusals with credit). The small top-level bench, built on a copy whose MSHRs
+never offer a snoop held on a granted MSHR, failed ``grant_snoop`` (seed 8)
+and ``port_hold_snoop`` (seed 141) on the held snoop bound of 1,514 cycles, at
+3,917 ns and 4,153 ns, after the testbench had reported the snoop unanswered
+1,515 cycles after its transfer.
 
 Every property except those named below the table was shown to fail once on a
 fault planted in a scratch copy of the RTL:
@@ -1017,7 +1113,13 @@ not fail the snoop intake bound of 4 at depth 11 or at the present depth of
 18, so that bound is not shown to be tight.
 
 The credit sum fault was run with every router assertion in place and failed
-the credit sum first. The two one-set ownership faults were run on the wrapper
+the credit sum first. The router faults of the table were run on the earlier
+bounded proof. On the induction proof, the fault that reads the queue head one
+entry late when two are held leaves the ``prove`` task undecided at length 3
+(induction fails, so ``make formal-router`` fails), and a base case of depth 8
+fails at step 4 on the tag carriers invariant. A rotation pointer that never
+moves fails the refusals invariant at step 4, and a double push that moves the
+tail by one place fails the queue pointers invariant at step 3. The two one-set ownership faults were run on the wrapper
 with flips, range operations and device-bias snoops, each with the task of its
 property at depth 16. The bank ownership faults of the first two ownership rows
 were run on the earlier four-set wrapper.
@@ -1034,10 +1136,6 @@ Not proved
 The following were proved only to a bound, or not at all, and are otherwise
 checked by simulation:
 
-* The router beyond depth 10, which is short of the 17 steps of a token's
-  longest life (see `Bank router`_). The abc pdr task (``prove`` in
-  ``router.sby``) proved six of its nine assertions and left three undecided
-  after ten minutes, so it is not part of ``make formal``.
 * Snoops held in an MSHR (``ntw_mshr``) parked after step 5, so the longest
   wait, which can start at step 7, is not checked against its whole bound (see
   `Snoops held in an MSHR`_), and replies still waiting in the combining buffer
@@ -1072,6 +1170,6 @@ checked by simulation:
 * No bank property is unbounded. abc ``pdr`` did not converge on the ownership
   or progress properties of the earlier four-set model (see `Bank
   ownership`_).
-* The concurrent forms of the checkers run in the unit testbenches of
-  ``formal-sva-router`` and ``formal-sva-mshr`` only. No checker under
-  ``rtl/assert`` is compiled into the top-level testbench.
+* The bank ownership and progress checkers run in the bank testbench of
+  ``formal-sva-mshr`` only, and not in the top-level testbench (see
+  `Top-level bench`_).
