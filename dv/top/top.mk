@@ -12,15 +12,7 @@ TOP_SOURCES := dv/top/ntw_tb_pkg.sv dv/checkers/ntw_top_checker.sv dv/top/ntw_tb
 # reset synchronizer has cleared, and fire there on random start values.
 TOP_FORMAL_SVA := rtl/assert/ntw_bank_router_formal_sva.sv rtl/assert/ntw_mshr_formal_sva.sv \
   rtl/assert/ntw_mshr_replay_formal_sva.sv
-TOP_DEPENDS := $(TOP_SOURCES) $(TOP_FORMAL_SVA) dv/top/ntw_tb_tests.svh dv/top/top.mk $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
-TOP_DEPENDS += dv/top/ntw_tb_tests_maint.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_chain.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_flip.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_flip_acquire.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_flip_commit.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_flip_limits.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_hot.svh
-TOP_DEPENDS += dv/top/ntw_tb_tests_bounds.svh
+TOP_DEPENDS := $(TOP_SOURCES) $(TOP_FORMAL_SVA) $(wildcard dv/top/*.svh) dv/top/top.mk $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 # Verilator joins the C++ files into one unit per build job by default. The unit holding the
 # testbench compiled for twice as long as the others and alone set the end of the large build,
 # so the files go into 32 smaller units, which spread the testbench over the jobs.
