@@ -438,10 +438,11 @@ port. A recorded read therefore precedes every chained atomic,
 and a read that arrives after an atomic has joined parks and sees the chain's
 result.
 
-Neither a fill pass nor a replay waits for a full lane, because a port that
-holds its responses would otherwise hold the line's fill, the snoop waiting on
-it and the other ports' requests to the line. A reply whose port has no room
-at S0 is kept in the bank's reply store and drains into its lane later.
+Neither a fill pass, a replay nor a chain reply waits for a full lane before
+its MSHR frees, because a port that holds its responses would otherwise hold
+the line's fill, the snoop waiting on it and the other ports' requests to the
+line. A reply whose port has no room at S0 is kept in the bank's reply store
+and drains into its lane later.
 The store has one slot for each of the 32 replay entries and one for each
 MSHR. A replay that leaves replies keeps its entry's slot, and the entry is
 not reused, until they have drained. A fill pass that leaves replies takes its
@@ -512,9 +513,20 @@ through a reply register per port that applies the prefix to the filled word.
 A chain reply enters a lane only in a cycle without an S7 reply or a stored
 reply to that port and while the lane has two free slots, so a reservation
 made at S0 in the same cycle still fits, and it takes priority over the
-port's reservations after a wait (see `Reply storage`_). The MSHR is freed
-only when its buffer entries and reply registers are empty and its replay list
-is done. Its replies in the reply store do not hold it.
+port's reservations after a wait (see `Reply storage`_).
+
+Once the fill pass has recorded the filled word, a buffer entry holds
+everything its reply needs (prefix, word, port, tag, size and lane), so the
+entry is the reply's store and needs neither the MSHR nor the port. The MSHR
+is freed when no entry of its chain still waits for the fill and its replay
+list is done, and its chain replies drain afterwards for as long as their
+ports hold ``port_rsp_ready`` low. A chain has at most 32 members, one entry
+each, so the buffer holds every reply of the longest chain. An entry drains
+only after its fill, and a later fill pass of a reused MSHR index bases only
+entries that still wait, so the entries of a freed MSHR are never touched
+again. Its replies in the reply store do not hold it either. While a held
+port keeps entries, fewer are free for new chains, and an atomic that finds
+none parks as described above.
 
 Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.
@@ -543,10 +555,9 @@ Its replay list therefore only shrinks after the first fill pass, and an MSHR
 is freed within the bound below, counted from its allocation. The bound adds
 the rows of the snoop bound (see the interface specification, Snoop bound)
 that an MSHR can meet, is derived rather than measured, and holds while the
-host keeps ``host_req_ready`` high and the ports take their chained replies
-(a chain reply still waits for its lane, and the MSHR for its chain replies).
-The time the host takes to answer each of the MSHR's requests, and a victim's
-WRITEBACK, is added. Without a snoop to the line an MSHR sends at most two
+host keeps ``host_req_ready`` high, whatever the ports do. The time the host
+takes to answer each of the MSHR's requests, and a victim's WRITEBACK, is
+added. Without a snoop to the line an MSHR sends at most two
 requests, its own and one UPGRADE when a replay or the shared fill of a chain
 finds the line in S, and each snoop that takes the line from it can add one
 more.

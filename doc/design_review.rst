@@ -956,9 +956,16 @@ and the cases found are rows I1 to I11.
        the MSHR of line L live, and a READ of another port to L arriving after
        the first fill pass is cancelled until an MSHR frees.
      - Medium
-     - Not fixed (known issue ``mshr_chain_reply_hold``).
-     - None yet. ``top_*_port_hold_snoop`` holds a port whose write and atomic
-       park behind a write, so its atomic never joins a chain.
+     - Fixed. After the fill pass a combining-buffer entry holds its reply's
+       prefix and filled word, so it stays in the buffer as the reply's store
+       and the MSHR frees once no entry of its chain waits for the fill.
+       Chain replies drain with the 16-cycle priority of the reply storage.
+     - ``bank_chain_hold`` holds port 0 with 16 chained replies on one word,
+       7 of them past its lane, and requires the other ports' requests to the
+       line, a snoop and an acquisition of the line to end while it holds. The
+       design ends them in 48 to 112 cycles (snoop 8 to 23, acquisition 47 to
+       111). The source before the change still had the other ports waiting
+       after 15,000 cycles, and no acquisition ended within 4,276.
    * - I9
      - Each copy's compare of its oldest miss with the recently installed
        words is registered, and the fill is taken a cycle later. If an install

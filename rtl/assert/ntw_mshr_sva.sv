@@ -80,7 +80,7 @@ module ntw_mshr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decide_mshr_park_s2 && decide_mshr_replay_done_s2));
 
-  // chain replies belong to a live mshr, which never frees before they are sent
+  // a chain waiting for its fill belongs to a live mshr, which never frees before the fill
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_chain
     assert property (@(posedge clk) disable iff (!rst_n) chain_mshr_busy[slot] |-> valid[slot]);
   end

@@ -770,7 +770,7 @@ module ntw_mshr
           entry.copy = 1'b0;
         end
 
-        // free once the fill has passed, its chain has answered and nothing waits on the line
+        // free once the fill has passed, its chain is based and nothing waits on the line
         if ((entry_q[slot].state == MS_ACTIVE) && entry_q[slot].fill_done
             && !entry_q[slot].replay_busy && !list_nonempty[slot] && !entry_q[slot].snoop_valid
             && !chain_mshr_busy[slot] && !park_here && !snoop_park_here) begin

@@ -59,7 +59,7 @@ module ntw_mshr_chain
     input logic [Ports-1:0] reply_chain_ready,
     output lane_rsp_t [Ports-1:0] chain_reply_rsp,
 
-    // mshr freeing waits for its replies
+    // mshr freeing waits for its chain's fill
     output logic [Mshrs-1:0] chain_mshr_busy,
     output logic [Mshrs-1:0] chain_mshr_mapped,
     output logic [EntryCountWidth-1:0] chain_free_count,
@@ -105,7 +105,6 @@ module ntw_mshr_chain
   typedef struct packed {
     logic valid;
     logic poison;
-    logic [MshrIndexWidth-1:0] mshr;
     logic [ReqTagWidth-1:0] tag;
     logic size64;
     logic half;
@@ -470,7 +469,6 @@ module ntw_mshr_chain
         if (drain_take[port]) begin
           drain_q[port].valid <= 1'b1;
           drain_q[port].poison <= entry_q[drain_entry[port]].base_poison;
-          drain_q[port].mshr <= entry_q[drain_entry[port]].mshr;
           drain_q[port].tag <= entry_q[drain_entry[port]].tag;
           drain_q[port].size64 <= entry_q[drain_entry[port]].size64;
           drain_q[port].half <= entry_q[drain_entry[port]].half;
@@ -518,17 +516,14 @@ module ntw_mshr_chain
     assign chain_mshr_mapped[mshr] = (table_valid_q[mshr] != '0);
   end
 
-  // an mshr stays while a reply of its chain is buffered or in a reply register
+  // An mshr stays only while its chain waits for the fill. A based entry carries its own
+  // prefix and filled word, so it keeps its reply for as long as the port holds without the
+  // mshr, and a reused mshr index never bases it again.
   always_comb begin
     chain_mshr_busy = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (entry_valid_q[entry]) begin
+      if (entry_valid_q[entry] && !entry_based[entry]) begin
         chain_mshr_busy[entry_q[entry].mshr] = 1'b1;
-      end
-    end
-    for (int unsigned port = 0; port < Ports; port++) begin
-      if (drain_q[port].valid) begin
-        chain_mshr_busy[drain_q[port].mshr] = 1'b1;
       end
     end
   end

@@ -1356,6 +1356,7 @@ module tb_bank;
       count_event("closed_cancel", dut.cancel_s2 && dut.mshr_live_s2
                   && dut.mshr_closed[dut.mshr_match_index_s2_q]);
       count_event("drain_urgent", dut.u_reply.drain_urgent != '0);
+      count_event("chain_held", dut.u_reply.port_held_q[0] && dut.chain_reply_valid[0]);
     end
   end
 
@@ -2008,6 +2009,17 @@ module tb_bank;
   // margin; without the priority the reply came back after 74 to 172 cycles
   localparam int unsigned DrainBound = 64;
   localparam int unsigned DrainStreamGroups = 2000;
+  // 14 single atomics and two groups give the held port 16 chained replies, more than the nine
+  // a lane takes from the chain, and 22 buffer entries, fewer than the 32 that would make a
+  // group park
+  localparam int unsigned ChainHoldAtomics = 14;
+  localparam int unsigned ChainHoldGroups = 2;
+  localparam int unsigned ChainHoldWord = 2;
+  localparam int unsigned ChainHoldSettle = 40;
+  // the snoop bound and the flip bound of the interface specification, the latter with three
+  // host answers of at most max_delay (60 in this case) each
+  localparam int unsigned SnoopBoundSpec = Ports > 4 ? 1506 : 1514;
+  localparam int unsigned FlipBound = 4096 + 3 * 60;
   string bound_case;
   int unsigned chain_joins;
   int unsigned chain_atomics;
@@ -2039,6 +2051,36 @@ module tb_bank;
         return;
       end
     end
+  endtask
+
+  // a single 64-bit atomic of one port to one word
+  task automatic word_atomic(input int unsigned port, input line_t line, input int unsigned word,
+                             input opcode_e op);
+    bank_entry_t entry;
+    data_t value;
+    logic [63:0] operand;
+    logic [63:0] old;
+    status_e status;
+    while (!tag_free(port)) @(negedge clk);
+    value = line_value(line);
+    status = (poison_words.exists(line) && poison_words[line][word]) ? ST_POISON : ST_OK;
+    operand = {$urandom_range(0, 255), $urandom_range(0, 255)};
+    old = value[word*64+:64];
+    value[word*64+:64] = apply_atomic(op, 1'b1, 1'b0, old, operand, '0);
+    entry = '0;
+    entry.line_addr = line;
+    entry.port = PortIdWidth'(port);
+    entry.word_idx = WordIdxWidth'(word);
+    entry.data[word*64+:64] = operand;
+    entry.member[port].valid = 1'b1;
+    entry.member[port].op = op;
+    entry.member[port].size64 = 1'b1;
+    entry.member[port].tag =
+        ReqTagWidth'(take_tag(port, line, atomic_reply(1'b1, 1'b0, word, old), status));
+    current[line] = value;
+    atomics_sent++;
+    issued++;
+    request_queue.push_back(entry);
   endtask
 
   task automatic stream_requests(input line_t line);
@@ -2181,6 +2223,68 @@ module tb_bank;
           drain("acquire stream");
         end
         grant_shared = 0;
+      end
+      // A port that holds its ready has more chained replies on a hot word than its lane
+      // takes. Once the fill pass has applied the chain, another port's requests to the line,
+      // a snoop of the line and an acquisition of the line must all finish while the port
+      // still holds, the snoop within the snoop bound and the acquisition within the flip
+      // bound, and the held replies must come back with the right old values once it opens.
+      "chain_hold": begin
+        for (int unsigned round = 0; round < 6; round++) begin
+          longint unsigned start;
+          longint unsigned acquire_time;
+          bit acquire_done;
+          line = chain_line(CHAIN_HOST_BIAS);
+          port_hold[0] = 1'b1;
+          for (int unsigned atomic = 0; atomic < ChainHoldAtomics; atomic++) begin
+            word_atomic(0, line, ChainHoldWord, (round % 2 == 0) ? OP_ADD : OP_UMAX);
+          end
+          for (int unsigned group = 0; group < ChainHoldGroups; group++) begin
+            chain_group(line, ChainHoldWord, (round % 2 == 0) ? OP_ADD : OP_UMAX, 1'b1);
+          end
+          wait_granted(line);
+          repeat (ChainHoldSettle) @(negedge clk);
+          start = cycle;
+          snoop_longest = 0;
+          inject_snoop(line, (round % 3 == 0) ? SNP_INV : SNP_SHARED);
+          for (int unsigned port = 1; port < Ports; port++) begin
+            void'(make_request(port, line, OP_READ, 1));
+            word_atomic(port, line, ChainHoldWord, OP_ADD);
+            void'(make_request(port, line, OP_WRITE, 1));
+          end
+          acquire_done = 0;
+          acquire_time = 0;
+          fork
+            begin
+              line_operation(LOP_ACQUIRE, line, 1);
+              acquire_time = cycle - start;
+              acquire_done = 1;
+            end
+          join_none
+          wait_others(0, "chain hold");
+          while (snoops_open() || !acquire_done) begin
+            @(negedge clk);
+            if (cycle - start > HeldCycles) begin
+              break;
+            end
+          end
+          checks++;
+          $display("RESULT chain hold round %0d: snoop %0d, acquisition %0d, others %0d cycles",
+                   round, snoop_longest, acquire_time, cycle - start);
+          if (!acquire_done || (acquire_time > FlipBound)) begin
+            fail($sformatf("chain hold: acquisition of line %h not done within %0d cycles",
+                           line, FlipBound));
+          end
+          if (snoops_open() || (snoop_longest > SnoopBoundSpec)) begin
+            fail($sformatf("chain hold: snoop of line %h took %0d cycles", line, snoop_longest));
+          end
+          if (dut.chain_reply_valid[0] == 1'b0) begin
+            fail("chain hold: no chained reply of the held port was waiting");
+          end
+          port_hold[0] = 1'b0;
+          wait fork;
+          drain("chain hold");
+        end
       end
       default: fail($sformatf("unknown bound case %s", name));
     endcase
