@@ -934,8 +934,18 @@ and the cases found are rows I1 to I11.
        replay list can grow after the first fill pass and the lifetime table's
        single pass over 32 entries does not hold.
      - Medium
-     - Not fixed (known issue ``mshr_replay_repark``).
-     - None yet.
+     - Not a fault. Only queue entries are chain candidates at S1, and a
+       replay at S2 is either answered or re-arms its MSHR with its entry kept
+       at the head of the list, so a replay never parks again. A queue entry
+       that meets an MSHR past its first fill pass joins its reopened chain,
+       is recorded, or is cancelled. The MSHR checker asserts that nothing
+       parks behind an MSHR marked closed.
+     - ``bank_replay_repark`` sends a read, a CAS and atomics to cold lines
+       under shared grants, so replays re-arm for the UPGRADE and shared fill
+       passes reopen chains, while every port streams atomics and reads to
+       the line. The bench fails any park behind an MSHR whose fill pass it
+       has seen at S2. A copy whose fill pass does not close the MSHR fails
+       it with 20 such parks.
    * - I7
      - A flip to device bias acquires a line with an MSHR only after that
        MSHR frees, and a bank walker acquires one line at a time. With reads

@@ -80,6 +80,11 @@ module ntw_mshr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decide_mshr_park_s2 && decide_mshr_replay_done_s2));
 
+  // nothing parks behind an mshr past its first fill pass, so its replay list only shrinks
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_park_s2 && !(decide_mshr_alloc_s2 && (mshr_alloc_index == decide_mshr_park_index_s2))
+        |-> !mshr_closed[decide_mshr_park_index_s2]);
+
   // a chain waiting for its fill belongs to a live mshr, which never frees before the fill
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_chain
     assert property (@(posedge clk) disable iff (!rst_n) chain_mshr_busy[slot] |-> valid[slot]);

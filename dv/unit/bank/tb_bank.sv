@@ -1320,6 +1320,9 @@ module tb_bank;
   // with +require=<name> fails when the case never happened
   int unsigned event_count[string];
 
+  // mshrs past their first fill pass, as seen at s2
+  bit mshr_filled[Cfg.num_mshrs];
+
   function automatic void count_event(input string name, input bit happened);
     if (!event_count.exists(name)) begin
       event_count[name] = 0;
@@ -1357,6 +1360,18 @@ module tb_bank;
                   && dut.mshr_closed[dut.mshr_match_index_s2_q]);
       count_event("drain_urgent", dut.u_reply.drain_urgent != '0);
       count_event("chain_held", dut.u_reply.port_held_q[0] && dut.chain_reply_valid[0]);
+      count_event("shared_fill_chain", dut.do_fill_upgrade_s2);
+      count_event("replay_upgrade", dut.do_rearm_s2 && dut.hit_s2 && (dut.hit_state_s2 == LS_S));
+      if (dut.do_park_s2 && !dut.do_alloc_s2 && mshr_filled[dut.mshr_match_index_s2_q]) begin
+        fail($sformatf("a request to %h parked behind an mshr past its first fill pass",
+                       dut.op_s2_q.entry.line_addr));
+      end
+      if (dut.do_alloc_s2) begin
+        mshr_filled[dut.mshr_alloc_index_s2] = 0;
+      end
+      if (dut.do_fill_s2) begin
+        mshr_filled[dut.op_s2_q.mshr] = 1;
+      end
     end
   end
 
@@ -2083,6 +2098,21 @@ module tb_bank;
     request_queue.push_back(entry);
   endtask
 
+  task automatic stream_atomics(input line_t line);
+    while (stream_on) begin
+      int unsigned port;
+      port = $urandom_range(0, Ports - 1);
+      if ((request_queue.size() < 4) && tag_free(port)) begin
+        if ($urandom_range(0, 3) == 0) begin
+          void'(make_request(port, line, OP_READ, 1));
+        end else begin
+          word_atomic(port, line, ChainHoldWord, OP_ADD);
+        end
+      end
+      @(negedge clk);
+    end
+  endtask
+
   task automatic stream_requests(input line_t line);
     while (stream_on) begin
       int unsigned port;
@@ -2285,6 +2315,35 @@ module tb_bank;
           wait fork;
           drain("chain hold");
         end
+      end
+      // A read miss takes a shared grant while a CAS and later atomics wait behind it, so the
+      // replayed CAS finds the line in S and re-arms the mshr for the upgrade, or while a chain
+      // waits on it, so the shared fill pass re-arms it. Every port keeps sending atomics and
+      // reads to the line meanwhile, and none of them may park behind the mshr once its first
+      // fill pass is done.
+      "replay_repark": begin
+        grant_shared = 1;
+        for (int unsigned round = 0; round < 8; round++) begin
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          void'(make_request(1 % Ports, line, OP_READ, 1));
+          if (round % 4 < 2) begin
+            void'(make_request(0, line, OP_CAS, 1));
+          end
+          for (int unsigned atomic = 0; atomic < 4; atomic++) begin
+            word_atomic(atomic % Ports, line, ChainHoldWord, OP_ADD);
+          end
+          chain_group(line, ChainHoldWord, OP_ADD, 1'b1);
+          void'(make_request(0, line, OP_CAS, 1));
+          stream_on = 1;
+          fork
+            stream_atomics(line);
+          join_none
+          repeat (400) @(negedge clk);
+          stream_on = 0;
+          wait fork;
+          drain("replay repark");
+        end
+        grant_shared = 0;
       end
       default: fail($sformatf("unknown bound case %s", name));
     endcase
