@@ -551,16 +551,21 @@ and replies, so parking behind it would keep a hot line on the replay path for
 as long as new requests arrive. An MSHR that holds a range-flushed line takes
 parked requests until the eviction entry's release.
 
-Its replay list therefore only shrinks after the first fill pass, and an MSHR
-is freed within the bound below, counted from its allocation. The bound adds
-the rows of the snoop bound (see the interface specification, Snoop bound)
-that an MSHR can meet, is derived rather than measured, and holds while the
-host keeps ``host_req_ready`` high, whatever the ports do. The time the host
+Its replay list therefore only shrinks after the first fill pass. A replay
+never parks again either, because only queue entries are chain candidates at
+S1, and a replay at S2 is either answered or re-arms the MSHR in place with
+its entry kept at the head of the list. An MSHR is freed within the bound
+below, counted from its allocation. The bound adds the rows of the snoop bound
+(see the interface specification, Snoop bound) that an MSHR can meet, is
+derived rather than measured, and holds whatever the ports do, provided the
+host keeps ``host_req_ready`` and ``host_wb_ready`` high. The time the host
 takes to answer each of the MSHR's requests, and a victim's WRITEBACK, is
-added. Without a snoop to the line an MSHR sends at most two
-requests, its own and one UPGRADE when a replay or the shared fill of a chain
-finds the line in S, and each snoop that takes the line from it can add one
-more.
+added. Without a snoop to the line an MSHR sends at most two requests, its own
+and one UPGRADE when a replay or the shared fill of a chain finds the line in
+S. Each snoop that takes the line from it can add one more request, which
+may be a RD_OWN answered without data and followed by a device memory read,
+so each such snoop adds the request, device memory read, fill pass issue and
+fill pass rows again (817 cycles, small 533).
 
 .. list-table:: MSHR lifetime in cycles, from allocation
    :header-rows: 1
@@ -574,10 +579,18 @@ more.
      - 548
      - 548
      - The bias lookup (4) and table read (544) rows of the snoop bound
-   * - Device memory write of the victim
+   * - Device memory write of the line
      - 128
      - 128
-     - A miss behind its victim's write, as the snoop bound's row
+     - A miss behind its own line's device memory write in the eviction
+       buffer, as the snoop bound's row
+   * - WRITEBACK of the line
+     - 192
+     - 48
+     - A miss behind its own line's host memory WRITEBACK. The 11 other
+       eviction entries of the bank are ahead, each taken in one rotation
+       of the agent over the 16 (small: 4) banks, then its own. The WB_ACK
+       is a host answer
    * - Request presented to the host agent
      - 384
      - 96
@@ -591,22 +604,24 @@ more.
      - 153
      - 157
      - The row for the other work of the bank at S0
-   * - Fill pass and chain replies
-     - 12
-     - 16
-     - As the snoop bound's row
+   * - Fill pass
+     - 8
+     - 8
+     - S0 to S7. The chain's entries are based at S5, and their replies
+       drain after the MSHR has freed
    * - Replays
      - 256
      - 256
      - 32 replay entries, each issued within 8 cycles of the one before
    * - One re-arm
-     - 549
-     - 269
-     - The request, fill pass issue and fill pass rows again
+     - 545
+     - 261
+     - The UPGRADE: the request, fill pass issue and fill pass rows again
    * - Bound
-     - 2,302
-     - 1,742
-     - Plus the host's answers
+     - 2,486
+     - 1,774
+     - Plus the host's answers, and 817 (small: 533) for each snoop that
+       takes the line
 
 Combining unit and atomic ALU
 =============================

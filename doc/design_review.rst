@@ -923,10 +923,17 @@ and the cases found are rows I1 to I11.
        a snoop that takes the line adds a request, while the table has one
        re-arm and no WRITEBACK row.
      - Medium
-     - Not fixed. The table is a derived figure, not a proved one, and the
-       rows named are missing from it (known issue ``mshr_lifetime_rows``).
-     - None yet. ``bank_acquire_stream`` measures an acquisition behind a
-       streamed line at 158 cycles, far inside the table.
+     - Fixed in the table, which stays derived and not proved (known issue
+       ``mshr_hot_line_lifetime``). Chain replies no longer hold the MSHR,
+       so the fill pass row is S0 to S7. A row for the WRITEBACK of the line
+       (192, small 48) is added, and each snoop that takes the line adds a
+       request, a device memory read, a fill pass issue and a fill pass (817,
+       small 533). The bound is 2,486 cycles large and 1,774 small, plus the
+       host's answers and the snoop figure for each such snoop.
+     - None reaches the longest case. In ``bank_chain_hold`` the other
+       ports' requests to a held port's chained line end within 112 cycles
+       of a snoop sent 40 cycles after the grant, and ``bank_acquire_stream`` measures
+       an acquisition behind a streamed line at 158 cycles.
    * - I6
      - After a GRANT_S fill pass a replayed atomic finds the line in S and the
        MSHR sends UPGRADE. A later replayed atomic that finds the combining
