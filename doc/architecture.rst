@@ -576,9 +576,9 @@ fill pass rows again (817 cycles, small 533).
      - Small
      - Basis
    * - Bias lookup of a device memory line
-     - 548
-     - 548
-     - The bias lookup (4) and table read (544) rows of the snoop bound
+     - 1,616
+     - 1,616
+     - The bias lookup (4) and table read (1,612) rows of the snoop bound
    * - Device memory write of the line
      - 128
      - 128
@@ -618,8 +618,8 @@ fill pass rows again (817 cycles, small 533).
      - 261
      - The UPGRADE: the request, fill pass issue and fill pass rows again
    * - Bound
-     - 2,486
-     - 1,774
+     - 3,554
+     - 2,842
      - Plus the host's answers, and 817 (small: 533) for each snoop that
        takes the line
 

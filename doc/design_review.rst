@@ -928,8 +928,10 @@ and the cases found are rows I1 to I11.
        so the fill pass row is S0 to S7. A row for the WRITEBACK of the line
        (192, small 48) is added, and each snoop that takes the line adds a
        request, a device memory read, a fill pass issue and a fill pass (817,
-       small 533). The bound is 2,486 cycles large and 1,774 small, plus the
-       host's answers and the snoop figure for each such snoop.
+       small 533). With the bias lookup row following the snoop bound's
+       restated table-read row (row I10), the bound is 3,554 cycles large and
+       2,842 small, plus the host's answers and the snoop figure for each
+       such snoop.
      - None reaches the longest case. In ``bank_chain_hold`` the other
        ports' requests to a held port's chained line end within 112 cycles
        of a snoop sent 40 cycles after the grant, and ``bank_acquire_stream`` measures
@@ -1000,10 +1002,16 @@ and the cases found are rows I1 to I11.
        unit ahead of its read, and with two contexts waiting, two of them. The
        snoop bound's table-read row counts reads only.
      - Medium
-     - Not fixed. The row does not count a walk's table write, which could
-       already run ahead of a snoop read before the 48-read turn was added
-       (known issue ``snoop_bound_table_write``).
-     - None yet.
+     - Fixed in the specification. In ``ntw_bias_tracker`` a table write
+       starts only with no snoop read in flight, no snoop read is loaded while
+       it runs, the other context's write can start as it ends, and a waiting
+       write stops the loads after 48. With 63 reads ahead, a snoop read can
+       therefore meet two writes before the first load and two after the
+       48th, 267 cycles each. The row is 1,612 cycles, and the snoop bound
+       2,574 cycles large and 2,582 small (known issue
+       ``snoop_bound_table_write`` for what is left).
+     - None measures it. ``top_*_flip_snoop_table_reads`` sends 64 snoops
+       with a cold bias cache and no walk writing the table.
    * - I11
      - The specification allows at most 51 snoop table reads between a walk's
        last line operation and its table write, and the walk table's

@@ -1713,14 +1713,21 @@ resources, and the rows are added although no single snoop meets all of them.
      - 4
      -
    * - Table read on a bias cache miss
-     - 544
-     - 544
+     - 1,612
+     - 1,612
      - At most 65 table reads ahead of its own (63 of other snoops and two
        of misses, one already presented and one passed by 64 snoop reads).
        Manager 0 takes at least 48 reads per 68-cycle round and gives the
        tracker one in every five of them, 67 slots in 7 rounds, so the 66
        reads are presented within 7 rounds and the last returns in the
-       eighth.
+       eighth (544). Table writes of the two flip contexts also take the
+       table unit ahead of it. No snoop read is loaded while one runs, the
+       other context's write can start as it ends, and a waiting write stops
+       the loads once 48 snoop reads have been loaded, so at most two come
+       before the first load and two after the 48th (1,068). Each is a read
+       presented in the tracker's next slot and returned in the following
+       round (136), a write as in the device memory write row (128), and 3
+       cycles to finish and answer.
    * - Device memory write of the line already in the eviction buffer
      - 128
      - 128
@@ -1758,22 +1765,23 @@ resources, and the rows are added although no single snoop meets all of them.
      - 1
      -
    * - Bound
-     - 1,506
-     - 1,514
-     - 4.71 us and 4.73 us at 320 MHz
+     - 2,574
+     - 2,582
+     - 8.04 us and 8.07 us at 320 MHz
 
-The rows add up to 1,506 cycles on the large build and 1,514 on the small
+The rows add up to 2,574 cycles on the large build and 2,582 on the small
 build. A snoop to a host-bias line skips the table read when the bias cache
 holds its word, and a snoop to a host memory line takes no bias check. A snoop
 to a device-bias line never meets a fill of its line with an ownership grant,
 but it may meet the fill of an MSHR whose bias lookup answered device bias
 before the page was marked flipping. That fill's read may still wait behind
-the 119 reads of the fill row. No row depends on a flip, a walk or another snoop's
-page, because a snoop waits for none of them. The wait for a free place in the
+the 119 reads of the fill row. Apart from the table writes of the table-read
+row, no row depends on a flip, a walk or another snoop's page, because a snoop
+waits for none of them. The wait for a free place in the
 record of snoop-started pages comes before the transfer and is not counted.
 
 A miss's table read is presented after at most 64 snoop table reads that pass
-it and returns within the 544 cycles of the table-read row, counted from its
+it and returns within the 1,612 cycles of the table-read row, counted from its
 bias lookup.
 
 Meeting points

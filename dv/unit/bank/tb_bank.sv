@@ -2033,7 +2033,7 @@ module tb_bank;
   localparam int unsigned ChainHoldSettle = 40;
   // the snoop bound and the flip bound of the interface specification, the latter with three
   // host answers of at most max_delay (60 in this case) each
-  localparam int unsigned SnoopBoundSpec = Ports > 4 ? 1506 : 1514;
+  localparam int unsigned SnoopBoundSpec = Ports > 4 ? 2574 : 2582;
   localparam int unsigned FlipBound = 4096 + 3 * 60;
   string bound_case;
   int unsigned chain_joins;
