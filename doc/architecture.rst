@@ -399,7 +399,14 @@ page flipping to device bias keeps its host bias for bank lookups until the
 walker enters the completion step, because an acquire operation waits for the
 line's MSHR and that MSHR must not wait for the flip in turn. The acquire
 operation waits for that MSHR to free, which the MSHR lifetime bound in `MSHR
-file and chains`_ limits, and then sends its own UPGRADE or RD_OWN. The walker
+file and chains`_ limits, and then sends its own UPGRADE or RD_OWN. Until the
+acquisition holds its own MSHR, a queue entry to its line that would allocate
+one is cancelled with the younger entries of its queue, as for a full set, and
+issued again once the acquisition has its MSHR or has ended. The line's
+requests therefore never take a new MSHR ahead of the acquisition, and it
+waits for at most the MSHR it found. The compare with the acquisition's line
+is made at S1 and registered, so a request already at S2 when the acquisition
+is taken can still allocate, and the acquisition then waits for that one. The walker
 drives ``walker_command_lookup_hold`` from the completion step's first cycle (state
 ``CMD_HOLD``) through the table write, and again for the completion pass after
 a re-acquisition. The completion pass passes over an MSHR that is still

@@ -963,12 +963,21 @@ and the cases found are rows I1 to I11.
        host answers. A port that holds a chained reply keeps the MSHR, and so
        the flip, from ending.
      - Medium
-     - Not fixed. The acquisition still waits for the MSHR rather than asking
-       through it (known issues ``flip_acquire_behind_mshr`` and
-       ``mshr_chain_reply_hold``).
-     - ``top_*_flip_hot_line`` streams reads and atomics at one line through
-       a flip and passes on the small and large builds, which does not reach
-       the two-line case.
+     - Partly fixed. A held chained reply no longer keeps the MSHR (row I8).
+       Until an acquisition holds its own MSHR, a request to its line that
+       would allocate one is cancelled and issued again once the acquisition
+       has it, so one line waits for at most the MSHR it found and its own,
+       4,627 cycles large and 3,631 small from the MSHR lifetime table, plus
+       host answers. A bank still acquires its lines one at a time, and an
+       MSHR can be allocated on a later line meanwhile, so a page is bounded
+       only by the sum over a bank's lines (known issue
+       ``flip_acquire_behind_mshr``).
+     - ``bank_acquire_race`` acquires lines that a stream of atomics, reads
+       and snoops keeps missing, with traffic on other lines, and fails when
+       a request allocates an MSHR for the line while its acquisition waits.
+       The source before the change failed it once in 24 acquisitions, and
+       the design now cancels 12 such requests. ``top_*_flip_hot_line``
+       streams reads and atomics at one line through a flip.
    * - I8
      - The specification promises that requests waiting on the same line as a
        held port's request keep making progress. A held chained reply keeps

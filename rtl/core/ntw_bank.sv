@@ -265,6 +265,8 @@ module ntw_bank
   logic [SetIdxWidth-1:0] walk_issue_set;
   logic walk_alloc_s2;
   logic walk_alloc_upgrade_s2;
+  logic walk_acquire_block;
+  logic [LineAddrWidth-1:0] walk_acquire_line;
   logic walk_evict_s2;
   logic walk_flush_s2;
   logic walk_tag_write_s2;
@@ -448,6 +450,7 @@ module ntw_bank
       .snoop_push_s7(snoop_push_s7),
       .mshr_valid(mshr_valid),
       .evict_release_valid(evict_release_valid),
+      .walk_acquire_block(walk_acquire_block),
       .queue_op_s2(op_s2_q.valid && op_s2_q.from_queue),
       .queue_done_s2(queue_done_s2),
       .cancel_s2(cancel_s2),
@@ -505,6 +508,8 @@ module ntw_bank
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
       .mshr_closed(mshr_closed),
+      .walk_acquire_block(walk_acquire_block),
+      .walk_acquire_line(walk_acquire_line),
       .evict_release_valid(evict_release_valid),
       .evict_release_entry(evict_release_entry),
       .evict_free_count(evict_free_count),
@@ -640,7 +645,9 @@ module ntw_bank
       .walk_line_s2(walk_line_s2),
       .walk_class_s2(walk_class_s2),
       .walk_alloc_s2(walk_alloc_s2),
-      .walk_alloc_upgrade_s2(walk_alloc_upgrade_s2)
+      .walk_alloc_upgrade_s2(walk_alloc_upgrade_s2),
+      .walk_acquire_block(walk_acquire_block),
+      .walk_acquire_line(walk_acquire_line)
   );
 
   // A deferred snoop is issued again only after the eviction buffer has changed: victim data

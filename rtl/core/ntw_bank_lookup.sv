@@ -60,6 +60,8 @@ module ntw_bank_lookup
     input logic [Mshrs-1:0] mshr_valid,
     input logic [Mshrs-1:0] mshr_granted,
     input logic [Mshrs-1:0] mshr_closed,
+    input logic walk_acquire_block,
+    input logic [LineAddrWidth-1:0] walk_acquire_line,
     input logic evict_release_valid,
     input logic [EvictIdWidth-1:0] evict_release_entry,
     input logic [EvictCountWidth-1:0] evict_free_count,
@@ -200,6 +202,7 @@ module ntw_bank_lookup
       && (op_s1.ports != '0) && (combine_member_s1 == op_s1.ports);
 
   // s1 to s2
+  logic acquire_match_s2_q;
   logic mshr_match_s2_q;
   logic evict_match_s2_q;
   logic evict_match_data_valid_s2_q;
@@ -213,8 +216,10 @@ module ntw_bank_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_s2_q <= '0;
+      acquire_match_s2_q <= 1'b0;
     end else begin
       op_s2_q <= op_s1;
+      acquire_match_s2_q <= walk_acquire_block && (line_s1 == walk_acquire_line);
     end
   end
 
@@ -331,6 +336,9 @@ module ntw_bank_lookup
         do_park_s2 = 1'b1;
       end else if (state_ok_s2 && !evict_live_s2) begin
         do_hit_s2 = 1'b1;
+      end else if (acquire_match_s2_q) begin
+        // the waiting acquisition takes the line's next mshr, and the entry waits for that one
+        cancel_s2 = 1'b1;
       end else if (hit_s2 && evict_live_s2) begin
         // A flushed line stays cached while its writeback is in the buffer, and a miss there
         // would fill a second copy into another way. The entry parks in an mshr on the line's

@@ -76,7 +76,11 @@ module ntw_bank_walker
     output logic [LineAddrWidth-1:0] walk_line_s2,
     output line_class_e walk_class_s2,
     output logic walk_alloc_s2,
-    output logic walk_alloc_upgrade_s2
+    output logic walk_alloc_upgrade_s2,
+
+    // line of an acquisition that has not yet taken its mshr
+    output logic walk_acquire_block,
+    output logic [LineAddrWidth-1:0] walk_acquire_line
 );
 
   localparam int unsigned WayBits = (Ways > 1) ? $clog2(Ways) : 1;
@@ -435,5 +439,10 @@ module ntw_bank_walker
   assign bank_bias_op_done_owned = line_op_done_q ? line_op_owned_q : acquire_owned_q;
   assign bank_bias_op_done_acquire = !line_op_done_q;
   assign bank_ctrl_range_done = range_done_q;
+
+  // Requests to the line take no mshr until the acquisition has its own, so it waits for at most
+  // the mshr it found.
+  assign walk_acquire_block = acquire_valid_q && !acquire_allocated_q && !acquire_report_q;
+  assign walk_acquire_line = acquire_line_q;
 
 endmodule

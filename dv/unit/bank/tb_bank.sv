@@ -1323,6 +1323,11 @@ module tb_bank;
   // mshrs past their first fill pass, as seen at s2
   bit mshr_filled[Cfg.num_mshrs];
 
+  // an acquisition taken and not yet holding its own mshr
+  bit acquire_waiting;
+  line_t acquire_wait_line;
+  longint unsigned acquire_wait_start;
+
   function automatic void count_event(input string name, input bit happened);
     if (!event_count.exists(name)) begin
       event_count[name] = 0;
@@ -1361,6 +1366,7 @@ module tb_bank;
       count_event("drain_urgent", dut.u_reply.drain_urgent != '0);
       count_event("chain_held", dut.u_reply.port_held_q[0] && dut.chain_reply_valid[0]);
       count_event("shared_fill_chain", dut.do_fill_upgrade_s2);
+      count_event("acquire_block", dut.cancel_s2 && dut.u_lookup.acquire_match_s2_q);
       count_event("replay_upgrade", dut.do_rearm_s2 && dut.hit_s2 && (dut.hit_state_s2 == LS_S));
       if (dut.do_park_s2 && !dut.do_alloc_s2 && mshr_filled[dut.mshr_match_index_s2_q]) begin
         fail($sformatf("a request to %h parked behind an mshr past its first fill pass",
@@ -1368,6 +1374,22 @@ module tb_bank;
       end
       if (dut.do_alloc_s2) begin
         mshr_filled[dut.mshr_alloc_index_s2] = 0;
+      end
+      count_event("acquire_overtaken", acquire_waiting && dut.do_alloc_s2 && !dut.walk_alloc_s2
+                  && (dut.op_s2_q.entry.line_addr == acquire_wait_line));
+      if (acquire_waiting && dut.do_alloc_s2 && !dut.walk_alloc_s2
+          && (dut.op_s2_q.entry.line_addr == acquire_wait_line)
+          && (cycle > acquire_wait_start + 1)) begin
+        fail($sformatf("a request took an mshr for %h while its acquisition waited",
+                       acquire_wait_line));
+      end
+      if (dut.walk_alloc_s2 || (bank_bias_op_done_valid && bank_bias_op_done_acquire)) begin
+        acquire_waiting = 0;
+      end
+      if (bias_bank_op_valid && bank_bias_op_ready && (bias_bank_op.op == LOP_ACQUIRE)) begin
+        acquire_waiting = 1;
+        acquire_wait_line = bias_bank_op.line_addr;
+        acquire_wait_start = cycle;
       end
       if (dut.do_fill_s2) begin
         mshr_filled[dut.op_s2_q.mshr] = 1;
@@ -1548,11 +1570,13 @@ module tb_bank;
     end
     line_done_seen = 0;
     checks++;
-    if (line_done_owned != owned) begin
+    if ((line_done_owned != owned) && !acquire_owned_free) begin
       fail($sformatf("line operation %0d on %h reported owned %0d", op, line, line_done_owned));
     end
   endtask
 
+  // an acquisition under snoops may find its line taken again, so it may end without it
+  bit acquire_owned_free;
   bit range_done_seen;
   bit line_done_seen;
   bit line_done_owned;
@@ -2098,11 +2122,23 @@ module tb_bank;
     request_queue.push_back(entry);
   endtask
 
+  // snoops that keep taking the line, so that requests to it keep missing
+  task automatic snoop_stream(input line_t line);
+    while (stream_on) begin
+      repeat ($urandom_range(20, 60)) @(negedge clk);
+      if (stream_on && !(snoop_busy.exists(line) && snoop_busy[line])) begin
+        inject_snoop(line, ($urandom_range(0, 1) != 0) ? SNP_INV : SNP_SHARED);
+      end
+    end
+  endtask
+
+  int unsigned stream_depth = 4;
+
   task automatic stream_atomics(input line_t line);
     while (stream_on) begin
       int unsigned port;
       port = $urandom_range(0, Ports - 1);
-      if ((request_queue.size() < 4) && tag_free(port)) begin
+      if ((request_queue.size() < stream_depth) && tag_free(port)) begin
         if ($urandom_range(0, 3) == 0) begin
           void'(make_request(port, line, OP_READ, 1));
         end else begin
@@ -2344,6 +2380,35 @@ module tb_bank;
           drain("replay repark");
         end
         grant_shared = 0;
+      end
+      // An acquisition of a cold line that a stream of atomics and reads keeps busy, with
+      // traffic on other lines freeing mshrs around it. From the cycle after the acquisition
+      // is taken, no request may allocate an mshr for its line until the acquisition has its
+      // own, so it waits for at most the mshr it found.
+      "acquire_race": begin
+        stream_depth = 8;
+        for (int unsigned round = 0; round < 24; round++) begin
+          longint unsigned start;
+          line = chain_line(CHAIN_HOST_BIAS);
+          stream_on = 1;
+          fork
+            stream_atomics(line);
+            snoop_stream(line);
+            random_traffic(400);
+          join_none
+          repeat (60 + 10 * round) @(negedge clk);
+          start = cycle;
+          acquire_owned_free = 1;
+          line_operation(LOP_ACQUIRE, line, 1);
+          acquire_owned_free = 0;
+          checks++;
+          if (cycle - start > acquire_longest) begin
+            acquire_longest = cycle - start;
+          end
+          stream_on = 0;
+          wait fork;
+          drain("acquire race");
+        end
       end
       default: fail($sformatf("unknown bound case %s", name));
     endcase
