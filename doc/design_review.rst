@@ -973,11 +973,14 @@ and the cases found are rows I1 to I11.
        only by the sum over a bank's lines (known issue
        ``flip_acquire_behind_mshr``).
      - ``bank_acquire_race`` acquires lines that a stream of atomics, reads
-       and snoops keeps missing, with traffic on other lines, and fails when
-       a request allocates an MSHR for the line while its acquisition waits.
-       The source before the change failed it once in 24 acquisitions, and
-       the design now cancels 12 such requests. ``top_*_flip_hot_line``
-       streams reads and atomics at one line through a flip.
+       and snoops keeps missing, with traffic on other lines, then cold lines
+       whose first atomics are in the queue at each pipeline offset, and fails
+       when a request allocates an MSHR for the line while its acquisition
+       waits. The source before the change failed it 4 times in 48
+       acquisitions, and the design cancels 15 such requests. The lookup
+       checker asserts the rule, and a copy without the cancel fails it.
+       ``top_*_flip_hot_line`` streams reads and atomics at one line through
+       a flip.
    * - I8
      - The specification promises that requests waiting on the same line as a
        held port's request keep making progress. A held chained reply keeps

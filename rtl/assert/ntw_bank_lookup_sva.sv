@@ -19,6 +19,7 @@ module ntw_bank_lookup_sva
     input logic do_upgrade_s2,
     input logic do_hold_s2,
     input logic do_park_s2,
+    input logic acquire_match_s2,
     input logic tag_wr_valid_s2,
     input logic [WayIdxWidth-1:0] tag_wr_way_s2
 );
@@ -54,6 +55,10 @@ module ntw_bank_lookup_sva
         && !(tag_wr_valid_s2 && (tag_wr_way_s2 == hit_way_s2)));
   cover property (@(posedge clk) disable iff (!rst_n) do_hold_s2);
 
+  // no request takes an mshr for the line of an acquisition still waiting for its own
+  assert property (@(posedge clk) disable iff (!rst_n) req_s2 && acquire_match_s2 |-> !do_alloc_s2);
+  cover property (@(posedge clk) disable iff (!rst_n) req_s2 && acquire_match_s2);
+
 endmodule
 
 bind ntw_bank_lookup ntw_bank_lookup_sva u_bank_lookup_sva (
@@ -76,6 +81,7 @@ bind ntw_bank_lookup ntw_bank_lookup_sva u_bank_lookup_sva (
     .do_upgrade_s2(do_upgrade_s2),
     .do_hold_s2(do_hold_s2),
     .do_park_s2(do_park_s2),
+    .acquire_match_s2(acquire_match_s2_q),
     .tag_wr_valid_s2(tag_wr_valid_s2),
     .tag_wr_way_s2(tag_wr_way_s2)
 );

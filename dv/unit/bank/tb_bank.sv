@@ -2409,6 +2409,17 @@ module tb_bank;
           wait fork;
           drain("acquire race");
         end
+        // a cold line whose first atomics are still in the queue when the acquisition is
+        // taken, at every offset of the pipeline
+        for (int unsigned offset = 0; offset < 24; offset++) begin
+          line = chain_line(CHAIN_HOST_BIAS);
+          word_atomic(offset % Ports, line, ChainHoldWord, OP_ADD);
+          word_atomic((offset + 1) % Ports, line, ChainHoldWord, OP_ADD);
+          repeat (offset % 8) @(negedge clk);
+          line_operation(LOP_ACQUIRE, line, 1);
+          checks++;
+          drain("acquire offset");
+        end
       end
       default: fail($sformatf("unknown bound case %s", name));
     endcase
