@@ -1775,10 +1775,10 @@ holds its word, and a snoop to a host memory line takes no bias check. A snoop
 to a device-bias line never meets a fill of its line with an ownership grant,
 but it may meet the fill of an MSHR whose bias lookup answered device bias
 before the page was marked flipping. That fill's read may still wait behind
-the 119 reads of the fill row. Apart from the table writes of the table-read
-row, no row depends on a flip, a walk or another snoop's page, because a snoop
-waits for none of them. The wait for a free place in the
-record of snoop-started pages comes before the transfer and is not counted.
+the 119 reads of the fill row. Only the table-read row depends on the flips in
+progress, through the table writes it counts, and no row depends on another
+snoop's page. The wait for a free place in the record of snoop-started pages
+comes before the transfer and is not counted.
 
 A miss's table read is presented after at most 64 snoop table reads that pass
 it and returns within the 1,612 cycles of the table-read row, counted from its
