@@ -1022,8 +1022,10 @@ and the cases found are rows I1 to I11.
        48th, 267 cycles each. The row is 1,612 cycles, and the snoop bound
        2,574 cycles large and 2,582 small (known issue
        ``snoop_bound_table_write`` for what is left).
-     - None measures it. ``top_*_flip_snoop_table_reads`` sends 64 snoops
-       with a cold bias cache and no walk writing the table.
+     - None reaches four writes ahead of one read.
+       ``top_small_flip_snoop_table_writes`` keeps snoop table reads in flight
+       while a walk reaches its table write (349 reads), and its slowest snoop
+       takes 332 cycles.
    * - I11
      - The specification allows at most 51 snoop table reads between a walk's
        last line operation and its table write, and the walk table's
