@@ -1369,19 +1369,22 @@ module tb_bank;
       count_event("acquire_block", dut.cancel_s2 && dut.u_lookup.acquire_match_s2_q);
       count_event("replay_upgrade", dut.do_rearm_s2 && dut.hit_s2 && (dut.hit_state_s2 == LS_S));
       if (dut.do_park_s2 && !dut.do_alloc_s2 && mshr_filled[dut.mshr_match_index_s2_q]) begin
-        fail($sformatf("a request to %h parked behind an mshr past its first fill pass",
-                       dut.op_s2_q.entry.line_addr));
+        fail($sformatf(
+             "a request to %h parked behind an mshr past its first fill pass",
+             dut.op_s2_q.entry.line_addr
+             ));
       end
       if (dut.do_alloc_s2) begin
         mshr_filled[dut.mshr_alloc_index_s2] = 0;
       end
-      count_event("acquire_overtaken", acquire_waiting && dut.do_alloc_s2 && !dut.walk_alloc_s2
+      count_event("acquire_overtaken",
+                  acquire_waiting && dut.do_alloc_s2 && !dut.walk_alloc_s2
                   && (dut.op_s2_q.entry.line_addr == acquire_wait_line));
       if (acquire_waiting && dut.do_alloc_s2 && !dut.walk_alloc_s2
           && (dut.op_s2_q.entry.line_addr == acquire_wait_line)
           && (cycle > acquire_wait_start + 1)) begin
-        fail($sformatf("a request took an mshr for %h while its acquisition waited",
-                       acquire_wait_line));
+        fail($sformatf(
+             "a request took an mshr for %h while its acquisition waited", acquire_wait_line));
       end
       if (dut.walk_alloc_s2 || (bank_bias_op_done_valid && bank_bias_op_done_acquire)) begin
         acquire_waiting = 0;
