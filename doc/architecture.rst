@@ -426,7 +426,14 @@ page flipping to device bias keeps its host bias for bank lookups until the
 walker enters the completion step, because an acquire operation waits for the
 line's MSHR and that MSHR must not wait for the flip in turn. The acquire
 operation waits for that MSHR to free, which the MSHR lifetime bound in `MSHR
-file and chains`_ limits, and then sends its own UPGRADE or RD_OWN. The walker
+file and chains`_ limits, and then sends its own UPGRADE or RD_OWN. Until the
+acquisition holds its own MSHR, a queue entry to its line that would allocate
+one is cancelled with the younger entries of its queue, as for a full set, and
+issued again once the acquisition has its MSHR or has ended. The line's
+requests therefore never take a new MSHR ahead of the acquisition, and it
+waits for at most the MSHR it found. The compare with the acquisition's line
+is made at S1 and registered, so a request already at S2 when the acquisition
+is taken can still allocate, and the acquisition then waits for that one. The walker
 drives ``walker_command_lookup_hold`` from the completion step's first cycle (state
 ``CMD_HOLD``) through the table write, and again for the completion pass after
 a re-acquisition. The completion pass passes over an MSHR that is still
@@ -465,10 +472,11 @@ port. A recorded read therefore precedes every chained atomic,
 and a read that arrives after an atomic has joined parks and sees the chain's
 result.
 
-Neither a fill pass nor a replay waits for a full lane, because a port that
-holds its responses would otherwise hold the line's fill, the snoop waiting on
-it and the other ports' requests to the line. A reply whose port has no room
-at S0 is kept in the bank's reply store and drains into its lane later.
+Neither a fill pass, a replay nor a chain reply waits for a full lane before
+its MSHR frees, because a port that holds its responses would otherwise hold
+the line's fill, the snoop waiting on it and the other ports' requests to the
+line. A reply whose port has no room at S0 is kept in the bank's reply store
+and drains into its lane later.
 The store has one slot for each of the 32 replay entries and one for each
 MSHR. A replay that leaves replies keeps its entry's slot, and the entry is
 not reused, until they have drained. A fill pass that leaves replies takes its
@@ -539,9 +547,20 @@ through a reply register per port that applies the prefix to the filled word.
 A chain reply enters a lane only in a cycle without an S7 reply or a stored
 reply to that port and while the lane has two free slots, so a reservation
 made at S0 in the same cycle still fits, and it takes priority over the
-port's reservations after a wait (see `Reply storage`_). The MSHR is freed
-only when its buffer entries and reply registers are empty and its replay list
-is done. Its replies in the reply store do not hold it.
+port's reservations after a wait (see `Reply storage`_).
+
+Once the fill pass has recorded the filled word, a buffer entry holds
+everything its reply needs (prefix, word, port, tag, size and lane), so the
+entry is the reply's store and needs neither the MSHR nor the port. The MSHR
+is freed when no entry of its chain still waits for the fill and its replay
+list is done, and its chain replies drain afterwards for as long as their
+ports hold ``port_rsp_ready`` low. A chain has at most 32 members, one entry
+each, so the buffer holds every reply of the longest chain. An entry drains
+only after its fill, and a later fill pass of a reused MSHR index bases only
+entries that still wait, so the entries of a freed MSHR are never touched
+again. Its replies in the reply store do not hold it either. While a held
+port keeps entries, fewer are free for new chains, and an atomic that finds
+none parks as described above.
 
 Snoops follow the MSHR's grant. Before any grant, or with only an S copy while
 an UPGRADE is outstanding, a snoop is answered at once from the line state.
@@ -566,17 +585,21 @@ and replies, so parking behind it would keep a hot line on the replay path for
 as long as new requests arrive. An MSHR that holds a range-flushed line takes
 parked requests until the eviction entry's release.
 
-Its replay list therefore only shrinks after the first fill pass, and an MSHR
-is freed within the bound below, counted from its allocation. The bound adds
-the rows of the snoop bound (see the interface specification, Snoop bound)
-that an MSHR can meet, is derived rather than measured, and holds while the
-host keeps ``host_req_ready`` high and the ports take their chained replies
-(a chain reply still waits for its lane, and the MSHR for its chain replies).
-The time the host takes to answer each of the MSHR's requests, and a victim's
-WRITEBACK, is added. Without a snoop to the line an MSHR sends at most two
-requests, its own and one UPGRADE when a replay or the shared fill of a chain
-finds the line in S, and each snoop that takes the line from it can add one
-more.
+Its replay list therefore only shrinks after the first fill pass. A replay
+never parks again either, because only queue entries are chain candidates at
+S1, and a replay at S2 is either answered or re-arms the MSHR in place with
+its entry kept at the head of the list. An MSHR is freed within the bound
+below, counted from its allocation. The bound adds the rows of the snoop bound
+(see the interface specification, Snoop bound) that an MSHR can meet, is
+derived rather than measured, and holds whatever the ports do, provided the
+host keeps ``host_req_ready`` and ``host_wb_ready`` high. The time the host
+takes to answer each of the MSHR's requests, and a victim's WRITEBACK, is
+added. Without a snoop to the line an MSHR sends at most two requests, its own
+and one UPGRADE when a replay or the shared fill of a chain finds the line in
+S. Each snoop that takes the line from it can add one more request, which
+may be a RD_OWN answered without data and followed by a device memory read,
+so each such snoop adds the request, device memory read, fill pass issue and
+fill pass rows again (817 cycles, small 533).
 
 .. list-table:: MSHR lifetime in cycles, from allocation
    :header-rows: 1
@@ -587,13 +610,21 @@ more.
      - Small
      - Basis
    * - Bias lookup of a device memory line
-     - 548
-     - 548
-     - The bias lookup (4) and table read (544) rows of the snoop bound
-   * - Device memory write of the victim
+     - 1,616
+     - 1,616
+     - The bias lookup (4) and table read (1,612) rows of the snoop bound
+   * - Device memory write of the line
      - 128
      - 128
-     - A miss behind its victim's write, as the snoop bound's row
+     - A miss behind its own line's device memory write in the eviction
+       buffer, as the snoop bound's row
+   * - WRITEBACK of the line
+     - 192
+     - 48
+     - A miss behind its own line's host memory WRITEBACK. The 11 other
+       eviction entries of the bank are ahead, each taken in one rotation
+       of the agent over the 16 (small: 4) banks, then its own. The WB_ACK
+       is a host answer
    * - Request presented to the host agent
      - 384
      - 96
@@ -607,22 +638,24 @@ more.
      - 153
      - 157
      - The row for the other work of the bank at S0
-   * - Fill pass and chain replies
-     - 12
-     - 16
-     - As the snoop bound's row
+   * - Fill pass
+     - 8
+     - 8
+     - S0 to S7. The chain's entries are based at S5, and their replies
+       drain after the MSHR has freed
    * - Replays
      - 256
      - 256
      - 32 replay entries, each issued within 8 cycles of the one before
    * - One re-arm
-     - 549
-     - 269
-     - The request, fill pass issue and fill pass rows again
+     - 545
+     - 261
+     - The UPGRADE: the request, fill pass issue and fill pass rows again
    * - Bound
-     - 2,302
-     - 1,742
-     - Plus the host's answers
+     - 3,554
+     - 2,842
+     - Plus the host's answers, and 817 (small: 533) for each snoop that
+       takes the line
 
 Combining unit and atomic ALU
 =============================

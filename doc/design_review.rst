@@ -923,10 +923,19 @@ and the cases found are rows I1 to I11.
        a snoop that takes the line adds a request, while the table has one
        re-arm and no WRITEBACK row.
      - Medium
-     - Not fixed. The table is a derived figure, not a proved one, and the
-       rows named are missing from it (known issue ``mshr_lifetime_rows``).
-     - None yet. ``bank_acquire_stream`` measures an acquisition behind a
-       streamed line at 158 cycles, far inside the table.
+     - Fixed in the table, which stays derived and not proved (known issue
+       ``mshr_hot_line_lifetime``). Chain replies no longer hold the MSHR,
+       so the fill pass row is S0 to S7. A row for the WRITEBACK of the line
+       (192, small 48) is added, and each snoop that takes the line adds a
+       request, a device memory read, a fill pass issue and a fill pass (817,
+       small 533). With the bias lookup row following the snoop bound's
+       restated table-read row (row I10), the bound is 3,554 cycles large and
+       2,842 small, plus the host's answers and the snoop figure for each
+       such snoop.
+     - None reaches the longest case. In ``bank_chain_hold`` the other
+       ports' requests to a held port's chained line end within 112 cycles
+       of a snoop sent 40 cycles after the grant, and ``bank_acquire_stream`` measures
+       an acquisition behind a streamed line at 158 cycles.
    * - I6
      - After a GRANT_S fill pass a replayed atomic finds the line in S and the
        MSHR sends UPGRADE. A later replayed atomic that finds the combining
@@ -934,8 +943,18 @@ and the cases found are rows I1 to I11.
        replay list can grow after the first fill pass and the lifetime table's
        single pass over 32 entries does not hold.
      - Medium
-     - Not fixed (known issue ``mshr_replay_repark``).
-     - None yet.
+     - Not a fault. Only queue entries are chain candidates at S1, and a
+       replay at S2 is either answered or re-arms its MSHR with its entry kept
+       at the head of the list, so a replay never parks again. A queue entry
+       that meets an MSHR past its first fill pass joins its reopened chain,
+       is recorded, or is cancelled. The MSHR checker asserts that nothing
+       parks behind an MSHR marked closed.
+     - ``bank_replay_repark`` sends a read, a CAS and atomics to cold lines
+       under shared grants, so replays re-arm for the UPGRADE and shared fill
+       passes reopen chains, while every port streams atomics and reads to
+       the line. The bench fails any park behind an MSHR whose fill pass it
+       has seen at S2. A copy whose fill pass does not close the MSHR fails
+       it with 20 such parks.
    * - I7
      - A flip to device bias acquires a line with an MSHR only after that
        MSHR frees, and a bank walker acquires one line at a time. With reads
@@ -944,21 +963,40 @@ and the cases found are rows I1 to I11.
        host answers. A port that holds a chained reply keeps the MSHR, and so
        the flip, from ending.
      - Medium
-     - Not fixed. The acquisition still waits for the MSHR rather than asking
-       through it (known issues ``flip_acquire_behind_mshr`` and
-       ``mshr_chain_reply_hold``).
-     - ``top_*_flip_hot_line`` streams reads and atomics at one line through
-       a flip and passes on the small and large builds, which does not reach
-       the two-line case.
+     - Partly fixed. A held chained reply no longer keeps the MSHR (row I8).
+       Until an acquisition holds its own MSHR, a request to its line that
+       would allocate one is cancelled and issued again once the acquisition
+       has it, so one line waits for at most the MSHR it found and its own,
+       4,627 cycles large and 3,631 small from the MSHR lifetime table, plus
+       host answers. A bank still acquires its lines one at a time, and an
+       MSHR can be allocated on a later line meanwhile, so a page is bounded
+       only by the sum over a bank's lines (known issue
+       ``flip_acquire_behind_mshr``).
+     - ``bank_acquire_race`` acquires lines that a stream of atomics, reads
+       and snoops keeps missing, with traffic on other lines, then cold lines
+       whose first atomics are in the queue at each pipeline offset, and fails
+       when a request allocates an MSHR for the line while its acquisition
+       waits. The source before the change failed it 4 times in 48
+       acquisitions, and the design cancels 15 such requests. The lookup
+       checker asserts the rule, and a copy without the cancel fails it.
+       ``top_*_flip_hot_line`` streams reads and atomics at one line through
+       a flip.
    * - I8
      - The specification promises that requests waiting on the same line as a
        held port's request keep making progress. A held chained reply keeps
        the MSHR of line L live, and a READ of another port to L arriving after
        the first fill pass is cancelled until an MSHR frees.
      - Medium
-     - Not fixed (known issue ``mshr_chain_reply_hold``).
-     - None yet. ``top_*_port_hold_snoop`` holds a port whose write and atomic
-       park behind a write, so its atomic never joins a chain.
+     - Fixed. After the fill pass a combining-buffer entry holds its reply's
+       prefix and filled word, so it stays in the buffer as the reply's store
+       and the MSHR frees once no entry of its chain waits for the fill.
+       Chain replies drain with the 16-cycle priority of the reply storage.
+     - ``bank_chain_hold`` holds port 0 with 16 chained replies on one word,
+       7 of them past its lane, and requires the other ports' requests to the
+       line, a snoop and an acquisition of the line to end while it holds. The
+       design ends them in 48 to 112 cycles (snoop 8 to 23, acquisition 47 to
+       111). The source before the change still had the other ports waiting
+       after 15,000 cycles, and no acquisition ended within 4,276.
    * - I9
      - Each copy's compare of its oldest miss with the recently installed
        words is registered, and the fill is taken a cycle later. If an install
@@ -976,10 +1014,18 @@ and the cases found are rows I1 to I11.
        unit ahead of its read, and with two contexts waiting, two of them. The
        snoop bound's table-read row counts reads only.
      - Medium
-     - Not fixed. The row does not count a walk's table write, which could
-       already run ahead of a snoop read before the 48-read turn was added
-       (known issue ``snoop_bound_table_write``).
-     - None yet.
+     - Fixed in the specification. In ``ntw_bias_tracker`` a table write
+       starts only with no snoop read in flight, no snoop read is loaded while
+       it runs, the other context's write can start as it ends, and a waiting
+       write stops the loads after 48. With 63 reads ahead, a snoop read can
+       therefore meet two writes before the first load and two after the
+       48th, 267 cycles each. The row is 1,612 cycles, and the snoop bound
+       2,574 cycles large and 2,582 small (known issue
+       ``snoop_bound_table_write`` for what is left).
+     - None reaches four writes ahead of one read.
+       ``top_small_flip_snoop_table_writes`` keeps snoop table reads in flight
+       while a walk reaches its table write (349 reads), and its slowest snoop
+       takes 332 cycles.
    * - I11
      - The specification allows at most 51 snoop table reads between a walk's
        last line operation and its table write, and the walk table's

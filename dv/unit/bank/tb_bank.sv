@@ -1320,6 +1320,14 @@ module tb_bank;
   // with +require=<name> fails when the case never happened
   int unsigned event_count[string];
 
+  // mshrs past their first fill pass, as seen at s2
+  bit mshr_filled[Cfg.num_mshrs];
+
+  // an acquisition taken and not yet holding its own mshr
+  bit acquire_waiting;
+  line_t acquire_wait_line;
+  longint unsigned acquire_wait_start;
+
   function automatic void count_event(input string name, input bit happened);
     if (!event_count.exists(name)) begin
       event_count[name] = 0;
@@ -1356,6 +1364,39 @@ module tb_bank;
       count_event("closed_cancel", dut.cancel_s2 && dut.mshr_live_s2
                   && dut.mshr_closed[dut.mshr_match_index_s2_q]);
       count_event("drain_urgent", dut.u_reply.drain_urgent != '0);
+      count_event("chain_held", dut.u_reply.port_held_q[0] && dut.chain_reply_valid[0]);
+      count_event("shared_fill_chain", dut.do_fill_upgrade_s2);
+      count_event("acquire_block", dut.cancel_s2 && dut.u_lookup.acquire_match_s2_q);
+      count_event("replay_upgrade", dut.do_rearm_s2 && dut.hit_s2 && (dut.hit_state_s2 == LS_S));
+      if (dut.do_park_s2 && !dut.do_alloc_s2 && mshr_filled[dut.mshr_match_index_s2_q]) begin
+        fail($sformatf(
+             "a request to %h parked behind an mshr past its first fill pass",
+             dut.op_s2_q.entry.line_addr
+             ));
+      end
+      if (dut.do_alloc_s2) begin
+        mshr_filled[dut.mshr_alloc_index_s2] = 0;
+      end
+      count_event("acquire_overtaken",
+                  acquire_waiting && dut.do_alloc_s2 && !dut.walk_alloc_s2
+                  && (dut.op_s2_q.entry.line_addr == acquire_wait_line));
+      if (acquire_waiting && dut.do_alloc_s2 && !dut.walk_alloc_s2
+          && (dut.op_s2_q.entry.line_addr == acquire_wait_line)
+          && (cycle > acquire_wait_start + 1)) begin
+        fail($sformatf(
+             "a request took an mshr for %h while its acquisition waited", acquire_wait_line));
+      end
+      if (dut.walk_alloc_s2 || (bank_bias_op_done_valid && bank_bias_op_done_acquire)) begin
+        acquire_waiting = 0;
+      end
+      if (bias_bank_op_valid && bank_bias_op_ready && (bias_bank_op.op == LOP_ACQUIRE)) begin
+        acquire_waiting = 1;
+        acquire_wait_line = bias_bank_op.line_addr;
+        acquire_wait_start = cycle;
+      end
+      if (dut.do_fill_s2) begin
+        mshr_filled[dut.op_s2_q.mshr] = 1;
+      end
     end
   end
 
@@ -1532,11 +1573,13 @@ module tb_bank;
     end
     line_done_seen = 0;
     checks++;
-    if (line_done_owned != owned) begin
+    if ((line_done_owned != owned) && !acquire_owned_free) begin
       fail($sformatf("line operation %0d on %h reported owned %0d", op, line, line_done_owned));
     end
   endtask
 
+  // an acquisition under snoops may find its line taken again, so it may end without it
+  bit acquire_owned_free;
   bit range_done_seen;
   bit line_done_seen;
   bit line_done_owned;
@@ -2008,6 +2051,17 @@ module tb_bank;
   // margin; without the priority the reply came back after 74 to 172 cycles
   localparam int unsigned DrainBound = 64;
   localparam int unsigned DrainStreamGroups = 2000;
+  // 14 single atomics and two groups give the held port 16 chained replies, more than the nine
+  // a lane takes from the chain, and 22 buffer entries, fewer than the 32 that would make a
+  // group park
+  localparam int unsigned ChainHoldAtomics = 14;
+  localparam int unsigned ChainHoldGroups = 2;
+  localparam int unsigned ChainHoldWord = 2;
+  localparam int unsigned ChainHoldSettle = 40;
+  // the snoop bound and the flip bound of the interface specification, the latter with three
+  // host answers of at most max_delay (60 in this case) each
+  localparam int unsigned SnoopBoundSpec = Ports > 4 ? 2574 : 2582;
+  localparam int unsigned FlipBound = 4096 + 3 * 60;
   string bound_case;
   int unsigned chain_joins;
   int unsigned chain_atomics;
@@ -2038,6 +2092,63 @@ module tb_bank;
         fail($sformatf("%s: other ports still wait after %0d cycles", phase, HeldCycles));
         return;
       end
+    end
+  endtask
+
+  // a single 64-bit atomic of one port to one word
+  task automatic word_atomic(input int unsigned port, input line_t line, input int unsigned word,
+                             input opcode_e op);
+    bank_entry_t entry;
+    data_t value;
+    logic [63:0] operand;
+    logic [63:0] old;
+    status_e status;
+    while (!tag_free(port)) @(negedge clk);
+    value = line_value(line);
+    status = (poison_words.exists(line) && poison_words[line][word]) ? ST_POISON : ST_OK;
+    operand = {$urandom_range(0, 255), $urandom_range(0, 255)};
+    old = value[word*64+:64];
+    value[word*64+:64] = apply_atomic(op, 1'b1, 1'b0, old, operand, '0);
+    entry = '0;
+    entry.line_addr = line;
+    entry.port = PortIdWidth'(port);
+    entry.word_idx = WordIdxWidth'(word);
+    entry.data[word*64+:64] = operand;
+    entry.member[port].valid = 1'b1;
+    entry.member[port].op = op;
+    entry.member[port].size64 = 1'b1;
+    entry.member[port].tag =
+        ReqTagWidth'(take_tag(port, line, atomic_reply(1'b1, 1'b0, word, old), status));
+    current[line] = value;
+    atomics_sent++;
+    issued++;
+    request_queue.push_back(entry);
+  endtask
+
+  // snoops that keep taking the line, so that requests to it keep missing
+  task automatic snoop_stream(input line_t line);
+    while (stream_on) begin
+      repeat ($urandom_range(20, 60)) @(negedge clk);
+      if (stream_on && !(snoop_busy.exists(line) && snoop_busy[line])) begin
+        inject_snoop(line, ($urandom_range(0, 1) != 0) ? SNP_INV : SNP_SHARED);
+      end
+    end
+  endtask
+
+  int unsigned stream_depth = 4;
+
+  task automatic stream_atomics(input line_t line);
+    while (stream_on) begin
+      int unsigned port;
+      port = $urandom_range(0, Ports - 1);
+      if ((request_queue.size() < stream_depth) && tag_free(port)) begin
+        if ($urandom_range(0, 3) == 0) begin
+          void'(make_request(port, line, OP_READ, 1));
+        end else begin
+          word_atomic(port, line, ChainHoldWord, OP_ADD);
+        end
+      end
+      @(negedge clk);
     end
   endtask
 
@@ -2181,6 +2292,137 @@ module tb_bank;
           drain("acquire stream");
         end
         grant_shared = 0;
+      end
+      // A port that holds its ready has more chained replies on a hot word than its lane
+      // takes. Once the fill pass has applied the chain, another port's requests to the line,
+      // a snoop of the line and an acquisition of the line must all finish while the port
+      // still holds, the snoop within the snoop bound and the acquisition within the flip
+      // bound, and the held replies must come back with the right old values once it opens.
+      "chain_hold": begin
+        for (int unsigned round = 0; round < 6; round++) begin
+          longint unsigned start;
+          longint unsigned acquire_time;
+          bit acquire_done;
+          line = chain_line(CHAIN_HOST_BIAS);
+          port_hold[0] = 1'b1;
+          for (int unsigned atomic = 0; atomic < ChainHoldAtomics; atomic++) begin
+            word_atomic(0, line, ChainHoldWord, (round % 2 == 0) ? OP_ADD : OP_UMAX);
+          end
+          for (int unsigned group = 0; group < ChainHoldGroups; group++) begin
+            chain_group(line, ChainHoldWord, (round % 2 == 0) ? OP_ADD : OP_UMAX, 1'b1);
+          end
+          wait_granted(line);
+          repeat (ChainHoldSettle) @(negedge clk);
+          start = cycle;
+          snoop_longest = 0;
+          inject_snoop(line, (round % 3 == 0) ? SNP_INV : SNP_SHARED);
+          for (int unsigned port = 1; port < Ports; port++) begin
+            void'(make_request(port, line, OP_READ, 1));
+            word_atomic(port, line, ChainHoldWord, OP_ADD);
+            void'(make_request(port, line, OP_WRITE, 1));
+          end
+          acquire_done = 0;
+          acquire_time = 0;
+          fork
+            begin
+              line_operation(LOP_ACQUIRE, line, 1);
+              acquire_time = cycle - start;
+              acquire_done = 1;
+            end
+          join_none
+          wait_others(0, "chain hold");
+          while (snoops_open() || !acquire_done) begin
+            @(negedge clk);
+            if (cycle - start > HeldCycles) begin
+              break;
+            end
+          end
+          checks++;
+          $display("RESULT chain hold round %0d: snoop %0d, acquisition %0d, others %0d cycles",
+                   round, snoop_longest, acquire_time, cycle - start);
+          if (!acquire_done || (acquire_time > FlipBound)) begin
+            fail($sformatf("chain hold: acquisition of line %h not done within %0d cycles",
+                           line, FlipBound));
+          end
+          if (snoops_open() || (snoop_longest > SnoopBoundSpec)) begin
+            fail($sformatf("chain hold: snoop of line %h took %0d cycles", line, snoop_longest));
+          end
+          if (dut.chain_reply_valid[0] == 1'b0) begin
+            fail("chain hold: no chained reply of the held port was waiting");
+          end
+          port_hold[0] = 1'b0;
+          wait fork;
+          drain("chain hold");
+        end
+      end
+      // A read miss takes a shared grant while a CAS and later atomics wait behind it, so the
+      // replayed CAS finds the line in S and re-arms the mshr for the upgrade, or while a chain
+      // waits on it, so the shared fill pass re-arms it. Every port keeps sending atomics and
+      // reads to the line meanwhile, and none of them may park behind the mshr once its first
+      // fill pass is done.
+      "replay_repark": begin
+        grant_shared = 1;
+        for (int unsigned round = 0; round < 8; round++) begin
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          void'(make_request(1 % Ports, line, OP_READ, 1));
+          if (round % 4 < 2) begin
+            void'(make_request(0, line, OP_CAS, 1));
+          end
+          for (int unsigned atomic = 0; atomic < 4; atomic++) begin
+            word_atomic(atomic % Ports, line, ChainHoldWord, OP_ADD);
+          end
+          chain_group(line, ChainHoldWord, OP_ADD, 1'b1);
+          void'(make_request(0, line, OP_CAS, 1));
+          stream_on = 1;
+          fork
+            stream_atomics(line);
+          join_none
+          repeat (400) @(negedge clk);
+          stream_on = 0;
+          wait fork;
+          drain("replay repark");
+        end
+        grant_shared = 0;
+      end
+      // An acquisition of a cold line that a stream of atomics and reads keeps busy, with
+      // traffic on other lines freeing mshrs around it. From the cycle after the acquisition
+      // is taken, no request may allocate an mshr for its line until the acquisition has its
+      // own, so it waits for at most the mshr it found.
+      "acquire_race": begin
+        stream_depth = 8;
+        for (int unsigned round = 0; round < 24; round++) begin
+          longint unsigned start;
+          line = chain_line(CHAIN_HOST_BIAS);
+          stream_on = 1;
+          fork
+            stream_atomics(line);
+            snoop_stream(line);
+            random_traffic(400);
+          join_none
+          repeat (60 + 10 * round) @(negedge clk);
+          start = cycle;
+          acquire_owned_free = 1;
+          line_operation(LOP_ACQUIRE, line, 1);
+          acquire_owned_free = 0;
+          checks++;
+          if (cycle - start > acquire_longest) begin
+            acquire_longest = cycle - start;
+          end
+          stream_on = 0;
+          wait fork;
+          drain("acquire race");
+        end
+        // a cold line whose first atomics are still in the queue when the acquisition is
+        // taken, at every offset of the pipeline
+        for (int unsigned offset = 0; offset < 24; offset++) begin
+          line = chain_line(CHAIN_HOST_BIAS);
+          word_atomic(offset % Ports, line, ChainHoldWord, OP_ADD);
+          word_atomic((offset + 1) % Ports, line, ChainHoldWord, OP_ADD);
+          repeat (offset % 8) @(negedge clk);
+          line_operation(LOP_ACQUIRE, line, 1);
+          checks++;
+          drain("acquire offset");
+        end
       end
       default: fail($sformatf("unknown bound case %s", name));
     endcase
