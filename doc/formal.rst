@@ -969,8 +969,8 @@ specification:
      - 7
      - 15
    * - Held snoop taken (MSHR file)
-     - 1,506 cycles
-     - 1,514 cycles
+     - 2,574 cycles
+     - 2,582 cycles
 
 The held snoop bound is the build's whole snoop bound from the interface
 specification, of which the wait of a held snoop is a part. It therefore
@@ -998,9 +998,10 @@ copies. The router testbench of the small build, run on a copy whose rotation
 pointer never moves, stopped at 1,879 ns on the refusal bound of port 3 (3
 refusals with credit). The small top-level bench, built on a copy whose MSHRs
 never offer a snoop held on a granted MSHR, failed ``grant_snoop`` (seed 8)
-and ``port_hold_snoop`` (seed 141) on the held snoop bound of 1,514 cycles, at
-3,917 ns and 4,153 ns, after the testbench had reported the snoop unanswered
-1,515 cycles after its transfer.
+and ``port_hold_snoop`` (seed 141) on the held snoop bound of 1,514 cycles
+(the bound of the specification at that time), at 3,917 ns and 4,153 ns, after
+the testbench had reported the snoop unanswered 1,515 cycles after its
+transfer.
 
 Every property except those named below the table was shown to fail once on a
 fault planted in a scratch copy of the RTL:

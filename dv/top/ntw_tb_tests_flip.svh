@@ -1,7 +1,7 @@
 `ifdef NTW_SMALL
-  localparam int unsigned FlipSnoopBound = 1514;
+  localparam int unsigned FlipSnoopBound = 2582;
 `else
-  localparam int unsigned FlipSnoopBound = 1506;
+  localparam int unsigned FlipSnoopBound = 2574;
 `endif
   localparam logic [11:0] RegFlipPageLo = 12'h050;
   localparam logic [11:0] RegFlipPageHi = 12'h054;

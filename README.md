@@ -242,8 +242,8 @@ in its row.
 | Host reads at 500 ns (`top_*_perf_host`) | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
 | Device reads over a dirty cache (`top_*_perf_dirty_device`) | at least 90% | 96.6% | 100% |
 | Host reads over a dirty cache (`top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 100% | 35.8% of 16 GB/s at the 8 GB/s link (no target) |
-| Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`, `_flip_snoop_starve`, `_flip_abort_traffic`) | 1,506 cycles (large), 1,514 (small) | 14 | 14 |
-| 64 snoops to 64 device-bias pages with a cold bias cache (`top_*_flip_snoop_table_reads`) | 1,506 cycles (large), 1,514 (small), 64 table reads ahead | 155 cycles, 64 reads ahead | 156 cycles, 64 reads ahead |
+| Slowest snoop with a host-to-device flip in progress (`top_*_flip_snoop`, `_flip_snoop_starve`, `_flip_abort_traffic`) | 2,574 cycles (large), 2,582 (small) | 14 | 14 |
+| 64 snoops to 64 device-bias pages with a cold bias cache (`top_*_flip_snoop_table_reads`) | 2,574 cycles (large), 2,582 (small), 64 table reads ahead | 155 cycles, 64 reads ahead | 156 cycles, 64 reads ahead |
 | Flip to device bias under a host that keeps a snoop to the page (`top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Device memory port alone, `mem_devmem_port` | 0.90 read beats per cycle | 1.00 | |
 | Reply storage of one large bank, `make syn-unit-ntw_large@ntw_bank_reply` (6c21801 before, f4b77cf after) | sized to the traffic | 15,276 flops and 208,346 cells, from 42,048 flops and 234,559 cells with ten full lines per port; +853.8 ps at WC | not run |
