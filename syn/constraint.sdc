@@ -35,8 +35,30 @@ if {[llength [all_registers]] == 0} {
   set output_min_fraction 0.0
 }
 
-set_input_delay -clock clk -max [expr {$clock_period * $input_max_fraction}] $data_inputs
-set_input_delay -clock clk -min [expr {$clock_period * $input_min_fraction}] $data_inputs
+# In layout the capturing flops sit behind the clock tree, and an input delay
+# from the ideal edge made nearly every input path miss hold there. The pnr
+# rule sets NTW_LAUNCH_LATENCY, and once the tree is built syn/pnr_hold.tcl
+# names its earliest sink in NTW_LAUNCH_PIN and reads this file again. The
+# input delays then start at that pin's clock arrival, which stands for the
+# launching unit's insertion delay at each corner. Synthesis keeps the ideal
+# edge.
+set launch_pin {}
+if {[info exists ::env(NTW_LAUNCH_LATENCY)] && $::env(NTW_LAUNCH_LATENCY) eq "1"
+    && [info exists ::env(NTW_LAUNCH_PIN)]} {
+  set launch_pin [get_pins -quiet $::env(NTW_LAUNCH_PIN)]
+  if {[llength $launch_pin] != 1} {
+    error "launch pin $::env(NTW_LAUNCH_PIN) is not exactly one pin"
+  }
+}
+if {[llength $launch_pin] > 0} {
+  set_input_delay -clock clk -max [expr {$clock_period * $input_max_fraction}] \
+    -reference_pin $launch_pin $data_inputs
+  set_input_delay -clock clk -min [expr {$clock_period * $input_min_fraction}] \
+    -reference_pin $launch_pin $data_inputs
+} else {
+  set_input_delay -clock clk -max [expr {$clock_period * $input_max_fraction}] $data_inputs
+  set_input_delay -clock clk -min [expr {$clock_period * $input_min_fraction}] $data_inputs
+}
 set_output_delay -clock clk -max [expr {$clock_period * $output_max_fraction}] [all_outputs]
 set_output_delay -clock clk -min [expr {$clock_period * $output_min_fraction}] [all_outputs]
 

@@ -1,10 +1,27 @@
 NTW_SYNTH_TOP ?= ntw_large
-NTW_PNR_UNITS ?= ntw_small@ntw_req_port ntw_large@ntw_devmem_port ntw_large@ntw_req_port \
-  ntw_small@ntw_ctrl ntw_combine ntw_atomic_alu
+NTW_PNR_UNITS ?= ntw_atomic_alu ntw_combine ntw_small@ntw_ctrl ntw_large@ntw_devmem_port \
+  ntw_small@ntw_req_port ntw_large@ntw_req_port ntw_small@ntw_tag_pipe ntw_data_array \
+  ntw_mshr ntw_bank_router ntw_host_agent ntw_bias_tracker
 
-# reduced sizes for layout, as parameter name value pairs; ntw_combine is past
-# 40,000 cells at full width
+# reduced sizes for layout, as parameter name value pairs
+#
+# A unit past 40,000 cells in both builds is laid out at a reduced
+# configuration of its own RTL, which keeps every structure of the unit at
+# fewer ports, banks, ways and entries. The flow hands the value to the
+# elaborator, which takes an assignment pattern without spaces.
+# The control block and the tag pipe take the small build, where they are
+# under 40,000 cells, and ntw_combine a 16-bit word.
+NTW_PNR_COMMA := ,
+NTW_PNR_CFG_FIELDS = num_ports:2 num_banks:2 num_ways:4 num_sets:256 num_mshrs:8 \
+  cbuf_entries:8 replay_entries:8 evict_entries:4 num_axi:1 axi_reads:16 queue_depth:4 \
+  bias_entries:512 bias_copies:1 word_width:64
+NTW_PNR_CFG_REDUCED = '{$(subst $(NTW_SPACE),$(NTW_PNR_COMMA),$(strip $(NTW_PNR_CFG_FIELDS)))}'
 NTW_PNR_PARAMS_ntw_combine ?= Width 16
+NTW_PNR_PARAMS_ntw_data_array ?= Cfg $(NTW_PNR_CFG_REDUCED)
+NTW_PNR_PARAMS_ntw_mshr ?= Cfg $(NTW_PNR_CFG_REDUCED)
+NTW_PNR_PARAMS_ntw_bank_router ?= Cfg $(NTW_PNR_CFG_REDUCED)
+NTW_PNR_PARAMS_ntw_host_agent ?= Cfg $(NTW_PNR_CFG_REDUCED)
+NTW_PNR_PARAMS_ntw_bias_tracker ?= Cfg $(NTW_PNR_CFG_REDUCED)
 
 # Units whose pins outnumber the places on the edge of a 40% die get a lower
 # utilization, so that every pin fits at the default pin spacing of the
@@ -339,7 +356,9 @@ pnr: $(addprefix pnr-,$(NTW_PNR_UNITS))
 ntw_pnr_top = $(if $(findstring @,$(1)),$(call ntw_stem_top,$(1)),$(1))
 ntw_pnr_params = $(strip $(if $(findstring @,$(1)),$(call ntw_stem_params,$(1))) $(NTW_PNR_PARAMS_$(1)))
 ntw_pnr_variant = pnr_$(subst .,_,$(subst @,_,$(1)))
-ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(1)),$(2),$(call ntw_pnr_variant,$(1)))
+# NTW_LAUNCH_LATENCY=1 starts the input delays behind the clock tree (see the
+# constraint file), in layout only
+ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(1)),NTW_LAUNCH_LATENCY=1 $(2),$(call ntw_pnr_variant,$(1)))
 ntw_pnr_reports = $(call ntw_reports,$(call ntw_pnr_top,$(1)),,$(call ntw_pnr_variant,$(1)))
 ntw_pnr_logs = $(NTW_SYN_BUILD)/$(call ntw_pnr_top,$(1))/logs/asap7/$(call ntw_pnr_top,$(1))/$(call ntw_pnr_variant,$(1))
 
