@@ -13,15 +13,15 @@ NTW_PNR_UNITS ?= ntw_atomic_alu ntw_combine ntw_small@ntw_ctrl ntw_large@ntw_dev
 # under 40,000 cells.
 #
 # Detailed routing grows by about 1.5 GB for every tenth of a 20,000-cell unit
-# routed, so the ALU and ntw_combine are laid out at narrower words to finish
-# inside 6 GB.
+# routed, so the ALU and ntw_combine are laid out at narrower words and fewer
+# inputs to finish inside 6 GB.
 NTW_PNR_COMMA := ,
 NTW_PNR_CFG_FIELDS = num_ports:2 num_banks:2 num_ways:4 num_sets:256 num_mshrs:8 \
   cbuf_entries:8 replay_entries:8 evict_entries:4 num_axi:1 axi_reads:16 queue_depth:4 \
   bias_entries:512 bias_copies:1 word_width:64
 NTW_PNR_CFG_REDUCED = '{$(subst $(NTW_SPACE),$(NTW_PNR_COMMA),$(strip $(NTW_PNR_CFG_FIELDS)))}'
-NTW_PNR_PARAMS_ntw_combine ?= Width 4
-NTW_PNR_PARAMS_ntw_atomic_alu ?= Width 32
+NTW_PNR_PARAMS_ntw_combine ?= Width 4 Inputs 4
+NTW_PNR_PARAMS_ntw_atomic_alu ?= Width 32 Inputs 2
 NTW_PNR_PARAMS_ntw_data_array ?= Cfg $(NTW_PNR_CFG_REDUCED)
 NTW_PNR_PARAMS_ntw_mshr ?= Cfg $(NTW_PNR_CFG_REDUCED)
 NTW_PNR_PARAMS_ntw_bank_router ?= Cfg $(NTW_PNR_CFG_REDUCED)
