@@ -10,7 +10,7 @@ build of ``rtl/builds``, and ``NTW_PARAMS`` can override its parameters. A flat
 synthesis of the large build does not fit in the memory of the build machine,
 so both full-size builds are synthesized unit by unit, and identical instances
 of a unit share one netlist. Layout runs unit by unit as well, and units past
-40,000 cells run at a reduced width.
+40,000 cells run at a reduced size.
 
 Flow settings
 =============
@@ -73,6 +73,17 @@ period.
      - false path
      - Assertion is asynchronous and release goes through a reset
        synchronizer. Recovery and removal are timed after placement.
+
+In layout the input delays start at the clock pin of the unit's earliest
+clock tree sink instead of the ideal edge. The launching flop of a neighbouring
+unit sits behind a clock tree of its own, and an input delay from the ideal
+edge made most input paths miss hold against the propagated clock of the
+capturing flops. The pnr rule sets ``NTW_LAUNCH_LATENCY=1``. Once the clock
+tree is built, ``syn/pnr_hold.tcl`` finds the sink with the least insertion
+delay, names it in ``NTW_LAUNCH_PIN`` and reads the constraint file again, so
+that both input delays take that pin as their reference at each corner. The
+fractions stay as given above. Synthesis has ideal clocks and keeps the ideal
+edge.
 
 A unit without flops (``ntw_map_compose``, ``ntw_map_apply``) is timed against
 a virtual clock of the same period with zero port delays, so its slack is the
@@ -2075,7 +2086,9 @@ with the configuration and constraint file of synthesis. A run is named like a
 unit run of synthesis (``make pnr-<build>@<unit>``) and takes the build's
 ``Cfg``. A bare top name (``make pnr-ntw_combine``) takes the unit's default
 parameters. ``NTW_PNR_PARAMS_<run>`` adds or overrides parameters, which is how
-a unit past 40,000 cells is laid out at a reduced size of the same RTL. Each
+a unit past 40,000 cells is laid out at a reduced size of the same RTL. A
+reduced ``Cfg`` is given as an assignment pattern without spaces, which the
+flow hands to the elaborator unchanged (``NTW_PNR_CFG_REDUCED``). Each
 run keeps its results under a flow variant of its own (``pnr_<build>_<unit>``),
 so it never cleans a synthesis run of the same unit. ``NTW_PNR_RESUME=1`` keeps
 the steps a run has already finished, for a change that touches only later
@@ -2143,66 +2156,179 @@ tenth to spare.
 At 40% the large request port stopped in pin placement (10,231 pins against
 3,392 places) and so did the device memory port (6,983 against 2,404).
 
-Hold repair
------------
+Reduced sizes
+-------------
 
-The minimum input delay of the constraint file starts at the ideal clock edge,
-while the capturing flops sit behind the clock tree. After clock tree synthesis
-most input-to-flop paths therefore miss hold. In the small request port 1,589
-endpoints missed it, by up to 107.7 ps. The resizer fixes them with hold
-buffers, but its default limit of buffers (a fifth of the instances) stopped
-clock tree synthesis at -52.5 ps. ``syn/pnr_hold.tcl`` raises the limit in the
-clock tree and global routing steps, and the small request port then met hold
-with 4,194 buffers (18% more area). A clock latency on the input minimum delays
-of the constraint file would remove most of these buffers. That change has not
-been made.
+The units past 40,000 cells in both builds take one reduced configuration.
+The control block and the tag pipe are under 40,000 cells in the small build
+and take that build's ``CfgSmall``.
 
-Results on 12f1c52
-------------------
+.. list-table::
+   :header-rows: 1
 
-No run has passed. The small request port is the only unit that reached
-detailed routing, where the router ran out of its 8 GB memory limit
-(``NTW_FLOW_MEMORY=8000000``) at 30% of its first iteration, with 794
-violations open. The figures below are the flow's own, after global routing
-with estimated parasitics, and are not a pass. Every run used two cores
-(``NTW_NUM_CORES=2``) at a machine load near 30.
+   * - Field
+     - Reduced value
+     - Large build
+   * - Ports, banks, ways
+     - 2, 2, 4
+     - 8, 16, 16
+   * - Sets
+     - 256
+     - 256
+   * - MSHRs, replay entries, combining-buffer entries
+     - 8, 8, 8
+     - 24, 32, 32
+   * - Write-back entries
+     - 4
+     - 12
+   * - AXI4 managers, reads in flight
+     - 1, 16
+     - 4, 48
+   * - Queue depth
+     - 4
+     - 8
+   * - Bias entries, copies
+     - 512, 1
+     - 2,048, 4
+   * - Word width
+     - 64
+     - 64
+
+Every unit elaborates at this configuration with the macro models (Yosys with
+slang, no error). The data array, MSHR (with its replay buffer), router, host
+agent and bias tracker run at it. Their cell counts at this size have not been
+measured, because none of these runs was started.
+
+The ALU and ``ntw_combine`` are laid out at narrower words and fewer inputs
+(``Width 32 Inputs 2``, 4,567 cells after synthesis, and ``Width 4 Inputs 4``,
+4,907 cells), for the memory of detailed routing given below. At the narrower
+words alone they still had 9,829 and 10,611 cells.
+
+Input delays and hold
+---------------------
+
+Before the input delays started at the earliest clock tree sink (see
+Constraints), the input paths missed hold after clock tree synthesis. In the
+small request port 1,589 endpoints missed it by up to 107.7 ps and took 4,194
+hold buffers, and the device memory port on its 4% die missed it on 1,165 paths
+by up to 354.6 ps, which 18,441 buffers left at -44.4 ps. With the input delays
+taken from the earliest sink, ``ntw_atomic_alu`` at 64 bits and
+``ntw_combine`` at 16 bits had no hold violation after clock tree synthesis or
+after global routing, and no hold buffer was inserted. Their earliest sinks
+had an insertion delay of 122.9 ps and 136.9 ps, against a latest sink of about
+244 ps. ``syn/pnr_hold.tcl`` still lifts the resizer's limit of hold buffers,
+which a pin-bound unit on a large die can need.
+
+The two errors of this step were each seen once on a small test netlist in
+OpenROAD. A launch pin that names no pin stops the constraint file, and a
+clock latency report without a sink stops the step.
+
+Memory of detailed routing
+--------------------------
+
+Detailed routing is the step that stops the runs. For ``ntw_atomic_alu`` at
+64 bits (21,774 cells, 2,666 um\ :sup:`2` at 42%), the router's memory rose
+with the share of the first pass done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First pass done
+     - Time
+     - Memory (MB)
+   * - 10%
+     - 3:02
+     - 2,176
+   * - 20%
+     - 6:45
+     - 3,681
+   * - 30%
+     - 9:49
+     - 4,715
+
+A second run of the router alone on the same global route, with two threads
+and without the maze log of the flow's script, gave 1,834 MB at 10% and 3,377
+MB at 20%, so the maze log is not the cause. At this rate a unit routes inside
+the 6 GB of a layout run only up to about 8,000 cells. The small request port
+ran out of 8 GB in the same step before. The cause inside the router has not
+been found. At their reduced sizes (about 4,800 cells) the ALU and
+``ntw_combine`` routed with a peak of 2.3 GB each, in 17 and 23 minutes, and
+each whole run took about half an hour.
+
+Results
+-------
+
+The atomic ALU and ``ntw_combine`` at their reduced sizes pass. The runs below used two cores (``NTW_NUM_CORES=2``) and a
+6 GB limit (``NTW_FLOW_MEMORY=6000000``) beside other flow and simulation runs.
+Slack figures before detailed routing are the flow's own, from its global
+routing report with estimated parasitics, and are not a pass.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Source
      - Size
      - Cells
      - Area (um\ :sup:`2`)
      - Utilization
      - Setup / hold slack (ps)
      - Result
+   * - ``make pnr-ntw_atomic_alu``
+     - 30b1f37
+     - ``Width 32 Inputs 2``
+     - 4,796
+     - 611
+     - 43%
+     - WC 1,016.5 / 94.9, BC 1,631.4 / 48.1, routed and extracted
+     - passes: every net routed, no router DRC violation
+   * - ``make pnr-ntw_combine``
+     - 30b1f37
+     - ``Width 4 Inputs 4``
+     - 4,817
+     - 626
+     - 41%
+     - WC 349.4 / 87.6, BC 804.8 / 44.8, routed and extracted
+     - passes: every net routed, no router DRC violation
+   * - ``make pnr-ntw_atomic_alu``
+     - 47e280d
+     - ``Width 64``
+     - 21,774 placed
+     - 2,666
+     - 42%
+     - 217.7 / 41.5 after global routing
+     - detailed routing stopped by hand past 30% of its first pass, at 4.7 GB
+       and rising, before it reached the 6 GB limit
+   * - ``make pnr-ntw_combine``
+     - 47e280d
+     - ``Width 16``
+     - not recorded
+     - 3,394
+     - 41%
+     - no hold violation after global routing
+     - stopped in the pin access of detailed routing, before its memory limit
+       was reached, because it would meet the same limit
    * - ``make pnr-ntw_small@ntw_req_port``
-     - full (small build)
+     - 12f1c52
+     - full
      - 18,304 with 4,194 hold buffers
      - 2,002
      - 14.6%
-     - 927.3 / 26.5, worst over WC and BC after global routing
-     - detailed routing out of memory
+     - 927.3 / 26.5 after global routing
+     - detailed routing out of its 8 GB limit
    * - ``make pnr-ntw_large@ntw_devmem_port``
-     - full (both builds)
+     - 12f1c52
+     - full
      - not counted
      - 1,654 before clock tree synthesis
      - 4%
-     - hold -354.6 before repair, -44.4 after 18,441 hold buffers (WC)
-     - clock tree synthesis stopped at the raised buffer limit
+     - hold -44.4 at WC after 18,441 hold buffers
+     - clock tree synthesis stopped at the hold buffer limit
 
-The small request port ran from synthesis to placement on 37932ab and was
-resumed (``NTW_PNR_RESUME=1``) at clock tree synthesis on 12f1c52, after the
-hold buffer limit had stopped that step. The device memory port was resumed
-the same way after its placement. The RTL was the same in both commits.
-
-The device memory port shows the cost of the low utilization. On a die of 4%
-its clock tree is long enough that 1,165 input paths missed hold by up to
-354.6 ps, and 18,441 hold buffers (78.5% more area) left it at -44.4 ps. Denser
-pins (a second pair of pin layers, or one track between pins) would allow a
-smaller die, and a clock latency on the input minimum delays would remove the
-cause.
+The two runs on 12f1c52 predate the input delays from the clock tree. The two
+runs on 47e280d were both resumed (``NTW_PNR_RESUME=1``) at clock tree synthesis
+after the hook first failed to find the constraint file, and both were
+stopped together in detailed routing.
 
 Not run
 -------
@@ -2210,31 +2336,28 @@ Not run
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Run
+     - Size
      - Reason
-   * - Large request port (19,297 cells at synthesis)
-     - stopped in pin placement at 40% utilization; the run at 3% was
-       stopped in global placement to free the machine, because it would
-       meet the hold problem of the device memory port
-   * - Small control block (20,340 cells)
+   * - ``make pnr-ntw_small@ntw_ctrl``
+     - small build, 20,340 cells at synthesis
+     - not started in the time given; past the routing memory limit at its
+       size
+   * - ``make pnr-ntw_large@ntw_devmem_port``
+     - full, 9,680 cells at synthesis, 3% utilization
      - not started in the time given
-   * - Large control block (41,598 cells)
-     - past 40,000 cells; the small build's control block is its reduced
-       size and was not run either
-   * - Router, host agent, bias tracker, and the bank's data array, tag
-       pipe, MSHR and replay buffer
-     - not started in the time given; none has a reduced size chosen yet,
-       and every one but the replay buffer (not synthesized alone) and the
-       small tag pipe (23,119 cells) is past 40,000 cells in the build
-   * - ``ntw_combine`` at ``Width 16``, ``ntw_atomic_alu``
-     - not run again on this source
-
-Two changes to the flow setup came out of the runs that stopped: the lower
-utilization of pin-bound units and the raised hold buffer limit. The hold of
-input paths on a large die and the memory of detailed routing are the open
-problems. A unit of 18,000 cells should not need
-8 GB. The cause has not been found, but pin access alone took 17 minutes in
-global routing, which points at the 3,919 pins on the die edge.
+   * - ``make pnr-ntw_small@ntw_req_port``, ``make pnr-ntw_large@ntw_req_port``
+     - full, 9,559 and 19,297 cells at synthesis
+     - not started in the time given
+   * - ``make pnr-ntw_small@ntw_tag_pipe``
+     - small build, 25,327 cells at synthesis
+     - not started in the time given; past the routing memory limit at its
+       size
+   * - ``make pnr-ntw_data_array``, ``make pnr-ntw_mshr``, ``make
+       pnr-ntw_bank_router``, ``make pnr-ntw_host_agent``, ``make
+       pnr-ntw_bias_tracker``
+     - reduced configuration
+     - not started in the time given; cell counts at this size not measured
 
 Gate-level test
 ---------------

@@ -133,7 +133,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
 | `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, with the bank split at its instances, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
-| `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit, with the build's configuration), with `ntw_combine` at a reduced word width (outside CI) |
+| `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit, with the build's configuration, or `make pnr-<unit>` at the unit's reduced size) (outside CI) |
 | `make netlist` | Gate-level tests of `ntw_top` at a reduced configuration: reset from X in Icarus and reads and writes against the reference model in Verilator (`make netlist-synth` first, outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test
@@ -256,24 +256,33 @@ step and measured 81.9% and 86.8%.
 
 ### Layout
 
-No unit has passed `make pnr`. Pass means every net routed, no router DRC
-violation and no negative setup or hold slack at WC and BC at 3.125 ns. The
-table gives the one unit that reached detailed routing, with the flow's
-figures after global routing (`doc/implementation.rst`, Layout unit by unit).
+Two units at reduced sizes pass their layouts (`make pnr-ntw_atomic_alu`
+and `make pnr-ntw_combine`), and `make pnr` as a whole has not. Pass means every net routed, no router DRC
+violation and no negative setup or hold slack at WC and BC at 3.125 ns, with
+separate minimum and maximum delays on every port. In layout the input delays
+start at the clock of the unit's earliest clock tree sink, which removed the
+hold failures of the input paths (Implementation, Layout unit by unit). What
+stops every run now is detailed routing, which grows by about 1.5 GB for each
+tenth of a 20,000-cell unit routed and cannot finish inside the 6 GB limit of
+a layout run on this machine. The ALU and `ntw_combine` are therefore laid out
+at narrower words and fewer inputs.
 
-| Unit | Size laid out | Cells | Area | Utilization | Setup / hold slack, worst of WC and BC | Result |
+| Unit (`make` target, source) | Size laid out | Cells | Area | Utilization | Setup / hold slack (routed, extracted) | Result |
 |---|---|---|---|---|---|---|
-| Small request port (`make pnr-ntw_small@ntw_req_port`, 12f1c52) | full | 18,304 (4,194 hold buffers) | 2,002 um² | 14.6% | 927.3 / 26.5 ps after global routing | detailed routing ran out of its 8 GB limit |
-| Device memory port, both builds (`make pnr-ntw_large@ntw_devmem_port`, 12f1c52) | full | not counted | 1,654 um² before clock tree synthesis | 4% | hold -44.4 ps at WC after 18,441 hold buffers | clock tree synthesis stopped at the buffer limit |
+| Atomic ALU (`make pnr-ntw_atomic_alu`, 30b1f37) | 32-bit word and 2 inputs, because of the routing memory | 4,796 | 611 um² | 43% | WC 1,016.5 / 94.9 ps, BC 1,631.4 / 48.1 ps | passes: every net routed, no DRC violation |
+| Combining unit (`make pnr-ntw_combine`, 30b1f37) | 4-bit word (the proof width) and 4 inputs, because of the routing memory | 4,817 | 626 um² | 41% | WC 349.4 / 87.6 ps, BC 804.8 / 44.8 ps | passes: every net routed, no DRC violation |
+| Atomic ALU (`make pnr-ntw_atomic_alu` at `Width 64`, 47e280d) | full, 64-bit word | 21,774 placed | 2,666 um² | 42% | 217.7 / 41.5 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing stopped at 30% of its first pass, at 4.7 GB and rising |
+| Combining unit (`make pnr-ntw_combine` at `Width 16`, 47e280d) | 16-bit word | not recorded | 3,394 um² | 41% | no hold violation after clock tree synthesis or global routing | stopped in the pin access of detailed routing, because it would meet the same memory limit |
 
-The pin-bound units are laid out at a low utilization, so that their pins fit
-on the die edge. On the large die of the device memory port the input paths
-miss hold by up to 354.6 ps behind the clock tree, because the constraint
-file's input minimum delay has no clock latency. The large request port
-stopped in pin placement at 40% utilization, and its run at 3% was stopped in
-global placement. The control blocks, router, host agent, bias tracker and the bank's data
-array, tag pipe, MSHR and replay buffer were not run for lack of time, so no
-reduced size has been chosen for the units past 40,000 cells.
+The control block (small build), device memory port, both request ports, the
+small tag pipe, and the data array, MSHR with its replay buffer, router, host
+agent and bias tracker at their reduced configuration are in `NTW_PNR_UNITS`
+but were not run. The reduced configuration takes 2 ports, 2 banks, 4 ways,
+256 sets, 8 MSHRs, 8 replay and combining-buffer entries, 4 write-back
+entries, one AXI4 manager with 16 reads, 4 queue entries and 512 bias entries
+with one copy, at 64-bit words, because each of these units is past 40,000
+cells in both builds (the large router had 952,385 cells). At the memory rate
+above, only a unit of up to about 8,000 cells routes inside 6 GB.
 
 ### Netlist
 
