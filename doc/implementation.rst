@@ -2290,6 +2290,25 @@ routing report with estimated parasitics, and are not a pass.
      - 41%
      - WC 349.4 / 87.6, BC 804.8 / 44.8, routed and extracted
      - passes: every net routed, no router DRC violation
+   * - ``make pnr-ntw_large@ntw_devmem_port``
+     - 8537038
+     - full
+     - 9,122 after synthesis
+     - 1,649
+     - 4%
+     - 256.6 / 43.0 after global routing
+     - no hold violation after clock tree synthesis or global routing;
+       detailed routing out of its 6 GB limit at the start of its first pass
+   * - ``make pnr-ntw_small@ntw_req_port``
+     - 8537038
+     - full
+     - 10,150 after synthesis
+     - 1,739
+     - 12%
+     - 710.4 / 49.4 after global routing
+     - no hold violation after clock tree synthesis or global routing;
+       detailed routing out of its 6 GB limit past 10% of its first pass
+       (3.3 GB at 10%)
    * - ``make pnr-ntw_atomic_alu``
      - 47e280d
      - ``Width 64``
@@ -2325,7 +2344,11 @@ routing report with estimated parasitics, and are not a pass.
      - hold -44.4 at WC after 18,441 hold buffers
      - clock tree synthesis stopped at the hold buffer limit
 
-The two runs on 12f1c52 predate the input delays from the clock tree. The two
+The two runs on 12f1c52 predate the input delays from the clock tree. On
+8537038 the device memory port, whose earliest and latest clock sinks were
+225.3 ps and 528.4 ps from the clock port, needed no hold buffer, where
+18,441 had not been enough before. Its detailed routing stopped at 5.8 GB on
+the die of 4% that its pins need. The two
 runs on 47e280d were both resumed (``NTW_PNR_RESUME=1``) at clock tree synthesis
 after the hook first failed to find the constraint file, and both were
 stopped together in detailed routing.
@@ -2343,11 +2366,8 @@ Not run
      - small build, 20,340 cells at synthesis
      - not started in the time given; past the routing memory limit at its
        size
-   * - ``make pnr-ntw_large@ntw_devmem_port``
-     - full, 9,680 cells at synthesis, 3% utilization
-     - not started in the time given
-   * - ``make pnr-ntw_small@ntw_req_port``, ``make pnr-ntw_large@ntw_req_port``
-     - full, 9,559 and 19,297 cells at synthesis
+   * - ``make pnr-ntw_large@ntw_req_port``
+     - full, 19,297 cells at synthesis, 3% utilization
      - not started in the time given
    * - ``make pnr-ntw_small@ntw_tag_pipe``
      - small build, 25,327 cells at synthesis
