@@ -271,7 +271,7 @@ at narrower words and fewer inputs.
 |---|---|---|---|---|---|---|
 | Atomic ALU (`make pnr-ntw_atomic_alu`, 30b1f37) | 32-bit word and 2 inputs, because of the routing memory | 4,796 | 611 um² | 43% | WC 1,016.5 / 94.9 ps, BC 1,631.4 / 48.1 ps | passes: every net routed, no DRC violation |
 | Combining unit (`make pnr-ntw_combine`, 30b1f37) | 4-bit word (the proof width) and 4 inputs, because of the routing memory | 4,817 | 626 um² | 41% | WC 349.4 / 87.6 ps, BC 804.8 / 44.8 ps | passes: every net routed, no DRC violation |
-| Atomic ALU (`make pnr-ntw_atomic_alu` at `Width 64`, 47e280d) | full, 64-bit word | 21,774 placed | 2,666 um² | 42% | 217.7 / 41.5 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing stopped at 30% of its first pass, at 4.7 GB and rising |
+| Atomic ALU (`make pnr-ntw_atomic_alu` at `Width 64`, 47e280d) | full, 64-bit word | 21,774 placed | 2,666 um² | 42% | 217.7 / 41.5 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing stopped by hand past 30% of its first pass, at 4.7 GB and rising |
 | Device memory port, both builds (`make pnr-ntw_large@ntw_devmem_port`, 8537038) | full | 9,122 after synthesis | 1,649 um² | 4% | 256.6 / 43.0 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing ran out of its 6 GB limit at the start of its first pass |
 | Small request port (`make pnr-ntw_small@ntw_req_port`, 8537038) | full | 10,150 after synthesis | 1,739 um² | 12% | 710.4 / 49.4 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing ran out of its 6 GB limit past 10% of its first pass (3.3 GB at 10%) |
 | Combining unit (`make pnr-ntw_combine` at `Width 16`, 47e280d) | 16-bit word | not recorded | 3,394 um² | 41% | no hold violation after clock tree synthesis or global routing | stopped in the pin access of detailed routing, because it would meet the same memory limit |
