@@ -546,6 +546,96 @@ array becomes flops.
 Results
 =======
 
+The large bank on 5354bef
+-------------------------
+
+``make syn-bank-ntw_large NTW_FLOW_MEMORY=11000000 NTW_NUM_CORES=2`` was
+started on the RTL of 5354bef with the default ``NTW_BLOCK_BUILDS``, so its
+glue run also writes the bank's timing models. The machine was shared with
+simulation, formal and layout runs at a load of 10 to 27 on eight cores, and
+the synthesis of ``ntw_mshr_chain``, about 20 minutes on 6c21801, took 70
+minutes. The run had not finished when these figures were taken. The parts
+below had finished, and the other parts and the glue had not, so the bank has
+no figure on this source and its timing models have not been written. Every
+finished part meets 3.125 ns at both corners, with its register setup slack
+and its port budgets met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (``syn-part-ntw_large@<part>``)
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Worst setup path (WC)
+   * - ``ntw_bank_issue``
+     - 21,096
+     - 3,999
+     - 0
+     - 372.8 / 80.3
+     - 838.8 / 38.5
+     - ``mshr_issue_snoop_valid`` to ``bank_router_pop``
+   * - ``ntw_bank_lookup``
+     - 13,355
+     - 1,953
+     - 0
+     - 752.8 / 80.3
+     - 1,009.2 / 38.5
+     - ``op_s1_q[852]`` to ``pipe_chain_candidate_s1``
+   * - ``ntw_bank_walker``
+     - 10,056
+     - 214
+     - 0
+     - 126.2 / 69.6
+     - 710.1 / 33.5
+     - ``way_tag_s2[97]`` to ``walk_line_s2[1]``
+   * - ``ntw_fifo_snoop_defer``
+     - 1,102
+     - 207
+     - 0
+     - 1,869.8 / 93.9
+     - 2,037.4 / 43.3
+     - ``head_q[0]`` to ``pop_data[10]``
+   * - ``ntw_mshr_chain``
+     - 344,359
+     - 16,375
+     - 0
+     - 473.0 / 67.2
+     - 1,070.7 / 30.8
+     - ``drain_q[661]`` to ``chain_reply_rsp[1635]``
+   * - ``ntw_combine``
+     - 97,809
+     - 6,607
+     - 0
+     - 211.5 / 80.3
+     - 748.6 / 38.5
+     - ``s1_op[3]`` to ``s1_lead_family[1]``
+   * - ``ntw_bank_data``
+     - 39,663
+     - 7,479
+     - 0
+     - 464.6 / 67.2
+     - 871.2 / 30.8
+     - ``chain_data_write_mask_s6[5]`` to ``alu_word_s5[18]``
+   * - ``ntw_atomic_alu``
+     - 20,886
+     - 1,296
+     - 0
+     - 834.5 / 80.3
+     - 1,534.9 / 38.5
+     - ``s5_word_key[3]`` to ``s6_result[14]``
+
+Since 6c21801 the chain reads its word map table at S2, the map units share
+one lane adder and one clamp, and the issue, lookup, reply, MSHR, eviction
+buffer and data array have changed. The chain has 6,056 cells fewer and its
+WC setup slack rose from 328.1 ps to 473.0 ps. ``bank_router_pop`` meets its
+output budget in the issue part by 372.8 ps (349.1 ps on 6c21801), from
+``mshr_issue_snoop_valid``. ``ntw_combine`` gained 1,291 cells and keeps the
+same worst path at 211.5 ps (188.6 ps). The walker and the data part give the
+figures of 6c21801, because their RTL is unchanged.
+
 The large bank on 6c21801
 -------------------------
 
@@ -2039,6 +2129,16 @@ stage reports, at WC with placement or global routing parasitics.
 
 Not run
 -------
+
+On 5354bef only the large bank run above was started, because the machine
+ran one flow at a time beside other work and that run took the time there
+was. The large router (``make syn-unit-ntw_large@ntw_bank_router``), the small
+bank (``make syn-bank-ntw_small``) and the small block were not run. ``make
+syn-block-ntw_small`` needs the small bank's timing models and every small
+unit's run with its models (router, host agent, bias tracker, device memory
+port, control block and request port), and none of them has been made on
+this source. The router's RTL and that of its bank queues have not changed
+since 6c21801.
 
 On 6c21801 the small bank, the small bias tracker and every large unit other
 than the bank were not run, because the bank runs and the other flow and
