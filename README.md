@@ -215,8 +215,8 @@ own conversion (about 160 s of one core), and `top_large_hot_range_race` then
 runs for about 520 s. It took 434 s in the last plain CI run, and the small
 build's version takes 1.21 times as long on the coverage build (169 s against
 140 s, run one after the other at a load average near 7). The proofs, the mutants and elaboration share the
-same window. The bank proofs of `make formal` (three ownership
-tasks, five witness tasks and six progress tasks) took from 2 to 12 minutes
+same window. The bank proofs of `make formal` (four ownership
+tasks, six witness tasks, four progress witness tasks and six progress tasks) took from 2 to 12 minutes
 each when run alone at a load average near 30, and fit in it if they start
 first among the proofs. All
 steps together take about 12,700 s of processor time (the suite 6,325 s, the
