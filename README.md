@@ -320,26 +320,27 @@ the 256-set netlist on 5159965, because at 4 sets the data and tag arrays are
 flops instead of macros and the reply storage has been added since.
 
 Not yet measured: the large router and both whole blocks (`make synth`), and
-any finished layout (`make pnr`).
+the layouts of the units listed as `pnr_*` in `dv/known_issues.txt` (`make
+pnr`).
 
-Open faults: one test of the suite is listed, `top_large_maint_traffic_s211`, because it has not been run on the current source. The weaknesses found
-by reading or by the proofs (a chained reply to a port that holds its
-responses keeping its MSHR live, a third read of one port parking, a flip's
-acquisition waiting for the line's MSHR to free, and the others) are listed in
-`dv/known_issues.txt`.
+Open faults: four tests of the suite fail and are listed: the bias tracker
+bench at seed 16 (`mem_bias_tracker_seed16`, cause not found),
+`top_small_three_reads_chain` and `top_large_three_reads_chain` (a third read
+of one port keeps atomics out of the chain), and `netlist_rtl_alias` (line
+aliasing below 256 sets). The weaknesses found by reading or by the
+proofs (a third read of one port parking, a flip's acquisition waiting for the
+line's MSHR to free, and the others) are listed in `dv/known_issues.txt`.
 
 `make seeds`, which CI does not run, runs the top-level tests `maint_traffic`,
 `hot_range_race`, `random` and `backpressure` with 20 seeds each on both builds
 (160 runs). The seeds are listed in `dv/top/top.mk`, and none of them is a seed
 of the suite. The target prints one line per run and a closing count of passes
 and failures, and it fails when a run fails, crashes, times out or leaves no
-result. On 6c21801 the small build passed all 80 of its runs, and no data error
-was seen. The large build's runs were started on 54a32d9, before the reply
-storage merge, and 22 of its 80 had finished when this was written: 19 of the
-20 `maint_traffic` seeds and the first two `hot_range_race` seeds passed.
-`maint_traffic` seed 211 failed on a WRITEBACK that the host model refused for
-a host-bias device memory line whose eviction entry a snoop had answered. The
-interface specification has the host accept it, so the host model was fixed,
-and the seed is now the suite test `top_large_maint_traffic_s211`. No data
-error was seen, but the large sweep is not complete, so the large
+result. On 6c21801 the small build passed all 80 of its runs. On 5354bef the
+large build passed all 20 seeds of `maint_traffic` (seed 211 among them, which
+had failed on 54a32d9 on a WRITEBACK that the host model refused and is the
+suite test `top_large_maint_traffic_s211`), all 20 of `random`, all 20 of
+`backpressure` and the first 8 of `hot_range_race`; the other 12
+`hot_range_race` seeds were still running when this was written. No data
+error was seen in any run, but the large sweep is not complete, so the large
 `maint_traffic` data error listed in `dv/known_issues.txt` is still open.
