@@ -336,11 +336,12 @@ line's MSHR to free, and the others) are listed in `dv/known_issues.txt`.
 (160 runs). The seeds are listed in `dv/top/top.mk`, and none of them is a seed
 of the suite. The target prints one line per run and a closing count of passes
 and failures, and it fails when a run fails, crashes, times out or leaves no
-result. On 6c21801 the small build passed all 80 of its runs. On 5354bef the
-large build passed all 20 seeds of `maint_traffic` (seed 211 among them, which
+result. On 6c21801 the small build passed all 80 of its runs, and on 5354bef
+the large build passed all 80 (seed 211 of `maint_traffic` among them, which
 had failed on 54a32d9 on a WRITEBACK that the host model refused and is the
-suite test `top_large_maint_traffic_s211`), all 20 of `random`, all 20 of
-`backpressure` and the first 8 of `hot_range_race`; the other 12
-`hot_range_race` seeds were still running when this was written. No data
-error was seen in any run, but the large sweep is not complete, so the large
-`maint_traffic` data error listed in `dv/known_issues.txt` is still open.
+suite test `top_large_maint_traffic_s211`). No run reported a data error. A large run
+made 299,577 to 386,397 checks in `maint_traffic`, about 431,000 in
+`hot_range_race`, about 26,000 in `random` and about 20,000 in `backpressure`. The earlier `maint_traffic` data error of
+the large build (seed 41, before the fix for a second copy of a range-flushed
+line) is therefore closed by this sweep and no longer listed, although the
+sweep does not show which fault caused it.
