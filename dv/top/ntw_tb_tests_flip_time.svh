@@ -3,7 +3,7 @@
   localparam int unsigned BusyFamilies = 4;
   localparam int unsigned BusyStreamLead = 60;
   localparam int unsigned BusyStreamCap = 20000;
-  localparam int unsigned BusyAtomicEvery = 4;
+  localparam int unsigned BusyAtomicEvery = 64;
   localparam int unsigned BusyQueueDepth = 2;
   localparam int BusySlotBase = 400;
 
@@ -84,6 +84,8 @@
   // every port streams reads and atomics over the lines of one bank of the page
   bit busy_stream_on;
   int unsigned busy_family;
+  int unsigned busy_atomic_every;
+  int unsigned busy_answer;
   int unsigned busy_lines[$];
   int unsigned busy_sent[Ports];
 
@@ -95,7 +97,7 @@
           if (port_queue[p].size() < BusyQueueDepth) begin
             int slot;
             slot = BusySlotBase + int'((busy_sent[p] + p) % busy_lines.size());
-            if (busy_sent[p] % BusyAtomicEvery == BusyAtomicEvery - 1) begin
+            if (busy_sent[p] % busy_atomic_every == busy_atomic_every - 1) begin
               send(p, family_request(busy_family, slot_addr[slot]), MODE_ORDER, slot);
             end else begin
               send_checked_read(p, slot);
@@ -107,7 +109,11 @@
     end
   end
 
+  // the atomic ratio and the host's answer time can be changed for a sweep; a sparse atomic
+  // leaves a read MSHR live for longer, while a dense one takes the line to E or M before GO
   task automatic test_flip_busy_lines();
+    if (!$value$plusargs("busy_atomic_every=%d", busy_atomic_every)) busy_atomic_every = BusyAtomicEvery;
+    if (!$value$plusargs("busy_answer=%d", busy_answer)) busy_answer = 160;
     flip_commit_start(16 * FlipLimit);
     for (int family = 0; family < BusyFamilies; family++) begin
       logic [AddrWidth-1:0] page;
@@ -130,6 +136,8 @@
       foreach (busy_lines[i]) in_bank[busy_lines[i]] = 1'b1;
 
       // the other banks' lines held E, so only the streamed lines need the host
+      u_host.latency = 160;
+      u_host.writeback_latency = 160;
       u_host.exclusive_pct = 100;
       u_host.modified_pct = 0;
       for (int i = 0; i < LinesPerPage; i++) if (!in_bank[i]) send(i % Ports, make_read(page_line(page, i)));
@@ -139,6 +147,8 @@
 
       // the lead is shorter than a host answer, so every streamed line has a miss open at GO
       flip_stage = what;
+      u_host.latency = busy_answer;
+      u_host.writeback_latency = busy_answer;
       u_host.exclusive_pct = 0;
       u_host.modified_pct = 50;
       foreach (busy_lines[i]) open_slot(BusySlotBase + i, page_line(page, busy_lines[i]) + 48'(8 * (i % WordsPerLine)));
@@ -161,7 +171,9 @@
         end
       join
       drain();
-      $display("%s: %0d requests streamed", what, busy_sent.sum());
+      u_host.latency = 160;
+      u_host.writeback_latency = 160;
+      $display("%s: %0d requests streamed, an atomic in every %0d", what, busy_sent.sum(), busy_atomic_every);
       check(table_bit(page), $sformatf("%s: page not device bias after the flip", what));
       expect_counters(flips + 1, aborts, what);
       foreach (busy_lines[i]) close_slot(BusySlotBase + i);
