@@ -65,11 +65,15 @@ NTW_SPACE := $(NTW_EMPTY) $(NTW_EMPTY)
 
 # flow invocation for top $(1), parameters $(2) and flow target $(3), with
 # an optional variant name $(4) in place of the one made from the parameters
+#
+# The flow's steps are given as goals of one make call and must run in order,
+# so the call takes -j1 whatever -j the outer make was given. Under make -j2
+# the netlist step read 1_2_yosys.v before synthesis had written it.
 define ntw_flow
 test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
   || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 mkdir -p $(NTW_SYN_BUILD)/$(1)
-cd $(NTW_SYN_BUILD)/$(1) && ulimit -v $(NTW_FLOW_MEMORY) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+cd $(NTW_SYN_BUILD)/$(1) && ulimit -v $(NTW_FLOW_MEMORY) && TMPDIR=/tmp $(MAKE) --no-print-directory -j1 \
   -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(NTW_SYN_BUILD)/$(1)) \
