@@ -36,8 +36,10 @@ module ntw_bank_reply_sva
     input logic line_write,
     input logic [LineIndexWidth-1:0] free_index,
     input logic [LineSlots-1:0][Ports-1:0] line_ports_q,
-    input logic [LineCountWidth-1:0] line_count_q,
-    input logic [Ports-1:0][LineCountWidth-1:0] port_line_q
+    // each stage packed as its valid bit above its ports
+    input logic [ReplyStage-1:0][Ports:0] claim_q,
+    input logic [LineCountWidth-1:0] line_count,
+    input logic [Ports-1:0][LineCountWidth-1:0] port_line
 );
 
   function automatic int unsigned nonzero_words(input logic [DataWidth-1:0] data);
@@ -50,6 +52,28 @@ module ntw_bank_reply_sva
   endfunction
 
   int unsigned push_words[Ports];
+  int unsigned line_recount;
+  int unsigned port_recount[Ports];
+
+  // slots claimed in flight or held, recounted from the claim stages and the slots
+  always_comb begin
+    line_recount = 0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      port_recount[port] = 0;
+    end
+    for (int unsigned stage = 0; stage < ReplyStage; stage++) begin
+      line_recount += int'(claim_q[stage][Ports]);
+      for (int unsigned port = 0; port < Ports; port++) begin
+        port_recount[port] += int'(claim_q[stage][port]);
+      end
+    end
+    for (int unsigned slot = 0; slot < LineSlots; slot++) begin
+      line_recount += int'(line_ports_q[slot] != '0);
+      for (int unsigned port = 0; port < Ports; port++) begin
+        port_recount[port] += int'(line_ports_q[slot][port]);
+      end
+    end
+  end
 
   for (genvar port = 0; port < Ports; port++) begin : g_lane
     // reservations never go negative and always cover the lane
@@ -73,12 +97,13 @@ module ntw_bank_reply_sva
       lane_push[port] && !push_on_line[port] |-> push_words[port] <= 1);
 
     // line slots: a port's share, and a reference for every line entry in its lane
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(port_line_q[port]) <= LineShare);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(port_line[port]) <= LineShare);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(port_line[port]) == port_recount[port]);
     assert property (@(posedge clk) disable iff (!rst_n)
       lane_pop[port] && head_on_line[port] |-> line_ports_q[head_line[port]][port]);
 
     cover property (@(posedge clk) disable iff (!rst_n) 32'(occupied[port]) == LaneDepth);
-    cover property (@(posedge clk) disable iff (!rst_n) 32'(port_line_q[port]) == LineShare);
+    cover property (@(posedge clk) disable iff (!rst_n) 32'(port_line[port]) == LineShare);
   end
 
   // reservations only where the lane has room, and none for a port whose drain waits too long
@@ -87,7 +112,8 @@ module ntw_bank_reply_sva
   cover property (@(posedge clk) disable iff (!rst_n) drain_urgent != '0);
 
   // line pool
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(line_count_q) <= LineSlots);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(line_count) <= LineSlots);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(line_count) == line_recount);
   assert property (@(posedge clk) disable iff (!rst_n)
     reserve_line |-> (reserve != '0) && ((reserve & ~line_available) == '0));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(late_push));
@@ -97,7 +123,7 @@ module ntw_bank_reply_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     line_write |-> line_ports_q[free_index] == '0);
 
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(line_count_q) == LineSlots);
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(line_count) == LineSlots);
   cover property (@(posedge clk) disable iff (!rst_n) line_write_s7 && !$onehot(push_s7));
   cover property (@(posedge clk) disable iff (!rst_n) late_push != '0);
 
@@ -136,6 +162,7 @@ bind ntw_bank_reply ntw_bank_reply_sva #(
     .line_write(line_write),
     .free_index(line_free_index),
     .line_ports_q(line_ports_q),
-    .line_count_q(line_count_q),
-    .port_line_q(port_line_q)
+    .claim_q(line_claim_q),
+    .line_count(line_count),
+    .port_line(port_line)
 );

@@ -122,10 +122,12 @@ module ntw_bank_reply
   logic line_write;
   logic [DataWidth-1:0] line_write_data;
   logic [Ports-1:0] line_write_ports;
-  logic [LineCountWidth-1:0] line_count_q;
-  logic [LineCountWidth-1:0] line_count_next;
-  logic [Ports-1:0][LineCountWidth-1:0] port_line_q;
-  logic [Ports-1:0][LineCountWidth-1:0] port_line_next;
+  logic [LineCountWidth-1:0] line_prior_q;
+  logic [LineCountWidth-1:0] line_prior_next;
+  logic [Ports-1:0][LineCountWidth-1:0] port_prior_q;
+  logic [Ports-1:0][LineCountWidth-1:0] port_prior_next;
+  logic [LineCountWidth-1:0] line_count;
+  logic [Ports-1:0][LineCountWidth-1:0] port_line;
   logic line_late_room;
 
   // drain priority
@@ -141,8 +143,8 @@ module ntw_bank_reply
   for (genvar port = 0; port < Ports; port++) begin : g_available
     assign reply_issue_available[port] = !drain_urgent[port]
         && ((32'(reserved_q[port]) + 32'(occupied[port])) < LaneDepth);
-    assign reply_issue_line_available[port] = !store_urgent && (32'(line_count_q) < LineSlots)
-        && (32'(port_line_q[port]) < LineShare);
+    assign reply_issue_line_available[port] = !store_urgent && (32'(line_count) < LineSlots)
+        && (32'(port_line[port]) < LineShare);
   end
 
   // A port answered at s7 every cycle would keep its stored and chain replies out for good. Once
@@ -185,13 +187,13 @@ module ntw_bank_reply
   assign line_write_s7 = line_claim_q[ReplyStage-1].valid;
   assign line_keep = !store_urgent;
   assign line_late_room = !line_write_s7
-      && ((32'(line_count_q) + 32'(line_keep)) < LineSlots);
+      && ((32'(line_count) + 32'(line_keep)) < LineSlots);
 
   for (genvar port = 0; port < Ports; port++) begin : g_lane
     assign lane_room[port] = !pipe_reply_valid_s7[port]
         && ((32'(reserved_q[port]) + 32'(occupied[port]) + 1) < LaneDepth);
     assign reply_mshr_late_ready[port] = lane_room[port] && (!mshr_reply_late_line
-        || (line_late_room && ((32'(port_line_q[port]) + 32'(line_keep)) < LineShare)));
+        || (line_late_room && ((32'(port_line[port]) + 32'(line_keep)) < LineShare)));
     assign late_push[port] = mshr_reply_late_valid[port] && reply_mshr_late_ready[port];
     assign reply_chain_ready[port] = lane_room[port] && !mshr_reply_late_valid[port];
     assign chain_push[port] = chain_reply_valid[port] && reply_chain_ready[port];
@@ -330,32 +332,43 @@ module ntw_bank_reply
   end
 
   // slots claimed or held, in the pool and per port
+  //
+  // The registered counts leave out the claim made at s0, which comes late from the issue
+  // stage. It is added back from line_claim_q[0] in the next cycle, so the reservation rule
+  // sees exactly the slots claimed or held.
   always_comb begin
-    line_count_next = '0;
-    port_line_next  = '0;
-    for (int unsigned stage = 0; stage < ReplyStage; stage++) begin
-      line_count_next = line_count_next + LineCountWidth'(line_claim_next[stage].valid);
+    line_prior_next = '0;
+    port_prior_next = '0;
+    for (int unsigned stage = 1; stage < ReplyStage; stage++) begin
+      line_prior_next = line_prior_next + LineCountWidth'(line_claim_next[stage].valid);
       for (int unsigned port = 0; port < Ports; port++) begin
-        port_line_next[port] = port_line_next[port]
+        port_prior_next[port] = port_prior_next[port]
             + LineCountWidth'(line_claim_next[stage].ports[port]);
       end
     end
     for (int unsigned slot = 0; slot < LineSlots; slot++) begin
-      line_count_next = line_count_next + LineCountWidth'(line_ports_next[slot] != '0);
+      line_prior_next = line_prior_next + LineCountWidth'(line_ports_next[slot] != '0);
       for (int unsigned port = 0; port < Ports; port++) begin
-        port_line_next[port] = port_line_next[port] + LineCountWidth'(line_ports_next[slot][port]);
+        port_prior_next[port] = port_prior_next[port]
+            + LineCountWidth'(line_ports_next[slot][port]);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_count_q <= '0;
-      port_line_q  <= '0;
+      line_prior_q <= '0;
+      port_prior_q <= '0;
     end else begin
-      line_count_q <= line_count_next;
-      port_line_q  <= port_line_next;
+      line_prior_q <= line_prior_next;
+      port_prior_q <= port_prior_next;
     end
+  end
+
+  // newest claim added back
+  assign line_count = line_prior_q + LineCountWidth'(line_claim_q[0].valid);
+  for (genvar port = 0; port < Ports; port++) begin : g_port_line
+    assign port_line[port] = port_prior_q[port] + LineCountWidth'(line_claim_q[0].ports[port]);
   end
 
 endmodule
