@@ -186,8 +186,7 @@ module ntw_bank_reply
   // stopped. Stored words need no line slot.
   assign line_write_s7 = line_claim_q[ReplyStage-1].valid;
   assign line_keep = !store_urgent;
-  assign line_late_room = !line_write_s7
-      && ((32'(line_count) + 32'(line_keep)) < LineSlots);
+  assign line_late_room = !line_write_s7 && ((32'(line_count) + 32'(line_keep)) < LineSlots);
 
   for (genvar port = 0; port < Ports; port++) begin : g_lane
     assign lane_room[port] = !pipe_reply_valid_s7[port]
