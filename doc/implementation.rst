@@ -321,9 +321,13 @@ library folders are not dependencies of the flow's synthesis step. Each
 target writes a summary (``ntw_synth.rpt`` or ``ntw_route.rpt``) to the flow's
 report folder under ``build/syn``, with the worst 20 setup paths in
 ``ntw_synth_paths.rpt`` and full reports of the worst three in
-``ntw_synth_worst.rpt``. The target fails when the summary is missing,
-incomplete or has an unparsed line, when a slack at either corner is negative
-or no path is timed, when the path report is missing, empty or has a line that
+``ntw_synth_worst.rpt``. The path report then has a hold section with the
+worst ten hold paths of each corner, and the worst report ends with the full
+report of each corner's worst hold path, so a hold failure is named by its
+path. The target fails when the summary is missing, incomplete or has an
+unparsed line, when a slack at either corner is negative
+or no path is timed, when the path report is missing, has no setup path, has
+no hold section or no hold path at a corner, or has a line that
 does not parse, and for ``pnr`` when a net is unrouted, the router's DRC
 report is missing or has a violation. The check prints the figures and the
 worst path. A unit's flop count leaves out its macros, which have clock pins
@@ -337,8 +341,12 @@ copies of that run's reports, each with one fault: a missing summary, a
 summary without its ``complete`` line, a line with a third field, a negative
 setup slack, a missing figure, a slack of ``1e+30``, a missing path report, a
 path report with its header only and a path line whose level count is a word.
-It failed on each and passed on the unchanged copy. A hold slack written as
-``INF`` had failed the same way on an earlier hand-made summary. The rule of
+It failed on each and passed on the unchanged copy. The hold section was
+checked the same way on a hand-made set of reports, which failed without the
+hold section, without a hold path at BC, with a hold line whose level count is
+a word, with a hold line of four fields, with a corner other than WC and BC,
+with a second hold section and without setup paths, and passed unchanged. A
+hold slack written as ``INF`` had failed the same way on an earlier hand-made summary. The rule of
 ``make syn-bank-glue-<build>`` stopped with ``missing:`` when a part's results
 were absent, in the first run of the split, and ``make syn-block-<build>``
 stops the same way at the first unit model or summary that is absent. The
@@ -2211,7 +2219,7 @@ does not parse fails the run.
    * - Unrouted nets
      - ``ntw_route.rpt``
      - 0
-   * - Worst setup paths
+   * - Worst setup paths, and worst hold paths per corner
      - ``ntw_route_paths.rpt``
      - present, every line parsed
    * - Router DRC violations

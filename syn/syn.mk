@@ -96,7 +96,8 @@ ntw_stem_params = Cfg $(NTW_CFG_$(call ntw_stem_build,$(1))) \
 #
 # Every figure must be present and numeric, every slack at least 0 and
 # finite, and the summary complete. An unknown line fails the check too, and
-# so does a path report without paths or with a line that does not parse.
+# so does a path report without setup paths, without a hold section with a
+# path at each corner, or with a line that does not parse.
 #
 # A part's setup slack may be negative only while its register setup slack
 # (every path that starts or ends at a register or macro) is met, so that the
@@ -127,9 +128,17 @@ status=0; awk -v stage=$(3) -v mode=$(5) ' \
         if (!complete) { print "summary incomplete"; bad = 1 } \
         exit bad }' $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3).rpt || status=1; \
 awk 'NR == 1 { if ($$0 != "slack_ps levels startpoint endpoint") { print "unparsed path header: " $$0; bad = 1 } next } \
-  NF != 4 || $$1 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$2 !~ /^[0-9]+$$/ { print "unparsed path: " $$0; bad = 1; next } \
-  NR == 2 { printf "  worst path       %s to %s, %s ps\n", $$3, $$4, $$1 } \
-  END { if (NR < 2) { print "no path in the path report"; bad = 1 } exit bad }' \
+  $$0 == "corner hold_slack_ps levels startpoint endpoint" { if (hold) { print "second hold section"; bad = 1 } hold = 1; next } \
+  !hold && (NF != 4 || $$1 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$2 !~ /^[0-9]+$$/) { print "unparsed path: " $$0; bad = 1; next } \
+  !hold { if (++setup == 1) printf "  worst path       %s to %s, %s ps\n", $$3, $$4, $$1; next } \
+  NF != 5 || $$1 !~ /^(WC|BC)$$/ || $$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$3 !~ /^[0-9]+$$/ { print "unparsed hold path: " $$0; bad = 1; next } \
+  !($$1 in hold_worst) || $$2 < hold_worst[$$1] { hold_worst[$$1] = $$2; hold_route[$$1] = $$4 " to " $$5 } \
+  END { if (setup < 1) { print "no path in the path report"; bad = 1 } \
+        if (!hold) { print "no hold section in the path report"; bad = 1 } \
+        split("WC BC", corners, " "); \
+        for (i = 1; i <= 2; i++) if (!(corners[i] in hold_worst)) { if (hold) print "no hold path at " corners[i]; bad = 1 } \
+          else printf "  worst hold %s    %s, %s ps\n", corners[i], hold_route[corners[i]], hold_worst[corners[i]]; \
+        exit bad }' \
   $(call ntw_reports,$(1),$(2),$(4))/ntw_$(3)_paths.rpt || status=1; \
 $(if $(filter part,$(5)),$(call ntw_budget_check,$(call ntw_reports,$(1),$(2),$(4)))) \
 exit $$status

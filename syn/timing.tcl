@@ -166,21 +166,22 @@ foreach corner $::env(CORNERS) {
   figure "hold_slack_$corner" [format %.1f [sta::worst_slack -min -corner $corner]]
 }
 
-# worst setup paths at the slow corner, with their depth in cells
-puts $paths "slack_ps levels startpoint endpoint"
-set path_ends [find_timing_paths -path_delay max -corner [lindex $::env(CORNERS) 0] \
-  -group_path_count 20 -endpoint_path_count 1 -sort_by_slack]
+# worst paths, with their depth in cells
+#
+# The setup section lists the slow corner's worst paths, and the hold section
+# follows with the worst paths of each corner, so that a hold failure names
+# its path.
 set top [sta::top_instance]
-foreach path_end $path_ends {
+proc path_line {path_end} {
   # pins run from the endpoint back to the clock source or input port
   set pins [[$path_end path] pins]
   set start_pin [lindex $pins end]
-  if {[$start_pin instance] eq $top && [llength $pins] > 1
+  if {[$start_pin instance] eq $::top && [llength $pins] > 1
       && [get_full_name $start_pin] eq "clk"} {
     set start_pin [lindex $pins end-1]
   }
   set end_pin [$path_end pin]
-  set excluded [list $top [$start_pin instance] [$end_pin instance]]
+  set excluded [list $::top [$start_pin instance] [$end_pin instance]]
   set instances {}
   foreach pin $pins {
     set instance [$pin instance]
@@ -188,11 +189,28 @@ foreach path_end $path_ends {
       lappend instances $instance
     }
   }
-  puts $paths [format "%.1f %d %s %s" [expr {[$path_end slack] * 1e12}] [llength $instances] \
+  return [format "%.1f %d %s %s" [expr {[$path_end slack] * 1e12}] [llength $instances] \
     [get_full_name $start_pin] [get_full_name $end_pin]]
+}
+
+puts $paths "slack_ps levels startpoint endpoint"
+foreach path_end [find_timing_paths -path_delay max -corner [lindex $::env(CORNERS) 0] \
+    -group_path_count 20 -endpoint_path_count 1 -sort_by_slack] {
+  puts $paths [path_line $path_end]
+}
+puts $paths "corner hold_slack_ps levels startpoint endpoint"
+foreach corner $::env(CORNERS) {
+  foreach path_end [find_timing_paths -path_delay min -corner $corner \
+      -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
+    puts $paths "$corner [path_line $path_end]"
+  }
 }
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1 > \
   $::env(REPORTS_DIR)/ntw_${report_stem}_worst.rpt
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min -corner $corner -group_path_count 1 -fields {fanout} -digits 1 >> \
+    $::env(REPORTS_DIR)/ntw_${report_stem}_worst.rpt
+}
 
 # port budgets of a bank part
 #
