@@ -557,6 +557,15 @@ placement and no wires. The summary gives the mapped figure as
 ``unsized_worst_WC`` for reference, and the setup and hold slacks after
 sizing, which are the ones checked.
 
+A sized flop can reach a macro's data or address pin sooner than the macro's
+hold time. In the large bank's MSHR part (``make syn-part-ntw_large@ntw_mshr``)
+a ``DFFHQx4`` of the replay store drove a ``fakeregfile_64x64`` data pin with
+48.0 ps against a hold time of 50.0 ps, -2.0 ps at BC with ideal clocks. The
+timing step therefore runs ``repair_timing -hold`` after sizing, as the flow
+does after clock tree synthesis. It added 688 hold buffers to that part, all on
+macro pins, which then met hold by 28.1 ps at BC with its setup slack unchanged
+(+462.3 ps at WC).
+
 The write-back buffer of ``ntw_evict_wb`` (``data_q``, 12 x 512 bits) is a
 bare array rather than a RAM wrapper. The flow infers it as a memory over its
 4,096-bit limit, so the bank runs with ``SYNTH_MEMORY_MAX_BITS = 8192`` and the

@@ -35,6 +35,10 @@ if {$stage eq "synth"} {
   # as the floorplan step would, without placement or wires
   set mapped_wns [sta::worst_slack -max -corner [lindex $::env(CORNERS) 0]]
   repair_design
+  # a sized flop can drive a macro data pin faster than the macro's hold
+  # time with ideal clocks, so hold is repaired here as after clock tree
+  # synthesis, with delay cells on those pins only
+  repair_timing -hold -skip_pin_swap -skip_gate_cloning
 } elseif {$stage eq "route"} {
   load_design 5_route.odb 5_route.sdc
   set_propagated_clock [all_clocks]
