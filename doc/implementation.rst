@@ -321,9 +321,13 @@ library folders are not dependencies of the flow's synthesis step. Each
 target writes a summary (``ntw_synth.rpt`` or ``ntw_route.rpt``) to the flow's
 report folder under ``build/syn``, with the worst 20 setup paths in
 ``ntw_synth_paths.rpt`` and full reports of the worst three in
-``ntw_synth_worst.rpt``. The target fails when the summary is missing,
-incomplete or has an unparsed line, when a slack at either corner is negative
-or no path is timed, when the path report is missing, empty or has a line that
+``ntw_synth_worst.rpt``. The path report then has a hold section with the
+worst ten hold paths of each corner, and the worst report ends with the full
+report of each corner's worst hold path, so a hold failure is named by its
+path. The target fails when the summary is missing, incomplete or has an
+unparsed line, when a slack at either corner is negative
+or no path is timed, when the path report is missing, has no setup path, has
+no hold section or no hold path at a corner, or has a line that
 does not parse, and for ``pnr`` when a net is unrouted, the router's DRC
 report is missing or has a violation. The check prints the figures and the
 worst path. A unit's flop count leaves out its macros, which have clock pins
@@ -337,8 +341,12 @@ copies of that run's reports, each with one fault: a missing summary, a
 summary without its ``complete`` line, a line with a third field, a negative
 setup slack, a missing figure, a slack of ``1e+30``, a missing path report, a
 path report with its header only and a path line whose level count is a word.
-It failed on each and passed on the unchanged copy. A hold slack written as
-``INF`` had failed the same way on an earlier hand-made summary. The rule of
+It failed on each and passed on the unchanged copy. The hold section was
+checked the same way on a hand-made set of reports, which failed without the
+hold section, without a hold path at BC, with a hold line whose level count is
+a word, with a hold line of four fields, with a corner other than WC and BC,
+with a second hold section and without setup paths, and passed unchanged. A
+hold slack written as ``INF`` had failed the same way on an earlier hand-made summary. The rule of
 ``make syn-bank-glue-<build>`` stopped with ``missing:`` when a part's results
 were absent, in the first run of the split, and ``make syn-block-<build>``
 stops the same way at the first unit model or summary that is absent. The
@@ -548,6 +556,15 @@ for slew, capacitance and fanout as the floorplan step would, with no
 placement and no wires. The summary gives the mapped figure as
 ``unsized_worst_WC`` for reference, and the setup and hold slacks after
 sizing, which are the ones checked.
+
+A sized flop can reach a macro's data or address pin sooner than the macro's
+hold time. In the large bank's MSHR part (``make syn-part-ntw_large@ntw_mshr``)
+a ``DFFHQx4`` of the replay store drove a ``fakeregfile_64x64`` data pin with
+48.0 ps against a hold time of 50.0 ps, -2.0 ps at BC with ideal clocks. The
+timing step therefore runs ``repair_timing -hold`` after sizing, as the flow
+does after clock tree synthesis. It added 688 hold buffers to that part, all on
+macro pins, which then met hold by 28.1 ps at BC with its setup slack unchanged
+(+462.3 ps at WC).
 
 The write-back buffer of ``ntw_evict_wb`` (``data_q``, 12 x 512 bits) is a
 bare array rather than a RAM wrapper. The flow infers it as a memory over its
@@ -2211,7 +2228,7 @@ does not parse fails the run.
    * - Unrouted nets
      - ``ntw_route.rpt``
      - 0
-   * - Worst setup paths
+   * - Worst setup paths, and worst hold paths per corner
      - ``ntw_route_paths.rpt``
      - present, every line parsed
    * - Router DRC violations
