@@ -14,6 +14,10 @@ export DESIGN_NICKNAME = $(NTW_TOP)
 # loaded by name from the library folders, so a unit elaborates even while
 # files it does not use are being edited
 #
+# The reduced layout sizes are constants of syn/ntw_pnr_pkg.sv, read beside
+# the RTL, so that a run names its Cfg (Cfg ntw_pnr_pkg::CfgReduced) and no
+# assignment pattern passes through the flow's shell commands.
+#
 # A part of a split design (NTW_PART=1) is read from the elaborated netlist that
 # the make rules place as the flow's canonical netlist, so it has no top file.
 NTW_PART ?=
@@ -25,7 +29,7 @@ ifeq ($(NTW_TOP_FILE),)
 endif
 endif
 
-export VERILOG_FILES = $(NTW_ROOT)/rtl/ntw_pkg.sv $(NTW_TOP_FILE)
+export VERILOG_FILES = $(NTW_ROOT)/rtl/ntw_pkg.sv $(NTW_ROOT)/syn/ntw_pnr_pkg.sv $(NTW_TOP_FILE)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = -y $(NTW_ROOT)/rtl/core -y $(NTW_ROOT)/rtl/common \
   -y $(NTW_ROOT)/rtl --libext .sv

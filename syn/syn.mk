@@ -7,19 +7,17 @@ NTW_PNR_UNITS ?= ntw_atomic_alu ntw_combine ntw_small@ntw_ctrl ntw_large@ntw_dev
 #
 # A unit past 40,000 cells in both builds is laid out at a reduced
 # configuration of its own RTL, which keeps every structure of the unit at
-# fewer ports, banks, ways and entries. The flow hands the value to the
-# elaborator, which takes an assignment pattern without spaces.
+# fewer ports, banks, ways and entries. The configurations are constants of
+# syn/ntw_pnr_pkg.sv, which the flow reads beside the RTL, and a run passes
+# only the constant's name, because the flow quotes its parameters through
+# bash and loses an assignment pattern on the way.
 # The control block and the tag pipe take the small build, where they are
 # under 40,000 cells.
 #
 # Detailed routing grows by about 1.5 GB for every tenth of a 20,000-cell unit
 # routed, so the ALU and ntw_combine are laid out at narrower words and fewer
 # inputs to finish inside 6 GB.
-NTW_PNR_COMMA := ,
-NTW_PNR_CFG_FIELDS = num_ports:2 num_banks:2 num_ways:4 num_sets:256 num_mshrs:8 \
-  cbuf_entries:8 replay_entries:8 evict_entries:4 num_axi:1 axi_reads:16 queue_depth:4 \
-  bias_entries:512 bias_copies:1 word_width:64
-NTW_PNR_CFG_REDUCED = '{$(subst $(NTW_SPACE),$(NTW_PNR_COMMA),$(strip $(NTW_PNR_CFG_FIELDS)))}'
+NTW_PNR_CFG_REDUCED = ntw_pnr_pkg::CfgReduced
 NTW_PNR_PARAMS_ntw_combine ?= Width 4 Inputs 4
 NTW_PNR_PARAMS_ntw_atomic_alu ?= Width 32 Inputs 2
 NTW_PNR_PARAMS_ntw_data_array ?= Cfg $(NTW_PNR_CFG_REDUCED)
@@ -376,20 +374,40 @@ pnr-%:
 	$(call ntw_pnr_flow,$*,run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_route NTW_STAGE=route)
 	$(MAKE) --no-print-directory pnr-check-$*
 
+# synthesis alone of a layout run, in the run's own variant, for its cell
+# count before a layout is started; pnr-<run> with NTW_PNR_RESUME=1 goes on
+# from it
+pnr-synth-%:
+	$(call ntw_pnr_flow,$*,clean_synth)
+	$(call ntw_pnr_flow,$*,synth)
+	@cells=$$(awk '/^=== / { top = ($$2 == "$(call ntw_pnr_top,$*)") } \
+	  top && $$NF == "cells" { print $$1; exit }' $(call ntw_pnr_reports,$*)/synth_stat.txt); \
+	  echo "$$cells" | grep -Eq '^[0-9]+$$' \
+	  || { echo "missing: cell count in $(call ntw_pnr_reports,$*)/synth_stat.txt"; exit 1; }; \
+	  echo "pnr $* synthesis: $$cells cells"
+
 # the layout checks alone, on a finished run
 pnr-check-%:
 	@echo "pnr $*:"
 	@$(call ntw_check,$(call ntw_pnr_top,$*),,route,$(call ntw_pnr_variant,$*))
-	@test -f $(call ntw_pnr_reports,$*)/5_route_drc.rpt \
-	  || { echo "missing: router DRC report"; exit 1; }
-	@violations=$$(grep -c "violation type" $(call ntw_pnr_reports,$*)/5_route_drc.rpt); \
-	  echo "  drc_violations   $$violations"; \
-	  test "$$violations" -eq 0 || { echo "failed: router DRC violations"; exit 1; }
-	@area=$$(grep -h "^Design area" $(call ntw_pnr_logs,$*)/5_2_route.log | tail -n 1); \
-	  test -n "$$area" || { echo "missing: design area in the detailed routing log"; exit 1; }; \
-	  echo "$$area" | grep -Eq "^Design area [0-9.]+ um\^2 [0-9.]+% utilization\.$$" \
-	  || { echo "unparsed: $$area"; exit 1; }; \
-	  echo "  $$area" | sed "s/Design area/area            /"
+	@report=$(call ntw_pnr_reports,$*)/5_route_drc.rpt; \
+	  test -f $$report || { echo "missing: router DRC report $$report"; exit 1; }; \
+	  awk '/^[ \t]*violation type: / { count++; next } \
+	    /^[ \t]*srcs: / { sources++; next } \
+	    /^[ \t]*bbox = \(.*\) on Layer [^ ]+$$/ { boxes++; next } \
+	    NF == 0 { next } \
+	    { print "unparsed DRC line: " $$0; bad = 1 } \
+	    END { if (sources != count || boxes != count) { \
+	            print "unparsed DRC report: " count + 0 " violations, " sources + 0 " sources, " boxes + 0 " boxes"; bad = 1 } \
+	          printf "  drc_violations   %d\n", count; \
+	          if (count > 0) { print "failed: router DRC violations"; bad = 1 } \
+	          exit bad }' $$report
+	@log=$(call ntw_pnr_logs,$*)/5_2_route.log; \
+	  test -f $$log || { echo "missing: detailed routing log $$log"; exit 1; }; \
+	  awk '/^Design area/ { area = $$0 } \
+	    END { if (area == "") { print "missing: design area in the detailed routing log"; exit 1 } \
+	          if (area !~ /^Design area [0-9.]+ um\^2 [0-9.]+% utilization\.$$/) { print "unparsed: " area; exit 1 } \
+	          sub(/^Design area/, "area            ", area); print "  " area }' $$log
 	@echo "pnr $*: routed, no DRC violation, timing met at both corners"
 
 # tiled macro wrappers against a reference, with the macro models in dv/syn
