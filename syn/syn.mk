@@ -16,13 +16,15 @@ NTW_PNR_UNITS ?= ntw_atomic_alu ntw_combine ntw_small@ntw_ctrl ntw_large@ntw_dev
 #
 # Detailed routing grows by about 1.5 GB for every tenth of a 20,000-cell unit
 # routed, so the ALU and ntw_combine are laid out at narrower words and fewer
-# inputs to finish inside 6 GB.
+# inputs to finish inside 6 GB. The router takes 2 queue entries per bank as
+# well, the least its queue supports, which brings it from 46,067 to 29,689
+# cells at synthesis.
 NTW_PNR_CFG_REDUCED = ntw_pnr_pkg::CfgReduced
 NTW_PNR_PARAMS_ntw_combine ?= Width 4 Inputs 4
 NTW_PNR_PARAMS_ntw_atomic_alu ?= Width 32 Inputs 2
 NTW_PNR_PARAMS_ntw_data_array ?= Cfg $(NTW_PNR_CFG_REDUCED)
 NTW_PNR_PARAMS_ntw_mshr ?= Cfg $(NTW_PNR_CFG_REDUCED)
-NTW_PNR_PARAMS_ntw_bank_router ?= Cfg $(NTW_PNR_CFG_REDUCED)
+NTW_PNR_PARAMS_ntw_bank_router ?= Cfg ntw_pnr_pkg::CfgReducedQueue
 NTW_PNR_PARAMS_ntw_host_agent ?= Cfg $(NTW_PNR_CFG_REDUCED)
 NTW_PNR_PARAMS_ntw_bias_tracker ?= Cfg $(NTW_PNR_CFG_REDUCED)
 
