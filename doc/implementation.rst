@@ -313,6 +313,8 @@ Make targets
        detailed routing and checked.
    * - ``make pnr-<top>``
      - The same for one unit, at the size given by ``NTW_PNR_PARAMS_<top>``.
+   * - ``make pnr-synth-<run>``
+     - The flow's synthesis alone of a layout run, with its cell count.
    * - ``make syn-ram-check``
      - The tiled RAM wrappers are simulated against a reference.
 
@@ -2187,8 +2189,14 @@ unit run of synthesis (``make pnr-<build>@<unit>``) and takes the build's
 ``Cfg``. A bare top name (``make pnr-ntw_combine``) takes the unit's default
 parameters. ``NTW_PNR_PARAMS_<run>`` adds or overrides parameters, which is how
 a unit past 40,000 cells is laid out at a reduced size of the same RTL. A
-reduced ``Cfg`` is given as an assignment pattern without spaces, which the
-flow hands to the elaborator unchanged (``NTW_PNR_CFG_REDUCED``). Each
+reduced ``Cfg`` is a constant of ``syn/ntw_pnr_pkg.sv``, which the flow reads
+beside the RTL, and the run gives only its name (``Cfg
+ntw_pnr_pkg::CfgReduced``, ``NTW_PNR_CFG_REDUCED``). An assignment pattern
+given as the value did not reach the elaborator, because the flow passes its
+parameters through bash. ``make pnr-synth-<run>`` runs the flow's synthesis
+alone in the run's variant and prints the cell count of its statistics
+(``synth_stat.txt``), so that a size can be chosen before a layout is
+started. Each
 run keeps its results under a flow variant of its own (``pnr_<build>_<unit>``),
 so it never cleans a synthesis run of the same unit. ``NTW_PNR_RESUME=1`` keeps
 the steps a run has already finished, for a change that touches only later
@@ -2216,16 +2224,20 @@ does not parse fails the run.
      - present, every line parsed
    * - Router DRC violations
      - ``5_route_drc.rpt``
-     - report present, no violation
+     - report present, every line a violation type, source or box line, and
+       no violation
    * - Area and utilization
      - last ``Design area`` line of ``5_2_route.log``
-     - present and parsed
+     - log present, line present and parsed
 
 The check alone runs as ``make pnr-check-<run>``. On a made-up set of reports
 in a copy of the build folder it passes, and it fails once for each of these
 faults: a negative hold slack at BC, an extra line in the summary, a summary
 without its last line, a router DRC violation, a missing DRC report and a
-routing log without its area line. It also fails on the stopped run of the
+routing log without its area line. After the DRC report came to be parsed
+line by line, it failed again on a made-up set for each of a DRC line that
+does not parse, a missing summary, a missing routing log and an area line
+that does not parse, and passed on the same set without a fault. It also fails on the stopped run of the
 small request port below, whose summary was never written.
 
 Floorplan
@@ -2285,7 +2297,7 @@ and take that build's ``CfgSmall``.
      - 1, 16
      - 4, 48
    * - Queue depth
-     - 4
+     - 4 (2 for the router)
      - 8
    * - Bias entries, copies
      - 512, 1
@@ -2295,9 +2307,57 @@ and take that build's ``CfgSmall``.
      - 64
 
 Every unit elaborates at this configuration with the macro models (Yosys with
-slang, no error). The data array, MSHR (with its replay buffer), router, host
-agent and bias tracker run at it. Their cell counts at this size have not been
-measured, because none of these runs was started.
+slang, no error). The data array, MSHR (with its replay buffer), host agent
+and bias tracker run at it (``CfgReduced``). The router runs at 2 queue
+entries per bank (``CfgReducedQueue``), the least its queue supports. The
+counts below are from ``make pnr-synth-<unit>`` on 00baa7d (the router's on
+d598b45), from the flow's synthesis statistics before driver sizing, with
+macros counted as cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Pins
+   * - ``ntw_data_array``
+     - 59,961
+     - 8,529
+     - 96 ``fakeram7_256x32``
+     - 1,159
+   * - ``ntw_mshr``
+     - 63,607
+     - 12,345
+     - 0
+     - 5,355
+   * - ``ntw_host_agent``
+     - 61,233
+     - 10,011
+     - 16 ``fakeregfile_128x64``
+     - 5,427
+   * - ``ntw_bias_tracker``
+     - 82,620
+     - 8,987
+     - 8 ``fakeregfile_128x64``
+     - 1,617
+   * - ``ntw_bank_router`` at ``CfgReduced``
+     - 46,067
+     - 6,584
+     - 0
+     - 2,832
+   * - ``ntw_bank_router`` at ``CfgReducedQueue``
+     - 29,689
+     - 3,948
+     - 0
+     - 2,832
+
+Every one of these units stays far above the size that routed inside 6 GB,
+and their line-wide paths are 512 bits at every configuration (``DataWidth``
+is a package constant, not a parameter). The MSHR at 4 MSHRs and 2 replay
+entries still had 56,749 cells, so most of its cells do not scale with the
+entry count.
 
 The ALU and ``ntw_combine`` are laid out at narrower words and fewer inputs
 (``Width 32 Inputs 2``, 4,567 cells after synthesis, and ``Width 4 Inputs 4``,
@@ -2474,10 +2534,10 @@ Not run
      - not started in the time given; past the routing memory limit at its
        size
    * - ``make pnr-ntw_data_array``, ``make pnr-ntw_mshr``, ``make
-       pnr-ntw_bank_router``, ``make pnr-ntw_host_agent``, ``make
-       pnr-ntw_bias_tracker``
-     - reduced configuration
-     - not started in the time given; cell counts at this size not measured
+       pnr-ntw_host_agent``, ``make pnr-ntw_bias_tracker``
+     - reduced configuration, 59,961 to 82,620 cells at synthesis (Reduced
+       sizes)
+     - not started; past the routing memory limit at this size
 
 Gate-level test
 ---------------

@@ -134,7 +134,7 @@ committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
 | `make synth` | The OpenROAD flow's synthesis of each distinct unit of both builds once, with the bank split at its instances, sized and timed at its ports, and the whole block timed from its glue and the units' timing models (outside CI) |
-| `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit, with the build's configuration, or `make pnr-<unit>` at the unit's reduced size) (outside CI) |
+| `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit, with the build's configuration, or `make pnr-<unit>` at the unit's reduced size, whose synthesis alone runs as `make pnr-synth-<unit>`) (outside CI) |
 | `make netlist` | Gate-level tests of `ntw_top` at a reduced configuration: reset from X in Icarus, and reads and writes against the reference model in Verilator on the RTL replayed on the netlist in Icarus (`make netlist-synth` first, outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test
@@ -277,14 +277,19 @@ at narrower words and fewer inputs.
 | Small request port (`make pnr-ntw_small@ntw_req_port`, 8537038) | full | 10,150 after synthesis | 1,739 um² | 12% | 710.4 / 49.4 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing ran out of its 6 GB limit past 10% of its first pass (3.3 GB at 10%) |
 | Combining unit (`make pnr-ntw_combine` at `Width 16`, 47e280d) | 16-bit word | not recorded | 3,394 um² | 41% | no hold violation after clock tree synthesis or global routing | stopped in the pin access of detailed routing, because it would meet the same memory limit |
 
-The control block (small build), the large request port, the small tag pipe, and the data array, MSHR with its replay buffer, router, host
-agent and bias tracker at their reduced configuration are in `NTW_PNR_UNITS`
-but were not run. The reduced configuration takes 2 ports, 2 banks, 4 ways,
-256 sets, 8 MSHRs, 8 replay and combining-buffer entries, 4 write-back
-entries, one AXI4 manager with 16 reads, 4 queue entries and 512 bias entries
-with one copy, at 64-bit words, because each of these units is past 40,000
-cells in both builds (the large router had 952,385 cells). At the memory rate
-above, only a unit of up to about 8,000 cells routes inside 6 GB.
+The control block (small build), the large request port, the small tag pipe,
+and the data array, MSHR with its replay buffer, host agent and bias tracker at
+their reduced configuration are in `NTW_PNR_UNITS` but were not run. The
+reduced configuration (`CfgReduced` in `syn/ntw_pnr_pkg.sv`) takes 2 ports, 2
+banks, 4 ways, 256 sets, 8 MSHRs, 8 replay and combining-buffer entries, 4
+write-back entries, one AXI4 manager with 16 reads, 4 queue entries and 512
+bias entries with one copy, at 64-bit words, because each of these units is
+past 40,000 cells in both builds (the large router had 952,385 cells). The
+router takes 2 queue entries (`CfgReducedQueue`). At the memory rate above,
+only a unit of up to about 8,000 cells routes inside 6 GB, and at these sizes
+the units still have 29,689 (router) to 82,620 (bias tracker) cells at
+synthesis, because their 512-bit line paths do not shrink with the
+configuration (`make pnr-synth-<unit>`, Implementation, Reduced sizes).
 
 ### Netlist
 
