@@ -326,8 +326,9 @@ report folder under ``build/syn``, with the worst 20 setup paths in
 ``ntw_synth_worst.rpt``. The target fails when the summary is missing,
 incomplete or has an unparsed line, when a slack at either corner is negative
 or no path is timed, when the path report is missing, empty or has a line that
-does not parse, and for ``pnr`` when a net is unrouted, the router's DRC
-report is missing or has a violation. The check prints the figures and the
+does not parse, and for ``pnr`` when a net is unrouted, or when the router's
+DRC report or the routing log is missing, has a line that does not parse or
+reports a violation. The check prints the figures and the
 worst path. A unit's flop count leaves out its macros, which have clock pins
 too. Layout runs ``ntw_combine`` at
 ``Width 16`` and ``ntw_atomic_alu`` at full size. Every flow step runs under a
