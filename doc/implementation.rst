@@ -2412,7 +2412,10 @@ and without the maze log of the flow's script, gave 1,834 MB at 10% and 3,377
 MB at 20%, so the maze log is not the cause. At this rate a unit routes inside
 the 6 GB of a layout run only up to about 8,000 cells. The small request port
 ran out of 8 GB in the same step before. The cause inside the router has not
-been found. At their reduced sizes (about 4,800 cells) the ALU and
+been found. The bank router at ``CfgReducedQueue`` (29,689 cells at
+synthesis, ``make pnr-ntw_bank_router`` on d598b45) took 3,346 MB at 10% of
+its first pass, after 3 minutes, and ran out of its 6 GB limit before 20%. At
+their reduced sizes (about 4,800 cells) the ALU and
 ``ntw_combine`` routed with a peak of 2.3 GB each, in 17 and 23 minutes, and
 each whole run took about half an hour.
 
@@ -2470,6 +2473,17 @@ routing report with estimated parasitics, and are not a pass.
      - no hold violation after clock tree synthesis or global routing;
        detailed routing out of its 6 GB limit past 10% of its first pass
        (3.3 GB at 10%)
+   * - ``make pnr-ntw_bank_router``
+     - d598b45
+     - ``CfgReducedQueue``
+     - 29,689 after synthesis
+     - 4,013
+     - 42%
+     - WC 504.2 / 46.3 after global routing
+     - no hold violation after clock tree synthesis or global routing, and no
+       hold buffer; detailed routing out of its 6 GB limit in its first pass
+       (3,346 MB at 10% after 3 minutes, 5.8 GB peak), so no routed net
+       count, router DRC count or routed slack
    * - ``make pnr-ntw_atomic_alu``
      - 47e280d
      - ``Width 64``

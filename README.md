@@ -276,6 +276,7 @@ at narrower words and fewer inputs.
 | Device memory port, both builds (`make pnr-ntw_large@ntw_devmem_port`, 8537038) | full | 9,122 after synthesis | 1,649 um² | 4% | 256.6 / 43.0 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing ran out of its 6 GB limit at the start of its first pass |
 | Small request port (`make pnr-ntw_small@ntw_req_port`, 8537038) | full | 10,150 after synthesis | 1,739 um² | 12% | 710.4 / 49.4 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing ran out of its 6 GB limit past 10% of its first pass (3.3 GB at 10%) |
 | Combining unit (`make pnr-ntw_combine` at `Width 16`, 47e280d) | 16-bit word | not recorded | 3,394 um² | 41% | no hold violation after clock tree synthesis or global routing | stopped in the pin access of detailed routing, because it would meet the same memory limit |
+| Router (`make pnr-ntw_bank_router`, d598b45) | 2 ports, 2 banks, 2 queue entries (`CfgReducedQueue`) | 29,689 after synthesis | 4,013 um² | 42% | WC 504.2 / 46.3 ps after global routing, flow report | no hold violation after clock tree synthesis or global routing; detailed routing ran out of its 6 GB limit in its first pass (3.3 GB at 10%, 5.8 GB peak), so no routed net count, DRC count or routed slack |
 
 The control block (small build), the large request port, the small tag pipe,
 and the data array, MSHR with its replay buffer, host agent and bias tracker at
@@ -285,7 +286,8 @@ banks, 4 ways, 256 sets, 8 MSHRs, 8 replay and combining-buffer entries, 4
 write-back entries, one AXI4 manager with 16 reads, 4 queue entries and 512
 bias entries with one copy, at 64-bit words, because each of these units is
 past 40,000 cells in both builds (the large router had 952,385 cells). The
-router takes 2 queue entries (`CfgReducedQueue`). At the memory rate above,
+router takes 2 queue entries (`CfgReducedQueue`) and is the smallest of them.
+At the memory rate above,
 only a unit of up to about 8,000 cells routes inside 6 GB, and at these sizes
 the units still have 29,689 (router) to 82,620 (bias tracker) cells at
 synthesis, because their 512-bit line paths do not shrink with the
