@@ -7,11 +7,10 @@ TOP_BUILD_JOBS_small ?= $(TOP_BUILD_JOBS)
 TOP_BUILD_JOBS_models ?= $(TOP_BUILD_JOBS)
 TOP_SOURCES := dv/top/ntw_tb_pkg.sv dv/checkers/ntw_top_checker.sv dv/top/ntw_tb_axi_mem.sv \
   dv/top/ntw_tb_host.sv dv/top/ntw_tb.sv
-# the proof checkers, bound into their units as concurrent assertions. The bank ownership and
-# progress checkers are left out because they check from the first edge, which comes before the
-# reset synchronizer has cleared, and fire there on random start values.
+# the proof checkers, bound into their units as concurrent assertions
 TOP_FORMAL_SVA := rtl/assert/ntw_bank_router_formal_sva.sv rtl/assert/ntw_mshr_formal_sva.sv \
-  rtl/assert/ntw_mshr_replay_formal_sva.sv
+  rtl/assert/ntw_mshr_replay_formal_sva.sv rtl/assert/ntw_bank_formal_sva.sv \
+  rtl/assert/ntw_bank_progress_formal_sva.sv
 TOP_DEPENDS := $(TOP_SOURCES) $(TOP_FORMAL_SVA) $(wildcard dv/top/*.svh) dv/top/top.mk $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 # Verilator joins the C++ files into one unit per build job by default. The unit holding the
 # testbench compiled for twice as long as the others and alone set the end of the large build,

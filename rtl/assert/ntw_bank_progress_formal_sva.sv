@@ -91,14 +91,27 @@ module ntw_bank_progress_formal_sva
   // an age saturates, so six bits hold every bound above
   localparam int unsigned AgeWidth = 6;
 `else
+  // Both snoop waits are parts of the wait from the snoop's transfer to its response, so they
+  // take the build's snoop bound from the interface specification (2,574 cycles large, 2,582
+  // small). A counted cycle is a cycle of that wait, so the bound holds under the
+  // specification's conditions and the cycles they leave out are not counted.
+  localparam int unsigned SnoopBound = (Cfg == CfgSmall) ? 2582 : 2574;
+  localparam int unsigned SnoopTakeBound = SnoopBound;
+
+  // The specification gives no figure for the other waits. A queue head waits behind every
+  // snoop that the host sends, and an MSHR or its chain behind every snoop that takes the line
+  // again, so none of them has a fixed bound. They keep a stall bound that only a wait that
+  // never ends reaches.
   localparam int unsigned QueueBound = 5000;
-  localparam int unsigned SnoopTakeBound = 5000;
-  localparam int unsigned SnoopBound = 5000;
   localparam int unsigned MshrBound = 5000;
   localparam int unsigned ChainBound = 5000;
   localparam int unsigned ReplyBound = 5000;
   localparam int unsigned SnoopIds = 1 << SnoopIdWidth;
   localparam int unsigned AgeWidth = 16;
+
+  if ((Cfg != CfgSmall) && (Cfg != CfgLarge)) begin : g_no_bound
+    $error("ntw_bank_progress_formal_sva: no snoop bound for this configuration");
+  end
 `endif
   localparam int unsigned SnoopSlotWidth = (SnoopIds > 1) ? $clog2(SnoopIds) : 1;
   localparam int unsigned Indices = 1 << MshrIdWidth;
