@@ -439,7 +439,8 @@ and the wrapper are therefore flops that keep their free initial value and are
 never written.
 
 In simulation the same properties are concurrent assertions over every line
-and page, bound into the bank testbench of ``formal-sva-mshr``.
+and page, bound into the bank testbench of ``formal-sva-mshr`` and into both
+top-level builds.
 
 Bank progress
 =============
@@ -664,9 +665,17 @@ The MSHR bound counts from the allocation alone. An MSHR takes no parked
 request after its first fill pass, so its replay list only shrinks from then
 on and a stream of requests to its line cannot keep it valid.
 
-In simulation the testbench has more snoop ids and MSHRs and random latencies,
-and the same counters run with a bound of 5,000 counted cycles, so they catch a
-stall only.
+In simulation the testbenches have more snoop ids and MSHRs and random
+latencies. The snoop intake and snoop answer counters run with the build's
+snoop bound from the interface specification (2,574 cycles large, 2,582
+small). Each is a part of the wait from the snoop's transfer to its response,
+and a counted cycle is a cycle of that wait, so the bound holds under the
+specification's conditions and the cycles they leave out are not counted. The
+specification gives no figure for the queue head, MSHR, chain and chain reply
+waits. A queue head can wait behind every snoop that the host sends, and an
+MSHR and its chain behind every snoop that takes the line again, so none of
+them has a fixed bound, and their counters run with a stall bound of 5,000
+counted cycles.
 
 Results
 =======
@@ -949,11 +958,11 @@ did not fire, because no such wait in these tests exceeded 2 counted cycles.
 Top-level bench
 ---------------
 
-The top-level builds of both configurations compile the router, MSHR file and
-replay buffer checkers, which bind themselves into every instance of their
-unit. The router bounds follow from the build's ``cfg_t``, and the held snoop
-bound is the build's total in the snoop bound table of the interface
-specification:
+The top-level builds of both configurations compile the router, MSHR file,
+replay buffer, bank ownership and bank progress checkers, which bind
+themselves into every instance of their unit. The router bounds follow from
+the build's ``cfg_t``, and the snoop bounds are the build's total in the snoop
+bound table of the interface specification:
 
 .. list-table::
    :header-rows: 1
@@ -971,29 +980,48 @@ specification:
    * - Held snoop taken (MSHR file)
      - 2,574 cycles
      - 2,582 cycles
+   * - Snoop intake and snoop answer (bank progress)
+     - 2,574 counted cycles
+     - 2,582 counted cycles
+   * - Queue head, MSHR, chain and chain reply (bank progress)
+     - 5,000 counted cycles
+     - 5,000 counted cycles
 
 The held snoop bound is the build's whole snoop bound from the interface
 specification, of which the wait of a held snoop is a part. It therefore
 assumes, as the specification does, that the host holds
 ``host_snp_rsp_ready`` high and that device memory answers within 64 cycles.
+The bank progress counters leave out the cycles in which the bank waits on
+anything outside it (see `Bank progress`_), so their snoop bounds need neither
+condition. The same rule can make them weak in busy traffic, where a bank
+seldom has no host request, device memory access or bias lookup open and few
+cycles are counted. The share of counted cycles in the tests was not
+measured. The queue head, MSHR, chain and chain reply bounds are stall
+bounds (see `Depth`_). The ownership checker has no bound.
+
 Rules that a proof assumes are assertions in simulation: the requester's tag
 rule for the router, and the bank's park, pop and read rules for the replay
-buffer. The checkers start checking only after they have seen reset at a clock
-edge, because in the top-level bench the first edge comes before the reset
-synchronizer has cleared and every flop still holds its random start value.
+buffer. Every checker starts checking only after it has seen its unit's reset
+asserted at a clock edge and then released. The unit's reset is the output of
+the reset synchronizer, and in the top-level bench the first edge comes before
+the synchronizer has cleared, while every flop still holds its random start
+value.
 
-The bank ownership and progress checkers do not wait for reset in this way.
-Built into the small top-level bench, the progress checker of every bank fired
-at that first edge in ``top_small_random`` and ``top_small_hot_word``, so
-neither is part of the top-level builds.
+With the five checkers bound, ``python3 dv/run_tests.py --filter top_small_
+--jobs 2`` passed 101 tests, and the two that failed are known issues
+(``top_small_three_reads_chain`` and ``top_small_flip_slow_host_lines``), which
+stopped on checks of the testbench and on no checker assertion. This includes
+``top_small_random`` (seed 16) and ``top_small_hot_word`` (seed 4), which an
+earlier build had stopped on the progress checker at the first edge.
+With the same checkers, ``python3 dv/run_tests.py --filter top_large_ --jobs
+2`` was stopped after 9 of the 104 ``top_large`` tests had passed
+(``flip_pending_pages_full``, ``flip_commit_shared``, ``rw_classes``,
+``chain_reply_hold``, ``maint_traffic``, ``maint_traffic_s211``,
+``perf_dirty_host``, ``hot_add`` and ``hot_boolean``), and no checker assertion
+fired. The other large tests were not run with the bank ownership and progress
+checkers.
 
-With the three checkers bound, all 97 ``top_small`` tests of the test list
-passed, as did ``top_large_random``, ``top_large_hot_cold``,
-``top_large_hot_word``, ``top_large_hot_word_mixed``,
-``top_large_port_hold_snoop`` and ``top_large_flip_hot_line``. No checker
-assertion fired. The other large tests were not run with the checkers.
-
-To show the bounds of the build firing, two faults were planted in scratch
+To show the bounds of the build firing, three faults were planted in scratch
 copies. The router testbench of the small build, run on a copy whose rotation
 pointer never moves, stopped at 1,879 ns on the refusal bound of port 3 (3
 refusals with credit). The small top-level bench, built on a copy whose MSHRs
@@ -1002,6 +1030,9 @@ and ``port_hold_snoop`` (seed 141) on the held snoop bound of 1,514 cycles
 (the bound of the specification at that time), at 3,917 ns and 4,153 ns, after
 the testbench had reported the snoop unanswered 1,515 cycles after its
 transfer.
+A small top-level bench built on a copy of the bank progress checker whose
+snoop bound was 3 counted cycles stopped ``snoop_states`` (seed 7) at time 553
+(clock edge 277) on the snoop answer assertion of bank 3.
 
 Every property except those named below the table was shown to fail once on a
 fault planted in a scratch copy of the RTL:
@@ -1171,6 +1202,6 @@ checked by simulation:
 * No bank property is unbounded. abc ``pdr`` did not converge on the ownership
   or progress properties of the earlier four-set model (see `Bank
   ownership`_).
-* The bank ownership and progress checkers run in the bank testbench of
-  ``formal-sva-mshr`` only, and not in the top-level testbench (see
-  `Top-level bench`_).
+* The queue head, MSHR, chain and chain reply waits in simulation, which are
+  checked against a stall bound of 5,000 counted cycles only, because the
+  interface specification gives no figure for them (see `Depth`_).
