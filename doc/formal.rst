@@ -1013,13 +1013,16 @@ With the five checkers bound, ``python3 dv/run_tests.py --filter top_small_
 stopped on checks of the testbench and on no checker assertion. This includes
 ``top_small_random`` (seed 16) and ``top_small_hot_word`` (seed 4), which an
 earlier build had stopped on the progress checker at the first edge.
-With the same checkers, ``python3 dv/run_tests.py --filter top_large_ --jobs
-2`` was stopped after 9 of the 104 ``top_large`` tests had passed
-(``flip_pending_pages_full``, ``flip_commit_shared``, ``rw_classes``,
-``chain_reply_hold``, ``maint_traffic``, ``maint_traffic_s211``,
-``perf_dirty_host``, ``hot_add`` and ``hot_boolean``), and no checker assertion
-fired. The other large tests were not run with the bank ownership and progress
-checkers.
+With the same checkers, 60 of the 104 ``top_large`` tests were run and passed:
+the 12 that ``python3 dv/run_tests.py --filter top_large_ --jobs 2`` finished
+before it was stopped, ``top_large_flip_snoop_in_mshr``, and every other test
+with a time limit of 900 seconds or less except
+``top_large_three_reads_chain``, a known issue. Those were run by name with
+``run_tests.py`` or by their command in the test list, which passed when the
+log held the line ``TEST PASSED``. No checker assertion fired. The 44 other large
+tests (43 with time limits of 1,200 seconds or more, and
+``top_large_three_reads_chain``) were not run with the bank ownership and
+progress checkers.
 
 To show the bounds of the build firing, three faults were planted in scratch
 copies. The router testbench of the small build, run on a copy whose rotation
