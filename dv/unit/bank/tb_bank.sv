@@ -1323,6 +1323,9 @@ module tb_bank;
   // mshrs past their first fill pass, as seen at s2
   bit mshr_filled[Cfg.num_mshrs];
 
+  // reads merged into each mshr per port since its allocation
+  int unsigned merged_reads[Cfg.num_mshrs][Ports];
+
   // an acquisition taken and not yet holding its own mshr
   bit acquire_waiting;
   line_t acquire_wait_line;
@@ -1361,6 +1364,17 @@ module tb_bank;
       count_event("store_fill", dut.u_mshr.store_fill_s2);
       count_event("second_read", dut.do_merge_s2 && !dut.do_alloc_s2
                   && ((dut.mshr_read_ports[dut.mshr_match_index_s2_q] & dut.op_s2_q.ports) != '0));
+      if (dut.do_merge_s2) begin
+        int unsigned index;
+        index = dut.do_alloc_s2 ? int'(dut.mshr_alloc_index_s2) : int'(dut.mshr_match_index_s2_q);
+        for (int unsigned port = 0; port < Ports; port++) begin
+          if (dut.op_s2_q.ports[port]) begin
+            merged_reads[index][port] = dut.do_alloc_s2 ? 1 : merged_reads[index][port] + 1;
+            count_event("third_read", merged_reads[index][port] == 3);
+            count_event("sixth_read", merged_reads[index][port] == 6);
+          end
+        end
+      end
       count_event("closed_cancel", dut.cancel_s2 && dut.mshr_live_s2
                   && dut.mshr_closed[dut.mshr_match_index_s2_q]);
       count_event("drain_urgent", dut.u_reply.drain_urgent != '0);
@@ -2163,6 +2177,29 @@ module tb_bank;
     end
   endtask
 
+  task automatic reads_then_chain(input int unsigned reads);
+    line_t line;
+    for (int unsigned round = 0; round < 9; round++) begin
+      opcode_e op;
+      int unsigned joins;
+      op = (round / 3 == 0) ? OP_ADD : ((round / 3 == 1) ? OP_OR : OP_UMAX);
+      line = chain_line(chain_class_e'(round % 3));
+      for (int unsigned read = 0; read < reads; read++) begin
+        void'(make_request(round % Ports, line, OP_READ, 1));
+      end
+      joins = chain_joins;
+      for (int unsigned group = 0; group < 3; group++) begin
+        chain_group(line, 2, op, 1'b1);
+      end
+      drain($sformatf("%0d reads", reads));
+      checks++;
+      if (chain_joins - joins != 3) begin
+        fail($sformatf("%0d reads: %0d of 3 groups joined the chain of line %h", reads,
+                       chain_joins - joins, line));
+      end
+    end
+  endtask
+
   task automatic bound_cases(input string name);
     line_t line;
     line_t warm;
@@ -2244,28 +2281,12 @@ module tb_bank;
           wait fork;
         end
       end
-      // Two reads of one port, then every port's combinable atomics to one word of the same
-      // cold line: the reads are answered by the fill and the atomics join its chain.
-      "two_reads": begin
-        for (int unsigned round = 0; round < 9; round++) begin
-          opcode_e op;
-          int unsigned joins;
-          op = (round / 3 == 0) ? OP_ADD : ((round / 3 == 1) ? OP_OR : OP_UMAX);
-          line = chain_line(chain_class_e'(round % 3));
-          void'(make_request(round % Ports, line, OP_READ, 1));
-          void'(make_request(round % Ports, line, OP_READ, 1));
-          joins = chain_joins;
-          for (int unsigned group = 0; group < 3; group++) begin
-            chain_group(line, 2, op, 1'b1);
-          end
-          drain("two reads");
-          checks++;
-          if (chain_joins - joins != 3) begin
-            fail($sformatf("two reads: %0d of 3 groups joined the chain of line %h",
-                           chain_joins - joins, line));
-          end
-        end
-      end
+      // Two, three or six reads of one port, then every port's combinable atomics to one word
+      // of the same cold line: the reads are answered by the fill and the atomics join its
+      // chain.
+      "two_reads": reads_then_chain(2);
+      "three_reads": reads_then_chain(3);
+      "six_reads": reads_then_chain(6);
       // An acquisition of a line held in S, whose mshr a stream of reads keeps busy, ends in
       // bounded time.
       "acquire_stream": begin
