@@ -462,15 +462,19 @@ read), whatever the line class.
 A read that misses is recorded in the MSHR it allocates and is answered by the
 fill pass, with the line as it arrived. A later read to the line is recorded
 the same way while the MSHR has no fill data yet, no write or atomic has
-reached the line, nothing is parked and no snoop waits. The MSHR holds two
-reads per port (their tags), and a third read from a port parks. The fill pass
+reached the line, nothing is parked and no snoop waits. The MSHR records up
+to six reads per port (``ReadsPerPort``). The first read's tag is kept in the
+MSHR entry with a count of the port's later reads, and the later tags are
+written as they arrive into the MSHR's row of the read tag RAM in the reply
+store, five places per port. A seventh read from a port parks, and so does
+every later request to the line. The fill pass
 answers the first read of each port at S7, before its chain is applied,
 through a word entry and a line slot reserved at S0 when the port has room
-(see `Reply storage`_). A second read of a port, and a first read whose port
-had no room, get the same line from the reply store, which keeps two tags per
-port. A recorded read therefore precedes every chained atomic,
-and a read that arrives after an atomic has joined parks and sees the chain's
-result.
+(see `Reply storage`_). The later reads of a port, and a first read whose port
+had no room, get the same line and status from the reply store, a port's
+first read ahead of its later ones and those in the order they arrived. A
+recorded read therefore precedes every chained atomic, and a read that
+arrives after an atomic has joined parks and sees the chain's result.
 
 Neither a fill pass, a replay nor a chain reply waits for a full lane before
 its MSHR frees, because a port that holds its responses would otherwise hold
@@ -484,7 +488,9 @@ MSHR's slot, so that MSHR index is not allocated again until they have
 drained, but the MSHR itself is freed as usual and its line is free for a new
 one. A slot holds the line of a line reply (a read, or the reads of a fill
 pass), or one word per port for a write, an atomic or the members of a group,
-with each port's tag, its second read's tag and its status. Replies are
+with each port's tag and status. An MSHR's slot also counts the later reads
+of each port that are still to drain, and their tags stay in the read tag RAM
+until then. Its row is written only while the slot is empty. Replies are
 written from S7, one segment at a time for a group, and drain one at a time
 per bank into a word entry left over after the reservations, ahead of chain
 replies. A stored line takes a line slot only as it drains. The fill buffers

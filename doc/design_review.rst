@@ -892,14 +892,15 @@ and the cases found are rows I1 to I11.
      - ``top_*_port_hold_snoop`` answers the snoop in 34 cycles (small) with
        port 0 held for 20,000 cycles, and ``bank_held_replay``.
    * - I3
-     - The MSHR records two reads per port. If the reply store kept one tag
-       per port, a port with no room at the fill pass would lose one of the
-       two replies.
+     - The MSHR records up to six reads per port. If the reply store kept one
+       tag per port, a port with no room at the fill pass would lose all but
+       one of its replies.
      - High
-     - Not a fault. A store slot keeps a first and a second tag per port, and
-       both reads share the fill pass's status.
-     - ``bank_two_reads`` and ``top_*_two_reads_chain`` send two reads of one
-       port ahead of a chain, and ``bank_held_replay`` holds the port.
+     - Not a fault. A store slot keeps each port's first tag, the read tag RAM
+       keeps the later ones, and every read shares the fill pass's status.
+     - ``bank_two_reads``, ``bank_three_reads``, ``bank_six_reads`` and
+       ``top_*_two_reads_chain`` send two to six reads of one port ahead of a
+       chain, and ``bank_held_replay`` holds the port.
    * - I4
      - A stored reply or a chain reply enters its lane only in a cycle without
        an S7 reply to its port and with room beyond the S0 reservations. A

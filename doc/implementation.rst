@@ -190,6 +190,13 @@ have not been confirmed by a synthesis run.
      - 1 write, 1 read
      - ``ntw_ram_1r1w``, ``fakeregfile_32x46``, 1 deep, 17 wide
      - 17 per bank
+   * - ``ntw_mshr_replay``
+     - Read tags of the reply store, one row per MSHR
+     - 24 x 400 (large), 24 x 200 (small) per bank
+     - 1 write, 1 read
+     - ``ntw_ram_1r1w``, ``fakeregfile_32x46``, 1 deep, 9 wide (large) or 5
+       wide (small)
+     - 9 (large) or 5 (small) per bank
    * - ``ntw_mshr``
      - Host and device memory line buffers
      - 2 x 24 x 512 per bank

@@ -101,6 +101,9 @@ package ntw_pkg;
   localparam int unsigned BiasWordPages = 64;
   localparam int unsigned SweepCycles = 256;
 
+  // reads of one port an mshr answers with its fill pass
+  localparam int unsigned ReadsPerPort = 6;
+
   // request opcodes
   typedef enum logic [3:0] {
     OP_READ  = 4'd0,

@@ -38,7 +38,9 @@ module ntw_mshr_sva
     input logic [IndexWidth-1:0] mshr_issue_fill_index,
     input logic [Ports-1:0] issue_mshr_fill_answer_ports_s0,
     input logic [Mshrs-1:0] mshr_closed,
-    input logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds,
+    input logic [Mshrs-1:0][Ports-1:0] mshr_read_full,
+    input logic [Mshrs-1:0][Ports-1:0] extra_ports,
+    input logic merge_extra_s2,
     input logic [Mshrs-1:0] store_fill_busy,
     input logic store_fill_s2,
     input logic [Ports-1:0] mshr_reply_late_valid,
@@ -90,8 +92,8 @@ module ntw_mshr_sva
     assert property (@(posedge clk) disable iff (!rst_n) chain_mshr_busy[slot] |-> valid[slot]);
   end
 
-  // a read merges into a read miss's mshr that nothing else has reached yet, at most twice per
-  // port
+  // a read merges into a read miss's mshr that nothing else has reached yet, at most
+  // ReadsPerPort times per port
   assert property (@(posedge clk) disable iff (!rst_n) decide_mshr_merge_s2 |-> $onehot(
       decide_mshr_merge_ports_s2
   ));
@@ -100,7 +102,7 @@ module ntw_mshr_sva
         |-> valid[decide_mshr_merge_index_s2] && mshr_read_open[decide_mshr_merge_index_s2]
             && !list_nonempty[decide_mshr_merge_index_s2]
             && !chain_mshr_mapped[decide_mshr_merge_index_s2]
-            && ((mshr_read_seconds[decide_mshr_merge_index_s2] & decide_mshr_merge_ports_s2) == '0));
+            && ((mshr_read_full[decide_mshr_merge_index_s2] & decide_mshr_merge_ports_s2) == '0));
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decide_mshr_merge_s2 && decide_mshr_park_s2));
 
@@ -135,11 +137,14 @@ module ntw_mshr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_mshr_alloc_s2 |-> !store_fill_busy[mshr_alloc_index]);
 
-  // a port's second read is kept only beside its first
-  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_second
+  // A port's extra reads are kept only beside its first, and their tags are written only
+  // while the entry's store slot is empty, so a fill pass never finds tags of an earlier one.
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_extra
     assert property (@(posedge clk) disable iff (!rst_n)
-      (mshr_read_seconds[slot] & ~mshr_read_ports[slot]) == '0);
+      ((extra_ports[slot] | mshr_read_full[slot]) & ~mshr_read_ports[slot]) == '0);
   end
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_extra_s2 |-> !store_fill_busy[decide_mshr_merge_index_s2]);
 
   // an entry past its first fill pass takes no parked request
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,7 +191,8 @@ module ntw_mshr_sva
     decide_mshr_merge_s2 && !decide_mshr_alloc_s2);
   cover property (@(posedge clk) disable iff (!rst_n) decide_mshr_fill_upgrade_s2);
   cover property (@(posedge clk) disable iff (!rst_n) store_fill_s2);
-  cover property (@(posedge clk) disable iff (!rst_n) mshr_read_seconds != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) extra_ports != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_read_full != '0);
 
 endmodule
 
@@ -223,7 +229,9 @@ bind ntw_mshr ntw_mshr_sva #(
     .mshr_issue_fill_index(mshr_issue_fill_index),
     .issue_mshr_fill_answer_ports_s0(issue_mshr_fill_answer_ports_s0),
     .mshr_closed(mshr_closed),
-    .mshr_read_seconds(mshr_read_seconds),
+    .mshr_read_full(mshr_read_full),
+    .extra_ports(extra_ports),
+    .merge_extra_s2(merge_extra_s2),
     .store_fill_busy(store_fill_busy),
     .store_fill_s2(store_fill_s2),
     .mshr_reply_late_valid(mshr_reply_late_valid),

@@ -186,11 +186,11 @@ module ntw_bank
   logic [Ports-1:0] mshr_issue_fill_ports;
   logic [Ports-1:0][ReqTagWidth-1:0] mshr_issue_fill_tags;
   logic [Mshrs-1:0] mshr_read_open;
-  // the first reads are checked inside the mshr file, and a merge needs only the seconds
+  // the first reads are checked inside the mshr file, and a merge needs only the full ports
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Mshrs-1:0][Ports-1:0] mshr_read_ports;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds;
+  logic [Mshrs-1:0][Ports-1:0] mshr_read_full;
   logic [Mshrs-1:0] mshr_closed;
   logic [Ports-1:0] fill_room_ports;
   logic [Ports-1:0] replay_room_ports;
@@ -494,7 +494,7 @@ module ntw_bank
       .mshr_chain_open(mshr_chain_open),
       .chain_mshr_mapped(chain_mshr_mapped),
       .mshr_read_open(mshr_read_open),
-      .mshr_read_seconds(mshr_read_seconds),
+      .mshr_read_full(mshr_read_full),
       .mshr_match_s1(mshr_match_s1),
       .mshr_match_index_s1(mshr_match_index_s1),
       .pending_ways_s1(pending_ways_s1),
@@ -943,8 +943,7 @@ module ntw_bank
     logic valid;
     logic [StoreSlotWidth-1:0] slot;
     logic [Ports-1:0] first;
-    logic [Ports-1:0] second;
-    logic [Ports-1:0][ReqTagWidth-1:0] second_tags;
+    logic [Ports-1:0] extra;
     logic line;
     logic [WordIdxWidth-1:0] word;
   } store_stage_t;
@@ -954,8 +953,7 @@ module ntw_bank
   logic mshr_store_valid_s2;
   logic [StoreSlotWidth-1:0] mshr_store_slot_s2;
   logic [Ports-1:0] mshr_store_first_s2;
-  logic [Ports-1:0] mshr_store_second_s2;
-  logic [Ports-1:0][ReqTagWidth-1:0] mshr_store_second_tags_s2;
+  logic [Ports-1:0] mshr_store_extra_s2;
   store_stage_t store_s2;
   store_stage_t store_stage_q[StoreStages];
   store_stage_t store_last_q;
@@ -980,8 +978,7 @@ module ntw_bank
     store_s2.valid = op_s2_q.valid;
     store_s2.slot = mshr_store_slot_s2;
     store_s2.first = mshr_store_valid_s2 ? mshr_store_first_s2 : '0;
-    store_s2.second = mshr_store_valid_s2 ? mshr_store_second_s2 : '0;
-    store_s2.second_tags = mshr_store_second_tags_s2;
+    store_s2.extra = mshr_store_valid_s2 ? mshr_store_extra_s2 : '0;
     store_s2.line = (op_s2_q.kind == OPK_FILL) || (!op_s2_q.entry.is_group
         && (op_s2_q.entry.member[op_s2_q.entry.port].op == OP_READ));
     store_s2.word = op_s2_q.entry.word_idx;
@@ -1006,7 +1003,7 @@ module ntw_bank
 
   assign store_s7 = store_stage_q[StoreStages-1].valid ? store_stage_q[StoreStages-1]
                                                        : store_last_q;
-  assign store_ports_s7 = reply_valid_s7 & (store_s7.first | store_s7.second);
+  assign store_ports_s7 = reply_valid_s7 & (store_s7.first | store_s7.extra);
 
   // response lanes
   ntw_bank_reply #(
@@ -1167,7 +1164,7 @@ module ntw_bank
       .chain_mshr_mapped(chain_mshr_mapped),
       .mshr_read_open(mshr_read_open),
       .mshr_read_ports(mshr_read_ports),
-      .mshr_read_seconds(mshr_read_seconds),
+      .mshr_read_full(mshr_read_full),
       .decide_mshr_merge_s2(do_merge_s2),
       .decide_mshr_merge_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
       .decide_mshr_merge_ports_s2(op_s2_q.ports),
@@ -1231,14 +1228,12 @@ module ntw_bank
       .mshr_store_valid_s2(mshr_store_valid_s2),
       .mshr_store_slot_s2(mshr_store_slot_s2),
       .mshr_store_first_s2(mshr_store_first_s2),
-      .mshr_store_second_s2(mshr_store_second_s2),
-      .mshr_store_second_tags_s2(mshr_store_second_tags_s2),
+      .mshr_store_extra_s2(mshr_store_extra_s2),
       .pipe_store_ports_s7(store_ports_s7),
       .pipe_store_slot_s7(store_s7.slot),
       .pipe_store_line_s7(store_s7.line),
       .pipe_store_word_s7(store_s7.word),
       .pipe_store_rsp_s7(reply_rsp_s7),
-      .pipe_store_second_tags_s7(store_s7.second_tags),
       .mshr_reply_late_valid(mshr_reply_late_valid),
       .reply_mshr_late_ready(reply_mshr_late_ready),
       .mshr_reply_late_rsp(mshr_reply_late_rsp),

@@ -42,7 +42,7 @@ module ntw_bank_lookup
     input logic [Mshrs-1:0] mshr_chain_open,
     input logic [Mshrs-1:0] chain_mshr_mapped,
     input logic [Mshrs-1:0] mshr_read_open,
-    input logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds,
+    input logic [Mshrs-1:0][Ports-1:0] mshr_read_full,
 
     // s1 address matches
     input logic mshr_match_s1,
@@ -269,10 +269,10 @@ module ntw_bank_lookup
       && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
 
-  // a read joins the fill of a read miss while its port has fewer than two reads there
+  // a read joins the fill of a read miss while its port has fewer than ReadsPerPort reads there
   assign read_s2 = !op_s2_q.entry.is_group && (op_code_s2 == OP_READ);
   assign merge_ok_s2 = read_s2 && mshr_read_open[mshr_match_index_s2_q]
-      && ((mshr_read_seconds[mshr_match_index_s2_q] & op_s2_q.ports) == '0);
+      && ((mshr_read_full[mshr_match_index_s2_q] & op_s2_q.ports) == '0);
 
   // a snoop takes a device-bias line as it would an E or M line, and drops it: its page is on
   // its way to host bias. An E or M line of a committed flip page not yet converted is taken as

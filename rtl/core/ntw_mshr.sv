@@ -9,7 +9,8 @@ module ntw_mshr
     localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1,
     localparam int unsigned CountWidth = $clog2(Mshrs + 1),
     localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1),
-    localparam int unsigned StoreSlotWidth = $clog2(Cfg.replay_entries + Mshrs)
+    localparam int unsigned StoreSlotWidth = $clog2(Cfg.replay_entries + Mshrs),
+    localparam int unsigned ExtraWidth = $clog2(ReadsPerPort)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,7 @@ module ntw_mshr
     // reads answered by the fill pass
     output logic [Mshrs-1:0] mshr_read_open,
     output logic [Mshrs-1:0][Ports-1:0] mshr_read_ports,
-    output logic [Mshrs-1:0][Ports-1:0] mshr_read_seconds,
+    output logic [Mshrs-1:0][Ports-1:0] mshr_read_full,
     input logic decide_mshr_merge_s2,
     input logic [IndexWidth-1:0] decide_mshr_merge_index_s2,
     input logic [Ports-1:0] decide_mshr_merge_ports_s2,
@@ -107,14 +108,12 @@ module ntw_mshr
     output logic mshr_store_valid_s2,
     output logic [StoreSlotWidth-1:0] mshr_store_slot_s2,
     output logic [Ports-1:0] mshr_store_first_s2,
-    output logic [Ports-1:0] mshr_store_second_s2,
-    output logic [Ports-1:0][ReqTagWidth-1:0] mshr_store_second_tags_s2,
+    output logic [Ports-1:0] mshr_store_extra_s2,
     input logic [Ports-1:0] pipe_store_ports_s7 = '0,
     input logic [StoreSlotWidth-1:0] pipe_store_slot_s7 = '0,
     input logic pipe_store_line_s7 = 1'b0,
     input logic [WordIdxWidth-1:0] pipe_store_word_s7 = '0,
     input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7 = '0,
-    input logic [Ports-1:0][ReqTagWidth-1:0] pipe_store_second_tags_s7 = '0,
     output logic [Ports-1:0] mshr_reply_late_valid,
     input logic [Ports-1:0] reply_mshr_late_ready,
     output lane_rsp_t mshr_reply_late_rsp,
@@ -187,8 +186,7 @@ module ntw_mshr
     logic closed;
     logic [Ports-1:0] read_ports;
     logic [Ports-1:0][ReqTagWidth-1:0] read_tags;
-    logic [Ports-1:0] second_ports;
-    logic [Ports-1:0][ReqTagWidth-1:0] second_tags;
+    logic [Ports-1:0][ExtraWidth-1:0] extra_count;
     logic [Ports-1:0] store_ports;
   } mshr_entry_t;
 
@@ -223,6 +221,7 @@ module ntw_mshr
   line_state_e [Mshrs-1:0] entry_fill_state;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Mshrs-1:0] store_fill_busy;
+  logic [Mshrs-1:0][Ports-1:0] extra_ports;
 
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_valid
     assign valid[slot] = (entry_q[slot].state != MS_IDLE);
@@ -232,6 +231,9 @@ module ntw_mshr
     assign mshr_granted[slot] = entry_q[slot].granted;
     assign entry_line[slot] = entry_q[slot].line_addr;
     assign mshr_bias_pending[slot] = entry_q[slot].state inside {MS_BIAS_REQ, MS_BIAS_WAIT};
+    for (genvar port = 0; port < Ports; port++) begin : g_extra
+      assign extra_ports[slot][port] = (entry_q[slot].extra_count[port] != '0);
+    end
   end
 
   assign mshr_valid = valid;
@@ -276,6 +278,12 @@ module ntw_mshr
   logic [Mshrs-1:0][Ports-1:0] list_head_ports;
   logic [Mshrs-1:0] list_head_fadd;
   logic [Mshrs-1:0][ReplayCountWidth-1:0] list_count;
+  logic merge_extra_s2;
+
+  // a merged read beside its port's first goes to the store's read tags
+  assign merge_extra_s2 = decide_mshr_merge_s2
+      && !(decide_mshr_alloc_s2 && (mshr_alloc_index == decide_mshr_merge_index_s2))
+      && ((entry_q[decide_mshr_merge_index_s2].read_ports & decide_mshr_merge_ports_s2) != '0);
 
   ntw_mshr_replay #(
       .Cfg(Cfg)
@@ -301,7 +309,12 @@ module ntw_mshr
       .decide_store_fill_s2(store_fill_s2),
       .decide_store_fill_list_s2(decide_mshr_fill_index_s2),
       .decide_store_fill_late_s2(entry_q[decide_mshr_fill_index_s2].store_ports),
-      .decide_store_fill_second_s2(entry_q[decide_mshr_fill_index_s2].second_ports),
+      .decide_store_fill_extra_s2(entry_q[decide_mshr_fill_index_s2].extra_count),
+      .decide_store_read_s2(merge_extra_s2),
+      .decide_store_read_list_s2(decide_mshr_merge_index_s2),
+      .decide_store_read_ports_s2(decide_mshr_merge_ports_s2),
+      .decide_store_read_place_s2(entry_q[decide_mshr_merge_index_s2].extra_count),
+      .decide_store_read_tag_s2(decide_mshr_merge_tag_s2),
       .store_slot_s2(mshr_store_slot_s2),
       .store_fill_busy(store_fill_busy),
       .pipe_store_ports_s7(pipe_store_ports_s7),
@@ -309,7 +322,6 @@ module ntw_mshr
       .pipe_store_line_s7(pipe_store_line_s7),
       .pipe_store_word_s7(pipe_store_word_s7),
       .pipe_store_rsp_s7(pipe_store_rsp_s7),
-      .pipe_store_second_tags_s7(pipe_store_second_tags_s7),
       .store_reply_valid(mshr_reply_late_valid),
       .reply_store_ready(reply_mshr_late_ready),
       .store_reply_rsp(mshr_reply_late_rsp),
@@ -317,18 +329,16 @@ module ntw_mshr
       .store_reply_pending(mshr_reply_late_pending)
   );
 
-  // A fill pass whose reads find a full lane, or that answers a second read of a port, leaves
-  // them in the store, and a replay does the same for its ports without a lane slot.
+  // A fill pass whose reads find a full lane, or that answers more than one read of a port,
+  // leaves them in the store, and a replay does the same for its ports without a lane slot.
   assign store_fill_s2 = decide_mshr_fill_done_s2
       && ((entry_q[decide_mshr_fill_index_s2].store_ports
-           | entry_q[decide_mshr_fill_index_s2].second_ports) != '0);
+           | extra_ports[decide_mshr_fill_index_s2]) != '0);
   assign store_replay_s2 = decide_mshr_replay_done_s2 && (decide_mshr_replay_late_s2 != '0);
   assign mshr_store_valid_s2 = store_fill_s2 || store_replay_s2;
   assign mshr_store_first_s2 = store_fill_s2 ? entry_q[decide_mshr_fill_index_s2].store_ports
                                              : decide_mshr_replay_late_s2;
-  assign mshr_store_second_s2 = store_fill_s2 ? entry_q[decide_mshr_fill_index_s2].second_ports
-                                              : '0;
-  assign mshr_store_second_tags_s2 = entry_q[decide_mshr_fill_index_s2].second_tags;
+  assign mshr_store_extra_s2 = store_fill_s2 ? extra_ports[decide_mshr_fill_index_s2] : '0;
 
   // a chain is open to atomics until the fill pass issues, and closes early once anything parks
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_chain_open
@@ -340,15 +350,18 @@ module ntw_mshr
 
   // A read miss's mshr takes later reads until its fill data arrives, and only while no write
   // or atomic has reached the line. Closing at MS_FILL rather than at the fill issue keeps the
-  // read ports the fill pass reads at s0 from changing under it. Two reads per port are kept,
-  // the second answered from the store.
+  // read ports the fill pass reads at s0 from changing under it. Up to ReadsPerPort reads per
+  // port are kept, every one after the first answered from the store.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_read_open
     assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own
         && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT, MS_HOST_REQ,
                                         MS_HOST_WAIT, MS_MEM_REQ, MS_MEM_WAIT})
         && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot];
     assign mshr_read_ports[slot] = entry_q[slot].read_ports;
-    assign mshr_read_seconds[slot] = entry_q[slot].second_ports;
+    for (genvar port = 0; port < Ports; port++) begin : g_full
+      assign mshr_read_full[slot][port] =
+          (entry_q[slot].extra_count[port] == ExtraWidth'(ReadsPerPort - 1));
+    end
   end
 
   // s0 candidates
@@ -622,12 +635,11 @@ module ntw_mshr
           end
         end
 
-        // merged reads, a port's second one kept apart
+        // merged reads, a port's later ones counted here and kept in the store
         if (merge_here) begin
           for (int unsigned port = 0; port < Ports; port++) begin
             if (decide_mshr_merge_ports_s2[port] && entry.read_ports[port]) begin
-              entry.second_ports[port] = 1'b1;
-              entry.second_tags[port]  = decide_mshr_merge_tag_s2;
+              entry.extra_count[port] = entry.extra_count[port] + 1'b1;
             end else if (decide_mshr_merge_ports_s2[port]) begin
               entry.read_ports[port] = 1'b1;
               entry.read_tags[port]  = decide_mshr_merge_tag_s2;
@@ -714,7 +726,7 @@ module ntw_mshr
           entry.copy = 1'b1;
           entry.closed = 1'b1;
           entry.read_ports = '0;
-          entry.second_ports = '0;
+          entry.extra_count = '0;
           entry.store_ports = '0;
         end
 

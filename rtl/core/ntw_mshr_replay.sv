@@ -10,7 +10,9 @@ module ntw_mshr_replay
     localparam int unsigned CountWidth = $clog2(Entries + 1),
     localparam int unsigned PortWidth = (Ports > 1) ? $clog2(Ports) : 1,
     localparam int unsigned Slots = Entries + Lists,
-    localparam int unsigned SlotWidth = $clog2(Slots)
+    localparam int unsigned SlotWidth = $clog2(Slots),
+    localparam int unsigned ExtraWidth = $clog2(ReadsPerPort),
+    localparam int unsigned Extras = ReadsPerPort - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,9 +46,16 @@ module ntw_mshr_replay
     input logic decide_store_fill_s2 = 1'b0,
     input logic [ListWidth-1:0] decide_store_fill_list_s2 = '0,
     input logic [Ports-1:0] decide_store_fill_late_s2 = '0,
-    input logic [Ports-1:0] decide_store_fill_second_s2 = '0,
+    input logic [Ports-1:0][ExtraWidth-1:0] decide_store_fill_extra_s2 = '0,
     output logic [SlotWidth-1:0] store_slot_s2,
     output logic [Lists-1:0] store_fill_busy,
+
+    // tags of the reads a fill pass answers after each port's first, written as they merge
+    input logic decide_store_read_s2 = 1'b0,
+    input logic [ListWidth-1:0] decide_store_read_list_s2 = '0,
+    input logic [Ports-1:0] decide_store_read_ports_s2 = '0,
+    input logic [Ports-1:0][ExtraWidth-1:0] decide_store_read_place_s2 = '0,
+    input logic [ReqTagWidth-1:0] decide_store_read_tag_s2 = '0,
 
     // s7 replies of those ports
     input logic [Ports-1:0] pipe_store_ports_s7 = '0,
@@ -54,7 +63,6 @@ module ntw_mshr_replay
     input logic pipe_store_line_s7 = 1'b0,
     input logic [WordIdxWidth-1:0] pipe_store_word_s7 = '0,
     input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7 = '0,
-    input logic [Ports-1:0][ReqTagWidth-1:0] pipe_store_second_tags_s7 = '0,
 
     // stored replies to the lanes
     output logic [Ports-1:0] store_reply_valid,
@@ -161,26 +169,42 @@ module ntw_mshr_replay
   // Reply store. A slot is claimed at s2 with the ports it will answer and written from s7, one
   // segment at a time for a group, so a port is drained only once its reply has been written.
   // A line reply (a read, or the reads of a fill pass) keeps the line, and any other reply keeps
-  // its word in the port's own word of the slot.
+  // its word in the port's own word of the slot. A fill slot also answers each port's extra
+  // reads, whose tags sit in the list's row of the read tags.
   typedef struct packed {
     logic [ReqTagWidth-1:0] tag;
-    logic [ReqTagWidth-1:0] second_tag;
     status_e status;
   } store_tags_t;
 
   localparam int unsigned TagsWidth = $bits(store_tags_t);
 
   logic [Slots-1:0][Ports-1:0] first_q;
-  logic [Slots-1:0][Ports-1:0] second_q;
+  logic [Slots-1:0][Ports-1:0] extra_pending;
+  logic [Lists-1:0][Ports-1:0][ExtraWidth-1:0] extra_count_q;
+  logic [Lists-1:0][Ports-1:0][ExtraWidth-1:0] extra_next_q;
   logic [Slots-1:0][Ports-1:0] written_q;
   logic [Slots-1:0] line_q;
   logic [Slots-1:0][WordIdxWidth-1:0] word_q;
   logic claim_s2;
   logic [Ports-1:0] claim_first_s2;
-  logic [Ports-1:0] claim_second_s2;
+  // read only by the assertion module
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Ports-1:0] claim_extra_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_extra_pending
+    for (genvar port = 0; port < Ports; port++) begin : g_port
+      if (slot >= Entries) begin : g_fill
+        assign extra_pending[slot][port] =
+            (extra_next_q[slot-Entries][port] != extra_count_q[slot-Entries][port]);
+      end else begin : g_replay
+        assign extra_pending[slot][port] = 1'b0;
+      end
+    end
+  end
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_busy
-    assign slot_busy[slot] = (first_q[slot] != '0) || (second_q[slot] != '0);
+    assign slot_busy[slot] = (first_q[slot] != '0) || (extra_pending[slot] != '0);
   end
 
   for (genvar list = 0; list < Lists; list++) begin : g_fill_busy
@@ -191,7 +215,9 @@ module ntw_mshr_replay
       || decide_store_fill_s2;
   assign claim_first_s2 = decide_store_fill_s2 ? decide_store_fill_late_s2
                                                : decide_replay_pop_late_s2;
-  assign claim_second_s2 = decide_store_fill_s2 ? decide_store_fill_second_s2 : '0;
+  for (genvar port = 0; port < Ports; port++) begin : g_claim_extra
+    assign claim_extra_s2[port] = decide_store_fill_s2 && (decide_store_fill_extra_s2[port] != '0);
+  end
   assign store_slot_s2 = decide_store_fill_s2 ? SlotWidth'(Entries + decide_store_fill_list_s2)
                                               : SlotWidth'(pop_entry);
 
@@ -212,9 +238,7 @@ module ntw_mshr_replay
   always_comb begin
     store_data_s7 = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
-      store_tags_s7[port] = {
-        pipe_store_rsp_s7[port].tag, pipe_store_second_tags_s7[port], pipe_store_rsp_s7[port].status
-      };
+      store_tags_s7[port] = {pipe_store_rsp_s7[port].tag, pipe_store_rsp_s7[port].status};
       if (pipe_store_line_s7) begin
         if (store_first_port_s7[port]) begin
           store_data_s7 = pipe_store_rsp_s7[port].data;
@@ -257,25 +281,31 @@ module ntw_mshr_replay
     end
   end
 
-  // drain: one reply per cycle, the slot's first replies ahead of its second reads
+  // drain: one reply per cycle, a port's first reply ahead of its extra reads, and those in
+  // the order they merged
   logic [Slots-1:0] drain_ready;
   logic [Slots-1:0] drain_grant;
   logic drain_s0;
   logic [SlotWidth-1:0] drain_slot_s0;
   logic [Ports-1:0] drain_candidates_s0;
   logic [PortWidth-1:0] drain_port_s0;
-  logic drain_second_s0;
+  logic drain_extra_s0;
+  logic drain_fill_s0;
+  logic [ListWidth-1:0] drain_list_s0;
   logic drain_valid_s1_q;
   logic [SlotWidth-1:0] drain_slot_s1_q;
   logic [PortWidth-1:0] drain_port_s1_q;
-  logic drain_second_s1_q;
+  logic drain_extra_s1_q;
+  logic [ListWidth-1:0] drain_list_s1_q;
   logic drain_push_s1;
   logic [DataWidth-1:0] drain_data_s1;
   logic [Ports-1:0][TagsWidth-1:0] drain_tags_s1;
   store_tags_t drain_port_tags_s1;
+  logic [Ports-1:0][Extras-1:0][ReqTagWidth-1:0] drain_reads_s1;
+  logic [ReqTagWidth-1:0] drain_extra_tag_s1;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_drain_ready
-    assign drain_ready[slot] = (((first_q[slot] | second_q[slot]) & written_q[slot]
+    assign drain_ready[slot] = (((first_q[slot] | extra_pending[slot]) & written_q[slot]
                                  & reply_store_ready) != '0);
   end
 
@@ -301,7 +331,7 @@ module ntw_mshr_replay
     end
   end
 
-  assign drain_candidates_s0 = (first_q[drain_slot_s0] | second_q[drain_slot_s0])
+  assign drain_candidates_s0 = (first_q[drain_slot_s0] | extra_pending[drain_slot_s0])
       & written_q[drain_slot_s0] & reply_store_ready;
 
   always_comb begin
@@ -313,7 +343,9 @@ module ntw_mshr_replay
     end
   end
 
-  assign drain_second_s0 = !first_q[drain_slot_s0][drain_port_s0];
+  assign drain_extra_s0 = !first_q[drain_slot_s0][drain_port_s0];
+  assign drain_fill_s0  = (drain_slot_s0 >= SlotWidth'(Entries));
+  assign drain_list_s0  = ListWidth'(drain_slot_s0 - SlotWidth'(Entries));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -325,9 +357,10 @@ module ntw_mshr_replay
 
   always_ff @(posedge clk) begin
     if (drain_s0) begin
-      drain_slot_s1_q   <= drain_slot_s0;
-      drain_port_s1_q   <= drain_port_s0;
-      drain_second_s1_q <= drain_second_s0;
+      drain_slot_s1_q  <= drain_slot_s0;
+      drain_port_s1_q  <= drain_port_s0;
+      drain_extra_s1_q <= drain_extra_s0;
+      drain_list_s1_q  <= drain_list_s0;
     end
   end
 
@@ -361,6 +394,38 @@ module ntw_mshr_replay
       .write_data(store_tags_s8_q)
   );
 
+  // read tags, one row per list and one place per extra read of each port
+  logic [Ports-1:0][Extras-1:0] store_read_mask_s2;
+
+  always_comb begin
+    store_read_mask_s2 = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned place = 0; place < Extras; place++) begin
+        store_read_mask_s2[port][place] = decide_store_read_ports_s2[port]
+            && (decide_store_read_place_s2[port] == ExtraWidth'(place));
+      end
+    end
+  end
+
+  ntw_ram_1r1w #(
+      .Width  (Ports * Extras * ReqTagWidth),
+      .Depth  (Lists),
+      .Granule(ReqTagWidth)
+  ) u_store_reads (
+      .clk(clk),
+      .read_enable(drain_s0 && drain_fill_s0),
+      .read_addr(drain_list_s0),
+      .read_data(drain_reads_s1),
+      .write_enable(decide_store_read_s2),
+      .write_addr(decide_store_read_list_s2),
+      .write_mask(store_read_mask_s2),
+      .write_data({(Ports * Extras) {decide_store_read_tag_s2}})
+  );
+
+  // the next extra read of a port only moves on when its offer is taken
+  assign drain_extra_tag_s1 =
+      drain_reads_s1[drain_port_s1_q][extra_next_q[drain_list_s1_q][drain_port_s1_q]];
+
   // The offer lasts one cycle. One that finds its lane taken by an s7 push is dropped and
   // picked again.
   assign drain_port_tags_s1 = store_tags_t'(drain_tags_s1[drain_port_s1_q]);
@@ -369,8 +434,7 @@ module ntw_mshr_replay
     store_reply_valid = '0;
     store_reply_valid[drain_port_s1_q] = drain_valid_s1_q;
     store_reply_rsp = '0;
-    store_reply_rsp.tag = drain_second_s1_q ? drain_port_tags_s1.second_tag
-                                            : drain_port_tags_s1.tag;
+    store_reply_rsp.tag = drain_extra_s1_q ? drain_extra_tag_s1 : drain_port_tags_s1.tag;
     store_reply_rsp.status = drain_port_tags_s1.status;
     if (line_q[drain_slot_s1_q]) begin
       store_reply_rsp.data = drain_data_s1;
@@ -387,23 +451,27 @@ module ntw_mshr_replay
   always_comb begin
     store_reply_pending = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      store_reply_pending |= (first_q[slot] | second_q[slot]) & written_q[slot];
+      store_reply_pending |= (first_q[slot] | extra_pending[slot]) & written_q[slot];
     end
   end
 
   // slot state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_q   <= '0;
-      second_q  <= '0;
+      first_q <= '0;
+      extra_count_q <= '0;
+      extra_next_q <= '0;
       written_q <= '0;
-      line_q    <= '0;
-      word_q    <= '0;
+      line_q <= '0;
+      word_q <= '0;
     end else begin
       if (claim_s2) begin
         first_q[store_slot_s2]   <= claim_first_s2;
-        second_q[store_slot_s2]  <= claim_second_s2;
         written_q[store_slot_s2] <= '0;
+      end
+      if (decide_store_fill_s2) begin
+        extra_count_q[decide_store_fill_list_s2] <= decide_store_fill_extra_s2;
+        extra_next_q[decide_store_fill_list_s2]  <= '0;
       end
       if (store_write_s8_q) begin
         written_q[store_slot_s8_q] <= written_q[store_slot_s8_q] | store_ports_s8_q;
@@ -411,8 +479,9 @@ module ntw_mshr_replay
         word_q[store_slot_s8_q] <= store_word_s8_q;
       end
       if (drain_push_s1) begin
-        if (drain_second_s1_q) begin
-          second_q[drain_slot_s1_q][drain_port_s1_q] <= 1'b0;
+        if (drain_extra_s1_q) begin
+          extra_next_q[drain_list_s1_q][drain_port_s1_q] <=
+              extra_next_q[drain_list_s1_q][drain_port_s1_q] + 1'b1;
         end else begin
           first_q[drain_slot_s1_q][drain_port_s1_q] <= 1'b0;
         end

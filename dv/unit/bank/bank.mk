@@ -125,6 +125,7 @@ BANK_ARGS_drain_priority := +requests=0 +bound_case=drain_priority +require0=sto
 BANK_ARGS_two_reads := +requests=0 +bound_case=two_reads +require0=second_read
 BANK_ARGS_three_reads := +requests=0 +bound_case=three_reads +require0=third_read
 BANK_ARGS_six_reads := +requests=0 +bound_case=six_reads +require0=sixth_read
+BANK_ARGS_seven_reads := +requests=0 +bound_case=seven_reads +require0=sixth_read
 BANK_ARGS_acquire_stream := +requests=0 +bound_case=acquire_stream +require0=closed_cancel
 BANK_ARGS_chain_hold := +requests=0 +bound_case=chain_hold +max_delay=60 \
   +require0=chain_held +require1=acquire_fetch

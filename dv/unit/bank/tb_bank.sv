@@ -2281,12 +2281,12 @@ module tb_bank;
           wait fork;
         end
       end
-      // Two, three or six reads of one port, then every port's combinable atomics to one word
-      // of the same cold line: the reads are answered by the fill and the atomics join its
-      // chain.
+      // Two to seven reads of one port, then every port's combinable atomics to one word of the
+      // same cold line: the reads are answered by the fill and the atomics join its chain.
       "two_reads": reads_then_chain(2);
       "three_reads": reads_then_chain(3);
       "six_reads": reads_then_chain(6);
+      "seven_reads": reads_then_chain(7);
       // An acquisition of a line held in S, whose mshr a stream of reads keeps busy, ends in
       // bounded time.
       "acquire_stream": begin
