@@ -358,11 +358,18 @@ Page flips
 
 The bias tracker runs two flip contexts in ``ntw_bias_walker``, one for APB
 commands and one for flips started by snoops to device-bias pages. Each bank
-walker has a line-operation slot and an acquisition slot. An acquisition
+walker has a line-operation slot and one acquisition slot for each line of a
+page that the bank holds, 4 in the large build and 16 in the small build
+(``acquire_slots`` in ``ntw_pkg``, at most the bank's MSHRs). An acquisition
 (``LOP_ACQUIRE``) can wait for a host grant, so it is kept apart from the walks,
-which need nothing from the host. A bank takes one acquisition at a time and
-reports its completion apart (``bank_bias_op_done_acquire``), and it answers the
-other line operations in order.
+which need nothing from the host. The command context sends a page's
+acquisitions as fast as the operation registers take them, and ``ntw_bias_walker``
+counts the acquisitions open at each bank against its slots. The slots take
+their passes in rotation, so every acquisition of a page has its request at the
+host at the same time and ends on its own answer, and a page needs one host
+answer rather than one per line of a bank. A bank reports one acquisition per
+cycle, apart from the other line operations (``bank_bias_op_done_acquire``), in
+any order, and it answers the other line operations in order.
 
 Snooped lines take a separate path. The host agent hands each snoop whose
 bias check finds device bias to the walker with its snoop ID and goes on to

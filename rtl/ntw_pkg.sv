@@ -521,6 +521,15 @@ package ntw_pkg;
     return upper | LineAddrWidth'(fold);
   endfunction
 
+  // lines of one page that a bank holds, each acquired in its own slot; a slot without an mshr
+  // to take could not send its request, so the count stops at the mshrs of a bank
+  function automatic int unsigned acquire_slots(input int unsigned banks,
+                                                input int unsigned mshrs);
+    int unsigned lines;
+    lines = LinesPerPage / banks;
+    return (lines < mshrs) ? lines : mshrs;
+  endfunction
+
   // opcode classes
   function automatic logic is_atomic(input opcode_e op);
     return op inside {OP_LOAD, OP_STORE, OP_SWAP, OP_ADD, OP_AND, OP_OR, OP_XOR,

@@ -1,6 +1,9 @@
 module ntw_bank_walker_sva
   import ntw_pkg::*;
-(
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned Slots = acquire_slots(Cfg.num_banks, Cfg.num_mshrs)
+) (
     input logic clk,
     input logic rst_n,
     input logic bias_bank_op_valid,
@@ -13,8 +16,12 @@ module ntw_bank_walker_sva
     /* verilator lint_off UNUSEDSIGNAL */
     input line_op_t line_op_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic acquire_valid_q,
-    input logic acquire_report_q
+    input logic [Slots-1:0] acquire_valid_q,
+    input logic [Slots-1:0] acquire_report_q,
+    input logic [Slots-1:0][LineAddrWidth-1:0] acquire_line_q,
+    input logic [Slots-1:0] acquire_busy_q,
+    input logic [$clog2(Slots > 1 ? Slots : 2)-1:0] acquire_slot_s2_q,
+    input logic walk_acquire_s2
 );
 
   // An acquisition can wait for a host grant, so it never sits in the line operation slot,
@@ -28,14 +35,28 @@ module ntw_bank_walker_sva
       bias_bank_op
   ));
 
-  // an acquisition completes once, within a cycle of its result
+  // an acquisition completes once, and a result waits at most a cycle to be reported
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_bias_op_done_valid && bank_bias_op_done_acquire |-> acquire_valid_q && acquire_report_q);
+      bank_bias_op_done_valid && bank_bias_op_done_acquire
+      |-> ((acquire_valid_q & acquire_report_q) != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
-      acquire_report_q |-> ##[0:1] (bank_bias_op_done_valid && bank_bias_op_done_acquire));
+      (acquire_report_q != '0) |-> ##[0:1] (bank_bias_op_done_valid && bank_bias_op_done_acquire));
 
-  cover property (@(posedge clk) disable iff (!rst_n) acquire_valid_q && line_op_valid_q);
+  // a line is acquired in one slot at a time, and a slot has one pass in flight
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    for (genvar other = slot + 1; other < Slots; other++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n)
+          acquire_valid_q[slot] && acquire_valid_q[other]
+          |-> (acquire_line_q[slot] != acquire_line_q[other]));
+    end
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_acquire_s2 |-> acquire_busy_q[acquire_slot_s2_q]);
+
+  cover property (@(posedge clk) disable iff (!rst_n) (acquire_valid_q != '0) && line_op_valid_q);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $countones(acquire_valid_q & ~acquire_report_q) > 1);
 
 endmodule
 
-bind ntw_bank_walker ntw_bank_walker_sva u_bank_walker_sva (.*);
+bind ntw_bank_walker ntw_bank_walker_sva #(.Cfg(Cfg)) u_bank_walker_sva (.*);

@@ -4,13 +4,15 @@ module ntw_bias_walker_sva
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Banks = Cfg.num_banks,
     localparam int unsigned PendingCountWidth = $clog2(2 ** SnoopIdWidth + 1),
-    localparam int unsigned LossDelay = 4
+    localparam int unsigned LossDelay = 4,
+    localparam int unsigned Slots = acquire_slots(Cfg.num_banks, Cfg.num_mshrs),
+    localparam int unsigned SlotCountWidth = $clog2(Slots + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic [Banks-1:0] bank_bias_op_done_valid,
     input logic [Banks-1:0] bank_bias_op_done_acquire,
-    input logic [Banks-1:0] acquire_open_q,
+    input logic [SlotCountWidth-1:0] acquire_open_q[Banks],
     input logic [Banks-1:0] op_load_acquire,
     input logic [Banks-1:0] op_tag_pending,
     input logic [Banks-1:0] bank_bias_lost,
@@ -81,16 +83,17 @@ module ntw_bias_walker_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       walker_command_frozen |-> walker_command_protect);
 
-  // every completion belongs to an operation in flight, and a bank has one acquisition at a time
+  // every completion belongs to an operation in flight, and a bank has at most one acquisition
+  // per slot
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_bias_op_done_valid[bank] && !bank_bias_op_done_acquire[bank]
         |-> op_tag_pending[bank]);
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_bias_op_done_valid[bank] && bank_bias_op_done_acquire[bank]
-        |-> acquire_open_q[bank]);
+        |-> (acquire_open_q[bank] != '0));
     assert property (@(posedge clk) disable iff (!rst_n)
-        op_load_acquire[bank] |-> !acquire_open_q[bank]);
+        op_load_acquire[bank] |-> (acquire_open_q[bank] < SlotCountWidth'(Slots)));
   end
 
   // pages are recorded only into room, and table requests come only from a flipping context

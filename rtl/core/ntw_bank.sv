@@ -265,8 +265,8 @@ module ntw_bank
   logic [SetIdxWidth-1:0] walk_issue_set;
   logic walk_alloc_s2;
   logic walk_alloc_upgrade_s2;
-  logic walk_acquire_block;
-  logic [LineAddrWidth-1:0] walk_acquire_line;
+  logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] walk_acquire_block;
+  logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0][LineAddrWidth-1:0] walk_acquire_line;
   logic walk_evict_s2;
   logic walk_flush_s2;
   logic walk_tag_write_s2;

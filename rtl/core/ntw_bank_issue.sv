@@ -84,7 +84,7 @@ module ntw_bank_issue
     // window rewind and wake
     input logic [Mshrs-1:0] mshr_valid,
     input logic evict_release_valid,
-    input logic walk_acquire_block,
+    input logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] walk_acquire_block,
     input logic queue_op_s2,
     input logic queue_done_s2,
     input logic cancel_s2,
@@ -115,7 +115,7 @@ module ntw_bank_issue
   logic take_request;
   logic from_router;
   logic [Mshrs-1:0] mshr_valid_prev_q;
-  logic acquire_block_prev_q;
+  logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] acquire_block_prev_q;
 
   bank_entry_t window_q[WindowDepth];
   logic [WindowPtrWidth-1:0] window_head_q;
@@ -455,7 +455,7 @@ module ntw_bank_issue
   // issue window: a queue entry stays here from issue until it passes s2, so a cancel can
   // rewind to it and send it and every younger entry again in order
   assign window_wake = evict_release_valid || ((mshr_valid_prev_q & ~mshr_valid) != '0)
-      || (acquire_block_prev_q && !walk_acquire_block);
+      || ((acquire_block_prev_q & ~walk_acquire_block) != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,7 +464,7 @@ module ntw_bank_issue
       window_issued_q <= '0;
       window_hold_q <= 1'b0;
       mshr_valid_prev_q <= '0;
-      acquire_block_prev_q <= 1'b0;
+      acquire_block_prev_q <= '0;
     end else begin
       window_head_q <= window_head_q + WindowPtrWidth'(queue_done_s2);
       window_count_q <= window_count_q + WindowCountWidth'(from_router)

@@ -60,8 +60,8 @@ module ntw_bank_lookup
     input logic [Mshrs-1:0] mshr_valid,
     input logic [Mshrs-1:0] mshr_granted,
     input logic [Mshrs-1:0] mshr_closed,
-    input logic walk_acquire_block,
-    input logic [LineAddrWidth-1:0] walk_acquire_line,
+    input logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] walk_acquire_block,
+    input logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0][LineAddrWidth-1:0] walk_acquire_line,
     input logic evict_release_valid,
     input logic [EvictIdWidth-1:0] evict_release_entry,
     input logic [EvictCountWidth-1:0] evict_free_count,
@@ -213,13 +213,20 @@ module ntw_bank_lookup
   logic fill_poison_s2_q;
   logic fill_poison_in_s2_q;
 
+  logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] acquire_match_s1;
+
+  for (genvar slot = 0; slot < acquire_slots(Cfg.num_banks, Cfg.num_mshrs); slot++) begin : g_acquire_match
+    assign acquire_match_s1[slot] = walk_acquire_block[slot]
+        && (line_s1 == walk_acquire_line[slot]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_s2_q <= '0;
       acquire_match_s2_q <= 1'b0;
     end else begin
       op_s2_q <= op_s1;
-      acquire_match_s2_q <= walk_acquire_block && (line_s1 == walk_acquire_line);
+      acquire_match_s2_q <= (acquire_match_s1 != '0);
     end
   end
 

@@ -3,7 +3,8 @@ module ntw_bank_walker
 #(
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Ways = Cfg.num_ways,
-    localparam int unsigned BankBits = $clog2(Cfg.num_banks)
+    localparam int unsigned BankBits = $clog2(Cfg.num_banks),
+    localparam int unsigned Slots = acquire_slots(Cfg.num_banks, Cfg.num_mshrs)
 ) (
     input logic clk,
     input logic rst_n,
@@ -78,12 +79,24 @@ module ntw_bank_walker
     output logic walk_alloc_s2,
     output logic walk_alloc_upgrade_s2,
 
-    // line of an acquisition that has not yet taken its mshr
-    output logic walk_acquire_block,
-    output logic [LineAddrWidth-1:0] walk_acquire_line
+    // lines of acquisitions that have not yet taken their mshrs
+    output logic [Slots-1:0] walk_acquire_block,
+    output logic [Slots-1:0][LineAddrWidth-1:0] walk_acquire_line
 );
 
   localparam int unsigned WayBits = (Ways > 1) ? $clog2(Ways) : 1;
+  localparam int unsigned SlotBits = (Slots > 1) ? $clog2(Slots) : 1;
+
+  function automatic logic [SlotBits-1:0] slot_of(input logic [Slots-1:0] onehot);
+    logic [SlotBits-1:0] slot;
+    slot = '0;
+    for (int unsigned index = 0; index < Slots; index++) begin
+      if (onehot[index]) begin
+        slot |= SlotBits'(index);
+      end
+    end
+    return slot;
+  endfunction
 
   function automatic logic in_devmem(input logic [LineAddrWidth-1:0] line_addr,
                                      input logic [LineAddrWidth-1:0] base,
@@ -91,22 +104,34 @@ module ntw_bank_walker
     return (line_addr >= base) && (line_addr < limit);
   endfunction
 
-  // walkers: one bias line operation, one acquisition and one range walk at a time, each with
-  // its own pass. An acquisition can wait for a host grant, so it has its own slot to keep the
-  // line operations of snoop-started flips from waiting behind it.
+  // walkers: one bias line operation, one range walk and one acquisition per line of a page that
+  // the bank holds, each with its own pass. An acquisition can wait for a host grant, so it has
+  // its own slots to keep the line operations of snoop-started flips from waiting behind it, and
+  // a page's acquisitions wait for their grants together.
   logic line_op_valid_q;
   line_op_t line_op_q;
   logic line_op_busy_q;
   logic line_op_hold_q;
   logic line_op_wait_q;
   logic [EvictIdWidth-1:0] line_op_entry_q;
-  logic acquire_valid_q;
-  logic [LineAddrWidth-1:0] acquire_line_q;
-  logic acquire_busy_q;
-  logic acquire_hold_q;
-  logic acquire_allocated_q;
-  logic acquire_report_q;
-  logic acquire_owned_q;
+  logic [Slots-1:0] acquire_valid_q;
+  logic [Slots-1:0][LineAddrWidth-1:0] acquire_line_q;
+  logic [Slots-1:0] acquire_busy_q;
+  logic [Slots-1:0] acquire_hold_q;
+  logic [Slots-1:0] acquire_allocated_q;
+  logic [Slots-1:0] acquire_report_q;
+  logic [Slots-1:0] acquire_owned_q;
+  logic [Slots-1:0] acquire_ready;
+  logic [Slots-1:0] acquire_grant;
+  logic [Slots-1:0] acquire_free;
+  logic [Slots-1:0] acquire_report_pick;
+  logic [SlotBits-1:0] acquire_issue_slot;
+  logic [SlotBits-1:0] acquire_load_slot;
+  logic [SlotBits-1:0] acquire_report_slot;
+  logic [SlotBits-1:0] acquire_slot_s1_q;
+  logic [SlotBits-1:0] acquire_slot_s2_q;
+  logic acquire_take;
+  logic acquire_reported;
   logic range_valid_q;
   range_op_t range_q;
   logic [SetIdxWidth:0] range_set_q;
@@ -121,23 +146,41 @@ module ntw_bank_walker
   logic acquire_load;
 
   assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
-  assign walk_acquire_ready = acquire_valid_q && !acquire_busy_q && !acquire_hold_q
-      && !acquire_report_q;
+  assign acquire_ready = acquire_valid_q & ~acquire_busy_q & ~acquire_hold_q & ~acquire_report_q;
+  assign walk_acquire_ready = (acquire_ready != '0);
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
 
   // operation slots
   assign bias_op_acquire = (bias_bank_op.op == LOP_ACQUIRE);
-  assign bank_bias_op_ready = bias_op_acquire ? !acquire_valid_q : !line_op_valid_q;
+  assign acquire_free = ~acquire_valid_q & (acquire_valid_q + 1'b1);
+  assign acquire_load_slot = slot_of(acquire_free);
+  assign bank_bias_op_ready = bias_op_acquire ? (acquire_free != '0) : !line_op_valid_q;
   assign line_op_load = bias_bank_op_valid && !bias_op_acquire && !line_op_valid_q;
-  assign acquire_load = bias_bank_op_valid && bias_op_acquire && !acquire_valid_q;
+  assign acquire_load = bias_bank_op_valid && bias_op_acquire && (acquire_free != '0);
+
+  // acquisition passes in rotation
+  assign acquire_take = issue_walk_take_s0 && !walk_line_ready && walk_acquire_ready;
+
+  ntw_rr_arb #(
+      .Width(Slots)
+  ) u_acquire_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(acquire_ready),
+      .advance(acquire_take),
+      .grant(acquire_grant)
+  );
+
+  assign acquire_issue_slot = slot_of(acquire_grant);
   assign bank_ctrl_range_ready = !range_valid_q;
 
   // pass choice: line operation, then acquisition, then range walk
   assign walk_issue_valid = walk_line_ready || walk_acquire_ready || walk_range_ready;
   assign walk_issue_range = !walk_line_ready && !walk_acquire_ready;
   assign walk_issue_op = walk_line_ready ? line_op_q.op : LOP_ACQUIRE;
-  assign walk_issue_line = walk_line_ready ? line_op_q.line_addr : acquire_line_q;
+  assign walk_issue_line = walk_line_ready ? line_op_q.line_addr
+      : acquire_line_q[acquire_issue_slot];
   assign walk_issue_set = SetIdxWidth'(range_set_q);
 
   // walker passes: a line operation acts on its line, a range pass on the first line of its set
@@ -243,7 +286,7 @@ module ntw_bank_walker
             if (present && (hit_state_s2 != LS_S)) begin
               walk_done_s2  = 1'b1;
               walk_owned_s2 = 1'b1;
-            end else if (acquire_allocated_q) begin
+            end else if (acquire_allocated_q[acquire_slot_s2_q]) begin
               walk_done_s2 = 1'b1;
             end else if (present) begin
               walk_alloc_s2 = 1'b1;
@@ -296,12 +339,14 @@ module ntw_bank_walker
       line_op_hold_q <= 1'b0;
       line_op_wait_q <= 1'b0;
       line_op_entry_q <= '0;
-      acquire_valid_q <= 1'b0;
-      acquire_busy_q <= 1'b0;
-      acquire_hold_q <= 1'b0;
-      acquire_allocated_q <= 1'b0;
-      acquire_report_q <= 1'b0;
-      acquire_owned_q <= 1'b0;
+      acquire_valid_q <= '0;
+      acquire_busy_q <= '0;
+      acquire_hold_q <= '0;
+      acquire_allocated_q <= '0;
+      acquire_report_q <= '0;
+      acquire_owned_q <= '0;
+      acquire_slot_s1_q <= '0;
+      acquire_slot_s2_q <= '0;
       line_op_done_q <= 1'b0;
       line_op_owned_q <= 1'b0;
       range_valid_q <= 1'b0;
@@ -348,33 +393,36 @@ module ntw_bank_walker
         line_op_done_q  <= 1'b1;
       end
 
-      // acquisition; its completion is reported in a cycle free of line operation completions
+      // acquisitions; one completion is reported in each cycle free of line operation
+      // completions
       if (acquire_load) begin
-        acquire_valid_q <= 1'b1;
-        acquire_allocated_q <= 1'b0;
+        acquire_valid_q[acquire_load_slot] <= 1'b1;
+        acquire_allocated_q[acquire_load_slot] <= 1'b0;
       end
-      if (issue_walk_take_s0 && !walk_line_ready && walk_acquire_ready) begin
-        acquire_busy_q <= 1'b1;
+      if (acquire_take) begin
+        acquire_busy_q[acquire_issue_slot] <= 1'b1;
       end
+      acquire_slot_s1_q <= acquire_issue_slot;
+      acquire_slot_s2_q <= acquire_slot_s1_q;
       if (walk_wake) begin
-        acquire_hold_q <= 1'b0;
+        acquire_hold_q <= '0;
       end
       if (walk_acquire_s2) begin
-        acquire_busy_q <= 1'b0;
+        acquire_busy_q[acquire_slot_s2_q] <= 1'b0;
         if (walk_retry_s2) begin
-          acquire_hold_q <= 1'b1;
+          acquire_hold_q[acquire_slot_s2_q] <= 1'b1;
         end
         if (walk_alloc_s2) begin
-          acquire_allocated_q <= 1'b1;
+          acquire_allocated_q[acquire_slot_s2_q] <= 1'b1;
         end
         if (walk_done_s2) begin
-          acquire_report_q <= 1'b1;
-          acquire_owned_q  <= walk_owned_s2;
+          acquire_report_q[acquire_slot_s2_q] <= 1'b1;
+          acquire_owned_q[acquire_slot_s2_q]  <= walk_owned_s2;
         end
       end
-      if (acquire_report_q && !line_op_done_q) begin
-        acquire_report_q <= 1'b0;
-        acquire_valid_q  <= 1'b0;
+      if (acquire_reported) begin
+        acquire_report_q[acquire_report_slot] <= 1'b0;
+        acquire_valid_q[acquire_report_slot]  <= 1'b0;
       end
 
       // range walk; one held on a frozen page's line is woken when the freeze ends
@@ -414,7 +462,7 @@ module ntw_bank_walker
       line_op_q <= bias_bank_op;
     end
     if (acquire_load) begin
-      acquire_line_q <= bias_bank_op.line_addr;
+      acquire_line_q[acquire_load_slot] <= bias_bank_op.line_addr;
     end
     if (ctrl_bank_range_valid && bank_ctrl_range_ready) begin
       range_q <= ctrl_bank_range;
@@ -435,14 +483,18 @@ module ntw_bank_walker
   end
 
   assign bank_bias_flip_lost = lost_q;
-  assign bank_bias_op_done_valid = line_op_done_q || acquire_report_q;
-  assign bank_bias_op_done_owned = line_op_done_q ? line_op_owned_q : acquire_owned_q;
+  assign acquire_report_pick = acquire_report_q & (~acquire_report_q + 1'b1);
+  assign acquire_report_slot = slot_of(acquire_report_pick);
+  assign acquire_reported = (acquire_report_q != '0) && !line_op_done_q;
+  assign bank_bias_op_done_valid = line_op_done_q || (acquire_report_q != '0);
+  assign bank_bias_op_done_owned = line_op_done_q ? line_op_owned_q
+      : acquire_owned_q[acquire_report_slot];
   assign bank_bias_op_done_acquire = !line_op_done_q;
   assign bank_ctrl_range_done = range_done_q;
 
   // Requests to the line take no mshr until the acquisition has its own, so it waits for at most
   // the mshr it found.
-  assign walk_acquire_block = acquire_valid_q && !acquire_allocated_q && !acquire_report_q;
+  assign walk_acquire_block = acquire_valid_q & ~acquire_allocated_q & ~acquire_report_q;
   assign walk_acquire_line = acquire_line_q;
 
 endmodule

@@ -3,12 +3,14 @@ module ntw_bias_walker
 #(
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned PendingPages = 2 ** SnoopIdWidth,
-    localparam int unsigned PendingCountWidth = $clog2(PendingPages + 1)
+    localparam int unsigned PendingCountWidth = $clog2(PendingPages + 1),
+    localparam int unsigned Slots = acquire_slots(Cfg.num_banks, Cfg.num_mshrs),
+    localparam int unsigned SlotCountWidth = $clog2(Slots + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // per-line flip operations; each bank answers its acquisition apart and the others in order
+    // per-line flip operations; each bank answers its acquisitions apart and the others in order
     output logic [Cfg.num_banks-1:0] bias_bank_op_valid,
     input logic [Cfg.num_banks-1:0] bank_bias_op_ready,
     output line_op_t [Cfg.num_banks-1:0] bias_bank_op,
@@ -127,7 +129,7 @@ module ntw_bias_walker
   logic [Banks-1:0] op_tag_pending;
   logic [OpCountWidth-1:0] op_tag_count[Banks];
   logic [Banks-1:0] op_load_acquire;
-  logic [Banks-1:0] acquire_open_q;
+  logic [SlotCountWidth-1:0] acquire_open_q[Banks];
   logic [Banks-1:0] acquire_done;
   logic [Banks-1:0] ordered_done;
 
@@ -146,11 +148,11 @@ module ntw_bias_walker
       op_room[bank] = (!op_valid_q[bank] || op_fire[bank]) && op_tag_push_ready[bank];
       op_load_snoop[bank] = snoop_op_want && (snoop_op_bank == BankIdWidth'(bank)) && op_room[bank];
       // the last tag slot of each bank is kept for the snoop context, and a bank takes one
-      // acquisition at a time
+      // acquisition per slot
       op_load_command[bank] = command_op_want && (command_op_bank == BankIdWidth'(bank))
           && op_room[bank] && !op_load_snoop[bank]
           && (op_tag_count[bank] < OpCountWidth'(OpDepth - 1))
-          && !((command_op.op == LOP_ACQUIRE) && acquire_open_q[bank]);
+          && !((command_op.op == LOP_ACQUIRE) && (acquire_open_q[bank] == SlotCountWidth'(Slots)));
       op_load_acquire[bank] = op_load_command[bank] && (command_op.op == LOP_ACQUIRE);
       op_tag_in[bank].owner = op_load_snoop[bank] ? CTX_SNOOP : CTX_COMMAND;
       acquire_done[bank] = bank_bias_op_done_valid[bank] && bank_bias_op_done_acquire[bank];
@@ -196,14 +198,13 @@ module ntw_bias_walker
         .count(op_tag_count[bank])
     );
 
-    // acquisition in flight at the bank, from its load until its completion
+    // acquisitions in flight at the bank, from their loads until their completions
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        acquire_open_q[bank] <= 1'b0;
-      end else if (op_load_acquire[bank]) begin
-        acquire_open_q[bank] <= 1'b1;
-      end else if (acquire_done[bank]) begin
-        acquire_open_q[bank] <= 1'b0;
+        acquire_open_q[bank] <= '0;
+      end else begin
+        acquire_open_q[bank] <= acquire_open_q[bank] + SlotCountWidth'(op_load_acquire[bank])
+            - SlotCountWidth'(acquire_done[bank]);
       end
     end
 

@@ -207,7 +207,8 @@ module tb_bias_tracker;
     return snoop_flips.exists(page) && snoop_flips[page].active;
   endfunction
 
-  // bank responders: each bank's acquisition completes apart, the other ops in order
+  // bank responders: each bank's acquisitions complete apart and in any order, the other ops in
+  // order
   typedef struct {
     line_op_t op;
     longint   due;
@@ -342,13 +343,19 @@ module tb_bias_tracker;
 
     // bank op responders: an acquisition ends when the line is owned, or reports it lost
     for (int unsigned bank = 0; bank < Banks; bank++) begin
+      int acquire_due;
+      acquire_due = -1;
+      foreach (bank_acquire[bank][index]) begin
+        if (acquire_due < 0 && bank_acquire[bank][index].due <= cycle_count) begin
+          acquire_due = index;
+        end
+      end
       bank_bias_op_ready[bank] = ($urandom_range(99) < op_ready_pct);
       bank_bias_op_done_valid[bank] = 0;
       bank_bias_op_done_owned[bank] = 0;
       bank_bias_op_done_acquire[bank] = 0;
       if ((bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count)
-          || (bank_acquire[bank].size() > 0 && bank_acquire[bank][0].due <= cycle_count
-              && !withhold_grants)) begin
+          || (acquire_due >= 0 && !withhold_grants)) begin
         line_op_t op;
         logic [PageAddrWidth-1:0] page;
         int unsigned line;
@@ -356,8 +363,8 @@ module tb_bias_tracker;
           op = bank_queue[bank][0].op;
           bank_queue[bank].pop_front();
         end else begin
-          op = bank_acquire[bank][0].op;
-          bank_acquire[bank].pop_front();
+          op = bank_acquire[bank][acquire_due].op;
+          bank_acquire[bank].delete(acquire_due);
           bank_bias_op_done_acquire[bank] = 1;
         end
         page = op.line_addr[LineAddrWidth-1:6];
@@ -559,7 +566,8 @@ module tb_bias_tracker;
           check(bias_bank_op[bank].op == LOP_INVALIDATE, "snoop flip sends other than invalidate");
         end
         if (bias_bank_op[bank].op == LOP_ACQUIRE) begin
-          check(bank_acquire[bank].size() == 0, "second acquisition in a bank");
+          check(bank_acquire[bank].size() < acquire_slots(Banks, Cfg.num_mshrs),
+                "more acquisitions in a bank than it has slots");
           bank_acquire[bank].push_back('{op: bias_bank_op[bank],
                                        due: cycle_count + longint'($urandom_range(20, 2))});
         end else begin
@@ -770,6 +778,7 @@ module tb_bias_tracker;
     logic [PageAddrWidth-1:0] saved_hosts[$];
     int unsigned reads_before;
     int unsigned aborts_before;
+    int unsigned acquisitions_held;
 
     errors = 0;
     checks = 0;
@@ -932,6 +941,14 @@ module tb_bias_tracker;
     start_command(flip_page, 1'b1);
     repeat (300) tick();
     check(command_flip.active, "flip to device finished without grants");
+    // every line of the page waits for its grant at once, in its bank's acquisition slots
+    acquisitions_held = 0;
+    foreach (bank_acquire[bank]) begin
+      acquisitions_held += bank_acquire[bank].size();
+    end
+    check(acquisitions_held == LinesPerPage, $sformatf(
+          "%0d of the page's %0d acquisitions wait for grants together", acquisitions_held,
+          LinesPerPage));
     saved_hosts = host_pool;
     snoop_page = page_with_bias(1'b1, 1200);
     host_pool = '{snoop_page};
