@@ -431,16 +431,30 @@ bank, so the rule never applies there.
 Bank lookups of a page flipping to host bias wait for the end of the flip. A
 page flipping to device bias keeps its host bias for bank lookups until the
 walker enters the completion step, because an acquire operation waits for the
-line's MSHR and that MSHR must not wait for the flip in turn. The acquire
-operation waits for that MSHR to free, which the MSHR lifetime bound in `MSHR
-file and chains`_ limits, and then sends its own UPGRADE or RD_OWN. Until the
-acquisition holds its own MSHR, a queue entry to its line that would allocate
-one is cancelled with the younger entries of its queue, as for a full set, and
-issued again once the acquisition has its MSHR or has ended. The line's
-requests therefore never take a new MSHR ahead of the acquisition, and it
-waits for at most the MSHR it found. The compare with the acquisition's line
-is made at S1 and registered, so a request already at S2 when the acquisition
-is taken can still allocate, and the acquisition then waits for that one. The walker
+line's MSHR and that MSHR must not wait for the flip in turn. An acquisition
+that finds an MSHR with a fill pass still ahead (any state but ``MS_ACTIVE``)
+takes the line through it. The pass marks the MSHR (``acquire`` in the entry),
+and a marked MSHR whose fill brings the line in S asks for the UPGRADE at that
+fill pass, as a shared fill under a chain does. A marked MSHR that has sent
+nothing yet and holds no merged read asks for RD_OWN in place of RD_SHARED. The
+acquisition sends no request of its own and ends on the first pass after the
+MSHR frees, which finds the line in E or M, or reports it lost. An MSHR past
+its fill pass only drains its replays, so the acquisition waits for it to free
+and then sends its own UPGRADE or RD_OWN. Both waits are limited by the MSHR
+lifetime bound in `MSHR file and chains`_.
+
+Until the acquisition holds its own MSHR or has marked one, a queue entry to
+its line that would allocate one is cancelled with the younger entries of its
+queue, as for a full set, and issued again once the acquisition has its MSHR or
+has ended. The line's requests therefore never take a new MSHR ahead of the
+acquisition. The compare with the acquisition's line is made at S1 and
+registered, so a request already at S2 when the acquisition is taken can still
+allocate, and the acquisition then finds that one. An acquisition pass is
+issued whether or not an MSHR is free, and carries whether S0 found room
+(``walk_room`` in the operation). Only a pass with room reserves an MSHR and
+allocates one at S2. A pass without room can still mark the line's MSHR, and
+otherwise its slot waits until S0 sees room again, not for a wake, so a busy
+MSHR file delays only the acquisitions that need an MSHR of their own. The walker
 drives ``walker_command_lookup_hold`` from the completion step's first cycle (state
 ``CMD_HOLD``) through the table write, and again for the completion pass after
 a re-acquisition. The completion pass passes over an MSHR that is still

@@ -120,6 +120,7 @@ module ntw_bank
     logic walk_range;
     line_op_e walk_op;
     logic [SetIdxWidth-1:0] walk_set;
+    logic walk_room;
   } op_t;
 
   // work done after s2, on one way of one set
@@ -265,6 +266,10 @@ module ntw_bank
   logic [SetIdxWidth-1:0] walk_issue_set;
   logic walk_alloc_s2;
   logic walk_alloc_upgrade_s2;
+  logic walk_mark_s2;
+  logic issue_walk_room;
+  logic [Mshrs-1:0] mshr_acquire_open;
+  logic [Mshrs-1:0] mshr_acquire;
   logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] walk_acquire_block;
   logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0][LineAddrWidth-1:0] walk_acquire_line;
   logic walk_evict_s2;
@@ -439,6 +444,7 @@ module ntw_bank
       .walk_issue_line(walk_issue_line),
       .walk_issue_set(walk_issue_set),
       .take_walk(take_walk),
+      .issue_walk_room(issue_walk_room),
       .mshr_free_count(mshr_free_count),
       .replay_free_count(replay_free_count),
       .reply_issue_available(reply_issue_available),
@@ -508,6 +514,7 @@ module ntw_bank
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
       .mshr_closed(mshr_closed),
+      .mshr_acquire(mshr_acquire),
       .walk_acquire_block(walk_acquire_block),
       .walk_acquire_line(walk_acquire_line),
       .evict_release_valid(evict_release_valid),
@@ -612,6 +619,7 @@ module ntw_bank
       .walk_issue_line(walk_issue_line),
       .walk_issue_set(walk_issue_set),
       .issue_walk_take_s0(take_walk),
+      .issue_walk_room(issue_walk_room),
       .walk_wake(window_wake),
       .walk_valid_s2(op_s2_q.valid && (op_s2_q.kind == OPK_WALK)),
       .walk_range_s2(op_s2_q.walk_range),
@@ -628,6 +636,8 @@ module ntw_bank
       .tag_lost_s2(tag_error_s2 && tag_error_ue_s2),
       .mshr_live_s2(mshr_live_s2),
       .mshr_bias_wait_s2(mshr_bias_pending[mshr_match_index_s2_q]),
+      .mshr_acquire_open_s2(mshr_acquire_open[mshr_match_index_s2_q]),
+      .walk_room_s2(op_s2_q.walk_room),
       .evict_live_s2(evict_live_s2),
       .evict_free_s2(evict_free_count != '0),
       .victim_valid_s2(victim_valid_s2),
@@ -646,6 +656,7 @@ module ntw_bank
       .walk_class_s2(walk_class_s2),
       .walk_alloc_s2(walk_alloc_s2),
       .walk_alloc_upgrade_s2(walk_alloc_upgrade_s2),
+      .walk_mark_s2(walk_mark_s2),
       .walk_acquire_block(walk_acquire_block),
       .walk_acquire_line(walk_acquire_line)
   );
@@ -1260,6 +1271,10 @@ module ntw_bank
       .bias_bank_rsp_valid(bias_bank_rsp_valid),
       .bias_bank_rsp(bias_bank_rsp),
       .evict_mshr_release_valid(evict_release_valid),
+      .mshr_acquire_open(mshr_acquire_open),
+      .mshr_acquire(mshr_acquire),
+      .walk_mshr_acquire_s2(walk_mark_s2),
+      .walk_mshr_acquire_index_s2(mshr_match_index_s2_q),
       .evict_mshr_release_entry(evict_release_entry)
   );
 

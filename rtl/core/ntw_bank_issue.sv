@@ -69,6 +69,7 @@ module ntw_bank_issue
     input logic [LineAddrWidth-1:0] walk_issue_line,
     input logic [SetIdxWidth-1:0] walk_issue_set,
     output logic take_walk,
+    output logic issue_walk_room,
 
     // reservations
     input logic [MshrCountWidth-1:0] mshr_free_count,
@@ -132,7 +133,6 @@ module ntw_bank_issue
   logic [MshrCountWidth-1:0] mshr_free_q;
   logic [ReplayCountWidth-1:0] replay_free_q;
   logic mshr_room;
-  logic mshr_walk_free;
   logic [Ports-1:0] fill_answer_ports;
   logic [Ports-1:0] request_line_ports;
   logic resources_free;
@@ -343,13 +343,14 @@ module ntw_bank_issue
   end
 
   // An acquisition can allocate an mshr at s2 without passing the queue's check, and with none
-  // free the allocation would overwrite a live entry. It reserves one as a queue entry does.
-  // Other line operations allocate nothing, so they never wait for a host grant to free one.
+  // free the allocation would overwrite a live entry. A pass issued with room reserves one as a
+  // queue entry does. A pass without room still marks the line's mshr, and it allocates nothing;
+  // the walker holds it until there is room again.
   assign walk_line_s1 = op_s1_q.valid && (op_s1_q.kind == OPK_WALK) && !op_s1_q.walk_range
-      && (op_s1_q.walk_op == LOP_ACQUIRE);
+      && (op_s1_q.walk_op == LOP_ACQUIRE) && op_s1_q.walk_room;
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
   assign mshr_room = (32'(mshr_free_q) > 32'(mshr_reserve_in_flight));
-  assign mshr_walk_free = walk_issue_range || (walk_issue_op != LOP_ACQUIRE) || mshr_room;
+  assign issue_walk_room = mshr_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,7 +377,7 @@ module ntw_bank_issue
   assign take_replay = issue_enable && !segment_hold && !take_snoop && !take_fill
       && mshr_issue_replay_valid && !replay_blocked;
   assign take_walk = issue_enable && !segment_hold && !take_snoop && !take_fill && !take_replay
-      && walk_issue_valid && !walk_blocked && mshr_walk_free;
+      && walk_issue_valid && !walk_blocked;
   assign take_request = issue_enable && !segment_hold && !take_snoop && !take_fill
       && !take_replay && !take_walk && resources_free && !request_blocked
       && (window_reissue ? !window_hold_q
@@ -437,6 +438,7 @@ module ntw_bank_issue
       op_s0.walk_range = walk_issue_range;
       op_s0.walk_op = walk_issue_op;
       op_s0.walk_set = walk_issue_set;
+      op_s0.walk_room = mshr_room;
       op_s0.entry.line_addr = walk_issue_line;
     end else if (take_replay) begin
       op_s0.kind = OPK_REQ;

@@ -7,6 +7,7 @@ module ntw_bank_lookup
     parameter type late_t = logic,
     localparam int unsigned Ports = Cfg.num_ports,
     localparam int unsigned Ways = Cfg.num_ways,
+    localparam int unsigned Slots = acquire_slots(Cfg.num_banks, Cfg.num_mshrs),
     localparam int unsigned Mshrs = Cfg.num_mshrs,
     localparam int unsigned MshrIndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
     localparam int unsigned EvictCountWidth = $clog2(Cfg.evict_entries + 1)
@@ -60,8 +61,9 @@ module ntw_bank_lookup
     input logic [Mshrs-1:0] mshr_valid,
     input logic [Mshrs-1:0] mshr_granted,
     input logic [Mshrs-1:0] mshr_closed,
-    input logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] walk_acquire_block,
-    input logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0][LineAddrWidth-1:0] walk_acquire_line,
+    input logic [Cfg.num_mshrs-1:0] mshr_acquire,
+    input logic [Slots-1:0] walk_acquire_block,
+    input logic [Slots-1:0][LineAddrWidth-1:0] walk_acquire_line,
     input logic evict_release_valid,
     input logic [EvictIdWidth-1:0] evict_release_entry,
     input logic [EvictCountWidth-1:0] evict_free_count,
@@ -213,9 +215,9 @@ module ntw_bank_lookup
   logic fill_poison_s2_q;
   logic fill_poison_in_s2_q;
 
-  logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] acquire_match_s1;
+  logic [Slots-1:0] acquire_match_s1;
 
-  for (genvar slot = 0; slot < acquire_slots(Cfg.num_banks, Cfg.num_mshrs); slot++) begin : g_acquire_match
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_acquire_match
     assign acquire_match_s1[slot] = walk_acquire_block[slot]
         && (line_s1 == walk_acquire_line[slot]);
   end
@@ -371,10 +373,12 @@ module ntw_bank_lookup
       end
     end
 
-    // a shared fill under a chain answers its reads and asks for the upgrade
+    // a shared fill under a chain or a flip's acquisition answers its reads and asks for the
+    // upgrade
     if (op_s2_q.valid && !op_s2_q.kill && (op_s2_q.kind == OPK_FILL)) begin
       do_fill_s2 = 1'b1;
-      do_fill_upgrade_s2 = (op_s2_q.fill_state == LS_S) && chain_mshr_mapped[op_s2_q.mshr];
+      do_fill_upgrade_s2 = (op_s2_q.fill_state == LS_S)
+          && (chain_mshr_mapped[op_s2_q.mshr] || mshr_acquire[op_s2_q.mshr]);
     end
 
     if (walk_alloc_s2) begin

@@ -40,6 +40,7 @@ module ntw_bank_walker
     output logic [LineAddrWidth-1:0] walk_issue_line,
     output logic [SetIdxWidth-1:0] walk_issue_set,
     input logic issue_walk_take_s0,
+    input logic issue_walk_room,
     input logic walk_wake,
 
     // s2 view of the pass
@@ -58,6 +59,8 @@ module ntw_bank_walker
     input logic tag_lost_s2,
     input logic mshr_live_s2,
     input logic mshr_bias_wait_s2,
+    input logic mshr_acquire_open_s2,
+    input logic walk_room_s2,
     input logic evict_live_s2,
     input logic evict_free_s2,
     input logic victim_valid_s2,
@@ -78,6 +81,7 @@ module ntw_bank_walker
     output line_class_e walk_class_s2,
     output logic walk_alloc_s2,
     output logic walk_alloc_upgrade_s2,
+    output logic walk_mark_s2,
 
     // lines of acquisitions that have not yet taken their mshrs
     output logic [Slots-1:0] walk_acquire_block,
@@ -121,6 +125,7 @@ module ntw_bank_walker
   logic [Slots-1:0] acquire_allocated_q;
   logic [Slots-1:0] acquire_report_q;
   logic [Slots-1:0] acquire_owned_q;
+  logic [Slots-1:0] acquire_room_wait_q;
   logic [Slots-1:0] acquire_ready;
   logic [Slots-1:0] acquire_grant;
   logic [Slots-1:0] acquire_free;
@@ -146,7 +151,8 @@ module ntw_bank_walker
   logic acquire_load;
 
   assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
-  assign acquire_ready = acquire_valid_q & ~acquire_busy_q & ~acquire_hold_q & ~acquire_report_q;
+  assign acquire_ready = acquire_valid_q & ~acquire_busy_q & ~acquire_hold_q & ~acquire_report_q
+      & ~(issue_walk_room ? '0 : acquire_room_wait_q);
   assign walk_acquire_ready = (acquire_ready != '0);
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
@@ -189,6 +195,7 @@ module ntw_bank_walker
   logic walk_done_s2;
   logic walk_owned_s2;
   logic walk_retry_s2;
+  logic walk_room_retry_s2;
   logic walk_wait_s2;
   logic walk_next_set_s2;
   logic [Ways-1:0] range_match_s2;
@@ -234,6 +241,8 @@ module ntw_bank_walker
     walk_done_s2 = 1'b0;
     walk_owned_s2 = 1'b0;
     walk_retry_s2 = 1'b0;
+    walk_room_retry_s2 = 1'b0;
+    walk_mark_s2 = 1'b0;
     walk_wait_s2 = 1'b0;
     walk_next_set_s2 = 1'b0;
     walk_evict_s2 = 1'b0;
@@ -258,10 +267,15 @@ module ntw_bank_walker
         walk_tag_state_s2 = range_q.invalidate ? LS_I : ((walk_state_s2 == LS_DD) ? LS_DC : LS_E);
       end
     end else if (walk_s2) begin
-      // a miss still waiting for its bias has sent nothing and holds no data, so an invalidate
-      // passes over it
-      if ((mshr_live_s2 && !((walk_op_s2 == LOP_INVALIDATE) && mshr_bias_wait_s2))
-          || evict_live_s2) begin
+      // A line whose mshr has a fill pass ahead is acquired through that mshr, which the mark
+      // makes bring ownership, and the acquisition then waits for it to free. A miss still
+      // waiting for its bias has sent nothing and holds no data, so an invalidate passes over it.
+      if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
+          && !acquire_allocated_q[acquire_slot_s2_q]) begin
+        walk_mark_s2  = 1'b1;
+        walk_retry_s2 = 1'b1;
+      end else if ((mshr_live_s2 && !((walk_op_s2 == LOP_INVALIDATE) && mshr_bias_wait_s2))
+                   || evict_live_s2) begin
         walk_retry_s2 = 1'b1;
       end else begin
         unique case (walk_op_s2)
@@ -288,6 +302,9 @@ module ntw_bank_walker
               walk_owned_s2 = 1'b1;
             end else if (acquire_allocated_q[acquire_slot_s2_q]) begin
               walk_done_s2 = 1'b1;
+            end else if (!walk_room_s2) begin
+              walk_retry_s2 = 1'b1;
+              walk_room_retry_s2 = 1'b1;
             end else if (present) begin
               walk_alloc_s2 = 1'b1;
               walk_alloc_upgrade_s2 = 1'b1;
@@ -345,6 +362,7 @@ module ntw_bank_walker
       acquire_allocated_q <= '0;
       acquire_report_q <= '0;
       acquire_owned_q <= '0;
+      acquire_room_wait_q <= '0;
       acquire_slot_s1_q <= '0;
       acquire_slot_s2_q <= '0;
       line_op_done_q <= 1'b0;
@@ -401,6 +419,7 @@ module ntw_bank_walker
       end
       if (acquire_take) begin
         acquire_busy_q[acquire_issue_slot] <= 1'b1;
+        acquire_room_wait_q[acquire_issue_slot] <= 1'b0;
       end
       acquire_slot_s1_q <= acquire_issue_slot;
       acquire_slot_s2_q <= acquire_slot_s1_q;
@@ -409,10 +428,14 @@ module ntw_bank_walker
       end
       if (walk_acquire_s2) begin
         acquire_busy_q[acquire_slot_s2_q] <= 1'b0;
-        if (walk_retry_s2) begin
+        // a pass without mshr room waits for room rather than for a wake, which it could miss
+        if (walk_retry_s2 && !walk_room_retry_s2) begin
           acquire_hold_q[acquire_slot_s2_q] <= 1'b1;
         end
-        if (walk_alloc_s2) begin
+        if (walk_room_retry_s2) begin
+          acquire_room_wait_q[acquire_slot_s2_q] <= 1'b1;
+        end
+        if (walk_alloc_s2 || walk_mark_s2) begin
           acquire_allocated_q[acquire_slot_s2_q] <= 1'b1;
         end
         if (walk_done_s2) begin

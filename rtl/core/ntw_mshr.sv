@@ -144,7 +144,13 @@ module ntw_mshr
 
     // eviction entries released
     input logic evict_mshr_release_valid,
-    input logic [EvictIdWidth-1:0] evict_mshr_release_entry
+    input logic [EvictIdWidth-1:0] evict_mshr_release_entry,
+
+    // flip acquisitions taken through an mshr
+    output logic [Mshrs-1:0] mshr_acquire_open,
+    output logic [Mshrs-1:0] mshr_acquire,
+    input logic walk_mshr_acquire_s2 = 1'b0,
+    input logic [IndexWidth-1:0] walk_mshr_acquire_index_s2 = '0
 );
 
   typedef enum logic [3:0] {
@@ -190,6 +196,7 @@ module ntw_mshr
     logic [Ports-1:0] second_ports;
     logic [Ports-1:0][ReqTagWidth-1:0] second_tags;
     logic [Ports-1:0] store_ports;
+    logic acquire;
   } mshr_entry_t;
 
   mshr_entry_t [Mshrs-1:0] entry_q;
@@ -235,6 +242,13 @@ module ntw_mshr
   end
 
   assign mshr_valid = valid;
+
+  // An entry with a fill pass still ahead can carry a flip's acquisition: a shared fill then asks
+  // for the upgrade, and one that has sent nothing and answers no read asks for ownership.
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_acquire
+    assign mshr_acquire_open[slot] = valid[slot] && (entry_q[slot].state != MS_ACTIVE);
+    assign mshr_acquire[slot] = entry_q[slot].acquire;
+  end
   // an entry whose fill left replies in the store is taken again once they have drained
   assign free_mask = ~valid & ~store_fill_busy;
   assign mshr_free_count = CountWidth'($countones(free_mask));
@@ -632,6 +646,15 @@ module ntw_mshr
               entry.read_ports[port] = 1'b1;
               entry.read_tags[port]  = decide_mshr_merge_tag_s2;
             end
+          end
+        end
+
+        // flip acquisition
+        if (walk_mshr_acquire_s2 && (walk_mshr_acquire_index_s2 == IndexWidth'(slot))) begin
+          entry.acquire = 1'b1;
+          if ((entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT})
+              && !entry_q[slot].hold && (entry_q[slot].read_ports == '0)) begin
+            entry.own = 1'b1;
           end
         end
 

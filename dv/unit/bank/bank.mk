@@ -129,6 +129,7 @@ BANK_ARGS_chain_hold := +requests=0 +bound_case=chain_hold +max_delay=60 \
 BANK_ARGS_replay_repark := +requests=0 +bound_case=replay_repark +max_delay=80 \
   +require0=replay_upgrade +require1=closed_cancel +require2=shared_fill_chain
 BANK_ARGS_acquire_race := +requests=0 +bound_case=acquire_race +sets=2 +tags=12 +write_percent=30 \
-  +atomic_percent=30 +burst_percent=60 +require0=acquire_block +require1=closed_cancel
+  +atomic_percent=30 +burst_percent=60 +require0=acquire_block +require1=closed_cancel \
+  +require2=acquire_mark
 BANK_ARGS_held_lanes := +requests=3000 +sets=1 +tags=10 +write_percent=10 +burst_percent=60 \
   +ready_percent=10 +snoop_permille=40 +require0=merged +require1=snoop_park

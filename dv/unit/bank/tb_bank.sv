@@ -1323,7 +1323,7 @@ module tb_bank;
   // mshrs past their first fill pass, as seen at s2
   bit mshr_filled[Cfg.num_mshrs];
 
-  // an acquisition taken and not yet holding its own mshr
+  // an acquisition taken and not yet holding its own mshr or one it marked
   bit acquire_waiting;
   line_t acquire_wait_line;
   longint unsigned acquire_wait_start;
@@ -1386,7 +1386,9 @@ module tb_bank;
         fail($sformatf(
              "a request took an mshr for %h while its acquisition waited", acquire_wait_line));
       end
-      if (dut.walk_alloc_s2 || (bank_bias_op_done_valid && bank_bias_op_done_acquire)) begin
+      count_event("acquire_mark", dut.walk_mark_s2);
+      if (dut.walk_alloc_s2 || dut.walk_mark_s2
+          || (bank_bias_op_done_valid && bank_bias_op_done_acquire)) begin
         acquire_waiting = 0;
       end
       if (bias_bank_op_valid && bank_bias_op_ready && (bias_bank_op.op == LOP_ACQUIRE)) begin
