@@ -31,6 +31,8 @@ module ntw_bias_walker_sva
     input logic command_aborted_q,
     input logic command_op_taken,
     input logic command_line_lost,
+    input logic [$clog2(Banks * (4 + Slots) + 1)-1:0] command_done_count,
+    input logic [$clog2(Banks * (4 + Slots) + 1)-1:0] command_outstanding_q,
     input logic bias_ctrl_done,
     input logic bias_ctrl_aborted
 );
@@ -95,6 +97,10 @@ module ntw_bias_walker_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         op_load_acquire[bank] |-> (acquire_open_q[bank] < SlotCountWidth'(Slots)));
   end
+
+  // a context never completes more operations than it has in flight
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_done_count <= command_outstanding_q);
 
   // pages are recorded only into room, and table requests come only from a flipping context
   assert property (@(posedge clk) disable iff (!rst_n)

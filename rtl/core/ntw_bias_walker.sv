@@ -61,7 +61,8 @@ module ntw_bias_walker
   localparam int unsigned LineIdxWidth = $clog2(LinesPerPage);
   localparam int unsigned OpDepth = 4;
   localparam int unsigned OpCountWidth = $clog2(OpDepth + 1);
-  localparam int unsigned OutstandingWidth = $clog2(Banks * OpDepth + 1);
+  // each bank can hold its ordered operations and one acquisition per slot
+  localparam int unsigned OutstandingWidth = $clog2(Banks * (OpDepth + Slots) + 1);
   localparam int unsigned PendingIdxWidth = $clog2(PendingPages);
 
   // the freeze reaches the banks through the tracker's register, and the commit waits the

@@ -323,15 +323,15 @@ Not yet measured: the large router and both whole blocks (`make synth`), and
 the layouts of the units listed as `pnr_*` in `dv/known_issues.txt` (`make
 pnr`).
 
-Open faults: five tests of the suite fail and are listed: the bias tracker
+Open faults: the tests of the suite that fail are listed in
+`dv/known_issues.txt`, among them the bias tracker
 bench at seed 16 (`mem_bias_tracker_seed16`, cause not found),
 `top_small_three_reads_chain` and `top_large_three_reads_chain` (a third read
-of one port keeps atomics out of the chain), `top_small_flip_slow_host_lines`
-(a bank acquires a page's lines one at a time, so a flip under a slow host
-misses its stated time), and `netlist_rtl_alias` (line aliasing below 256
-sets). The netlist test also fails (`netlist_test`). The weaknesses found by reading or by the
-proofs (a third read of one port parking, a flip's acquisition waiting for the
-line's MSHR to free, and the others) are listed in `dv/known_issues.txt`.
+of one port keeps atomics out of the chain) and `netlist_rtl_alias` (line
+aliasing below 256 sets). The netlist test also fails (`netlist_test`). The
+weaknesses found by reading or by the proofs (a third read of one port
+parking, a flip time through a live MSHR not derived against the stated one,
+and the others) are listed in `dv/known_issues.txt`.
 
 `make seeds`, which CI does not run, runs the top-level tests `maint_traffic`,
 `hot_range_race`, `random` and `backpressure` with 20 seeds each on both builds
