@@ -69,6 +69,7 @@ module ntw_bank_issue
     input logic [LineAddrWidth-1:0] walk_issue_line,
     input logic [SetIdxWidth-1:0] walk_issue_set,
     output logic take_walk,
+    output logic issue_walk_room,
 
     // reservations
     input logic [MshrCountWidth-1:0] mshr_free_count,
@@ -84,7 +85,7 @@ module ntw_bank_issue
     // window rewind and wake
     input logic [Mshrs-1:0] mshr_valid,
     input logic evict_release_valid,
-    input logic walk_acquire_block,
+    input logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] walk_acquire_block,
     input logic queue_op_s2,
     input logic queue_done_s2,
     input logic cancel_s2,
@@ -115,7 +116,7 @@ module ntw_bank_issue
   logic take_request;
   logic from_router;
   logic [Mshrs-1:0] mshr_valid_prev_q;
-  logic acquire_block_prev_q;
+  logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] acquire_block_prev_q;
 
   bank_entry_t window_q[WindowDepth];
   logic [WindowPtrWidth-1:0] window_head_q;
@@ -132,7 +133,6 @@ module ntw_bank_issue
   logic [MshrCountWidth-1:0] mshr_free_q;
   logic [ReplayCountWidth-1:0] replay_free_q;
   logic mshr_room;
-  logic mshr_walk_free;
   logic [Ports-1:0] fill_answer_ports;
   logic [Ports-1:0] request_line_ports;
   logic resources_free;
@@ -343,13 +343,14 @@ module ntw_bank_issue
   end
 
   // An acquisition can allocate an mshr at s2 without passing the queue's check, and with none
-  // free the allocation would overwrite a live entry. It reserves one as a queue entry does.
-  // Other line operations allocate nothing, so they never wait for a host grant to free one.
+  // free the allocation would overwrite a live entry. A pass issued with room reserves one as a
+  // queue entry does. A pass without room still marks the line's mshr, and it allocates nothing;
+  // the walker holds it until there is room again.
   assign walk_line_s1 = op_s1_q.valid && (op_s1_q.kind == OPK_WALK) && !op_s1_q.walk_range
-      && (op_s1_q.walk_op == LOP_ACQUIRE);
+      && (op_s1_q.walk_op == LOP_ACQUIRE) && op_s1_q.walk_room;
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
   assign mshr_room = (32'(mshr_free_q) > 32'(mshr_reserve_in_flight));
-  assign mshr_walk_free = walk_issue_range || (walk_issue_op != LOP_ACQUIRE) || mshr_room;
+  assign issue_walk_room = mshr_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,7 +377,7 @@ module ntw_bank_issue
   assign take_replay = issue_enable && !segment_hold && !take_snoop && !take_fill
       && mshr_issue_replay_valid && !replay_blocked;
   assign take_walk = issue_enable && !segment_hold && !take_snoop && !take_fill && !take_replay
-      && walk_issue_valid && !walk_blocked && mshr_walk_free;
+      && walk_issue_valid && !walk_blocked;
   assign take_request = issue_enable && !segment_hold && !take_snoop && !take_fill
       && !take_replay && !take_walk && resources_free && !request_blocked
       && (window_reissue ? !window_hold_q
@@ -437,6 +438,7 @@ module ntw_bank_issue
       op_s0.walk_range = walk_issue_range;
       op_s0.walk_op = walk_issue_op;
       op_s0.walk_set = walk_issue_set;
+      op_s0.walk_room = mshr_room;
       op_s0.entry.line_addr = walk_issue_line;
     end else if (take_replay) begin
       op_s0.kind = OPK_REQ;
@@ -455,7 +457,7 @@ module ntw_bank_issue
   // issue window: a queue entry stays here from issue until it passes s2, so a cancel can
   // rewind to it and send it and every younger entry again in order
   assign window_wake = evict_release_valid || ((mshr_valid_prev_q & ~mshr_valid) != '0)
-      || (acquire_block_prev_q && !walk_acquire_block);
+      || ((acquire_block_prev_q & ~walk_acquire_block) != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,7 +466,7 @@ module ntw_bank_issue
       window_issued_q <= '0;
       window_hold_q <= 1'b0;
       mshr_valid_prev_q <= '0;
-      acquire_block_prev_q <= 1'b0;
+      acquire_block_prev_q <= '0;
     end else begin
       window_head_q <= window_head_q + WindowPtrWidth'(queue_done_s2);
       window_count_q <= window_count_q + WindowCountWidth'(from_router)
