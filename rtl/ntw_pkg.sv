@@ -94,6 +94,7 @@ package ntw_pkg;
   localparam int unsigned CbufIdWidth = 5;
   localparam int unsigned ReplayIdWidth = 5;
   localparam int unsigned LineTagWidth = 32;
+  localparam int unsigned MaxLineTagWidth = LineAddrWidth;
   localparam int unsigned StateWidth = 3;
   localparam int unsigned PageOffsetWidth = 12;
   localparam int unsigned PageAddrWidth = AddrWidth - PageOffsetWidth;
@@ -491,31 +492,53 @@ package ntw_pkg;
     return bank;
   endfunction
 
-  function automatic logic [SetIdxWidth-1:0] set_of(
-    input logic [LineAddrWidth-1:0] line_addr,
-    input int unsigned bank_bits
-  );
-    return SetIdxWidth'(line_addr >> bank_bits);
+  // set index bits of a build, and its tag width: every line address bit above the set index,
+  // and never narrower than the tag field of the 256-set builds. Only the set and bank counts
+  // of the configuration are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned line_set_bits(input cfg_t cfg);
+    return $clog2(cfg.num_sets);
   endfunction
 
-  function automatic logic [LineTagWidth-1:0] tag_of(
+  function automatic int unsigned line_tag_width(input cfg_t cfg);
+    int unsigned above_set;
+    above_set = LineAddrWidth - $clog2(cfg.num_banks) - line_set_bits(cfg);
+    return (above_set > LineTagWidth) ? above_set : LineTagWidth;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [SetIdxWidth-1:0] set_of(
     input logic [LineAddrWidth-1:0] line_addr,
-    input int unsigned bank_bits
+    input int unsigned bank_bits,
+    input int unsigned set_bits
   );
-    return LineTagWidth'(line_addr >> (bank_bits + SetIdxWidth));
+    logic [LineAddrWidth-1:0] set_mask;
+    set_mask = (LineAddrWidth'(1) << set_bits) - 1'b1;
+    return SetIdxWidth'((line_addr >> bank_bits) & set_mask);
+  endfunction
+
+  function automatic logic [MaxLineTagWidth-1:0] tag_of(
+    input logic [LineAddrWidth-1:0] line_addr,
+    input int unsigned bank_bits,
+    input int unsigned set_bits
+  );
+    return MaxLineTagWidth'(line_addr >> (bank_bits + set_bits));
   endfunction
 
   // inverse of the placement: the bank's low bits come back through the hash
   function automatic logic [LineAddrWidth-1:0] line_of(
     input logic [BankIdWidth-1:0] bank,
     input logic [SetIdxWidth-1:0] set,
-    input logic [LineTagWidth-1:0] tag,
-    input int unsigned bank_bits
+    input logic [MaxLineTagWidth-1:0] tag,
+    input int unsigned bank_bits,
+    input int unsigned set_bits
   );
+    logic [LineAddrWidth-1:0] set_mask;
     logic [LineAddrWidth-1:0] upper;
     logic [BankIdWidth-1:0] fold;
-    upper = (LineAddrWidth'(tag) << (bank_bits + SetIdxWidth))
-          | (LineAddrWidth'(set) << bank_bits);
+    set_mask = (LineAddrWidth'(1) << set_bits) - 1'b1;
+    upper = (LineAddrWidth'(tag) << (bank_bits + set_bits))
+          | ((LineAddrWidth'(set) & set_mask) << bank_bits);
     fold = bank_of(upper, bank_bits) ^ bank;
     fold &= BankIdWidth'((1 << bank_bits) - 1);
     return upper | LineAddrWidth'(fold);

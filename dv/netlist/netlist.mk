@@ -16,6 +16,9 @@ NETLIST_BENCH = rtl/ntw_pkg.sv dv/netlist/ntw_netlist_pkg.sv dv/top/ntw_tb_pkg.s
 NETLIST_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module ntw_netlist_tb \
   -Idv/top -o Vntw_netlist_tb
 NETLIST_SEED ?= 1
+# set count of the RTL bench; the netlist, its vectors and replay stay at 4 sets
+NETLIST_SETS ?= 4
+NETLIST_RTL_BUILD = $(NETLIST_BUILD)/rtl$(if $(filter 4,$(NETLIST_SETS)),,_sets$(NETLIST_SETS))
 NETLIST_REQUESTS ?= 24
 NETLIST_BUILD_JOBS ?= 2
 NETLIST_REPLAY = $(abspath $(NETLIST_BUILD))/replay
@@ -70,7 +73,8 @@ netlist-reset: $(NETLIST_SIM_DEPENDS)
 # The RTL run writes the inputs and outputs of every cycle and the reference
 # model's responses, and Icarus replays the inputs on the netlist with the cell
 # models, because Verilator needs more than 10 GB for the flattened netlist
-netlist-vectors: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
+netlist-vectors: $(NETLIST_RTL_BUILD)/Vntw_netlist_tb
+	test "$(NETLIST_SETS)" = 4 || { echo "netlist-vectors: the netlist has 4 sets"; exit 1; }
 	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) \
 	  +vectors=$(NETLIST_REPLAY) | tee $(NETLIST_BUILD)/vectors.log
 	grep -q "^TEST PASSED" $(NETLIST_BUILD)/vectors.log
@@ -92,20 +96,20 @@ netlist-verilator: netlist-flat
 	grep -q "^TEST PASSED" $(NETLIST_BUILD)/test.log
 
 # the same testbench on the RTL at the same configuration
-$(NETLIST_BUILD)/rtl/Vntw_netlist_tb: $(shell cat rtl/ntw.f) $(NETLIST_BENCH) dv/netlist/$(NETLIST_TOP).sv
+$(NETLIST_RTL_BUILD)/Vntw_netlist_tb: $(shell cat rtl/ntw.f) $(NETLIST_BENCH) dv/netlist/$(NETLIST_TOP).sv
 	mkdir -p $(NETLIST_BUILD)
-	$(VERILATOR) $(NETLIST_VFLAGS) -DNTW_ASAP7_MACROS -Mdir $(NETLIST_BUILD)/rtl -f rtl/ntw.f \
-	  $(NETLIST_MACROS) dv/netlist/$(NETLIST_TOP).sv $(filter-out rtl/ntw_pkg.sv,$(NETLIST_BENCH)) > $(NETLIST_BUILD)/rtl_build.log 2>&1 \
-	  || { tail -40 $(NETLIST_BUILD)/rtl_build.log; exit 1; }
+	$(VERILATOR) $(NETLIST_VFLAGS) -DNTW_ASAP7_MACROS -DNTW_NETLIST_SETS=$(NETLIST_SETS) -Mdir $(NETLIST_RTL_BUILD) -f rtl/ntw.f \
+	  $(NETLIST_MACROS) dv/netlist/$(NETLIST_TOP).sv $(filter-out rtl/ntw_pkg.sv,$(NETLIST_BENCH)) > $(NETLIST_RTL_BUILD)_build.log 2>&1 \
+	  || { tail -40 $(NETLIST_RTL_BUILD)_build.log; exit 1; }
 
-netlist-rtl-build: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
+netlist-rtl-build: $(NETLIST_RTL_BUILD)/Vntw_netlist_tb
 
-netlist-rtl: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
-	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) | tee $(NETLIST_BUILD)/rtl.log
-	grep -q "^TEST PASSED" $(NETLIST_BUILD)/rtl.log
+netlist-rtl: $(NETLIST_RTL_BUILD)/Vntw_netlist_tb
+	$(NETLIST_RTL_BUILD)/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) | tee $(NETLIST_RTL_BUILD).log
+	grep -q "^TEST PASSED" $(NETLIST_RTL_BUILD).log
 
 # lines of one set index that differ only in the set index bits above the set count
-netlist-rtl-alias: $(NETLIST_BUILD)/rtl/Vntw_netlist_tb
-	$(NETLIST_BUILD)/rtl/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) +alias \
-	  | tee $(NETLIST_BUILD)/rtl_alias.log
-	grep -q "^TEST PASSED" $(NETLIST_BUILD)/rtl_alias.log
+netlist-rtl-alias: $(NETLIST_RTL_BUILD)/Vntw_netlist_tb
+	$(NETLIST_RTL_BUILD)/Vntw_netlist_tb +seed=$(NETLIST_SEED) +requests=$(NETLIST_REQUESTS) +alias \
+	  | tee $(NETLIST_RTL_BUILD)_alias.log
+	grep -q "^TEST PASSED" $(NETLIST_RTL_BUILD)_alias.log

@@ -14,6 +14,7 @@ module ntw_tb;
   localparam int unsigned Ports = Cfg.num_ports;
   localparam int unsigned Managers = Cfg.num_axi;
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned SetBits = line_set_bits(Cfg);
   localparam int unsigned Ways = Cfg.num_ways;
   localparam int unsigned Watchdog = 20000;
   localparam int unsigned OpenBound = 264;
@@ -680,10 +681,10 @@ module ntw_tb;
                                                    int unsigned set, int unsigned index);
     /*verilator no_inline_task*/
     line_addr_t base_line;
-    logic [LineTagWidth-1:0] tag;
+    logic [MaxLineTagWidth-1:0] tag;
     base_line = class_base(line_class) >> LineOffsetWidth;
-    tag = tag_of(base_line, BankBits) + LineTagWidth'(index) + 1;
-    return {line_of(BankIdWidth'(bank), SetIdxWidth'(set), tag, BankBits), 6'b0};
+    tag = tag_of(base_line, BankBits, SetBits) + MaxLineTagWidth'(index) + 1;
+    return {line_of(BankIdWidth'(bank), SetIdxWidth'(set), tag, BankBits, SetBits), 6'b0};
   endfunction
 
   function automatic void set_bias(logic [AddrWidth-1:0] addr, bit device_bias);

@@ -211,7 +211,7 @@
     int unsigned set;
     line_addr = addr >> LineOffsetWidth;
     bank = bank_of(line_addr, BankBits);
-    set = set_of(line_addr, BankBits);
+    set = set_of(line_addr, BankBits, SetBits);
     for (int i = 0; i < 2 * Ways; i++) send(i % Ports, make_read(set_addr(CLASS_HOST, bank, set, 300 + i)));
     drain();
   endtask

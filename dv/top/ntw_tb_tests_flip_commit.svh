@@ -160,7 +160,7 @@
       line_addr = page_line(page, (5 * i) % LinesPerPage) >> LineOffsetWidth;
       for (int j = 0; j < Ways + 2; j++) begin
         send((i + j) % Ports, make_read(set_addr(CLASS_HOST, bank_of(line_addr, BankBits),
-                                                 set_of(line_addr, BankBits), first + j)));
+                                                 set_of(line_addr, BankBits, SetBits), first + j)));
       end
     end
   endtask
@@ -462,7 +462,7 @@
       end
       for (int j = 0; j < 2 * Ways; j++) begin
         send(j % Ports, make_read(set_addr(CLASS_DEV_BIAS, bank_of(line_addr, BankBits),
-                                           set_of(line_addr, BankBits), 900 + 40 * held + j)));
+                                           set_of(line_addr, BankBits, SetBits), 900 + 40 * held + j)));
       end
       while (queued() != 0) @(posedge clk);
       wait_cycles(10);

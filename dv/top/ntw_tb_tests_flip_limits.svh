@@ -327,7 +327,8 @@
       late = page_line(page, 63);
       lost = page_line(page, 4);
       if (round == 0) begin
-        $display("range step line %h in set %0d", lost, set_of(lost >> LineOffsetWidth, BankBits));
+        $display("range step line %h in set %0d", lost,
+                 set_of(lost >> LineOffsetWidth, BankBits, SetBits));
       end
       u_host.device_data_pct = 0;
       hold_page(page, 63, 4);

@@ -250,7 +250,8 @@
     int unsigned granule;
     wait_cycles(40);
     fork
-      inject_fault(kind, bits, position, set_of(addr >> LineOffsetWidth, BankBits), addr[5:3],
+      inject_fault(kind, bits, position,
+                   set_of(addr >> LineOffsetWidth, BankBits, SetBits), addr[5:3],
                    done, granule);
       begin
         send(0, trigger);
@@ -351,7 +352,7 @@
     record.way_known = 1'b0;
     record.syndrome_known = 1'b0;
     record.bank = bank_of(line_addr, BankBits);
-    record.set = set_of(line_addr, BankBits);
+    record.set = set_of(line_addr, BankBits, SetBits);
     record.word = word;
     record.bank_known = 1'b1;
     record.set_known = 1'b1;

@@ -1,7 +1,8 @@
 module ntw_bank_formal_sva
   import ntw_pkg::*;
 #(
-    parameter cfg_t Cfg = CfgLarge
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned TagWidth = line_tag_width(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,8 +11,8 @@ module ntw_bank_formal_sva
     input line_state_e tag_wr_state_s2,
     input logic [SetIdxWidth-1:0] set_s2_q,
     input logic walk_tag_write_s2,
-    input logic [LineTagWidth-1:0] walk_tag_s2,
-    input logic [LineTagWidth-1:0] tag_s2_q,
+    input logic [TagWidth-1:0] walk_tag_s2,
+    input logic [TagWidth-1:0] tag_s2_q,
     input logic do_hit_s2,
     input logic own_s2,
     // the proof's reachability points read these
@@ -53,6 +54,7 @@ module ntw_bank_formal_sva
 );
 
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned SetBits = line_set_bits(Cfg);
   localparam int unsigned SnoopIds = 1 << SnoopIdWidth;
 
   // a page holds whole lines, so the low line bits are not read
@@ -76,9 +78,15 @@ module ntw_bank_formal_sva
   logic convert_fire;
 
   assign write_line_s2 = line_of(
-      top_bank_id, set_s2_q, walk_tag_write_s2 ? walk_tag_s2 : tag_s2_q, BankBits
+      top_bank_id,
+      set_s2_q,
+      MaxLineTagWidth'(walk_tag_write_s2 ? walk_tag_s2 : tag_s2_q),
+      BankBits,
+      SetBits
   );
-  assign hit_line_s2 = line_of(top_bank_id, set_s2_q, tag_s2_q, BankBits);
+  assign hit_line_s2 = line_of(
+      top_bank_id, set_s2_q, MaxLineTagWidth'(tag_s2_q), BankBits, SetBits
+  );
   assign host_write_s2 = tag_wr_valid_s2 && (tag_wr_state_s2 inside {LS_E, LS_M});
   assign device_write_s2 = tag_wr_valid_s2 && (tag_wr_state_s2 inside {LS_DC, LS_DD});
   assign apply_s2 = do_hit_s2 && own_s2;

@@ -3,7 +3,8 @@ module ntw_tag_pipe_sva
 #(
     parameter int unsigned Ways = 16,
     parameter int unsigned Sets = 256,
-    parameter int unsigned Banks = 16
+    parameter int unsigned Banks = 16,
+    parameter int unsigned TagWidth = LineTagWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,7 @@ module ntw_tag_pipe_sva
     input logic [PageAddrWidth-1:0] flip_page,
     input logic [Ways-1:0] s2_protect_ways,
     input line_state_e [Ways-1:0] s2_way_state,
-    input logic [Ways-1:0][LineTagWidth-1:0] s2_way_tag,
+    input logic [Ways-1:0][TagWidth-1:0] s2_way_tag,
     input logic s2_victim_valid,
     input logic [WayIdxWidth-1:0] s2_victim_way,
     input logic s2_touch_valid,
@@ -69,20 +70,20 @@ module ntw_tag_pipe_sva
   // the flip page is registered, so it must not move while the registered protection is on
   assert property (@(posedge clk) disable iff (!rst_n) flip_protect_q |-> $stable(flip_page));
 
-  // the code word compare with the registered page agrees with the decoded ways and the live page
+  // the protected ways are those whose decoded line lies in the live page; the bank hash only
+  // sets line bits below the page, so bank 0 stands in for the bank
   localparam int unsigned BankBits = $clog2(Banks);
-  localparam int unsigned PageSetLow = LineOffsetWidth - BankBits;
-  localparam int unsigned PageTagShift = SetIdxWidth + BankBits
-      - (PageOffsetWidth - LineOffsetWidth);
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned PageLineBits = PageOffsetWidth - LineOffsetWidth;
 
   logic [Ways-1:0] decoded_protect_ways;
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      decoded_protect_ways[way] = flip_protect_q
-          && ((s2_set >> PageSetLow) == SetIdxWidth'(flip_page[SetIdxWidth-PageSetLow-1:0]))
-          && (s2_way_state[way] != LS_I)
-          && (s2_way_tag[way] == LineTagWidth'(flip_page >> PageTagShift));
+      logic [LineAddrWidth-1:0] way_line;
+      way_line = line_of('0, s2_set, MaxLineTagWidth'(s2_way_tag[way]), BankBits, SetBits);
+      decoded_protect_ways[way] = flip_protect_q && (s2_way_state[way] != LS_I)
+          && (PageAddrWidth'(way_line >> PageLineBits) == flip_page);
     end
   end
 
@@ -102,7 +103,8 @@ endmodule
 bind ntw_tag_pipe ntw_tag_pipe_sva #(
     .Ways(Cfg.num_ways),
     .Sets(Cfg.num_sets),
-    .Banks(Cfg.num_banks)
+    .Banks(Cfg.num_banks),
+    .TagWidth(line_tag_width(Cfg))
 ) u_tag_pipe_sva (
     .clk(clk),
     .rst_n(rst_n),

@@ -90,6 +90,7 @@ module ntw_bank
   localparam int unsigned MshrCountWidth = $clog2(Mshrs + 1);
   localparam int unsigned ReplayCountWidth = $clog2(Cfg.replay_entries + 1);
   localparam int unsigned EvictCountWidth = $clog2(Cfg.evict_entries + 1);
+  localparam int unsigned TagWidth = line_tag_width(Cfg);
   localparam int unsigned SnoopSlots = 2;
   localparam int unsigned SnoopSlotWidth = $clog2(SnoopSlots + 1);
   localparam int unsigned WindowDepth = 4;
@@ -272,7 +273,7 @@ module ntw_bank
   logic walk_tag_write_s2;
   line_state_e walk_tag_state_s2;
   logic [WayIdxWidth-1:0] walk_way_s2;
-  logic [LineTagWidth-1:0] walk_tag_s2;
+  logic [TagWidth-1:0] walk_tag_s2;
   line_state_e walk_state_s2;
   logic [LineAddrWidth-1:0] walk_line_s2;
   line_class_e walk_class_s2;
@@ -289,7 +290,7 @@ module ntw_bank
   // s1 lookup
   logic [LineAddrWidth-1:0] line_s1;
   logic [SetIdxWidth-1:0] set_s1;
-  logic [LineTagWidth-1:0] tag_s1;
+  logic [TagWidth-1:0] tag_s1;
   logic combine_valid_s1;
   logic [Ports-1:0] combine_member_s1;
   opcode_e [Ports-1:0] combine_op_s1;
@@ -302,8 +303,8 @@ module ntw_bank
   /* verilator lint_off UNUSEDSIGNAL */
   logic tag_s2_valid;
   line_state_e [Ways-1:0] way_state_s2;
-  logic [Ways-1:0][LineTagWidth-1:0] way_tag_s2;
-  logic [Ways-1:0][secded_hamming_bits(LineTagWidth+StateWidth):0] way_syndrome_s2;
+  logic [Ways-1:0][TagWidth-1:0] way_tag_s2;
+  logic [Ways-1:0][secded_hamming_bits(TagWidth+StateWidth):0] way_syndrome_s2;
   logic [Ways-1:0] way_ce_s2;
   logic [Ways-1:0] way_ue_s2;
   logic defer_push_ready;
@@ -313,13 +314,13 @@ module ntw_bank
   logic tag_error_s2;
   logic tag_error_ue_s2;
   logic [WayIdxWidth-1:0] tag_error_way_s2;
-  logic [secded_hamming_bits(LineTagWidth+StateWidth):0] tag_error_syndrome_s2;
+  logic [secded_hamming_bits(TagWidth+StateWidth):0] tag_error_syndrome_s2;
   logic hit_s2;
   logic [WayIdxWidth-1:0] hit_way_s2;
   line_state_e hit_state_s2;
   logic victim_valid_s2;
   logic [WayIdxWidth-1:0] victim_way_s2;
-  logic [LineTagWidth-1:0] victim_tag_s2;
+  logic [TagWidth-1:0] victim_tag_s2;
   line_state_e victim_state_s2;
 
   // s2 registers and decision; the walker's set is read at s1 only
@@ -327,7 +328,7 @@ module ntw_bank
   op_t op_s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SetIdxWidth-1:0] set_s2_q;
-  logic [LineTagWidth-1:0] tag_s2_q;
+  logic [TagWidth-1:0] tag_s2_q;
   logic devmem_s2_q;
   logic [MshrIndexWidth-1:0] mshr_match_index_s2_q;
   logic [Ways-1:0] pending_ways_s2_q;

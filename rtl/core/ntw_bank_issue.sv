@@ -14,7 +14,8 @@ module ntw_bank_issue
     localparam int unsigned SnoopSlotWidth = $clog2(SnoopSlots + 1),
     localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1),
     localparam int unsigned SegmentCountWidth = $clog2(Ports + 1),
-    localparam int unsigned BankBits = $clog2(Cfg.num_banks)
+    localparam int unsigned BankBits = $clog2(Cfg.num_banks),
+    localparam int unsigned SetBits = line_set_bits(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -212,7 +213,9 @@ module ntw_bank_issue
   assign snoop_line_s0 = defer_pop_valid ? defer_head.snoop.line_addr
                        : (mshr_issue_snoop_valid ? mshr_issue_snoop.line_addr
                                                  : host_bank_snp.line_addr);
-  assign walk_set_s0 = walk_issue_range ? walk_issue_set : set_of(walk_issue_line, BankBits);
+  assign walk_set_s0 = walk_issue_range ? walk_issue_set : set_of(
+      walk_issue_line, BankBits, SetBits
+  );
 
   // waits behind the fp32 adds in flight
   always_comb begin
@@ -223,8 +226,8 @@ module ntw_bank_issue
     snoop_blocked = fadd_slot_reserved && (scrub_guard_q != '0);
     for (int unsigned stage = 0; stage < FaddWindow; stage++) begin
       if (fadd_track[stage].valid) begin
-        if ((set_of(fadd_track[stage].line_addr, BankBits)
-             == set_of(request_entry.line_addr, BankBits))
+        if ((set_of(fadd_track[stage].line_addr, BankBits, SetBits)
+             == set_of(request_entry.line_addr, BankBits, SetBits))
             && ((fadd_track[stage].line_addr != request_entry.line_addr) || !request_atomic
                 || (fadd_track[stage].word == request_entry.word_idx))) begin
           request_blocked = 1'b1;
@@ -236,7 +239,7 @@ module ntw_bank_issue
         if (fadd_track[stage].line_addr == mshr_issue_fill_line) begin
           fill_blocked = 1'b1;
         end
-        if (set_of(fadd_track[stage].line_addr, BankBits) == walk_set_s0) begin
+        if (set_of(fadd_track[stage].line_addr, BankBits, SetBits) == walk_set_s0) begin
           walk_blocked = 1'b1;
         end
         if (fadd_track[stage].line_addr == snoop_line_s0) begin

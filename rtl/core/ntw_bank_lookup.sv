@@ -9,7 +9,8 @@ module ntw_bank_lookup
     localparam int unsigned Ways = Cfg.num_ways,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
     localparam int unsigned MshrIndexWidth = (Mshrs > 1) ? $clog2(Mshrs) : 1,
-    localparam int unsigned EvictCountWidth = $clog2(Cfg.evict_entries + 1)
+    localparam int unsigned EvictCountWidth = $clog2(Cfg.evict_entries + 1),
+    localparam int unsigned TagWidth = line_tag_width(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,7 @@ module ntw_bank_lookup
     input logic fill_poison_in_s1,
     output logic [LineAddrWidth-1:0] line_s1,
     output logic [SetIdxWidth-1:0] set_s1,
-    output logic [LineTagWidth-1:0] tag_s1,
+    output logic [TagWidth-1:0] tag_s1,
 
     // s1 combining inputs
     output logic combine_valid_s1,
@@ -74,7 +75,7 @@ module ntw_bank_lookup
     input logic hit_converted_s2,
     input logic victim_valid_s2,
     input logic [WayIdxWidth-1:0] victim_way_s2,
-    input logic [LineTagWidth-1:0] victim_tag_s2,
+    input logic [TagWidth-1:0] victim_tag_s2,
     input line_state_e victim_state_s2,
 
     // walker passes
@@ -89,7 +90,7 @@ module ntw_bank_lookup
     // s2 registers
     output op_t op_s2_q,
     output logic [SetIdxWidth-1:0] set_s2_q,
-    output logic [LineTagWidth-1:0] tag_s2_q,
+    output logic [TagWidth-1:0] tag_s2_q,
     output logic devmem_s2_q,
     output logic [MshrIndexWidth-1:0] mshr_match_index_s2_q,
     output logic [Ways-1:0] pending_ways_s2_q,
@@ -137,6 +138,7 @@ module ntw_bank_lookup
 );
 
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned SetBits = line_set_bits(Cfg);
 
   function automatic logic needs_own(input opcode_e op);
     return op != OP_READ;
@@ -175,9 +177,9 @@ module ntw_bank_lookup
 
   assign line_s1 = op_s1.entry.line_addr;
   assign set_s1 = ((op_s1.kind == OPK_WALK) && op_s1.walk_range) ? op_s1.walk_set : set_of(
-      op_s1.entry.line_addr, BankBits
+      op_s1.entry.line_addr, BankBits, SetBits
   );
-  assign tag_s1 = tag_of(op_s1.entry.line_addr, BankBits);
+  assign tag_s1 = TagWidth'(tag_of(op_s1.entry.line_addr, BankBits, SetBits));
   assign devmem_s1 = in_devmem(
       op_s1.entry.line_addr, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   );
@@ -281,7 +283,9 @@ module ntw_bank_lookup
   assign snoop_line_device_s2 = (hit_state_s2 inside {LS_DC, LS_DD}) || hit_converted_s2;
   assign snoop_line_dirty_s2 = hit_state_s2 inside {LS_M, LS_DD};
   assign victim_dirty_s2 = victim_state_s2 inside {LS_M, LS_DD};
-  assign victim_line_s2 = line_of(top_bank_id, set_s2_q, victim_tag_s2, BankBits);
+  assign victim_line_s2 = line_of(
+      top_bank_id, set_s2_q, MaxLineTagWidth'(victim_tag_s2), BankBits, SetBits
+  );
   assign victim_class_s2 = (victim_state_s2 == LS_DD) ? LC_DEV_BIAS : (in_devmem(
       victim_line_s2, ctrl_bank_devmem_base, ctrl_bank_devmem_limit
   ) ? LC_HOST_BIAS : LC_HOST_MEM);

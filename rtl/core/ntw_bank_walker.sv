@@ -3,7 +3,9 @@ module ntw_bank_walker
 #(
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Ways = Cfg.num_ways,
-    localparam int unsigned BankBits = $clog2(Cfg.num_banks)
+    localparam int unsigned BankBits = $clog2(Cfg.num_banks),
+    localparam int unsigned SetBits = line_set_bits(Cfg),
+    localparam int unsigned TagWidth = line_tag_width(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,9 +48,9 @@ module ntw_bank_walker
     input logic walk_range_s2,
     input line_op_e walk_op_s2,
     input logic [SetIdxWidth-1:0] set_s2,
-    input logic [LineTagWidth-1:0] tag_s2,
+    input logic [TagWidth-1:0] tag_s2,
     input line_state_e [Ways-1:0] way_state_s2,
-    input logic [Ways-1:0][LineTagWidth-1:0] way_tag_s2,
+    input logic [Ways-1:0][TagWidth-1:0] way_tag_s2,
     input logic [Ways-1:0] pending_ways_s2,
     input logic hit_s2,
     input logic [WayIdxWidth-1:0] hit_way_s2,
@@ -71,7 +73,7 @@ module ntw_bank_walker
     output logic walk_tag_write_s2,
     output line_state_e walk_tag_state_s2,
     output logic [WayIdxWidth-1:0] walk_way_s2,
-    output logic [LineTagWidth-1:0] walk_tag_s2,
+    output logic [TagWidth-1:0] walk_tag_s2,
     output line_state_e walk_state_s2,
     output logic [LineAddrWidth-1:0] walk_line_s2,
     output line_class_e walk_class_s2,
@@ -157,7 +159,8 @@ module ntw_bank_walker
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       logic [LineAddrWidth-1:0] way_line;
-      way_line = line_of(top_bank_id, set_s2, way_tag_s2[way], BankBits);
+      way_line = line_of(top_bank_id, set_s2, MaxLineTagWidth'(way_tag_s2[way]), BankBits,
+                         SetBits);
       range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
           && (way_line < range_q.end_line)
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
@@ -178,7 +181,9 @@ module ntw_bank_walker
 
   assign walk_tag_s2 = walk_range_s2 ? way_tag_s2[walk_way_s2] : tag_s2;
   assign walk_state_s2 = walk_range_s2 ? way_state_s2[walk_way_s2] : hit_state_s2;
-  assign walk_line_s2 = line_of(top_bank_id, set_s2, walk_tag_s2, BankBits);
+  assign walk_line_s2 = line_of(
+      top_bank_id, set_s2, MaxLineTagWidth'(walk_tag_s2), BankBits, SetBits
+  );
   // A line operation flushes only lines of a page that is device bias in the table, so its dirty
   // lines go to device memory without a writeback. The window compare is made per way ahead of
   // the range walk's way select to keep it off the select path.

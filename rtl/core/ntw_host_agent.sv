@@ -577,7 +577,7 @@ module ntw_host_agent
       host_ctrl_err.way  = {2'b01, 2'b00};
     end else begin
       host_ctrl_err.bank = bank_of(snp_q.line_addr, BankBits);
-      host_ctrl_err.set  = set_of(snp_q.line_addr, BankBits);
+      host_ctrl_err.set  = set_of(snp_q.line_addr, BankBits, line_set_bits(Cfg));
       host_ctrl_err.way  = {1'b1, 2'b00, snp_q.op};
     end
   end

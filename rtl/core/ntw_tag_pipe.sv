@@ -2,7 +2,8 @@ module ntw_tag_pipe
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    localparam int unsigned TagCheckWidth = secded_hamming_bits(LineTagWidth + StateWidth) + 1
+    localparam int unsigned TagWidth = line_tag_width(Cfg),
+    localparam int unsigned TagCheckWidth = secded_hamming_bits(TagWidth + StateWidth) + 1
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -13,12 +14,12 @@ module ntw_tag_pipe
     // s1 lookup
     input logic s1_valid,
     input logic [SetIdxWidth-1:0] s1_set,
-    input logic [LineTagWidth-1:0] s1_tag,
+    input logic [TagWidth-1:0] s1_tag,
 
     // s2 result
     output logic s2_valid,
     output line_state_e [Cfg.num_ways-1:0] s2_way_state,
-    output logic [Cfg.num_ways-1:0][LineTagWidth-1:0] s2_way_tag,
+    output logic [Cfg.num_ways-1:0][TagWidth-1:0] s2_way_tag,
     output logic [Cfg.num_ways-1:0] s2_way_ce,
     output logic [Cfg.num_ways-1:0] s2_way_ue,
     output logic [Cfg.num_ways-1:0][TagCheckWidth-1:0] s2_way_syndrome,
@@ -41,7 +42,7 @@ module ntw_tag_pipe
     input logic [Cfg.num_ways-1:0] s2_pending_ways,
     output logic s2_victim_valid,
     output logic [WayIdxWidth-1:0] s2_victim_way,
-    output logic [LineTagWidth-1:0] s2_victim_tag,
+    output logic [TagWidth-1:0] s2_victim_tag,
     output line_state_e s2_victim_state,
 
     // s2 replacement update, for the set in s2
@@ -52,7 +53,7 @@ module ntw_tag_pipe
     input logic wr_valid,
     input logic [SetIdxWidth-1:0] wr_set,
     input logic [WayIdxWidth-1:0] wr_way,
-    input logic [LineTagWidth-1:0] wr_tag,
+    input logic [TagWidth-1:0] wr_tag,
     input line_state_e wr_state
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -61,7 +62,7 @@ module ntw_tag_pipe
   localparam int unsigned Sets = Cfg.num_sets;
   localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1;
-  localparam int unsigned EntryWidth = LineTagWidth + StateWidth;
+  localparam int unsigned EntryWidth = TagWidth + StateWidth;
   localparam int unsigned CodeWidth = EntryWidth + TagCheckWidth;
   localparam int unsigned RowWidth = Ways * CodeWidth;
   localparam int unsigned PlruWidth = (Ways > 1) ? Ways - 1 : 1;
@@ -69,7 +70,7 @@ module ntw_tag_pipe
 
   typedef struct packed {
     line_state_e state;
-    logic [LineTagWidth-1:0] tag;
+    logic [TagWidth-1:0] tag;
   } tag_entry_t;
 
   typedef struct packed {
@@ -79,7 +80,7 @@ module ntw_tag_pipe
 
   typedef logic [PlruWidth-1:0] plru_row_t;
 
-  localparam int unsigned DistanceWidth = LineTagWidth + TagCheckWidth;
+  localparam int unsigned DistanceWidth = TagWidth + TagCheckWidth;
   localparam int unsigned DistanceLevels = $clog2(DistanceWidth);
   localparam int unsigned DistanceSpan = 1 << DistanceLevels;
 
@@ -106,9 +107,9 @@ module ntw_tag_pipe
   // bit; LS_I when neither holds
   function automatic logic [StateWidth-1:0] near_state(
       input tag_code_t stored, input logic [TagCheckWidth-1:0] stored_state_check,
-      input logic [LineTagWidth-1:0] tag, input logic [TagCheckWidth-1:0] check,
+      input logic [TagWidth-1:0] tag, input logic [TagCheckWidth-1:0] check,
       input logic [StateWidth-1:0][TagCheckWidth-1:0] bit_check);
-    logic [LineTagWidth-1:0] tag_difference;
+    logic [TagWidth-1:0] tag_difference;
     logic [TagCheckWidth-1:0] check_difference;
     logic [StateWidth-1:0] state_flip;
     logic near;
@@ -399,20 +400,35 @@ module ntw_tag_pipe
   // cycle and keeps its ways out of victim choice for one cycle after it ends. The tracker holds
   // the page from one cycle before protection until after it ends, so the registered page is the
   // live one whenever it is used.
+  //
+  // A page's lines in a bank sit in the sets whose index bits from PageSetLow up match the low
+  // page bits, under one tag. Below 64 lines per bank and set row (bank and set bits under six)
+  // the low tag bits are line bits within the page, so that compare is made on the decoded tag
+  // with those bits left out.
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
-  localparam int unsigned PageSetLow = LineOffsetWidth - BankBits;
-  localparam int unsigned PageSetBits = SetIdxWidth - PageSetLow;
-  localparam int unsigned PageTagShift = SetIdxWidth + BankBits
-      - (PageOffsetWidth - LineOffsetWidth);
+  localparam int unsigned SetBits = line_set_bits(Cfg);
+  localparam int unsigned PageLineBits = PageOffsetWidth - LineOffsetWidth;
+  localparam int unsigned PageSetLow = PageLineBits - BankBits;
+  localparam int unsigned PageSetBits = (SetBits > PageSetLow) ? SetBits - PageSetLow : 0;
+  localparam int unsigned PageTagShift = (SetBits + BankBits > PageLineBits)
+      ? SetBits + BankBits - PageLineBits : 0;
+  localparam int unsigned TagPageLow = (SetBits + BankBits < PageLineBits)
+      ? PageLineBits - SetBits - BankBits : 0;
+  localparam int unsigned FlipSetWidth = (PageSetBits > 0) ? PageSetBits : 1;
+
+  function automatic logic flip_tag_match(input logic [TagWidth-1:0] tag,
+                                          input logic [TagWidth-1:0] page_tag);
+    return ((tag ^ page_tag) >> TagPageLow) == '0;
+  endfunction
 
   logic flip_protect_q;
-  logic [PageSetBits-1:0] flip_set_q;
-  logic [LineTagWidth-1:0] flip_tag_q;
+  logic [FlipSetWidth-1:0] flip_set_q;
+  logic [TagWidth-1:0] flip_tag_q;
   logic [TagCheckWidth-1:0] flip_check_q;
-  logic [LineTagWidth-1:0] flip_tag;
+  logic [TagWidth-1:0] flip_tag;
   logic [TagCheckWidth-1:0] flip_check;
 
-  assign flip_tag = LineTagWidth'(flip_page >> PageTagShift);
+  assign flip_tag = TagWidth'(flip_page >> PageTagShift) << TagPageLow;
 
   ntw_secded_enc #(
       .Width(EntryWidth)
@@ -431,7 +447,7 @@ module ntw_tag_pipe
 
   always_ff @(posedge clk) begin
     if (flip_protect) begin
-      flip_set_q   <= flip_page[PageSetBits-1:0];
+      flip_set_q   <= flip_page[FlipSetWidth-1:0];
       flip_tag_q   <= flip_tag;
       flip_check_q <= flip_check;
     end
@@ -463,7 +479,7 @@ module ntw_tag_pipe
   // s1 to s2
   logic s2_valid_q;
   logic [SetWidth-1:0] s2_set_q;
-  logic [LineTagWidth-1:0] s2_tag_q;
+  logic [TagWidth-1:0] s2_tag_q;
   logic [BypassSources-1:0][Ways-1:0] s2_bypass_q;
   tag_entry_t [BypassSources-1:0] s2_bypass_entry_q;
   logic [BypassSources-1:0] s2_bypass_hit_q;
@@ -515,8 +531,12 @@ module ntw_tag_pipe
   /* verilator lint_on UNUSEDSIGNAL */
   logic s2_protect_set;
 
-  assign s2_protect_set = flip_protect_q
-      && ((SetIdxWidth'(s2_set_q) >> PageSetLow) == SetIdxWidth'(flip_set_q));
+  if (PageSetBits > 0) begin : g_protect_set
+    assign s2_protect_set = flip_protect_q
+        && ((SetIdxWidth'(s2_set_q) >> PageSetLow) == SetIdxWidth'(flip_set_q));
+  end else begin : g_protect_any_set
+    assign s2_protect_set = flip_protect_q;
+  end
 
   assign s2_code   = ram_read_data;
 
@@ -570,9 +590,14 @@ module ntw_tag_pipe
     assign fixed_state = near_state(s2_code[way_idx], state_check, s2_tag_q, s2_lookup_check_q,
                                     state_bit_check);
     assign code_match = (fixed_state != LS_I);
-    assign flip_code_match = (near_state(
-        s2_code[way_idx], state_check, flip_tag_q, flip_check_q, state_bit_check
-    ) != LS_I);
+    if (TagPageLow == 0) begin : g_flip_code
+      assign flip_code_match = (near_state(
+          s2_code[way_idx], state_check, flip_tag_q, flip_check_q, state_bit_check
+      ) != LS_I);
+    end else begin : g_flip_decoded
+      assign flip_code_match = !s2_ue[way_idx] && (s2_corrected[way_idx].state != LS_I)
+          && flip_tag_match(s2_corrected[way_idx].tag, flip_tag_q);
+    end
     assign s2_code_match[way_idx] = code_match || flip_code_match;
 
     // at most one source holds a way, so the bypass is an and-or select
@@ -594,7 +619,7 @@ module ntw_tag_pipe
       s2_way_protect[way_idx] = s2_protect_set && flip_code_match;
       if (s2_bypass[way_idx]) begin
         s2_way_protect[way_idx] = s2_protect_set && (bypass_entry_s2.state != LS_I)
-            && (bypass_entry_s2.tag == flip_tag_q);
+            && flip_tag_match(bypass_entry_s2.tag, flip_tag_q);
       end
     end
 

@@ -10,7 +10,8 @@ module tb_tag_pipe
   localparam int unsigned Ways = Cfg.num_ways;
   localparam int unsigned Sets = Cfg.num_sets;
   localparam int unsigned WayWidth = $clog2(Ways);
-  localparam int unsigned EntryWidth = LineTagWidth + StateWidth;
+  localparam int unsigned TagWidth = line_tag_width(Cfg);
+  localparam int unsigned EntryWidth = TagWidth + StateWidth;
   localparam int unsigned CheckWidth = secded_hamming_bits(EntryWidth) + 1;
   localparam int unsigned CodeWidth = EntryWidth + CheckWidth;
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
@@ -27,9 +28,9 @@ module tb_tag_pipe
   typedef struct {
     bit valid;
     int set;
-    logic [LineTagWidth-1:0] tag;
+    logic [TagWidth-1:0] tag;
     line_state_e state[Ways];
-    logic [LineTagWidth-1:0] way_tag[Ways];
+    logic [TagWidth-1:0] way_tag[Ways];
     corruption_e corruption[Ways];
     logic [Ways-2:0] plru;
   } lookup_t;
@@ -39,10 +40,10 @@ module tb_tag_pipe
   logic sweep_done;
   logic s1_valid;
   logic [SetIdxWidth-1:0] s1_set;
-  logic [LineTagWidth-1:0] s1_tag;
+  logic [TagWidth-1:0] s1_tag;
   logic s2_valid;
   line_state_e [Ways-1:0] s2_way_state;
-  logic [Ways-1:0][LineTagWidth-1:0] s2_way_tag;
+  logic [Ways-1:0][TagWidth-1:0] s2_way_tag;
   logic [Ways-1:0] s2_way_ce;
   logic [Ways-1:0] s2_way_ue;
   logic [Ways-1:0][CheckWidth-1:0] s2_way_syndrome;
@@ -59,14 +60,14 @@ module tb_tag_pipe
   logic [Ways-1:0] s2_protect_ways;
   logic s2_victim_valid;
   logic [WayIdxWidth-1:0] s2_victim_way;
-  logic [LineTagWidth-1:0] s2_victim_tag;
+  logic [TagWidth-1:0] s2_victim_tag;
   line_state_e s2_victim_state;
   logic s2_touch_valid;
   logic [WayIdxWidth-1:0] s2_touch_way;
   logic wr_valid;
   logic [SetIdxWidth-1:0] wr_set;
   logic [WayIdxWidth-1:0] wr_way;
-  logic [LineTagWidth-1:0] wr_tag;
+  logic [TagWidth-1:0] wr_tag;
   line_state_e wr_state;
 
   ntw_tag_pipe #(
@@ -113,7 +114,7 @@ module tb_tag_pipe
 
   // reference state
   line_state_e truth_state[Sets][Ways];
-  logic [LineTagWidth-1:0] truth_tag[Sets][Ways];
+  logic [TagWidth-1:0] truth_tag[Sets][Ways];
   corruption_e corruption[Sets][Ways];
   int last_write[Sets][Ways];
   int corrupt_from[Sets][Ways];
@@ -290,7 +291,7 @@ module tb_tag_pipe
       expected_protect[way] = protect_prev
           && ((at_s2.set >> PageSetLow) == int'(page_prev[SetIdxWidth-PageSetLow-1:0]))
           && at_s2.state[way] != LS_I && at_s2.corruption[way] != DOUBLE
-          && at_s2.way_tag[way] == LineTagWidth'(page_prev >> PageTagShift);
+          && at_s2.way_tag[way] == TagWidth'(page_prev >> PageTagShift);
     end
     check(s2_protect_ways == expected_protect, $sformatf(
           "set %0d protected ways %b expected %b", at_s2.set, s2_protect_ways, expected_protect));
@@ -334,7 +335,7 @@ module tb_tag_pipe
     int set;
     int way;
     bit valid_tag;
-    logic [LineTagWidth-1:0] tag;
+    logic [TagWidth-1:0] tag;
     inject_step();
 
     // flip page: moved only while protection was off in the last cycle, as the tracker does
@@ -383,7 +384,7 @@ module tb_tag_pipe
       // a write beside a scrub goes to the lookup's set, as the bank's writes do
       if (report_set >= 0) set = report_set;
       way = $urandom_range(Ways - 1);
-      tag = LineTagWidth'($urandom_range(2 * Ways));
+      tag = TagWidth'($urandom_range(2 * Ways));
       if ($urandom_range(7) == 0) tag = {$urandom};
       valid_tag = 1'b1;
       for (int other = 0; other < Ways; other++) begin
@@ -428,7 +429,7 @@ module tb_tag_pipe
       set = $urandom_range(set_span - 1);
       s1_valid = 1'b1;
       s1_set = SetIdxWidth'(set);
-      s1_tag = LineTagWidth'($urandom_range(2 * Ways));
+      s1_tag = TagWidth'($urandom_range(2 * Ways));
       // aim at a way with a single error now and then, so that corrected entries hit
       for (int other = 0; other < Ways; other++) begin
         if (corruption[set][other] == SINGLE && cycle >= corrupt_from[set][other]

@@ -8,6 +8,7 @@ module tb_bank;
 `endif
   localparam int unsigned Ports = Cfg.num_ports;
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned SetBits = line_set_bits(Cfg);
   localparam int unsigned TestBank = 1;
   localparam int unsigned HostTagBase = 'h10;
   localparam int unsigned DevTagBase = 'h400;
@@ -188,7 +189,8 @@ module tb_bank;
   line_t window_limit;
 
   function automatic line_t make_line(input int unsigned set, input int unsigned tag);
-    return line_of(BankIdWidth'(TestBank), SetIdxWidth'(set), LineTagWidth'(tag), BankBits);
+    return line_of(BankIdWidth'(TestBank), SetIdxWidth'(set), MaxLineTagWidth'(tag), BankBits,
+                   SetBits);
   endfunction
 
   function automatic logic is_devmem(input line_t line);

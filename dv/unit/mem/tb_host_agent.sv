@@ -4,6 +4,7 @@ module tb_host_agent;
   localparam cfg_t Cfg = CfgLarge;
   localparam int unsigned Banks = Cfg.num_banks;
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
+  localparam int unsigned SetBits = line_set_bits(Cfg);
   localparam logic [LineAddrWidth-1:0] DevBase = 42'h000_0400_0000;
   localparam logic [LineAddrWidth-1:0] DevLimit = DevBase + 42'h4000;
   localparam int unsigned DevPages = 256;
@@ -278,7 +279,7 @@ module tb_host_agent;
     record = '0;
     record.kind = ERR_HOST_UNEXP;
     record.bank = bank_of(snp.line_addr, BankBits);
-    record.set = set_of(snp.line_addr, BankBits);
+    record.set = set_of(snp.line_addr, BankBits, SetBits);
     record.way = {1'b1, 2'b00, snp.op};
     return record;
   endfunction
