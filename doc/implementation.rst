@@ -2555,13 +2555,18 @@ and the mapped netlist instead.
        flattened, the same bench.
      - as ``make netlist-rtl``
 
-Below 256 sets a line's tag leaves out the set index bits at or above the set
-count. Two lines that differ only in those bits share a tag and a row, so they
-hit on each other, and a victim is written back under the upper set bits of
-the request that evicts it. The bench keeps those bits at zero. ``make
-netlist-rtl-alias`` does not, and fails at four sets with 66 errors while it
-passes at 256 sets. At two sets and at one set the plain bench fails as well,
-with 47 and 46 errors. The production builds have 256 sets. Below four sets
+The tag of a line holds every line address bit above the set index of the
+build, so its width follows from the set and bank counts (``line_tag_width``
+in ``ntw_pkg``), and it is never narrower than the 32 bits of the 256-set
+builds. At the netlist configuration's one bank and four sets the tag is 40
+bits wide. Below six bank and set bits together a page's lines in a set have
+more than one tag, so the flip page is compared there with the decoded tag and
+its in-page bits are left out, instead of with the code word. ``make
+netlist-rtl-alias`` places the three lines of a set index 4 sets apart instead
+of 256, so below 16 sets they differ only in set index bits above the set
+count. ``NETLIST_SETS`` sets the set count of the RTL bench (4 by default),
+while the netlist, its vectors and its replay stay at four sets. The netlist of
+8da2623 predates the wider tag and was not synthesized again. Below four sets
 the data array used to have sub-arrays of depth zero, so it did not elaborate.
 It now has one sub-array per set there (1fc7f32), and its bench runs at 4, 2
 and 1 sets.
@@ -2578,9 +2583,13 @@ and 1 sets.
    * - ``make netlist-rtl`` at 8 and at 4 sets
      - 5354bef
      - passes, seeds 1 to 300 at each
-   * - ``make netlist-rtl-alias``
-     - 4ab947f
-     - fails with 66 errors, and passes at 256 sets
+   * - ``make netlist-rtl`` and ``make netlist-rtl-alias`` with
+       ``NETLIST_SETS`` of 1, 2, 4 and 8
+     - 7a4af5a
+     - pass, seeds 1 to 100 of each at each set count (1,117 checks for
+       seed 1 at four sets). Before 7a4af5a the alias run failed at four
+       sets with 66 errors, and the plain run at two and at one set with 47
+       and 46 errors.
    * - ``make netlist-synth``
      - 8da2623
      - 542,819 cells, of which 86,488 flops (11,325 with asynchronous reset),

@@ -377,7 +377,7 @@ Address placement
 
 The bank, set and stored tag of a line follow from its line address
 ``A = addr[47:6]``, with ``k = log2(banks)`` bank bits (4 for the large build,
-2 for the small build).
+2 for the small build) and ``s = log2(sets)`` set bits (8 in both builds).
 
 .. list-table::
    :header-rows: 1
@@ -389,9 +389,9 @@ The bank, set and stored tag of a line follow from its line address
      - ``bank_of``: bit ``j`` of the bank is the XOR of every bit ``A[i]`` with
        ``i mod k = j``
    * - Set
-     - ``set_of``: ``A[k+7:k]``
+     - ``set_of``: ``A[k+s-1:k]``
    * - Tag
-     - ``tag_of``: ``A[41:k+8]``
+     - ``tag_of``: ``A[41:k+s]``, every bit above the set index
 
 Device memory is the window from ``DEVMEM_BASE`` to ``DEVMEM_BASE +
 DEVMEM_SIZE - 1``, both set in the register map. Everything else is host

@@ -306,30 +306,31 @@ each model against the platform's), in 1.5 minutes and 2.8 GB of compile.
 |---|---|---|
 | `make netlist-rtl` | 4ab947f | passes, 1,117 checks (seed 1, 24 requests per class) |
 | `make netlist-rtl` at 8 sets | 5354bef | passes, seeds 1 to 300 |
-| `make netlist-rtl-alias` | 4ab947f | fails, 66 errors (passes at 256 sets) |
+| `make netlist-rtl` and `make netlist-rtl-alias` at `NETLIST_SETS` of 1, 2, 4 and 8 | 7a4af5a | pass, seeds 1 to 100 of each (before 7a4af5a the alias run failed at 4 sets with 66 errors) |
 | `make netlist-synth` | 8da2623 | 542,819 cells, of which 86,488 flops, and 16 `fakeregfile_128x64` macros, in 54 minutes at a machine load near 23 |
 | `make netlist-cells` | netlist of 8da2623, benches of 15d37ad | passes: the models of the 57 cell types used agree with the platform's models (4,806 checks) |
 | `make netlist-reset` | netlist of 8da2623, benches of 15d37ad | passes: the ports open 7 cycles after release, and no control output is unknown before |
 | `make netlist-test` | netlist of 8da2623, benches of 15d37ad | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses; the unknown comes from the bias table unit's `miss_page_q`, which has no reset and is compared before it is written (known issue `netlist_test`) |
 
-Below 256 sets a line's tag leaves out the set index bits above the set count,
-so two lines that differ only there hit on each other (known issue
-`data_array_min_sets`). The bench keeps those bits at zero, and `make
-netlist-rtl-alias` does not. The netlist is larger than the 477,759 cells of
-the 256-set netlist on 5159965, because at 4 sets the data and tag arrays are
-flops instead of macros and the reply storage has been added since.
+A line's tag holds every line address bit above the build's set index, so at
+4 sets it is 40 bits wide, and `make netlist-rtl-alias` places the lines of a
+set index 4 sets apart so that they differ only above the set count.
+`NETLIST_SETS` sets the set count of the RTL bench, while the netlist stays at
+4 sets. The netlist of 8da2623 predates the wider tag. It is larger than the
+477,759 cells of the 256-set netlist on 5159965, because at 4 sets the data
+and tag arrays are flops instead of macros and the reply storage has been
+added since.
 
 Not yet measured: the large router and both whole blocks (`make synth`), and
 the layouts of the units listed as `pnr_*` in `dv/known_issues.txt` (`make
 pnr`).
 
-Open faults: five tests of the suite fail and are listed: the bias tracker
+Open faults: four tests of the suite fail and are listed: the bias tracker
 bench at seed 16 (`mem_bias_tracker_seed16`, cause not found),
 `top_small_three_reads_chain` and `top_large_three_reads_chain` (a third read
-of one port keeps atomics out of the chain), `top_small_flip_slow_host_lines`
-(a bank acquires a page's lines one at a time, so a flip under a slow host
-misses its stated time), and `netlist_rtl_alias` (line aliasing below 256
-sets). The netlist test also fails (`netlist_test`). The weaknesses found by reading or by the
+of one port keeps atomics out of the chain), and
+`top_small_flip_slow_host_lines` (a bank acquires a page's lines one at a time, so a flip under a slow host
+misses its stated time). The netlist test also fails (`netlist_test`). The weaknesses found by reading or by the
 proofs (a third read of one port parking, a flip's acquisition waiting for the
 line's MSHR to free, and the others) are listed in `dv/known_issues.txt`.
 
