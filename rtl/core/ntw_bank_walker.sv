@@ -159,8 +159,7 @@ module ntw_bank_walker
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       logic [LineAddrWidth-1:0] way_line;
-      way_line = line_of(top_bank_id, set_s2, MaxLineTagWidth'(way_tag_s2[way]), BankBits,
-                         SetBits);
+      way_line = line_of(top_bank_id, set_s2, MaxLineTagWidth'(way_tag_s2[way]), BankBits, SetBits);
       range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
           && (way_line < range_q.end_line)
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));

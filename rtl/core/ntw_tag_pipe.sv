@@ -401,10 +401,9 @@ module ntw_tag_pipe
   // the page from one cycle before protection until after it ends, so the registered page is the
   // live one whenever it is used.
   //
-  // A page's lines in a bank sit in the sets whose index bits from PageSetLow up match the low
-  // page bits, under one tag. Below 64 lines per bank and set row (bank and set bits under six)
-  // the low tag bits are line bits within the page, so that compare is made on the decoded tag
-  // with those bits left out.
+  // Below six bank and set bits together the low tag bits are line bits within the page, so a
+  // page has several tags in a set. Those builds compare the decoded tag with the in-page bits
+  // left out, instead of the code words.
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
   localparam int unsigned SetBits = line_set_bits(Cfg);
   localparam int unsigned PageLineBits = PageOffsetWidth - LineOffsetWidth;
