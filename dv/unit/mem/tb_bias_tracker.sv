@@ -170,7 +170,15 @@ module tb_bias_tracker;
     return table_mem[line_addr][table_bit(page)];
   endfunction
 
-  // flips seen by the testbench
+  // flips seen by the testbench, with the first cause that aborts a flip to device
+  typedef enum int unsigned {
+    ABORT_NONE,
+    ABORT_ACQUIRE_LOST,
+    ABORT_HOST_BUSY,
+    ABORT_BANK_LOSS,
+    ABORT_HOST_CHECK
+  } abort_kind_e;
+
   typedef struct {
     bit active;
     logic [PageAddrWidth-1:0] page;
@@ -182,6 +190,7 @@ module tb_bias_tracker;
     bit [63:0] converted;
     longint last_acquired;
     bit abort_cause;
+    abort_kind_e abort_kind;
     longint walked;
     int unsigned walk_reads;
     int unsigned ops;
@@ -205,6 +214,13 @@ module tb_bias_tracker;
 
   function automatic bit in_snoop_flip(input logic [PageAddrWidth-1:0] page);
     return snoop_flips.exists(page) && snoop_flips[page].active;
+  endfunction
+
+  function automatic void abort_command(input abort_kind_e kind);
+    if (!command_flip.abort_cause) begin
+      command_flip.abort_kind = kind;
+    end
+    command_flip.abort_cause = 1;
   endfunction
 
   // bank responders: each bank's acquisition completes apart, the other ops in order
@@ -384,7 +400,9 @@ module tb_bias_tracker;
             line_owned[op.line_addr] = bank_bias_op_done_owned[bank];
             if (in_command(page)) begin
               command_flip.acquired[line] = bank_bias_op_done_owned[bank];
-              command_flip.abort_cause |= !bank_bias_op_done_owned[bank];
+              if (!bank_bias_op_done_owned[bank]) begin
+                abort_command(ABORT_ACQUIRE_LOST);
+              end
               command_flip.last_acquired = cycle_count;
             end
           end
@@ -502,7 +520,9 @@ module tb_bias_tracker;
               && command_flip.converted == '0 && !bias_ctrl_done) begin
             check(!device || command_flip.acquired == '1, $sformatf(
                   "host check of page %h answered device bias before the commit", page));
-            command_flip.abort_cause |= !device;
+            if (!device) begin
+              abort_command(ABORT_HOST_CHECK);
+            end
           end
           if (requester == Banks) begin
             check(cycle_count - slots[requester][slot].accepted <= HostLookupBound, $sformatf(
@@ -517,7 +537,8 @@ module tb_bias_tracker;
             if (device && !in_snoop_flip(page) && !slots[requester][slot].snoop_flip_at_accept
                 && !(in_command(page) && command_flip.to_device)) begin
               snoop_flips[page] = '{active: 1'b1, page: page, to_device: 1'b0,
-                                    start: cycle_count, default: '0};
+                                    start: cycle_count, abort_kind: ABORT_NONE,
+                                    default: '0};
             end
           end
           slots[requester][slot].busy = 0;
@@ -660,6 +681,15 @@ module tb_bias_tracker;
       end
     end
 
+    // causes are taken before a new command, because a loss or busy page in the command's own
+    // cycle comes from before its flip
+    if (command_flip.active && command_flip.to_device
+        && (host_page_busy_drive || bank_bias_flip_lost != '0) && command_flip.converted == '0
+        && !(command_flip.acquired == '1 && cycle_count > command_flip.last_acquired + LossDelay)) begin
+      abort_command(host_page_busy_drive ? ABORT_HOST_BUSY : ABORT_BANK_LOSS);
+      abort_events++;
+    end
+
     // new commands
     if (ctrl_bias_cmd_valid && bias_ctrl_cmd_ready) begin
       command_flip = '{
@@ -668,15 +698,10 @@ module tb_bias_tracker;
           to_device: ctrl_bias_cmd_to_device,
           start: cycle_count,
           was_done: ref_bias(ctrl_bias_cmd_page) == ctrl_bias_cmd_to_device,
+          abort_kind: ABORT_NONE,
           default: '0
       };
       clear_command = 1;
-    end
-    if (command_flip.active && command_flip.to_device
-        && (host_page_busy_drive || bank_bias_flip_lost != '0) && command_flip.converted == '0
-        && !(command_flip.acquired == '1 && cycle_count > command_flip.last_acquired + LossDelay)) begin
-      command_flip.abort_cause = 1;
-      abort_events++;
     end
   endtask
 
@@ -750,6 +775,32 @@ module tb_bias_tracker;
     @(posedge clk);
     #2 rst_n = 1;
   endtask
+
+  // A host check of a page taken before GO and answered after it aborts a flip to device, so a
+  // directed flip starts only once the host has no check of its page presented or open.
+  task automatic quiet_host_checks(input logic [PageAddrWidth-1:0] page);
+    bit open;
+    int unsigned waited;
+    host_pool = host_pool.find(candidate) with (candidate != page);
+    waited = 0;
+    do begin
+      open = presented[Banks].presented && presented[Banks].page == page;
+      for (int unsigned slot = 0; slot < Lookups; slot++) begin
+        open |= slots[Banks][slot].busy && slots[Banks][slot].page == page;
+      end
+      if (open) begin
+        tick();
+        waited++;
+      end
+    end while (open && waited < 2000);
+    check(!open, $sformatf("host checks of page %h still open before its flip", page));
+  endtask
+
+  // a flip to device that is running and not yet committed, so a cause now aborts it
+  function automatic bit flip_abortable();
+    return command_flip.active && command_flip.to_device && !command_flip.abort_cause
+        && command_flip.converted == '0 && command_flip.acquired != '1;
+  endfunction
 
   task automatic wait_snoop_flips(input int unsigned limit);
     int unsigned waited;
@@ -859,7 +910,7 @@ module tb_bias_tracker;
     // host to device with no snoop of the page: every line acquired once, then converted
     flip_page = page_with_bias(1'b0, 7);
     page_pool.push_back(flip_page);
-    host_pool = host_pool.find(candidate) with (candidate != flip_page);
+    quiet_host_checks(flip_page);
     aborts_before = aborts_seen;
     start_command(flip_page, 1'b1);
     wait_command(20000);
@@ -874,18 +925,25 @@ module tb_bias_tracker;
     // aborts: a line lost to its own acquisition, a snoop of the page still open, a loss reported
     // by a bank, and a snoop check of the page
     for (int unsigned cause = 0; cause < 4; cause++) begin
+      abort_kind_e kind;
+      kind = abort_kind_e'(cause + 1);
       flip_page = page_with_bias(1'b0, 30 + 8 * cause);
+      quiet_host_checks(flip_page);
       aborts_before = aborts_seen;
       if (cause == 0) max_lost = lost_lines + 1;
       start_command(flip_page, 1'b1);
       repeat (20 + $urandom_range(60)) tick();
       if (cause == 1) begin
+        check(flip_abortable(), "flip to device not running when the host holds its page");
         bias_host_hold_page = flip_page;
         host_page_busy_drive = 1;
         tick();
         host_page_busy_drive = 0;
       end
-      if (cause == 2) loss_pulse = 1;
+      if (cause == 2) begin
+        check(flip_abortable(), "flip to device not running when a bank reports a loss");
+        loss_pulse = 1;
+      end
       if (cause == 3) begin
         for (int unsigned waited = 0; waited < 5000
              && (presented[Banks].presented || slots[Banks][Lookups-1].busy); waited++) begin
@@ -893,11 +951,15 @@ module tb_bias_tracker;
         end
         check(!presented[Banks].presented && !slots[Banks][Lookups-1].busy,
               "host check never answered");
+        check(flip_abortable(), "flip to device not running when the host checks its page");
         presented[Banks] = '{presented: 1'b1, page: flip_page, index: SnoopIdWidth'(Lookups - 1)};
       end
       wait_command(20000);
       check(aborts_seen == aborts_before + 1, $sformatf("flip to device not aborted, cause %0d",
                                                         cause));
+      check(command_flip.abort_kind == kind, $sformatf(
+            "flip to device aborted by %s, not by cause %0d", command_flip.abort_kind.name(),
+            cause));
       check(!ref_bias(flip_page), "aborted flip changed the table");
     end
     max_lost = lost_lines;

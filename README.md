@@ -323,8 +323,7 @@ Not yet measured: the large router and both whole blocks (`make synth`), and
 the layouts of the units listed as `pnr_*` in `dv/known_issues.txt` (`make
 pnr`).
 
-Open faults: five tests of the suite fail and are listed: the bias tracker
-bench at seed 16 (`mem_bias_tracker_seed16`, cause not found),
+Open faults: four tests of the suite fail and are listed:
 `top_small_three_reads_chain` and `top_large_three_reads_chain` (a third read
 of one port keeps atomics out of the chain), `top_small_flip_slow_host_lines`
 (a bank acquires a page's lines one at a time, so a flip under a slow host
