@@ -802,6 +802,15 @@ module tb_bias_tracker;
         && command_flip.converted == '0 && command_flip.acquired != '1;
   endfunction
 
+  function automatic int open_host_checks();
+    int count;
+    count = 0;
+    for (int unsigned slot = 0; slot < Lookups; slot++) begin
+      count += slots[Banks][slot].busy ? 1 : 0;
+    end
+    return count;
+  endfunction
+
   task automatic wait_snoop_flips(input int unsigned limit);
     int unsigned waited;
     bit open;
@@ -1094,25 +1103,30 @@ module tb_bias_tracker;
         check(!presented[Banks].presented, "check not taken with a place of the record free");
       end
 
-      // This check breaks the snoop channel's flow control, so the checkers, which take that
-      // rule as given, are off until it is taken. Verilator turns every assertion off, not
-      // only the tracker's.
-      $assertoff;
+      // every free place of the record is held by an open check, so the host keeps its next
+      // check back until a place is free for it
+      repeat (60) begin
+        tick();
+        check(int'(bias_host_record_free) == OpenChecks && open_host_checks() == OpenChecks,
+              $sformatf("%0d places of the record free and %0d checks open, %0d of each held",
+                        bias_host_record_free, open_host_checks(), OpenChecks));
+      end
+      mem_ready_pct = 80;
+      for (int unsigned waited = 0; waited < 500
+           && open_host_checks() >= int'(bias_host_record_free); waited++) begin
+        tick();
+      end
+      check(open_host_checks() < int'(bias_host_record_free),
+            "no place of the record freed for the held check");
       presented[Banks] = '{
           presented: 1'b1,
           page: open_pages[OpenChecks],
           index: SnoopIdWidth'(OpenChecks)
       };
-      repeat (60) begin
-        tick();
-        check(presented[Banks].presented, "check taken with every free place held by open checks");
-      end
-      mem_ready_pct = 80;
-      for (int unsigned waited = 0; waited < 500 && presented[Banks].presented; waited++) begin
+      for (int unsigned waited = 0; waited < 50 && presented[Banks].presented; waited++) begin
         tick();
       end
       check(!presented[Banks].presented, "check not taken once a place was free");
-      $asserton;
       op_ready_pct = 70;
       wait_snoop_flips(200000);
     end
