@@ -222,6 +222,7 @@ module ntw_bias_table
 
   // a bank miss to a flipping page is fetched only after the flip, because a walker that passed
   // over its waiting lookup would not see a line filled with the old bias
+  logic [Copies-1:0] miss_valid_q;
   logic [Copies-1:0][PageAddrWidth-1:0] miss_page_q;
   logic [Copies-1:0] miss_pending_page_q;
   logic [Copies-1:0] miss_flipping;
@@ -259,16 +260,29 @@ module ntw_bias_table
     end
   end
 
+  // the held head page counts only after a cycle of a valid head, so the compare never reads a
+  // page register left unwritten since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_valid_q <= '0;
+    end else begin
+      miss_valid_q <= lookup_table_miss_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
-      miss_page_q[copy] <= lookup_table_miss[copy].page;
+      if (lookup_table_miss_valid[copy]) begin
+        miss_page_q[copy] <= lookup_table_miss[copy].page;
+      end
     end
   end
 
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
-      fill_ready[copy] = lookup_table_miss_valid[copy] && !miss_flipping[copy]
-          && !miss_pending_page_q[copy] && (miss_page_q[copy] == lookup_table_miss[copy].page);
+      fill_ready[copy] = lookup_table_miss_valid[copy] && miss_valid_q[copy]
+          && !miss_flipping[copy] && !miss_pending_page_q[copy]
+          && (miss_page_q[copy] == lookup_table_miss[copy].page);
     end
   end
 

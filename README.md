@@ -310,7 +310,7 @@ each model against the platform's), in 1.5 minutes and 2.8 GB of compile.
 | `make netlist-synth` | 8da2623 | 542,819 cells, of which 86,488 flops, and 16 `fakeregfile_128x64` macros, in 54 minutes at a machine load near 23 |
 | `make netlist-cells` | netlist of 8da2623, benches of 15d37ad | passes: the models of the 57 cell types used agree with the platform's models (4,806 checks) |
 | `make netlist-reset` | netlist of 8da2623, benches of 15d37ad | passes: the ports open 7 cycles after release, and no control output is unknown before |
-| `make netlist-test` | netlist of 8da2623, benches of 15d37ad | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses; the unknown comes from the bias table unit's `miss_page_q`, which has no reset and is compared before it is written (known issue `netlist_test`) |
+| `make netlist-test` | netlist of 8da2623, benches of 15d37ad | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses; the unknown comes from the bias table unit's `miss_page_q`, which had no reset and was compared before it was written; the compare now waits for a reset valid bit, and the netlist has not been built again from that source (known issue `netlist_test`) |
 
 Below 256 sets a line's tag leaves out the set index bits above the set count,
 so two lines that differ only there hit on each other (known issue
@@ -328,7 +328,9 @@ Open faults: four tests of the suite fail and are listed:
 of one port keeps atomics out of the chain), `top_small_flip_slow_host_lines`
 (a bank acquires a page's lines one at a time, so a flip under a slow host
 misses its stated time), and `netlist_rtl_alias` (line aliasing below 256
-sets). The netlist test also fails (`netlist_test`). The weaknesses found by reading or by the
+sets). The netlist test fails on the netlist of 8da2623 (`netlist_test`),
+whose cause in the bias table is fixed in the RTL but not yet rerun on a new
+netlist. The weaknesses found by reading or by the
 proofs (a third read of one port parking, a flip's acquisition waiting for the
 line's MSHR to free, and the others) are listed in `dv/known_issues.txt`.
 
