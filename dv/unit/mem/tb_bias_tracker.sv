@@ -799,7 +799,8 @@ module tb_bias_tracker;
   // a flip to device that is running and not yet committed, so a cause now aborts it
   function automatic bit flip_abortable();
     return command_flip.active && command_flip.to_device && !command_flip.abort_cause
-        && command_flip.converted == '0 && command_flip.acquired != '1;
+        && command_flip.converted == '0
+        && !(command_flip.acquired == '1 && cycle_count > command_flip.last_acquired + LossDelay);
   endfunction
 
   function automatic int open_host_checks();
