@@ -933,13 +933,30 @@ module tb_bias_tracker;
     check(command_flip.ops == 0, "flip to the current bias walked the page");
 
     // aborts: a line lost to its own acquisition, a snoop of the page still open, a loss reported
-    // by a bank, and a snoop check of the page
-    for (int unsigned cause = 0; cause < 4; cause++) begin
+    // by a bank, a snoop check of the page, and one of a page that a bank looked up just before
+    // GO, so that the check finds the page's word in the bias cache
+    for (int unsigned cause = 0; cause < 5; cause++) begin
       abort_kind_e kind;
-      kind = abort_kind_e'(cause + 1);
+      kind = (cause < 4) ? abort_kind_e'(cause + 1) : ABORT_HOST_CHECK;
       flip_page = page_with_bias(1'b0, 30 + 8 * cause);
       quiet_host_checks(flip_page);
       aborts_before = aborts_seen;
+      if (cause == 4) begin
+        int unsigned bank_slot;
+        for (int unsigned waited = 0; waited < 5000 && presented[0].presented; waited++) begin
+          tick();
+        end
+        bank_slot = Lookups;
+        for (int unsigned slot = 0; slot < Lookups; slot++) begin
+          if (!slots[0][slot].busy) bank_slot = slot;
+        end
+        check(!presented[0].presented && bank_slot < Lookups, "no bank lookup slot free");
+        presented[0] = '{presented: 1'b1, page: flip_page, index: SnoopIdWidth'(bank_slot)};
+        for (int unsigned waited = 0; waited < 5000
+             && (presented[0].presented || slots[0][bank_slot].busy); waited++) begin
+          tick();
+        end
+      end
       if (cause == 0) max_lost = lost_lines + 1;
       start_command(flip_page, 1'b1);
       repeat (20 + $urandom_range(60)) tick();
@@ -954,7 +971,7 @@ module tb_bias_tracker;
         check(flip_abortable(), "flip to device not running when a bank reports a loss");
         loss_pulse = 1;
       end
-      if (cause == 3) begin
+      if (cause >= 3) begin
         for (int unsigned waited = 0; waited < 5000
              && (presented[Banks].presented || slots[Banks][Lookups-1].busy); waited++) begin
           tick();
