@@ -2582,33 +2582,31 @@ and 1 sets.
      - 4ab947f
      - fails with 66 errors, and passes at 256 sets
    * - ``make netlist-synth``
-     - 8da2623
-     - 542,819 cells, of which 86,488 flops (11,325 with asynchronous reset),
-       and 16 macros. Yosys took 54 minutes at a machine load near 23, most of
-       it in abc, and 2.0 GB.
+     - 0d0f925
+     - 544,188 cells, of which 86,489 flops (11,326 with asynchronous reset),
+       and 16 macros. Yosys took 45 minutes with one core at a machine load
+       near 15, most of it in abc, and 2.0 GB.
    * - ``make netlist-cells``
-     - netlist of 8da2623, benches of 15d37ad
-     - passes: 57 cell types, 4,806 checks
+     - netlist of 0d0f925
+     - passes: 4,774 checks
    * - ``make netlist-reset``
-     - netlist of 8da2623, benches of 15d37ad
+     - netlist of 0d0f925
      - passes: the ports open 7 cycles after release, and no control output
-       is unknown in any of them. The compile took 1.5 minutes and 2.8 GB,
-       the run 17 seconds.
+       is unknown in any of them
    * - ``make netlist-test``
-     - netlist of 8da2623, benches of 15d37ad
-     - fails with 8 requests per class (seed 1). The RTL run passes with 412
-       checks and 35 responses. The netlist matches it in every defined output
-       up to cycle 1,330 and gives the first 8 responses equal to the
-       reference model's, but in cycle 1,331 it drives ``axi_ar_valid`` unknown where the RTL run has 0,
-       and 3,332 of the 4,662 cycles differ from then on.
+     - netlist of 0d0f925
+     - passes with 24 requests per class (seed 1): all 11,947 cycles equal
+       to the RTL run and 106 of 106 responses equal to the reference model's.
+       With 8 requests per class it passes in 4,662 cycles with 35 of 35
+       responses.
 
-A copy of the replayed netlist whose 75,163 flops without reset start at 0,
-as Verilator's do in the RTL run, matches the RTL run in all 4,662 cycles and
-gives all 35 responses equal to the reference model's. The unknown therefore
-comes from a flop without reset that is read before it is written, either by
-the design or only through the pessimism of the gate models. Which flop it is
-has not been found (known issue ``netlist_test``), and the replay with 24
-requests per class has not been run.
+The netlist of 8da2623 failed the replay with 8 requests per class. In cycle
+1,331 it drove ``axi_ar_valid`` unknown where the RTL run has 0. The unknown
+came from ``miss_page_q`` of the bias table unit, which had no reset and was
+loaded in every cycle from the head of the miss queue, so the fill decision
+compared a new head with a page never written since reset. The compare now
+also needs ``miss_valid_q``, a reset copy of the head's valid, and the page is
+loaded only with a valid head.
 
 The 256-set netlist of 5159965 had 477,759 cells, 75,381 flops and 116
 macros, and its reset test passed. The present netlist is larger because its

@@ -307,10 +307,10 @@ each model against the platform's), in 1.5 minutes and 2.8 GB of compile.
 | `make netlist-rtl` | 4ab947f | passes, 1,117 checks (seed 1, 24 requests per class) |
 | `make netlist-rtl` at 8 sets | 5354bef | passes, seeds 1 to 300 |
 | `make netlist-rtl-alias` | 4ab947f | fails, 66 errors (passes at 256 sets) |
-| `make netlist-synth` | 8da2623 | 542,819 cells, of which 86,488 flops, and 16 `fakeregfile_128x64` macros, in 54 minutes at a machine load near 23 |
-| `make netlist-cells` | netlist of 8da2623, benches of 15d37ad | passes: the models of the 57 cell types used agree with the platform's models (4,806 checks) |
-| `make netlist-reset` | netlist of 8da2623, benches of 15d37ad | passes: the ports open 7 cycles after release, and no control output is unknown before |
-| `make netlist-test` | netlist of 8da2623, benches of 15d37ad | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses; the unknown comes from the bias table unit's `miss_page_q`, which had no reset and was compared before it was written; the compare now waits for a reset valid bit, and the netlist has not been built again from that source (known issue `netlist_test`) |
+| `make netlist-synth` | 0d0f925 | 544,188 cells, of which 86,489 flops, and 16 `fakeregfile_128x64` macros, in 45 minutes with one core at a machine load near 15 |
+| `make netlist-cells` | netlist of 0d0f925 | passes: the models of the cell types used agree with the platform's models (4,774 checks) |
+| `make netlist-reset` | netlist of 0d0f925 | passes: the ports open 7 cycles after release, and no control output is unknown before |
+| `make netlist-test` | netlist of 0d0f925 | passes: 11,947 cycles equal to the RTL run and 106 of 106 responses equal to the reference model's (24 requests per class, seed 1), and 4,662 cycles and 35 of 35 responses with 8 requests per class; the netlist of 8da2623 had driven `axi_ar_valid` unknown in cycle 1,331, from the bias table unit's `miss_page_q`, which had no reset and was compared before it was written |
 
 Below 256 sets a line's tag leaves out the set index bits above the set count,
 so two lines that differ only there hit on each other (known issue
@@ -328,10 +328,7 @@ Open faults: four tests of the suite fail and are listed:
 of one port keeps atomics out of the chain), `top_small_flip_slow_host_lines`
 (a bank acquires a page's lines one at a time, so a flip under a slow host
 misses its stated time), and `netlist_rtl_alias` (line aliasing below 256
-sets). The netlist test fails on the netlist of 8da2623 (`netlist_test`),
-whose cause in the bias table is fixed in the RTL but not yet rerun on a new
-netlist. The weaknesses found by reading or by the
-proofs (a third read of one port parking, a flip's acquisition waiting for the
+sets). The weaknesses found by reading or by the proofs (a third read of one port parking, a flip's acquisition waiting for the
 line's MSHR to free, and the others) are listed in `dv/known_issues.txt`.
 
 `make seeds`, which CI does not run, runs the top-level tests `maint_traffic`,
