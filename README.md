@@ -314,16 +314,16 @@ each model against the platform's), in 1.5 minutes and 2.8 GB of compile.
 | `make netlist-rtl` | 4ab947f | passes, 1,117 checks (seed 1, 24 requests per class) |
 | `make netlist-rtl` at 8 sets | 5354bef | passes, seeds 1 to 300 |
 | `make netlist-rtl` and `make netlist-rtl-alias` at `NETLIST_SETS` of 1, 2, 4 and 8 | 7a4af5a | pass, seeds 1 to 100 of each (before 7a4af5a the alias run failed at 4 sets with 66 errors) |
-| `make netlist-synth` | 8da2623 | 542,819 cells, of which 86,488 flops, and 16 `fakeregfile_128x64` macros, in 54 minutes at a machine load near 23 |
-| `make netlist-cells` | netlist of 8da2623, benches of 15d37ad | passes: the models of the 57 cell types used agree with the platform's models (4,806 checks) |
-| `make netlist-reset` | netlist of 8da2623, benches of 15d37ad | passes: the ports open 7 cycles after release, and no control output is unknown before |
-| `make netlist-test` | netlist of 8da2623, benches of 15d37ad | fails (8 requests per class, seed 1): the netlist matches the RTL run and the reference model for 1,330 cycles and 8 of 35 responses, then drives `axi_ar_valid` unknown; with the flops without reset starting at 0 it matches in all 4,662 cycles and 35 responses; the unknown comes from the bias table unit's `miss_page_q`, which has no reset and is compared before it is written (known issue `netlist_test`) |
+| `make netlist-synth` | 0d0f925 | 544,188 cells, of which 86,489 flops, and 16 `fakeregfile_128x64` macros, in 45 minutes with one core at a machine load near 15 |
+| `make netlist-cells` | netlist of 0d0f925 | passes: the models of the cell types used agree with the platform's models (4,774 checks) |
+| `make netlist-reset` | netlist of 0d0f925 | passes: the ports open 7 cycles after release, and no control output is unknown before |
+| `make netlist-test` | netlist of 0d0f925 | passes: 11,947 cycles equal to the RTL run and 106 of 106 responses equal to the reference model's (24 requests per class, seed 1), and 4,662 cycles and 35 of 35 responses with 8 requests per class; the netlist of 8da2623 had driven `axi_ar_valid` unknown in cycle 1,331, from the bias table unit's `miss_page_q`, which had no reset and was compared before it was written |
 
 A line's tag holds every line address bit above the build's set index, so at
 4 sets it is 40 bits wide, and `make netlist-rtl-alias` places the lines of a
 set index 4 sets apart so that they differ only above the set count.
 `NETLIST_SETS` sets the set count of the RTL bench, while the netlist stays at
-4 sets. The netlist of 8da2623 predates the wider tag. It is larger than the
+4 sets. The netlist of 0d0f925 predates the wider tag. It is larger than the
 477,759 cells of the 256-set netlist on 5159965, because at 4 sets the data
 and tag arrays are flops instead of macros and the reply storage has been
 added since.
@@ -332,15 +332,11 @@ Not yet measured: the large router and both whole blocks (`make synth`), and
 the layouts of the units listed as `pnr_*` in `dv/known_issues.txt` (`make
 pnr`).
 
-Open faults: the tests of the suite that fail are listed in
-`dv/known_issues.txt`, among them the bias tracker
-bench at seed 16 (`mem_bias_tracker_seed16`, cause not found),
-`top_small_three_reads_chain` and `top_large_three_reads_chain` (a third read
-of one port keeps atomics out of the chain) and `netlist_rtl_alias` (line
-aliasing below 256 sets). The netlist test also fails (`netlist_test`). The
-weaknesses found by reading or by the proofs (a third read of one port
-parking, a flip time through a live MSHR not derived against the stated one,
-and the others) are listed in `dv/known_issues.txt`.
+Open faults: one test of the suite fails and is listed, `bank_seven_reads`
+(a seventh read of one port to a missing line parks, and the atomics behind it
+then park too). The weaknesses found by reading, by probes or by the proofs (a
+flip time through a marked MSHR not derived against the stated one, and the
+others) are listed in `dv/known_issues.txt`.
 
 `make seeds`, which CI does not run, runs the top-level tests `maint_traffic`,
 `hot_range_race`, `random` and `backpressure` with 20 seeds each on both builds
