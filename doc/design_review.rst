@@ -1036,3 +1036,93 @@ and the cases found are rows I1 to I11.
        table, and the 65 of the row also counts the 16 already in flight and
        the table unit's own read. The row's basis says so.
      - ``mem_bias_tracker`` checks the 51 for every snoop-started walk.
+
+Recording six reads per port in an MSHR, acquiring a page's lines of one bank
+together, and acquiring a line through its live MSHR by a mark were read
+against the requirements by a reviewer who had no part in them and was given
+only the changed text of the architecture. The cases found are rows J1 to J6.
+None of them is fixed yet, and each is listed in ``dv/known_issues.txt`` under
+the name given in its row. The reviewer also recomputed the acquisition slot
+counts (4 large, 16 small, the page's lines per bank, within 24 MSHRs), the
+MSHR lifetime table, the snoop bound, the six-line share of a port against six
+recorded reads, and reset in mid-operation, and found them to hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - J1
+     - Port 0 reads line L and misses into MSHR m, which sends RD_SHARED. A
+       flip's acquisition marks m, and port 0's reads R2 and R3 are recorded.
+       GRANT_S arrives, the fill pass answers the first read, stores R2 and R3
+       in m's reply store slot and asks for the UPGRADE, and m stays live. A
+       new read R4 meets m. The text does not say whether R4 is recorded. If
+       it is, m's row is written while its slot is full, and with port 0
+       holding its responses the UPGRADE's fill pass finds the slot taken, so
+       a reply can be lost.
+     - High
+     - Not made. Record reads only before an MSHR's first fill pass, and
+       answer a read that meets a marked MSHR after its shared fill from the
+       S copy (``mark_read_after_fill``).
+     - None. The checker of ``ntw_mshr_replay`` asserts that a later read tag
+       is written only while the MSHR's slot is empty, and no test has fired
+       it.
+   * - J2
+     - On the large build an acquisition can find an MSHR at its allocation
+       and wait up to the MSHR lifetime bound of 3,554 cycles, which with its
+       three host answers and the command's table read and write (544 and
+       128 cycles by the walk table) already exceeds 4,096 cycles plus three
+       host answers, before any line operation. The small build fits (2,842
+       plus 743). The new sentence that a page needs one host answer
+       contradicts the three answers of the MSHR.
+     - Medium
+     - Not made. Derive the flip time from its rows in the interface
+       specification, and shorten the acquisition's wait or state the larger
+       figure (``flip_acquire_behind_mshr``).
+     - None reaches it. ``top_*_flip_busy_lines`` end within 549 cycles.
+   * - J3
+     - A marked MSHR m has sent RD_SHARED or nothing, and a snoop to another
+       line of the page aborts the flip. GRANT_S then arrives and the mark
+       still asks for the UPGRADE (or RD_OWN), against the rule that an
+       aborted flip sends no further acquisition. Whether DONE waits for open
+       slots is not stated; if it waits, each snoop that takes the line adds
+       817 cycles and a host answer, and if it does not, a late report can
+       reach the next flip's count.
+     - Medium
+     - Not made. On abort, clear the marks of MSHRs that have sent nothing,
+       detach the others from the walker, and state the request the host sees
+       (``mark_abort``).
+     - None.
+   * - J4
+     - Port 1 holds ``port_rsp_ready`` low and sends 24 read misses to bank 0,
+       whose fill passes store its replies, so no MSHR index frees. A flip's
+       acquisitions in bank 0 that need their own MSHR then wait for room
+       without a bound.
+     - Medium
+     - Not made. Keep MSHR indices that only acquisitions may take, or free an
+       index independently of its stored replies, or state that the flip time
+       assumes every port takes its responses (``acquire_mshr_room``).
+     - None.
+   * - J5
+     - The interface specification still says a read miss sends RD_SHARED and
+       that a line is acquired through its MSHR after the MSHR's own grant. A
+       marked MSHR now sends RD_OWN, and a marked MSHR parked behind a range
+       flush of a line held in E would, read literally, ask for RD_OWN of a
+       line the device owns.
+     - Medium
+     - Not made. Give the request kind of every marked case in the interface
+       specification, and state that an MSHR parked behind a range flush sends
+       no request (``mark_interface_text``).
+     - None.
+   * - J6
+     - The MSHR lifetime text gives a replay or a chain's shared fill as the
+       causes of an UPGRADE and leaves out the mark. The lifetime count still
+       holds.
+     - Low
+     - Not made (``mark_interface_text``).
+     - Not applicable.
