@@ -584,6 +584,122 @@ array becomes flops.
 Results
 =======
 
+The large bank on ac70bc1
+-------------------------
+
+The large bank from its parts meets 3.125 ns at both corners on the RTL of
+ac70bc1, with 1,062,014 cells, 86,917 flops and 458 macros. Its setup slack is
++21.2 ps at WC and +911.9 ps at BC, and its hold slack +54.9 ps at WC and
++1.4 ps at BC. The worst setup path runs from ``u_mshr/entry_q[319]`` to the
+bank's output ``bank_router_pop``, and the worst hold path at BC from the tag
+pipe's ``macro_row_q[35]`` to a tag macro's data pin. The glue was timed by
+``make syn-bank-glue-ntw_large`` on ac70bc1. The parts ``ntw_bank_reply`` and
+``ntw_mshr`` were run by ``make syn-part-ntw_large@<part>`` on ac70bc1, and the
+other twelve on f398d3e, whose RTL of those parts is the same. The parts of
+f398d3e were timed before the hold section of the path report and the hold
+repair were added, and each met hold without it. ``make syn-bank-ntw_large``
+was not run in one piece, because its parts were run two at a time by hand.
+On f398d3e the same bank failed by 190.4 ps at WC (``u_mshr/entry_q[319]`` to
+``u_reply/line_count_q[4]``) and by 2.0 ps of hold at BC in ``ntw_mshr``.
+The reply storage's count without the claim made at S0 and the hold repair of
+the timing step removed both. The MSHR's read tag RAM, the walker's
+acquisition slots and the wider tag below 256 sets came after ac70bc1 and
+have not been synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (``syn-part-ntw_large@<part>``)
+     - Cells
+     - Flops
+     - Macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+   * - ``ntw_bank_issue``
+     - 20,993
+     - 4,000
+     - 0
+     - 441.7 / 80.3
+     - 853.8 / 38.5
+   * - ``ntw_bank_lookup``
+     - 13,447
+     - 1,954
+     - 0
+     - 717.1 / 80.3
+     - 988.7 / 38.5
+   * - ``ntw_bank_walker``
+     - 10,023
+     - 214
+     - 0
+     - 72.4 / 69.6
+     - 685.5 / 33.5
+   * - ``ntw_fifo_snoop_defer``
+     - 1,102
+     - 207
+     - 0
+     - 1,869.8 / 93.9
+     - 2,037.4 / 43.3
+   * - ``ntw_mshr_chain``
+     - 335,447
+     - 16,335
+     - 0
+     - 410.9 / 67.2
+     - 1,083.9 / 30.8
+   * - ``ntw_combine``
+     - 97,809
+     - 6,607
+     - 0
+     - 211.5 / 80.3
+     - 748.6 / 38.5
+   * - ``ntw_bank_data``
+     - 39,663
+     - 7,479
+     - 0
+     - 464.6 / 67.2
+     - 871.2 / 30.8
+   * - ``ntw_atomic_alu``
+     - 20,886
+     - 1,296
+     - 0
+     - 834.5 / 80.3
+     - 1,534.9 / 38.5
+   * - ``ntw_bank_reply``
+     - 217,806
+     - 15,324
+     - 0
+     - 935.1 / 76.6
+     - 1,095.3 / 35.7
+   * - ``ntw_fifo_snoop_rsp``
+     - 4,545
+     - 1,046
+     - 0
+     - 1,888.6 / 104.0
+     - 2,047.0 / 50.9
+   * - ``ntw_tag_pipe``
+     - 51,989
+     - 5,104
+     - 22
+     - 364.9 / 54.9
+     - 827.7 / 1.4
+   * - ``ntw_data_array``
+     - 76,430
+     - 8,665
+     - 384
+     - 1,108.8 / 67.6
+     - 1,561.8 / 7.5
+   * - ``ntw_mshr``
+     - 104,744
+     - 11,027
+     - 52
+     - 462.3 / 79.1
+     - 870.3 / 28.1
+   * - ``ntw_evict_wb``
+     - 64,941
+     - 6,970
+     - 0
+     - 553.7 / 78.6
+     - 916.7 / 36.6
+
 The large bank on 5354bef
 -------------------------
 
