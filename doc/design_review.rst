@@ -969,9 +969,11 @@ and the cases found are rows I1 to I11.
        would allocate one is cancelled and issued again once the acquisition
        has it, so one line waits for at most the MSHR it found and its own,
        4,627 cycles large and 3,631 small from the MSHR lifetime table, plus
-       host answers. A bank still acquires its lines one at a time, and an
-       MSHR can be allocated on a later line meanwhile, so a page is bounded
-       only by the sum over a bank's lines (known issue
+       host answers. A bank now acquires a page's lines together, one slot
+       per line, and an acquisition that finds an MSHR with its fill pass
+       ahead marks it instead of waiting for it to free, so a page waits for
+       at most one MSHR lifetime plus host answers. Rows J2 to J4 give what
+       the marked acquisition leaves open (known issue
        ``flip_acquire_behind_mshr``).
      - ``bank_acquire_race`` acquires lines that a stream of atomics, reads
        and snoops keeps missing, with traffic on other lines, then cold lines
@@ -981,7 +983,10 @@ and the cases found are rows I1 to I11.
        acquisitions, and the design cancels 15 such requests. The lookup
        checker asserts the rule, and a copy without the cancel fails it.
        ``top_*_flip_hot_line`` streams reads and atomics at one line through
-       a flip.
+       a flip. ``top_small_flip_slow_host_lines`` passed with the slots
+       (723 and 924 cycles from GO against 5,299 and 5,899), where it had
+       ended after 7,485 and 10,686. ``bank_acquire_race`` fails when no
+       acquisition marks an MSHR.
    * - I8
      - The specification promises that requests waiting on the same line as a
        held port's request keep making progress. A held chained reply keeps
