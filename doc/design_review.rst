@@ -1046,7 +1046,7 @@ Recording six reads per port in an MSHR, acquiring a page's lines of one bank
 together, and acquiring a line through its live MSHR by a mark were read
 against the requirements by a reviewer who had no part in them and was given
 only the changed text of the architecture. The cases found are rows J1 to J6.
-None of them is fixed yet, and each is listed in ``dv/known_issues.txt`` under
+Only J5 is fixed in part, and each is listed in ``dv/known_issues.txt`` under
 the name given in its row. The reviewer also recomputed the acquisition slot
 counts (4 large, 16 small, the page's lines per bank, within 24 MSHRs), the
 MSHR lifetime table, the snoop bound, the six-line share of a port against six
@@ -1120,9 +1120,10 @@ recorded reads, and reset in mid-operation, and found them to hold.
        flush of a line held in E would, read literally, ask for RD_OWN of a
        line the device owns.
      - Medium
-     - Not made. Give the request kind of every marked case in the interface
-       specification, and state that an MSHR parked behind a range flush sends
-       no request (``mark_interface_text``).
+     - Partly made. The interface specification gives RD_OWN in place of
+       RD_SHARED for a marked MSHR that has sent nothing and holds no merged
+       read, and UPGRADE at a shared fill. The range flush case is not stated
+       (``mark_interface_text``).
      - None.
    * - J6
      - The MSHR lifetime text gives a replay or a chain's shared fill as the

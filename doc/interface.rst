@@ -1509,8 +1509,12 @@ commit, and no snoop waits for a flip.
 A flip from host to device bias leaves the page host bias until its commit.
 The flip acquires every line of the page that the device does not hold in E or
 M, once, with UPGRADE for a line held in S and RD_OWN for a line not held. A
-line with an MSHR is acquired through that MSHR after its own grant, and a line
-with a WRITEBACK awaiting WB_ACK is requested only after the WB_ACK. While the
+line whose MSHR has its fill still to come is acquired through that MSHR. If
+the MSHR has sent nothing yet and holds no merged read, it sends RD_OWN in
+place of RD_SHARED, and if its fill brings the line in S, it sends UPGRADE at
+that fill. A line whose MSHR is past its fill is requested after that MSHR
+frees, and a line with a WRITEBACK awaiting WB_ACK is requested only after the
+WB_ACK. While the
 flip runs, no line of the page is chosen as a victim. Misses to the page are
 host-bias misses until the commit, so they ask the host for their lines.
 
