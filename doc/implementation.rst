@@ -700,6 +700,22 @@ have not been synthesized.
      - 553.7 / 78.6
      - 916.7 / 36.6
 
+The small bank on ca7f45d
+-------------------------
+
+``make syn-bank-ntw_small`` on ca7f45d (the reply storage's count and the hold
+repair of ac70bc1, before the MSHR's read tag RAM, the acquisition slots and the
+wider tag) fails 3.125 ns at WC. The bank from its parts has 743,741 cells,
+71,929 flops and 255 macros, with setup slacks of -197.1 ps at WC and
++985.1 ps at BC and hold slacks of +54.9 ps at WC and +1.3 ps at BC. Its worst
+path runs from the input ``host_bank_ack_entry[2]`` to
+``u_mshr/entry_q[3204]``. Thirteen of the fourteen parts meet the clock. The
+part ``ntw_mshr`` (72,342 cells, 7,926 flops, 51 macros) fails by 142.3 ps at
+WC on a register path, from ``u_replay.store_line_s8_q`` to the write mask
+pins of the reply store's ``fakeregfile_64x64`` macros (-806.9 ps as mapped),
+because one flop drives the mask of every macro column of the store. The large
+build's part meets the clock on the same path.
+
 The large bank on 5354bef
 -------------------------
 
