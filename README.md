@@ -332,9 +332,11 @@ Not yet measured: the large router and both whole blocks (`make synth`), and
 the layouts of the units listed as `pnr_*` in `dv/known_issues.txt` (`make
 pnr`).
 
-Open faults: one test of the suite fails and is listed, `bank_seven_reads`
+Open faults: two tests of the suite fail and are listed, `bank_seven_reads`
 (a seventh read of one port to a missing line parks, and the atomics behind it
-then park too). The weaknesses found by reading, by probes or by the proofs (a
+then park too) and `top_small_reset_traffic` on the coverage build of `make
+test COVERAGE=1` (the bank ownership checker fires after the reset in
+mid-traffic, cause not found). The weaknesses found by reading, by probes or by the proofs (a
 flip time through a marked MSHR not derived against the stated one, and the
 others) are listed in `dv/known_issues.txt`.
 
