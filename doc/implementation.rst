@@ -700,10 +700,10 @@ have not been synthesized.
      - 553.7 / 78.6
      - 916.7 / 36.6
 
-The small bank on ca7f45d
+The small bank on 041d980
 -------------------------
 
-``make syn-bank-ntw_small`` on ca7f45d (the reply storage's count and the hold
+``make syn-bank-ntw_small`` on 041d980 (the reply storage's count and the hold
 repair of ac70bc1, before the MSHR's read tag RAM, the acquisition slots and the
 wider tag) fails 3.125 ns at WC. The bank from its parts has 743,741 cells,
 71,929 flops and 255 macros, with setup slacks of -197.1 ps at WC and

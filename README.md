@@ -249,7 +249,7 @@ in its row.
 | Reply storage of one large bank, `make syn-unit-ntw_large@ntw_bank_reply` (6c21801 before, f4b77cf after) | sized to the traffic | 15,276 flops and 208,346 cells, from 42,048 flops and 234,559 cells with ten full lines per port; +853.8 ps at WC | not run |
 | Line and branch coverage of `rtl/` and the cover points, `make coverage` after `make test COVERAGE=1` over the whole suite, as `.ci/run` runs them (source 09de65f) | 90% of lines and of branches, every cover point hit | 99.0% of lines (851/860) and 99.3% of branches (1,390/1,400) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more (`doc/coverage.rst`) | counted with the large build |
 | Protocol models, `make model` | pass | the message model passes at 1,561,774 states with the flip abort, the one-step commit, device-bias snoops answered from the line and the split host link; the pipeline model passes at 2,241,276 states | |
-| Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized; the whole blocks (`make syn-block-<build>`) are not timed, so each build gives its worst unit; large bank on ac70bc1, bias tracker on a1272b9, host agent and manager 1 on b283a57, other large units on 17c06c8; small units on 6c21801 (small bank 69b3f4e, bias tracker a1272b9) | 320 MHz at the slow corner | worst unit run: the bank from its parts meets it by 21.2 ps at WC, with a hold slack of 1.4 ps at BC (`make syn-bank-glue-ntw_large` with its parts from `make syn-part-ntw_large@<part>`); bias tracker (+138.9 ps on a1272b9, `make syn-unit-ntw_large@ntw_bias_tracker`), device memory manager 1 (+933.9 ps), host agent (+488.2 ps), request port (+805.6 ps), device memory port (+929.4 ps) and control block (+625.6 ps) meet it; router not run; see `doc/implementation.rst` | worst unit: the bank split at its parts, whose glue met it by 43.2 ps with the glue not sized (`make syn-bank-glue-ntw_small` on 69b3f4e) while its walker part missed its port budgets by 49.7 ps, which the split run now accepts only if the same paths meet the clock inside the bank; the small bank from its parts fails it by 197.1 ps on ca7f45d, where its MSHR part misses by 142.3 ps (`make syn-bank-ntw_small`); request port (+961.2 ps), device memory port (+929.4 ps), control block (+647.3 ps), host agent (+620.6 ps), router (+511.7 ps) and bias tracker (+453.0 ps on a1272b9) meet it |
+| Clock, `make syn-unit-<build>@<run>` and `make syn-bank-<build>` before placement, drivers sized; the whole blocks (`make syn-block-<build>`) are not timed, so each build gives its worst unit; large bank on ac70bc1, bias tracker on a1272b9, host agent and manager 1 on b283a57, other large units on 17c06c8; small units on 6c21801 (small bank 69b3f4e, bias tracker a1272b9) | 320 MHz at the slow corner | worst unit run: the bank from its parts meets it by 21.2 ps at WC, with a hold slack of 1.4 ps at BC (`make syn-bank-glue-ntw_large` with its parts from `make syn-part-ntw_large@<part>`); bias tracker (+138.9 ps on a1272b9, `make syn-unit-ntw_large@ntw_bias_tracker`), device memory manager 1 (+933.9 ps), host agent (+488.2 ps), request port (+805.6 ps), device memory port (+929.4 ps) and control block (+625.6 ps) meet it; router not run; see `doc/implementation.rst` | worst unit: the bank split at its parts, whose glue met it by 43.2 ps with the glue not sized (`make syn-bank-glue-ntw_small` on 69b3f4e) while its walker part missed its port budgets by 49.7 ps, which the split run now accepts only if the same paths meet the clock inside the bank; the small bank from its parts fails it by 197.1 ps on 041d980, where its MSHR part misses by 142.3 ps (`make syn-bank-ntw_small`); request port (+961.2 ps), device memory port (+929.4 ps), control block (+647.3 ps), host agent (+620.6 ps), router (+511.7 ps) and bias tracker (+453.0 ps on a1272b9) meet it |
 
 The device memory streams were moved so that each of the four sits on its own
 AXI4 manager at every step; before that, all four shared one manager at each
