@@ -14,14 +14,10 @@ NTW_PNR_UNITS ?= ntw_atomic_alu ntw_combine ntw_small@ntw_ctrl ntw_large@ntw_dev
 # The control block and the tag pipe take the small build, where they are
 # under 40,000 cells.
 #
-# Detailed routing grows by about 1.5 GB for every tenth of a 20,000-cell unit
-# routed, so the ALU and ntw_combine are laid out at narrower words and fewer
-# inputs to finish inside 6 GB. The router takes 2 queue entries per bank as
-# well, the least its queue supports, which brings it from 46,067 to 29,689
-# cells at synthesis.
+# The ALU and ntw_combine are laid out at their full widths. The router takes
+# 2 queue entries per bank as well, the least its queue supports, which brings
+# it from 46,067 to 29,689 cells at synthesis.
 NTW_PNR_CFG_REDUCED = ntw_pnr_pkg::CfgReduced
-NTW_PNR_PARAMS_ntw_combine ?= Width 4 Inputs 4
-NTW_PNR_PARAMS_ntw_atomic_alu ?= Width 32 Inputs 2
 NTW_PNR_PARAMS_ntw_data_array ?= Cfg $(NTW_PNR_CFG_REDUCED)
 NTW_PNR_PARAMS_ntw_mshr ?= Cfg $(NTW_PNR_CFG_REDUCED)
 NTW_PNR_PARAMS_ntw_bank_router ?= Cfg ntw_pnr_pkg::CfgReducedQueue
@@ -57,8 +53,12 @@ NTW_CFG_ntw_small = CfgSmall
 NTW_SYNTH_FLOW_ARGS_ntw_bank = SYNTH_MEMORY_MAX_BITS=8192
 
 NTW_NUM_CORES ?= 2
-# virtual memory limit of every flow step, in KiB
-NTW_FLOW_MEMORY ?= 14000000
+# resident memory limit of every flow step, in KiB, applied by syn/mem_cap.sh
+# as a memory cgroup; a cap on address space (ulimit -v) stopped threaded
+# detailed routing long before its resident memory reached the limit
+NTW_FLOW_MEMORY ?= 20000000
+NTW_MEM_CAP = bash $(NTW_ROOT_DIR)/syn/mem_cap.sh $(NTW_FLOW_MEMORY)
+NTW_ROOT_DIR := $(abspath .)
 NTW_SYN_BUILD = $(BUILD)/syn
 NTW_EMPTY :=
 NTW_SPACE := $(NTW_EMPTY) $(NTW_EMPTY)
@@ -73,7 +73,7 @@ define ntw_flow
 test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
   || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 mkdir -p $(NTW_SYN_BUILD)/$(1)
-cd $(NTW_SYN_BUILD)/$(1) && ulimit -v $(NTW_FLOW_MEMORY) && TMPDIR=/tmp $(MAKE) --no-print-directory -j1 \
+cd $(NTW_SYN_BUILD)/$(1) && $(NTW_MEM_CAP) TMPDIR=/tmp $(MAKE) --no-print-directory -j1 \
   -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(NTW_SYN_BUILD)/$(1)) \
@@ -218,7 +218,7 @@ define ntw_models
 for corner in $(NTW_MODEL_CORNERS); do \
   script=$(abspath $(1))/ntw_model_$$corner.tcl; \
   test -f $$script || { echo "missing: $$script"; exit 1; }; \
-  ( cd $(FLOW_HOME) && ulimit -v $(NTW_FLOW_MEMORY) && sta -no_splash -exit $$script \
+  ( cd $(FLOW_HOME) && $(NTW_MEM_CAP) sta -no_splash -exit $$script \
     > $(abspath $(1))/ntw_model_$$corner.log 2>&1 ); \
   test -f $(abspath $(1))/ntw_model_$$corner.lib \
     || { echo "no timing model for $$corner, see $(abspath $(1))/ntw_model_$$corner.log"; exit 1; }; \
@@ -252,7 +252,7 @@ syn-block-%:
 	$(call ntw_flow,$*,,vars,block)
 	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/$*/objects/asap7/$*/block/vars.tcl) \
 	  $(abspath syn/timing.tcl) > $(NTW_SYN_BUILD)/$*/block/timing_run.tcl
-	cd $(FLOW_HOME) && ulimit -v $(NTW_FLOW_MEMORY) && NTW_STAGE=block \
+	cd $(FLOW_HOME) && $(NTW_MEM_CAP) NTW_STAGE=block \
 	  NTW_GLUE_NETLIST=$(abspath $(NTW_SYN_BUILD)/$*/block/glue.v) \
 	  NTW_UNIT_MODELS_WC="$(abspath $(call ntw_unit_models,$*,WC))" \
 	  NTW_UNIT_MODELS_BC="$(abspath $(call ntw_unit_models,$*,BC))" \
@@ -303,7 +303,7 @@ syn-split-%:
 	$(call ntw_flow,ntw_bank,Cfg $(NTW_CFG_$*),clean_synth do-yosys-canonicalize,elab_$(NTW_CFG_$*))
 	rm -rf $(call ntw_split_dir,$*)
 	mkdir -p $(call ntw_split_dir,$*)
-	ulimit -v $(NTW_FLOW_MEMORY) && NTW_SPLIT_TOP=ntw_bank NTW_SPLIT_DIR=$(call ntw_split_dir,$*) \
+	$(NTW_MEM_CAP) NTW_SPLIT_TOP=ntw_bank NTW_SPLIT_DIR=$(call ntw_split_dir,$*) \
 	  NTW_SPLIT_INPUT=$(call ntw_results,ntw_bank,,elab_$(NTW_CFG_$*))/1_1_yosys_canonicalize.rtlil \
 	  NTW_SPLIT_PARTS="$(NTW_BANK_PARTS)" \
 	  $(YOSYS) -q -l $(call ntw_split_dir,$*)/split.log -c $(abspath syn/split.tcl)
@@ -341,7 +341,7 @@ syn-bank-glue-%:
 	$(call ntw_flow,ntw_bank,,NTW_PART=1 vars,split_$(NTW_CFG_$*))
 	printf 'source %s\nsource %s\n' $(abspath $(NTW_SYN_BUILD)/ntw_bank/objects/asap7/ntw_bank/split_$(NTW_CFG_$*)/vars.tcl) \
 	  $(abspath syn/timing.tcl) > $(call ntw_split_dir,$*)/timing_run.tcl
-	cd $(FLOW_HOME) && ulimit -v $(NTW_FLOW_MEMORY) && NTW_STAGE=bank \
+	cd $(FLOW_HOME) && $(NTW_MEM_CAP) NTW_STAGE=bank \
 	  $(if $(filter $*,$(NTW_BLOCK_BUILDS)),NTW_MODEL_CELL=ntw_bank,NTW_WRITE_MODEL=0) \
 	  NTW_GLUE_NETLIST=$(abspath $(call ntw_bank_results,$*)/1_2_yosys.v) \
 	  NTW_PART_NETLISTS="$(abspath $(call ntw_part_netlists,$*))" \
