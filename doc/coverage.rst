@@ -17,7 +17,8 @@ the hour allowed to a separate build step.
 ``make coverage`` then reads every coverage file, merges them with
 ``verilator_coverage`` and reports the figures per file, per unit and in total.
 Each file is read before the merge because ``verilator_coverage`` skips a line
-it cannot parse without an error. CI runs both (see Results).
+it cannot parse without an error. CI runs both, so the suite runs once, on the
+coverage builds.
 
 The make rules call ``dv/coverage/verilator_cov.sh`` in place of Verilator. It
 adds the coverage options, the configuration ``dv/coverage/cover.vlt`` and, for
@@ -61,9 +62,11 @@ Units
 =====
 
 A unit is the set of files below. The figures are those of ``make coverage``
-after ``make test COVERAGE=1`` over the whole suite (see Results).
+after ``make test COVERAGE=1`` over the whole suite on b283a57, the last run
+whose figures per unit were recorded. The totals of the latest run are given
+under Results.
 
-.. list-table:: Units and their line and branch coverage over the whole suite
+.. list-table:: Units and their line and branch coverage over the whole suite (b283a57)
    :header-rows: 1
    :widths: 16 44 20 20
 
@@ -147,6 +150,15 @@ by the reason. Only code that cannot be reached by design is excluded. Code
 that is reachable but not reached stays in the figures and is listed as a
 known issue of its unit.
 
+The exclusions are of two kinds:
+
+* Constant functions that are called only in parameters, types and port
+  widths, so the elaborator evaluates them and no simulation runs them (the
+  SECDED functions, ``line_tag_width`` and ``acquire_slots`` of ``ntw_pkg``,
+  and ``tile_count`` and ``best_kind`` of the RAM wrappers).
+* The one-bank arm of ``bank_of``, which only the formal configuration
+  reaches.
+
 Cover points
 ============
 
@@ -188,123 +200,31 @@ that already exists (``do_chain_s2`` without a new allocation), and
 Results
 =======
 
-The latest figures come from ``.ci/run`` on a clean clone of 09de65f, which ran
-``make test COVERAGE=1`` with six jobs and then ``make coverage`` beside the
-other CI steps. All 244 tests passed. ``make coverage`` counts 851 of the 860
-lines (99.0%) and 1,390 of the 1,400 branches (99.3%) of ``rtl/``, every cover
-point of the test plan is hit, and every unit is at 95.0% or more (the MSHR
-unit's lines are the lowest, and the bank's branches at 97.9%). By then
-``segment_key`` assigned its result in each arm and returned once, and the
-one-bank arm of ``bank_of`` was excluded, so the ``top`` unit counts 15 of 15
-lines and 2 of 2 branches. The test step took 1,149 s and ``make coverage``
-6 s. An earlier CI run, on aa42aab, gave 98.9% and 99.3%. The run below, on
-b283a57, was the first over the whole suite.
+``.ci/run`` on a clean clone of 09de65f ran ``make test COVERAGE=1`` and then
+``make coverage``. All 244 tests passed. ``make coverage`` counts 851 of the
+860 lines (99.0%) and 1,390 of the 1,400 branches (99.3%) of ``rtl/``, every
+cover point of the test plan is hit, and every unit is at 95.0% or more. The
+MSHR unit's lines are the lowest, and the bank's branches are at 97.9%. The
+``top`` unit counts 15 of 15 lines and 2 of 2 branches.
 
-The whole suite ran on coverage builds of the source of commit b283a57, as
-``make test COVERAGE=1`` split by area: one
-``python3 dv/run_tests.py --coverage --filter <area> --jobs 2`` for each unit
-test area, then ``top_models_``, ``top_small_`` and ``top_large_``, one after
-another and never more than two tests at a time. ``make coverage`` then read
-the verdicts and coverage files of all 236 tests. The machine (8 cores, 24 GB)
-was shared with other builds and a synthesis run, at load averages of 13 to 22
-throughout.
+Verilator 5.052 drops the counts of the ``case`` arms of a function that end
+in ``return`` when it inlines the function, so such arms read as never hit
+although they run. Written with an assignment in each arm and one ``return``
+after the ``case``, a function has each arm counted at every call site. On
+b283a57 this loss hid the arms of ``grant_allowed`` in ``ntw_host_agent`` (2
+lines) and ``grant_state`` in ``ntw_mshr`` (3 lines), which every host grant
+passes through, and it may hide the ownership arm of ``state_allows`` in
+``ntw_bank_lookup``, which was not checked.
 
-The two top-level coverage builds were made first, with
-``make build/cov/build/top_<build>/Vntw_tb BUILD=build/cov/build`` and the
-wrapper and cover checkers that the test runner passes to the build. The large
-one compiled in 32 groups, as ``dv/top/top.mk`` now asks, and the small one
-in one group per compile job, as before.
+The points never hit are written to ``build/cov/missed.txt``. On b283a57 the
+others were a range operation in the bank walker that retries because the
+eviction buffer has no free entry for a dirty line, the ``default`` arm of the
+walker's line operation, three arms of the conditional that picks the new line
+state of a range operation, the display-buffer forward of ``ntw_bank_data``,
+two arms of the bias tracker's table drop, and the ``ntw_mshr`` arm for a host
+grant without data to an MSHR without a copy, which keeps the line poisoned.
 
-.. list-table:: Coverage run, wall and processor time
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Part
-     - Wall time
-     - Processor time
-     - Peak memory
-   * - Large top-level coverage build, three compile jobs
-     - 2,058 s
-     - 1,396 s
-     - 2.7 GB
-   * - Small top-level coverage build, two compile jobs
-     - 1,379 s
-     - 703 s
-     - 1.8 GB
-   * - Unit tests with their builds (54 tests)
-     - 2,439 s
-     - 1,862 s
-     - 0.8 GB
-   * - ``top_models_`` with its build (2 tests)
-     - 754 s
-     - 381 s
-     - 0.4 GB
-   * - ``top_small_`` (90 tests)
-     - 367 s
-     - 441 s
-     -
-   * - ``top_large_`` (90 tests)
-     - 1,184 s
-     - 1,542 s
-     -
-
-Verilator's own conversion took 506 s of the large build and the C++ compile
-1,502 s.
-
-All 236 tests ran, and 233 passed. The three that failed are known issues
-(``top_small_flip_queued_fill_snoop``, ``top_small_flip_range_grant_steps`` and
-``top_large_flip_queued_fill_snoop``) and left no coverage file.
-``top_large_hot_range_race`` passed and was the longest test, at 949 s.
-
-``make coverage`` passes. It counts 834 of the 847 lines (98.5%) and 1,332 of
-the 1,342 branches (99.3%) of ``rtl/``, and every cover point of the test plan
-is hit. Every unit but ``top``
-is at 90% or more. The ``top`` unit stays under the target as the known issue
-``coverage_top``, because its only points are the functions of ``ntw_pkg`` (the
-continuous assignments of ``ntw_top`` and ``rtl/builds/`` give no line points),
-and Verilator loses the counts of some of them.
-
-Verilator 5.052 drops the counts of the ``case`` arms of a function that end in
-``return`` when it inlines the function. In the generated C++ of the top-level
-coverage builds, no code increments the counters of the five arms of
-``segment_key``, while the function's first line is counted at every call. Its
-arms therefore read as never hit, although every hot-word test uses each
-operation family. Written with an assignment in each arm and one ``return``
-after the ``case``, the same function has each arm's counter incremented at
-every call site (seen in the C++ of the small coverage build). On b283a57 ``ntw_pkg``
-was unchanged, so the five lines stayed in those figures. The same loss hides the arms
-of ``grant_allowed`` in ``ntw_host_agent`` (2 lines) and ``grant_state`` in
-``ntw_mshr`` (3 lines), which every host grant passes through. The one-bank arm
-of ``bank_of`` is reached only in the one-bank proof configuration, which no
-simulation build uses.
-
-The other points never hit are listed in ``build/cov/missed.txt``. In the
-bank walker they are a range operation that retries because the eviction buffer
-has no free entry for a dirty line (lines 216 and 217), the ``default`` arm of
-its line operation (255 and 256) and three arms of the conditional that picks
-the new line state of a range operation. The others are the display-buffer
-forward of ``ntw_bank_data``, the ownership arm of ``state_allows`` in
-``ntw_bank_lookup`` (a function whose arms end in ``return``, so its count may
-be lost in the same way, which was not checked), two arms of the
-bias tracker's table drop, and the ``ntw_mshr`` arm for a host grant without
-data to an MSHR without a copy, which keeps the line poisoned.
-
-Two exclusions are listed in ``dv/coverage/exclusions.txt``: the SECDED
-constant functions of ``ntw_pkg``, which are called only in parameters and
-types, so the elaborator evaluates them and no simulation runs them, and, from
-aa42aab's source on, the one-bank arm of ``bank_of``, which only the formal
-configuration reaches.
-
-CI runs the suite once, on the coverage builds, and then ``make coverage``
-(see CI time in the README). A coverage build takes about the processor time of
-a plain one (the bank bench at ``-Os``: 162 s against 184 s), and the tests run
-about as long on it. The 88 large top-level tests that passed in both runs took 1,378 s
-here against 1,525 s in the last plain CI run, and the 87 small ones 439 s
-against 468 s, both on a loaded machine. ``top_large_hot_range_race`` took
-949 s here, where it took at most 434 s in that run, and
-``top_small_hot_range_race`` takes 1.21 times as long on its coverage build as
-on its plain one (169 s against 140 s, one after the other at a load average
-near 7).
+The hits below are from ``make coverage`` on b283a57.
 
 .. list-table:: Cover points and their hits over the whole suite
    :header-rows: 1
