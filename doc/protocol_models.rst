@@ -17,14 +17,10 @@ when any property fails or any cover point is not reached.
 Results
 =======
 
-The figures below were measured with ``make model`` on an 8-thread machine
-whose load average from other jobs was between 17 and 23, so the run times
-are upper figures. Each verifier uses every hardware thread. The run time
-covers the verifier only, not the translation and the C compile. The whole
-target took 3 minutes 18 seconds. A second run of the same models at a load
-average between 31 and 39, with the machine's memory nearly full, found the
-same state counts in 165 s and 178 s, and the whole target took 13 minutes
-43 seconds, most of it in translation and compile.
+The figures below are from ``make model`` on an 8-thread machine shared with
+other jobs, so the run times are upper figures. Each verifier uses every
+hardware thread, and the run time covers the verifier only, not the
+translation and the C compile.
 
 .. list-table::
    :header-rows: 1
@@ -436,9 +432,8 @@ What it leaves out
 Counterexamples
 ===============
 
-Each case below was found by the model, either in a first version of the rules
-or with one rule reversed in a scratch copy to confirm the choice. Each one
-must become a directed RTL test.
+Each case below is a counterexample that the model gives without the rule in
+its row. Each one must become a directed RTL test.
 
 .. list-table::
    :header-rows: 1
@@ -657,13 +652,9 @@ Pipeline counterexamples
      - WB_ACK in the cycle after a snoop to the evicted line. Expect RSP_I
        without data.
 
-The first version of the message model asserted that a device-bias snoop
-never meets a host request on its line, which case M9 shows to be wrong. A
-device-bias line that a snoop has dropped can be held by the host CPU before
-the flip to host bias ends. This is correct, because a miss to the page waits
-for the flip, so the bias property allows it. The first version of
-the pipeline model dropped chained atomics when a fill came in S, which was a
-fault of the model and not of the design.
+A device-bias line that a snoop has dropped can be held by the host CPU before
+the flip to host bias ends (case M9). This is correct, because a miss to the
+page waits for the flip, so the bias property allows it.
 
 One rule of the architecture is not needed by any property of the pipeline
 model. A snoop answered before the replays parked before it (rather than
@@ -674,9 +665,9 @@ is kept because the architecture states it.
 Planted faults
 --------------
 
-Each model was shown to fail on faults planted in a scratch copy. No fault or
-switch for one is kept in the repository. The message model's faults were
-planted in its current version.
+Each model fails on each fault below, planted in a scratch copy (the message
+model's in its current version). No fault or switch for one is kept in the
+repository.
 
 .. list-table::
    :header-rows: 1
