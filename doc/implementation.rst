@@ -1178,7 +1178,8 @@ their make targets.
 
 Under the former cap, which limited address space to 6 GB, only the two
 reduced-size runs above finished detailed routing. The pnr entries of the
-known issues give the figures those runs reached before routing.
+known issues give the figures that the other runs reached before detailed
+routing.
 
 Gate-level test
 ===============
