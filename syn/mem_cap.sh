@@ -1,11 +1,6 @@
 #!/bin/bash
-# mem_cap.sh LIMIT_KIB COMMAND [VAR=VALUE ...] ...
-#
-# Runs a flow command under a cap on resident memory, not on address space: a
-# threaded router reserves far more address space than it ever touches. The cap
-# is a memory cgroup of its own (cgroup v1, as root); where none can be made,
-# the command runs uncapped and the line below says so. The peak resident
-# memory of the command's largest process is printed when it ends.
+# The cap is on resident memory in a memory cgroup, not on address space,
+# because a threaded router reserves far more address space than it touches.
 set -u
 limit_kib=$1
 shift

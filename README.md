@@ -164,7 +164,7 @@ the test named in its row, on both builds.
 | 64 snoops to 64 device-bias pages with a cold bias cache (`make test`, `top_*_flip_snoop_table_reads`) | 2,574 cycles (large), 2,582 (small) | 155 cycles, 64 table reads ahead | 156 cycles, 64 table reads ahead |
 | Flip to device bias while the host keeps a snoop to the page (`make test`, `top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, 09de65f) | 90% of lines and of branches, every cover point hit | 99.0% of lines (851/860) and 99.3% of branches (1,390/1,400) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
-| Mutants (`make mutants`) | every row killed, at most two waived | 35 rows, M36 and M37 waived in `dv/known_issues.txt`; no whole-table result is recorded | |
+| Mutants (`make mutants`) | every row killed, at most two waived | 35 rows: 33 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on cbc0a97) | |
 | Seed sweep (`make seeds`) | every run passes | 80 of 80 on 5354bef | 80 of 80 on 6c21801 |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
 | Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); every other unit run meets it, the router not run | fails: the bank from its parts misses by 197.1 ps (`make syn-bank-ntw_small`, 041d980); every other unit meets it |
