@@ -882,6 +882,7 @@ module ntw_tb;
   `include "ntw_tb_tests_bounds.svh"
   `include "ntw_tb_tests_hold.svh"
   `include "ntw_tb_tests_flip_time.svh"
+  `include "ntw_tb_tests_marks.svh"
 
   // test selection
 
