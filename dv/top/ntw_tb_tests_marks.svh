@@ -269,9 +269,10 @@
   // UPGRADE is outstanding, and the UPGRADE's grant comes before or after port 0 opens
   task automatic test_mark_read_after_fill();
     flip_commit_start(8 * FlipLimit);
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       logic [AddrWidth-1:0] page;
       logic [AddrWidth-1:0] target;
+      logic [AddrWidth-1:0] lane_lines[$];
       line_addr_t line_addr;
       logic [31:0] status;
       longint unsigned flips;
@@ -286,6 +287,8 @@
       host_rsp_op_e grant_op;
       bit upgrade_late;
       bit reads_at_grant;
+      bit fill_lane;
+      int unsigned late_port;
       int unsigned late_reads;
       int slot;
       string what;
@@ -295,14 +298,24 @@
       line_addr = line_of_addr(target);
       upgrade_late = round == 1;
       reads_at_grant = round == 3;
-      late_reads = round == 2 ? 3 : round == 3 ? 2 : 1;
+      fill_lane = round == 5;
+      late_port = round >= 4 ? 1 : 0;
+      late_reads = round == 2 ? 3 : round >= 3 ? 2 : 1;
       slot = MarkSlotBase + 8 * round;
-      what = $sformatf("%0d %s %s, UPGRADE granted %s", late_reads, pick(late_reads == 1, "READ", "READs"),
-                       pick(reads_at_grant, "at GRANT_S", "after the UPGRADE"),
-                       pick(upgrade_late, "after port 0 opens", "while port 0 holds"));
+      what = $sformatf("%0d %s of port %0d %s, UPGRADE granted %s%s", late_reads, pick(late_reads == 1, "READ", "READs"),
+                       late_port, pick(reads_at_grant, "at GRANT_S", "after the UPGRADE"),
+                       pick(upgrade_late, "after port 0 opens", "while port 0 holds"),
+                       pick(fill_lane, ", port 0's lane full at GRANT_S", ""));
 
       flip_stage = {what, ": page held"};
       hold_page_clean(page, MarkLine);
+      if (fill_lane) begin
+        for (int i = 0; i < int'(LaneSlots); i++) begin
+          lane_lines.push_back(class_line_in_bank(CLASS_DEV_BIAS, 3800, bank_of(line_addr, BankBits), i));
+        end
+        foreach (lane_lines[i]) send(i % Ports, make_read(lane_lines[i]));
+        drain();
+      end
       flip_counters(flips, aborts);
       flip_arm(page);
       u_host.latency = MarkAnswer;
@@ -331,6 +344,16 @@
           while (queued() != 0) held_cycles(1);
           held_cycles(32);
 
+          // hits that take every entry of port 0's lane, so the fill pass stores all three replies
+          if (fill_lane) begin
+            foreach (lane_lines[i]) begin
+              if (i < LaneLines) send(0, make_read(lane_lines[i]));
+              else send(0, make_write(lane_lines[i], random_line(), '1));
+            end
+            while (queued() != 0) held_cycles(1);
+            held_cycles(32);
+          end
+
           // GRANT_S, and the UPGRADE's grant held from the cycle GRANT_S is taken
           u_host.hold_line.delete(line_addr);
           while (grant_since(target, shared_request.at, grant_op) == '1 && cycle < flip_started + 4000) held_cycles(1);
@@ -341,16 +364,16 @@
 
           // the later reads at the shared fill or while the marked MSHR waits for its UPGRADE
           if (reads_at_grant) begin
-            for (int r = 0; r < int'(late_reads); r++) send(0, make_read(target), MODE_PREDICT, slot + MarkHeldReads + r);
+            for (int r = 0; r < int'(late_reads); r++) send(late_port, make_read(target), MODE_PREDICT, slot + MarkHeldReads + r);
           end
           while (requests_since(target, HREQ_UPGRADE, 0) == 0 && cycle < shared_grant + 2000) held_cycles(1);
           upgrade = request_since(target, HREQ_UPGRADE, 0);
           if (!reads_at_grant) begin
-            for (int r = 0; r < int'(late_reads); r++) send(0, make_read(target), MODE_PREDICT, slot + MarkHeldReads + r);
+            for (int r = 0; r < int'(late_reads); r++) send(late_port, make_read(target), MODE_PREDICT, slot + MarkHeldReads + r);
           end
           while (queued() != 0) held_cycles(1);
           held_cycles(64);
-          fourth_accepted = slot_accept(0, slot + MarkHeldReads);
+          fourth_accepted = slot_accept(late_port, slot + MarkHeldReads);
           if (upgrade_late) begin
             rsp_ready_pct[0] = 100;
             opened = cycle;
@@ -384,7 +407,7 @@
       drain_within(MarkDrainLimit, what);
       for (int r = 0; r < int'(MarkHeldReads + late_reads); r++) begin
         check(slot_replies.exists(slot + r) && slot_replies[slot + r] == 1,
-              $sformatf("%s: READ %0d of port 0 got %0d replies", what, r + 1,
+              $sformatf("%s: READ %0d of the line got %0d replies", what, r + 1,
                         slot_replies.exists(slot + r) ? slot_replies[slot + r] : 0));
       end
       check_flip_outcome(what, status, ended, 1'b0);
