@@ -392,6 +392,8 @@
 
       // the mark was reached when the read's own MSHR asked for the UPGRADE after GRANT_S
       $display("%s: requests and grants of line %h:%s", what, target, trace_text(target));
+      check(flip_started < shared_grant, $sformatf("case not reached, %s: GO at cycle %0d, after the GRANT_S at %0d", what,
+                                                   flip_started, shared_grant));
       check(upgrade.at != '1 && upgrade.at > shared_grant,
             $sformatf("%s: no UPGRADE of line %h after its GRANT_S at cycle %0d, so the flip did not reach the read's MSHR:%s",
                       what, target, shared_grant, trace_text(target)));
@@ -770,6 +772,8 @@
         upgrade = request_since(target, HREQ_UPGRADE, 0);
         check(shared_grant != '1 && grant_op == HRSP_GRANT_S,
               $sformatf("%s: RD_SHARED answered %s", what, pick(shared_grant == '1, "never", grant_op.name())));
+        check(flip_started < shared_grant,
+              $sformatf("case not reached, %s: GO at cycle %0d, after the GRANT_S at %0d", what, flip_started, shared_grant));
         check(upgrade.at != '1 && upgrade.at > shared_grant && upgrade.id == first.id,
               $sformatf("case not reached, %s: expected an UPGRADE from the read's MSHR (bank %0d index %0d) after GRANT_S:%s",
                         what, first.id.bank, first.id.index, trace_text(target)));
@@ -783,6 +787,9 @@
               && requests_since(target, HREQ_UPGRADE, written_back) == 0,
               $sformatf("case not reached, %s: expected one RD_OWN in place of the read's RD_SHARED after the WRITEBACK at cycle %0d:%s",
                         what, written_back, trace_text(target)));
+        check(flip_started < written_back + MarkWritebackAnswer,
+              $sformatf("case not reached, %s: GO at cycle %0d, after the WB_ACK due at %0d", what, flip_started,
+                        written_back + MarkWritebackAnswer));
         check(request_since(target, HREQ_RD_OWN, written_back).at >= written_back + MarkWritebackAnswer,
               $sformatf("%s: RD_OWN before the WB_ACK due at cycle %0d:%s", what,
                         written_back + MarkWritebackAnswer, trace_text(target)));
