@@ -38,6 +38,7 @@ module tb_ram_macros;
   logic [TagAddrWidth-1:0] tag_write_addr;
   logic [TagMaskWidth-1:0] tag_write_mask;
   logic [TagWidth-1:0] tag_write_data;
+  logic [TagWidth-1:0] staged_tag_read_data;
 
   logic buffer_read_enable;
   logic [BufferAddrWidth-1:0] buffer_read_addr;
@@ -84,9 +85,28 @@ module tb_ram_macros;
     .Granule(TagGranule)
   ) u_tag (
     .clk(clk),
+    .rst_n(1'b1),
     .read_enable(tag_read_enable),
     .read_addr(tag_read_addr),
     .read_data(tag_read_data),
+    .write_enable(tag_write_enable),
+    .write_addr(tag_write_addr),
+    .write_mask(tag_write_mask),
+    .write_data(tag_write_data)
+  );
+
+  // the same tag array with registered write inputs, written one cycle later
+  ntw_ram_1r1w #(
+    .Width(TagWidth),
+    .Depth(TagDepth),
+    .Granule(TagGranule),
+    .WriteInputRegs(1'b1)
+  ) u_tag_staged (
+    .clk(clk),
+    .rst_n(staged_rst_n),
+    .read_enable(tag_read_enable),
+    .read_addr(tag_read_addr),
+    .read_data(staged_tag_read_data),
     .write_enable(tag_write_enable),
     .write_addr(tag_write_addr),
     .write_mask(tag_write_mask),
@@ -98,6 +118,7 @@ module tb_ram_macros;
     .Depth(BufferDepth)
   ) u_buffer (
     .clk(clk),
+    .rst_n(1'b1),
     .read_enable(buffer_read_enable),
     .read_addr(buffer_read_addr),
     .read_data(buffer_read_data),
@@ -112,6 +133,8 @@ module tb_ram_macros;
   logic [DataMaskWidth-1:0] data_known[DataDepth];
   logic [TagWidth-1:0] tag_model[TagDepth];
   logic [TagMaskWidth-1:0] tag_known[TagDepth];
+  logic [TagWidth-1:0] staged_tag_model[TagDepth];
+  logic [TagMaskWidth-1:0] staged_tag_known[TagDepth];
   logic [BufferWidth-1:0] buffer_model[BufferDepth];
   logic buffer_known[BufferDepth];
 
@@ -131,6 +154,11 @@ module tb_ram_macros;
   bit staged_pending = 1'b0;
   logic [DataWidth-1:0] staged_expect;
   logic [DataMaskWidth-1:0] staged_known;
+  int unsigned staged_tag_checks = 0;
+  bit staged_tag_write = 1'b0;
+  logic [TagAddrWidth-1:0] staged_tag_addr;
+  logic [TagMaskWidth-1:0] staged_tag_mask;
+  logic [TagWidth-1:0] staged_tag_data;
 
   initial begin
     void'($urandom(32'd7));
@@ -138,6 +166,7 @@ module tb_ram_macros;
     #1 staged_rst_n = 1'b1;
     for (int unsigned index = 0; index < DataDepth; index++) data_known[index] = '0;
     for (int unsigned index = 0; index < TagDepth; index++) tag_known[index] = '0;
+    for (int unsigned index = 0; index < TagDepth; index++) staged_tag_known[index] = '0;
     for (int unsigned index = 0; index < BufferDepth; index++) buffer_known[index] = 1'b0;
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
@@ -201,6 +230,17 @@ module tb_ram_macros;
           end
         end
       end
+      if (tag_read_enable) begin
+        staged_tag_checks++;
+        for (int unsigned granule_idx = 0; granule_idx < TagMaskWidth; granule_idx++) begin
+          if (staged_tag_known[tag_read_addr][granule_idx]
+              && staged_tag_read_data[granule_idx*TagGranule+:TagGranule]
+              !== staged_tag_model[tag_read_addr][granule_idx*TagGranule+:TagGranule]) begin
+            errors++;
+            $display("staged tag mismatch at cycle %0d granule %0d", cycle, granule_idx);
+          end
+        end
+      end
       if (buffer_read_enable && buffer_known[buffer_read_addr]) begin
         buffer_checks++;
         if (buffer_read_data !== buffer_model[buffer_read_addr]) begin
@@ -228,16 +268,31 @@ module tb_ram_macros;
           end
         end
       end
+      // the registered-input copy writes at this edge what the previous cycle presented
+      if (staged_tag_write) begin
+        for (int unsigned granule_idx = 0; granule_idx < TagMaskWidth; granule_idx++) begin
+          if (staged_tag_mask[granule_idx]) begin
+            staged_tag_model[staged_tag_addr][granule_idx*TagGranule+:TagGranule] =
+                staged_tag_data[granule_idx*TagGranule+:TagGranule];
+            staged_tag_known[staged_tag_addr][granule_idx] = 1'b1;
+          end
+        end
+      end
+      staged_tag_write = tag_write_enable;
+      staged_tag_addr = tag_write_addr;
+      staged_tag_mask = tag_write_mask;
+      staged_tag_data = tag_write_data;
       if (buffer_write_enable) begin
         buffer_model[buffer_write_addr] = buffer_write_data;
         buffer_known[buffer_write_addr] = 1'b1;
       end
     end
 
-    $display("ram check: %0d data, %0d staged data, %0d tag, %0d buffer reads compared, %0d errors",
-             data_checks, staged_checks, tag_checks, buffer_checks, errors);
+    $write("ram check: %0d data, %0d staged data, %0d tag, %0d staged tag, ", data_checks,
+           staged_checks, tag_checks, staged_tag_checks);
+    $display("%0d buffer reads compared, %0d errors", buffer_checks, errors);
     if (errors != 0 || data_checks == 0 || staged_checks == 0 || tag_checks == 0
-        || buffer_checks == 0) begin
+        || staged_tag_checks == 0 || buffer_checks == 0) begin
       $fatal(1, "ram check failed");
     end
     $finish;

@@ -113,6 +113,7 @@ module ntw_bank_queue
           .Depth(HalfDepth)
       ) u_half (
           .clk(clk),
+          .rst_n(rst_n),
           .read_enable(half_read_enable),
           .read_addr(half_read_addr[half]),
           .read_data(half_read_data[half]),

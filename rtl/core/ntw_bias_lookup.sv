@@ -185,6 +185,7 @@ module ntw_bias_lookup
       .Depth(Entries)
   ) u_entries (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(accept_a),
       .read_addr(entry_idx_a),
       .read_data(entry_b),

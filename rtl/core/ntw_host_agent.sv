@@ -156,6 +156,7 @@ module ntw_host_agent
       .Depth(IdEntries)
   ) u_wait_info (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(host_rsp_valid && host_rsp_ready),
       .read_addr(host_rsp.id),
       .read_data(wait_read),

@@ -557,6 +557,7 @@ module ntw_mshr
       .Depth(Mshrs)
   ) u_host_buffer (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(issue_mshr_fill_take_s0),
       .read_addr(mshr_issue_fill_index),
       .read_data(host_buffer_data),
@@ -571,6 +572,7 @@ module ntw_mshr
       .Depth(Mshrs)
   ) u_mem_buffer (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(issue_mshr_fill_take_s0),
       .read_addr(mshr_issue_fill_index),
       .read_data(mem_buffer_data),

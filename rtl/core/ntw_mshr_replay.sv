@@ -155,6 +155,7 @@ module ntw_mshr_replay
       .Depth(Entries)
   ) u_body (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(issue_replay_read_s0),
       .read_addr(head_q[issue_replay_read_list_s0]),
       .read_data(body_read_data),
@@ -227,8 +228,7 @@ module ntw_mshr_replay
   logic [SlotWidth-1:0] store_slot_s8_q;
   logic store_line_s8_q;
   logic [WordIdxWidth-1:0] store_word_s8_q;
-  logic [DataWidth-1:0] store_data_s8_q;
-  logic [Ports-1:0][TagsWidth-1:0] store_tags_s8_q;
+  logic store_write_s7;
   logic [DataWidth-1:0] store_data_s7;
   logic [Ports-1:0][TagsWidth-1:0] store_tags_s7;
   logic [Ports-1:0] store_first_port_s7;
@@ -250,34 +250,34 @@ module ntw_mshr_replay
     end
   end
 
+  assign store_write_s7 = (pipe_store_ports_s7 != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_write_s8_q <= 1'b0;
     end else begin
-      store_write_s8_q <= (pipe_store_ports_s7 != '0);
+      store_write_s8_q <= store_write_s7;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pipe_store_ports_s7 != '0) begin
+    if (store_write_s7) begin
       store_ports_s8_q <= pipe_store_ports_s7;
       store_slot_s8_q  <= pipe_store_slot_s7;
       store_line_s8_q  <= pipe_store_line_s7;
       store_word_s8_q  <= pipe_store_word_s7;
-      store_data_s8_q  <= store_data_s7;
-      store_tags_s8_q  <= store_tags_s7;
     end
   end
 
-  logic [WordsPerLine-1:0] store_data_mask_s8;
+  logic [WordsPerLine-1:0] store_data_mask_s7;
 
   always_comb begin
-    store_data_mask_s8 = '0;
+    store_data_mask_s7 = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
-      store_data_mask_s8[port] = store_ports_s8_q[port];
+      store_data_mask_s7[port] = pipe_store_ports_s7[port];
     end
-    if (store_line_s8_q) begin
-      store_data_mask_s8 = '1;
+    if (pipe_store_line_s7) begin
+      store_data_mask_s7 = '1;
     end
   end
 
@@ -364,34 +364,40 @@ module ntw_mshr_replay
     end
   end
 
+  // the store's write inputs are registered in the wrappers, one copy per macro column, and
+  // reach the macros at s8
   ntw_ram_1r1w #(
-      .Width  (DataWidth),
-      .Depth  (Slots),
-      .Granule(WordWidth)
+      .Width         (DataWidth),
+      .Depth         (Slots),
+      .Granule       (WordWidth),
+      .WriteInputRegs(1'b1)
   ) u_store_data (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(drain_s0),
       .read_addr(drain_slot_s0),
       .read_data(drain_data_s1),
-      .write_enable(store_write_s8_q),
-      .write_addr(store_slot_s8_q),
-      .write_mask(store_data_mask_s8),
-      .write_data(store_data_s8_q)
+      .write_enable(store_write_s7),
+      .write_addr(pipe_store_slot_s7),
+      .write_mask(store_data_mask_s7),
+      .write_data(store_data_s7)
   );
 
   ntw_ram_1r1w #(
-      .Width  (Ports * TagsWidth),
-      .Depth  (Slots),
-      .Granule(TagsWidth)
+      .Width         (Ports * TagsWidth),
+      .Depth         (Slots),
+      .Granule       (TagsWidth),
+      .WriteInputRegs(1'b1)
   ) u_store_tags (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(drain_s0),
       .read_addr(drain_slot_s0),
       .read_data(drain_tags_s1),
-      .write_enable(store_write_s8_q),
-      .write_addr(store_slot_s8_q),
-      .write_mask(store_ports_s8_q),
-      .write_data(store_tags_s8_q)
+      .write_enable(store_write_s7),
+      .write_addr(pipe_store_slot_s7),
+      .write_mask(pipe_store_ports_s7),
+      .write_data(store_tags_s7)
   );
 
   // read tags, one row per list and one place per extra read of each port
@@ -413,6 +419,7 @@ module ntw_mshr_replay
       .Granule(ReqTagWidth)
   ) u_store_reads (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(drain_s0 && drain_fill_s0),
       .read_addr(drain_list_s0),
       .read_data(drain_reads_s1),

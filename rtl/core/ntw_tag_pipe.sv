@@ -264,13 +264,11 @@ module ntw_tag_pipe
 
   // macro input stage
   //
-  // The select above is registered once more, so the address, mask and data pins of the tag
-  // macros are driven by flops. A write reaches the macros a cycle later than the write stage,
-  // and the s1 bypass covers this stage as well.
-  logic macro_enable_q;
+  // The select above is registered once more in the tag ram's write input registers, so the
+  // address, mask and data pins of the tag macros are driven by flops, a copy for each macro
+  // column. A write reaches the macros a cycle later than the write stage, and the s1 bypass
+  // covers this stage with the copies below.
   logic [SetWidth-1:0] macro_addr_q;
-  logic [Ways-1:0] macro_mask_q;
-  logic [RowWidth-1:0] macro_row_q;
   logic macro_write_valid_q;
   logic macro_sweep_q;
   logic [WayWidth-1:0] macro_write_way_q;
@@ -281,12 +279,10 @@ module ntw_tag_pipe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      macro_enable_q <= 1'b0;
       macro_write_valid_q <= 1'b0;
       macro_sweep_q <= 1'b0;
       macro_scrub_valid_q <= 1'b0;
     end else begin
-      macro_enable_q <= ram_write_enable;
       macro_write_valid_q <= write_valid_q || sweep_active_q;
       macro_sweep_q <= sweep_active_q;
       macro_scrub_valid_q <= scrub_valid_q;
@@ -296,15 +292,6 @@ module ntw_tag_pipe
   always_ff @(posedge clk) begin
     if (ram_write_enable) begin
       macro_addr_q <= ram_write_addr;
-      macro_mask_q <= ram_write_mask;
-    end
-  end
-
-  for (genvar way_idx = 0; way_idx < Ways; way_idx++) begin : g_macro_row
-    always_ff @(posedge clk) begin
-      if (ram_write_enable && ram_write_mask[way_idx]) begin
-        macro_row_q[way_idx*CodeWidth+:CodeWidth] <= ram_write_row[way_idx*CodeWidth+:CodeWidth];
-      end
     end
   end
 
@@ -322,24 +309,23 @@ module ntw_tag_pipe
     end
   end
 
-  logic [RowWidth-1:0] ram_write_data;
   logic [RowWidth-1:0] ram_read_data;
 
-  assign ram_write_data = macro_row_q;
-
   ntw_ram_1r1w #(
-      .Width  (RowWidth),
-      .Depth  (Sets),
-      .Granule(CodeWidth)
+      .Width         (RowWidth),
+      .Depth         (Sets),
+      .Granule       (CodeWidth),
+      .WriteInputRegs(1'b1)
   ) u_tag_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(s1_valid),
       .read_addr(s1_set_index),
       .read_data(ram_read_data),
-      .write_enable(macro_enable_q),
-      .write_addr(macro_addr_q),
-      .write_mask(macro_mask_q),
-      .write_data(ram_write_data)
+      .write_enable(ram_write_enable),
+      .write_addr(ram_write_addr),
+      .write_mask(ram_write_mask),
+      .write_data(ram_write_row)
   );
 
   // s1 bypass of writes the ram read misses, newest first: the incoming write, the write stage's
