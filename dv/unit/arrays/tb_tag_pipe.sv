@@ -181,8 +181,8 @@ module tb_tag_pipe
     return bits;
   endfunction
 
-  // test-only backdoor: flip code word bits of the macro input stage on their way into the ram
-  // two slots, because a write's flip is applied two cycles after it is chosen
+  // test-only backdoor: flip code word bits of the write stage at the tag ram's write data port,
+  // a cycle after the flip is chosen
   logic [CodeWidth-1:0] inject_flip[2];
   int inject_cycle[2];
   int inject_way[2];
@@ -191,13 +191,13 @@ module tb_tag_pipe
   task automatic inject_step();
     logic [Ways*CodeWidth-1:0] corrupted;
     if (inject_forced) begin
-      release dut.ram_write_data;
+      release dut.u_tag_ram.write_data;
       inject_forced = 1'b0;
     end
     if (inject_cycle[cycle%2] == cycle) begin
-      corrupted = dut.ram_write_data
+      corrupted = dut.ram_write_row
           ^ ((Ways * CodeWidth)'(inject_flip[cycle%2]) << (inject_way[cycle%2] * CodeWidth));
-      force dut.ram_write_data = corrupted;
+      force dut.u_tag_ram.write_data = corrupted;
       inject_forced = 1'b1;
     end
   endtask
@@ -406,17 +406,17 @@ module tb_tag_pipe
       if ($urandom_range(99) < inject_percent) begin
         int first = $urandom_range(CodeWidth - 1);
         int second = (first + 1 + $urandom_range(CodeWidth - 2)) % CodeWidth;
-        inject_flip[cycle%2] = '0;
-        inject_flip[cycle%2][first] = 1'b1;
-        inject_cycle[cycle%2] = cycle + 2;
-        inject_way[cycle%2] = way;
+        inject_flip[(cycle+1)%2] = '0;
+        inject_flip[(cycle+1)%2][first] = 1'b1;
+        inject_cycle[(cycle+1)%2] = cycle + 1;
+        inject_way[(cycle+1)%2] = way;
         corrupt_from[set][way] = cycle + 3;
         corrupt_until[set][way] = 1 << 30;
         if ($urandom_range(1) == 0) begin
           corruption[set][way] = SINGLE;
           singles++;
         end else begin
-          inject_flip[cycle%2][second] = 1'b1;
+          inject_flip[(cycle+1)%2][second] = 1'b1;
           corruption[set][way] = DOUBLE;
           doubles++;
         end
