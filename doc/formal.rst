@@ -320,6 +320,14 @@ keeps the last bias answered for them. A ``LOP_TO_DEVICE`` taken by the bank
 marks the page device bias as well, because the tracker sends it only once the
 flip has committed.
 
+In the top-level bench the checker follows every line, and the host may
+deliver a grant while a snoop of the same line is open, which the proof's
+environment excludes. The interface specification's rules for the host then
+record the line as granted when the snoop's answer carries no data, so the
+checker leaves the line as that grant left it (owned after GRANT_E or
+GRANT_M). Within a clock edge the checker takes snoop answers and releases
+first, then grants, then new snoops, in the order the host model takes them.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76

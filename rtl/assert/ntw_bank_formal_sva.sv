@@ -294,34 +294,59 @@ module ntw_bank_formal_sva
   // every line is followed
   logic [LineAddrWidth-1:0] request_line[logic [$bits(host_id_t)-1:0]];
   logic [LineAddrWidth-1:0] snoop_line[SnoopIds];
+  bit snoop_open[SnoopIds];
+  bit snoop_crossed[SnoopIds];
+  bit snoop_crossing_owned[SnoopIds];
   logic [PageAddrWidth-1:0] lookup_page[logic [MshrIdWidth-1:0]];
   bit owned[logic [LineAddrWidth-1:0]];
   bit device[logic [PageAddrWidth-1:0]];
+  logic grant_any;
   logic write_owned_s2;
   logic write_device_s2;
   logic hit_owned_s2;
 
+  assign grant_any = host_bank_rsp_valid
+      && (host_bank_rsp.op inside {HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M});
+
+  // The host's rules let a grant cross a snoop of its line, and an answer without data that
+  // arrives after such a grant leaves the line granted. The updates of an edge therefore run in
+  // the host's order: snoop answers and releases, then grants, then new snoops.
   // associative arrays take only blocking updates
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (rst_n) begin
+      if (snoop_rsp_fire) begin
+        if (snoop_crossed[bank_host_snp_rsp.id] && !bank_host_snp_rsp.has_data) begin
+          owned[snoop_line[bank_host_snp_rsp.id]] = snoop_crossing_owned[bank_host_snp_rsp.id];
+        end else begin
+          owned[snoop_line[bank_host_snp_rsp.id]] = 1'b0;
+        end
+        snoop_open[bank_host_snp_rsp.id] = 1'b0;
+      end
+      if (release_request) begin
+        owned[bank_host_wb.line_addr] = 1'b0;
+      end
+      if (grant_any && request_line.exists(host_bank_rsp.id)) begin
+        if (grant_owned) begin
+          owned[request_line[host_bank_rsp.id]] = 1'b1;
+        end
+        for (int unsigned id = 0; id < SnoopIds; id++) begin
+          if (snoop_open[id] && (snoop_line[id] == request_line[host_bank_rsp.id])) begin
+            snoop_crossed[id] = 1'b1;
+            snoop_crossing_owned[id] = grant_owned;
+          end
+        end
+      end
       if (request_fire) begin
         request_line[bank_host_req.id] = bank_host_req.line_addr;
       end
       if (snoop_fire) begin
         snoop_line[host_bank_snp.id] = host_bank_snp.line_addr;
+        snoop_open[host_bank_snp.id] = 1'b1;
+        snoop_crossed[host_bank_snp.id] = 1'b0;
       end
       if (bias_fire) begin
         lookup_page[bank_bias_req.index] = bank_bias_req.page;
-      end
-      if (grant_owned && request_line.exists(host_bank_rsp.id)) begin
-        owned[request_line[host_bank_rsp.id]] = 1'b1;
-      end
-      if (release_request) begin
-        owned[bank_host_wb.line_addr] = 1'b0;
-      end
-      if (snoop_rsp_fire) begin
-        owned[snoop_line[bank_host_snp_rsp.id]] = 1'b0;
       end
       if (bias_bank_rsp_valid && lookup_page.exists(bias_bank_rsp.index)) begin
         device[lookup_page[bias_bank_rsp.index]] = bias_bank_rsp.device_bias;
@@ -334,6 +359,8 @@ module ntw_bank_formal_sva
       lookup_page.delete();
       owned.delete();
       device.delete();
+      snoop_open = '{default: 1'b0};
+      snoop_crossed = '{default: 1'b0};
     end
   end
   /* verilator lint_on BLKSEQ */
