@@ -644,6 +644,64 @@
     minimum_checks = 12;
   endtask
 
+  // A snoop of a shared line is answered at once while its UPGRADE is outstanding, the grant is
+  // delivered after the snoop's transfer and before its answer leaves the block, and a write then
+  // hits the line. The answer carries no data, so the host's rules leave the line granted.
+  task automatic test_upgrade_snoop_crossed();
+    start_test();
+    u_host.exclusive_pct = 0;
+    for (int i = 0; i < 4; i++) begin
+      logic [AddrWidth-1:0] addr;
+      line_addr_t line_addr;
+      int unsigned waited;
+      bit crossed;
+      longint unsigned requests_before;
+      addr = class_addr(i % 2 ? CLASS_HOST_BIAS : CLASS_HOST, 240 + i);
+      line_addr = addr >> LineOffsetWidth;
+      send(0, make_read(addr));
+      drain();
+
+      // grant held until the answer is presented, answer held until the grant is delivered
+      u_host.hold_line[line_addr] = 1'b1;
+      u_host.snoop_on_upgrade[line_addr] = i < 2 ? SNP_SHARED : SNP_INV;
+      u_host.snp_rsp_ready_pct = 0;
+      send(1 % Ports, make_write(addr, random_line(), '1));
+      waited = 0;
+      while (!u_host.snp_rsp_valid && waited < Watchdog) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(u_host.snp_rsp_valid, $sformatf("no snoop answer presented for line %h", line_addr));
+      u_host.hold_line.delete(line_addr);
+      crossed = 1'b0;
+      waited = 0;
+      while (!crossed && waited < Watchdog) begin
+        @(posedge clk);
+        waited++;
+        foreach (u_host.snoop_out[id]) begin
+          if (u_host.snoop_out[id].line_addr == line_addr && u_host.snoop_out[id].crossed) begin
+            crossed = 1'b1;
+          end
+        end
+      end
+      check(crossed, $sformatf("grant of line %h did not cross its snoop", line_addr));
+      u_host.snp_rsp_ready_pct = 100;
+      drain();
+      wait_snoops();
+      check(!u_host.snoop_data_seen[line_addr],
+            $sformatf("snoop of line %h answered with data, after the fill", line_addr));
+
+      // the line stays granted, so the write hits
+      requests_before = u_host.requests_seen;
+      send(2 % Ports, make_write(addr, random_line(), '1));
+      drain();
+      check(u_host.requests_seen == requests_before,
+            $sformatf("write to line %h missed after the crossing grant", line_addr));
+    end
+    read_back();
+    minimum_checks = 12;
+  endtask
+
   // a snoop right after a GRANT_S whose fill is pending takes effect after the fill
   task automatic test_snoop_after_grant_s();
     start_test();
@@ -1563,6 +1621,14 @@
     if (test_name == "upgrade_snoop") begin
       test_matched = 1'b1;
       test_upgrade_snoop();
+      test_done = 1'b1;
+    end
+  end
+  initial begin
+    wait (test_go);
+    if (test_name == "upgrade_snoop_crossed") begin
+      test_matched = 1'b1;
+      test_upgrade_snoop_crossed();
       test_done = 1'b1;
     end
   end
