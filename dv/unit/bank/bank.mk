@@ -136,3 +136,38 @@ BANK_ARGS_acquire_race := +requests=0 +bound_case=acquire_race +sets=2 +tags=12 
   +require2=acquire_mark
 BANK_ARGS_held_lanes := +requests=3000 +sets=1 +tags=10 +write_percent=10 +burst_percent=60 \
   +ready_percent=10 +snoop_permille=40 +require0=merged +require1=snoop_park
+
+# the ownership checker on its own, driven through the orders of grants and snoops that the
+# host's rules allow: the two crossed cases must pass, and every other case must stop on the
+# checker at the write hit
+BANK_OWNERSHIP_BUILD := $(BUILD)/bank_ownership
+BANK_OWNERSHIP_SOURCES := rtl/ntw_pkg.sv rtl/assert/ntw_bank_formal_sva.sv \
+  dv/unit/bank/tb_bank_ownership.sv
+BANK_OWNERSHIP_PASS := crossed crossed_inv
+BANK_OWNERSHIP_STOP := crossed_data after_grant same_cycle reset
+
+.PHONY: bank-ownership
+
+$(BANK_OWNERSHIP_BUILD)/Vtb_bank_ownership: $(BANK_OWNERSHIP_SOURCES) dv/unit/bank/bank.vlt
+	mkdir -p $(BANK_OWNERSHIP_BUILD)
+	$(VERILATOR) --binary --timing -Wall --assert -j 2 rtl/lint.vlt dv/unit/bank/bank.vlt \
+	  --Mdir $(BANK_OWNERSHIP_BUILD) --top-module tb_bank_ownership $(BANK_OWNERSHIP_SOURCES) \
+	  > $(BANK_OWNERSHIP_BUILD)/build.log 2>&1 || { cat $(BANK_OWNERSHIP_BUILD)/build.log; exit 1; }
+
+bank-ownership: $(BANK_OWNERSHIP_BUILD)/Vtb_bank_ownership
+	@status=0; \
+	for name in $(BANK_OWNERSHIP_PASS); do \
+	  log=$(BANK_OWNERSHIP_BUILD)/$$name.log; \
+	  if $< +case=$$name > $$log 2>&1 && grep -qx "TEST PASSED" $$log; \
+	  then echo "ownership $$name: passed"; \
+	  else echo "ownership $$name: FAIL, $$(grep -m1 Error $$log) ($$log)"; status=1; fi; \
+	done; \
+	for name in $(BANK_OWNERSHIP_STOP); do \
+	  log=$(BANK_OWNERSHIP_BUILD)/$$name.log; \
+	  if ! $< +case=$$name > $$log 2>&1 && grep -q "^write hit at" $$log \
+	    && grep -q "Assertion failed in tb_bank_ownership.u_checker" $$log; \
+	  then echo "ownership $$name: stopped on the checker"; \
+	  else echo "ownership $$name: FAIL, no stop on the checker at the write hit ($$log)"; status=1; fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "TEST PASSED"; fi; \
+	exit $$status
