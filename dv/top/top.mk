@@ -44,12 +44,15 @@ $(BUILD)/top_models/Vntw_tb: $(TOP_DEPENDS)
 
 # seed sweep before a release, outside CI: every run prints one line, and the target fails when
 # any run fails, times out or leaves no result
-SEED_TESTS := maint_traffic hot_range_race random backpressure
-SEED_LIST := 211 223 227 229 233 239 241 251 257 263 269 271 277 281 283 293 307 311 313 317
+SEED_TESTS ?= maint_traffic hot_range_race random backpressure
+SEED_LIST ?= 211 223 227 229 233 239 241 251 257 263 269 271 277 281 283 293 307 311 313 317
 SEED_BUILDS ?= small large
 SEED_JOBS ?= 2
 SEED_TIMEOUT ?= 5400
-SEED_DIR = $(BUILD)/seeds
+SEED_DIR ?= $(BUILD)/seeds
+SEED_RUN_FLAGS ?=
+
+.PHONY: seeds-coverage seeds-reset
 
 seeds: $(foreach build,$(SEED_BUILDS),$(BUILD)/top_$(build)/Vntw_tb)
 	@mkdir -p $(SEED_DIR)
@@ -58,12 +61,32 @@ seeds: $(foreach build,$(SEED_BUILDS),$(BUILD)/top_$(build)/Vntw_tb)
 	  echo $$build $$test $$seed; done; done; done | \
 	  xargs -P $(SEED_JOBS) -n 3 sh -c 'log=$(SEED_DIR)/top_$$0_$$1_$$2.log; \
 	    if timeout $(SEED_TIMEOUT) $(BUILD)/top_$$0/Vntw_tb +test=$$1 +seed=$$2 +verilator+seed+$$2 \
-	      $(TOP_RUN_FLAGS) > $$log 2>&1 && grep -qx "TEST PASSED" $$log; \
+	      $(TOP_RUN_FLAGS) $(SEED_RUN_FLAGS) > $$log 2>&1 && grep -qx "TEST PASSED" $$log; \
 	    then echo "PASS top_$$0_$$1 seed $$2"; \
-	    else echo "FAIL top_$$0_$$1 seed $$2: $$(grep -m1 -E "ERROR|error|fatal|watchdog" $$log | cut -c1-160) ($$log)"; fi' | \
+	    else echo "FAIL top_$$0_$$1 seed $$2: $$(grep -m1 -E "ERROR|Error|error|fatal|watchdog" $$log | cut -c1-160) ($$log)"; fi' | \
 	  tee $(SEED_DIR)/runs.txt
 	@passed=$$(grep -c '^PASS' $(SEED_DIR)/runs.txt); failed=$$(grep -c '^FAIL' $(SEED_DIR)/runs.txt); \
 	  expected=$$(( $(words $(SEED_BUILDS)) * $(words $(SEED_TESTS)) * $(words $(SEED_LIST)) )); \
 	  echo "$$passed passed, $$failed failed"; \
 	  if [ $$(( passed + failed )) -ne $$expected ]; then echo "$$(( expected - passed - failed )) runs left no result"; exit 1; fi; \
 	  test $$failed -eq 0
+
+# the same sweep on the coverage builds of make test COVERAGE=1, each run writing its own
+# coverage file
+SEED_COVER_SOURCES := dv/coverage/ntw_bank_cover.sv dv/coverage/ntw_devmem_cover.sv \
+  dv/coverage/ntw_bias_cover.sv dv/coverage/ntw_top_cover.sv
+
+seeds-coverage:
+	NTW_COVER_SOURCES="$(SEED_COVER_SOURCES)" $(MAKE) seeds BUILD=$(BUILD)/cov/build \
+	  VERILATOR=$(CURDIR)/dv/coverage/verilator_cov.sh SEED_DIR=$(BUILD)/seeds_coverage \
+	  SEED_RUN_FLAGS='+verilator+coverage+file+$(BUILD)/seeds_coverage/top_$$$$0_$$$$1_$$$$2.dat'
+
+# reset under traffic on both builds, plain and coverage, with every checker bound
+SEED_RESET_LIST := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+
+seeds-reset:
+	@status=0; \
+	  $(MAKE) seeds SEED_TESTS=reset_traffic SEED_LIST="$(SEED_RESET_LIST)" \
+	    SEED_DIR=$(BUILD)/seeds_reset || status=1; \
+	  $(MAKE) seeds-coverage SEED_TESTS=reset_traffic SEED_LIST="$(SEED_RESET_LIST)" || status=1; \
+	  exit $$status
