@@ -10,7 +10,7 @@ TOP_SOURCES := dv/top/ntw_tb_pkg.sv dv/checkers/ntw_top_checker.sv dv/top/ntw_tb
 # the proof checkers, bound into their units as concurrent assertions
 TOP_FORMAL_SVA := rtl/assert/ntw_bank_router_formal_sva.sv rtl/assert/ntw_mshr_formal_sva.sv \
   rtl/assert/ntw_mshr_replay_formal_sva.sv rtl/assert/ntw_bank_formal_sva.sv \
-  rtl/assert/ntw_bank_progress_formal_sva.sv
+  rtl/assert/ntw_bank_progress_formal_sva.sv rtl/assert/ntw_combine_sva.sv
 TOP_DEPENDS := $(TOP_SOURCES) $(TOP_FORMAL_SVA) $(wildcard dv/top/*.svh) dv/top/top.mk $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 # Verilator joins the C++ files into one unit per build job by default. The unit holding the
 # testbench compiled for twice as long as the others and alone set the end of the large build,

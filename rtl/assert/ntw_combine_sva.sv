@@ -440,9 +440,27 @@ module ntw_combine_sva
     end
   end
 `else
+  // In the top-level bench the first clock edge can come before the reset synchronizer has
+  // cleared, with every flop at its random start value, so the checks wait until reset has been
+  // seen at an edge.
+  logic reset_seen_q;
+  logic checking;
+
+  initial begin
+    reset_seen_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checking);
 
   // handshake: every group leaves s5 once, four cycles after s1
   assert_group_arrives :
