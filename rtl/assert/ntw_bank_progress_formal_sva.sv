@@ -29,6 +29,10 @@ module ntw_bank_progress_formal_sva
     input logic [$clog2(Cfg.replay_entries + 1)-1:0] replay_free_count,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic window_hold_q,
+    // the proof's full-bank cover reads it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [$clog2(Cfg.cbuf_entries + 1)-1:0] chain_free_count,
+    /* verilator lint_on UNUSEDSIGNAL */
     // the bank's requests to its environment and their answers
     /* verilator lint_off UNUSEDSIGNAL */
     input logic bank_host_req_valid,
@@ -72,7 +76,6 @@ module ntw_bank_progress_formal_sva
   // issue window of ntw_bank
   localparam int unsigned WindowDepth = 4;
   localparam int unsigned Replays = Cfg.replay_entries;
-  localparam int unsigned Members = Cfg.cbuf_entries;
   localparam int unsigned Sweep = Cfg.num_sets + 1;
   localparam int unsigned ToDecide = 3;
   localparam int unsigned ToAnswer = 8;
@@ -86,8 +89,9 @@ module ntw_bank_progress_formal_sva
   localparam int unsigned SnoopBound = ToDecide + 2 * (SnoopIds - 1) + Mshrs + 2
       + Replays * ToDecide + ToAnswer + (SnoopIds - 1);
   localparam int unsigned MshrBound = Present + FillPass + Replays * ToDecide + 1 + Upgrade;
-  localparam int unsigned ChainBound = Present + FillPass + Upgrade + (ToAnswer - ToDecide)
-      + Members * ReplyBound;
+  // a chain is busy until the fill pass that applies it bases its entries at s5
+  localparam int unsigned ToBase = 3;
+  localparam int unsigned ChainBound = Present + FillPass + Upgrade + ToBase;
   // an age saturates, so six bits hold every bound above
   localparam int unsigned AgeWidth = 6;
 `else
@@ -234,8 +238,9 @@ module ntw_bank_progress_formal_sva
     end
   end
 
-  // mshrs from allocation to free, chains while busy, chain replies while held. An mshr waits for
-  // its own chain without a count, because the chain bound covers that wait.
+  // mshrs from allocation to free, chains from their first member to their base, chain replies
+  // while held. An mshr waits for its own chain without a count, because the chain bound covers
+  // that wait.
   age_t [Mshrs-1:0] mshr_age_q;
   age_t [Mshrs-1:0] chain_age_q;
   age_t [Ports-1:0] reply_age_q;
@@ -259,46 +264,18 @@ module ntw_bank_progress_formal_sva
   end
 
 `ifdef FORMAL
-  // the bank full: a queue head waits, every mshr is valid, every replay entry is taken and every
-  // snoop id is open. A witness task states it as an assertion that abc bmc3 breaks at the first
-  // step it is reached.
+  // every entry of the bank in use: a queue head waits, every mshr is valid, every replay entry
+  // and combining buffer entry is taken and every snoop id is open. A witness task states it as an
+  // assertion that abc bmc3 breaks at the first step it is reached.
   logic bank_full;
 
   assign bank_full = router_bank_valid && (&mshr_valid) && (replay_free_count == '0)
-      && (&snoop_open_q);
+      && (chain_free_count == '0) && (&snoop_open_q);
 
 `ifdef BANK_PROGRESS_WITNESS
   always_comb begin
     if (rst_n) begin
       assert (!bank_full);
-    end
-  end
-`endif
-
-  // a presented snoop needs a free snoop id, so its witness asks for the rest of the full bank
-`ifdef BANK_PROGRESS_INTAKE_WITNESS
-  always_comb begin
-    if (rst_n) begin
-      assert (!(router_bank_valid && (&mshr_valid) && (replay_free_count == '0)
-                && host_bank_snp_valid && !bank_host_snp_ready));
-    end
-  end
-`endif
-
-  // the same with a chain reply waiting, or with a chain busy, where the chain reply and chain
-  // bounds' longest waits start
-`ifdef BANK_PROGRESS_REPLY_WITNESS
-  always_comb begin
-    if (rst_n) begin
-      assert (!(bank_full && (chain_reply_valid != '0)));
-    end
-  end
-`endif
-
-`ifdef BANK_PROGRESS_CHAIN_WITNESS
-  always_comb begin
-    if (rst_n) begin
-      assert (!(bank_full && (chain_mshr_busy != '0)));
     end
   end
 `endif

@@ -15,16 +15,12 @@ reach_hold: witnessing
 reach_regrant_focus: witnessing
 reach_upgrade_focus: witnessing
 progress_full: witnessing
-progress_full_reply: witnessing
-progress_full_chain: witnessing
-progress_full_intake: witnessing
 progress_late: witnessing
 progress_head: progressing
 progress_intake: progressing
 progress_snoop: progressing
 progress_mshr: progressing
 progress_chain: progressing
-progress_chain_full: progressing
 progress_reply: progressing
 
 [options]
@@ -48,16 +44,12 @@ reach_hold: depth 24
 reach_regrant_focus: depth 24
 reach_upgrade_focus: depth 24
 progress_full: depth 16
-progress_full_reply: depth 30
-progress_full_chain: depth 30
-progress_full_intake: depth 30
 progress_late: depth 62
 progress_head: depth 25
-progress_intake: depth 18
+progress_intake: depth 19
 progress_snoop: depth 31
 progress_mshr: depth 38
-progress_chain: depth 60
-progress_chain_full: depth 64
+progress_chain: depth 36
 progress_reply: depth 27
 
 [engines]
@@ -84,16 +76,12 @@ checks = {
     "reach_upgrade_focus": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=256 -D BANK_REACH_FOCUS",
     "reach_snoop": "-D BANK_ONE_SET -D BANK_OWN_CHECKS=0 -D BANK_REACH_WITNESS -D BANK_REACH_CASES=4096",
     "progress_full": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_WITNESS",
-    "progress_full_reply": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_REPLY_WITNESS",
-    "progress_full_chain": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_CHAIN_WITNESS",
-    "progress_full_intake": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_INTAKE_WITNESS",
     "progress_late": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=0 -D BANK_PROGRESS_LATE_WITNESS=12",
     "progress_head": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=1",
     "progress_intake": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=2",
     "progress_snoop": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=4",
     "progress_mshr": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=8",
     "progress_chain": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=16",
-    "progress_chain_full": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=16",
     "progress_reply": "-D BANK_PROGRESS -D BANK_PROGRESS_CHECKS=32",
 }
 checker = "ntw_bank_progress_formal_sva.sv" if task.startswith("progress") else "ntw_bank_formal_sva.sv"
