@@ -1,7 +1,7 @@
 # bank ownership and bank progress at the formal configuration, one task per property so that
 # each reaches its depth alone (see doc/formal.rst)
-BANK_OWN_TASKS := own_host_focus own_host own_apply own_device
-BANK_LONG_TASKS := own_apply_focus
+BANK_OWN_TASKS := own_host own_apply own_device
+BANK_LONG_TASKS := own_host_focus own_apply_focus
 BANK_REACH_TASKS := reach_apply reach_fill reach_chain reach_snoop reach_regrant_focus \
   reach_upgrade_focus
 BANK_REACH_DEEP_TASKS := reach_upgrade reach_regrant reach_convert reach_hold progress_late
@@ -14,8 +14,8 @@ BANK_PROGRESS_TASKS := progress_head progress_intake progress_snoop progress_msh
 formal: formal-bank
 formal-bank: formal-bank-own formal-bank-reach formal-bank-progress
 formal-bank-own: $(addprefix formal-bank-task-,$(BANK_OWN_TASKS))
-# the second focused ownership task, which would take make formal past its half hour; not part of
-# make formal (see doc/formal.rst)
+# the focused ownership tasks, which would take make formal past its half hour; not part of make
+# formal (see doc/formal.rst)
 formal-bank-long: $(addprefix formal-bank-long-,$(BANK_LONG_TASKS))
 formal-bank-reach: $(addprefix formal-bank-witness-,$(BANK_REACH_TASKS))
 # the cases beyond the ownership depth and the late progress witness; not part of make formal
