@@ -556,6 +556,23 @@ package ntw_pkg;
     return (lines < mshrs) ? lines : mshrs;
   endfunction
 
+  // position of the set bit of a one-hot vector, which the caller widens to OnehotWidth and
+  // narrows back to its own index width
+  localparam int unsigned OnehotWidth = 64;
+  localparam int unsigned OnehotIndexWidth = $clog2(OnehotWidth);
+
+  function automatic logic [OnehotIndexWidth-1:0] onehot_index(
+      input logic [OnehotWidth-1:0] onehot);
+    logic [OnehotIndexWidth-1:0] index;
+    index = '0;
+    for (int unsigned position = 0; position < OnehotWidth; position++) begin
+      if (onehot[position]) begin
+        index |= OnehotIndexWidth'(position);
+      end
+    end
+    return index;
+  endfunction
+
   // opcode classes
   function automatic logic is_atomic(input opcode_e op);
     return op inside {OP_LOAD, OP_STORE, OP_SWAP, OP_ADD, OP_AND, OP_OR, OP_XOR,

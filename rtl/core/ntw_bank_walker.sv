@@ -93,17 +93,6 @@ module ntw_bank_walker
   localparam int unsigned WayBits = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned SlotBits = (Slots > 1) ? $clog2(Slots) : 1;
 
-  function automatic logic [SlotBits-1:0] slot_of(input logic [Slots-1:0] onehot);
-    logic [SlotBits-1:0] slot;
-    slot = '0;
-    for (int unsigned index = 0; index < Slots; index++) begin
-      if (onehot[index]) begin
-        slot |= SlotBits'(index);
-      end
-    end
-    return slot;
-  endfunction
-
   function automatic logic in_devmem(input logic [LineAddrWidth-1:0] line_addr,
                                      input logic [LineAddrWidth-1:0] base,
                                      input logic [LineAddrWidth-1:0] limit);
@@ -162,7 +151,7 @@ module ntw_bank_walker
   // operation slots
   assign bias_op_acquire = (bias_bank_op.op == LOP_ACQUIRE);
   assign acquire_free = ~acquire_valid_q & (acquire_valid_q + 1'b1);
-  assign acquire_load_slot = slot_of(acquire_free);
+  assign acquire_load_slot = SlotBits'(onehot_index(OnehotWidth'(acquire_free)));
   assign bank_bias_op_ready = bias_op_acquire ? (acquire_free != '0) : !line_op_valid_q;
   assign line_op_load = bias_bank_op_valid && !bias_op_acquire && !line_op_valid_q;
   assign acquire_load = bias_bank_op_valid && bias_op_acquire && (acquire_free != '0);
@@ -180,7 +169,7 @@ module ntw_bank_walker
       .grant(acquire_grant)
   );
 
-  assign acquire_issue_slot = slot_of(acquire_grant);
+  assign acquire_issue_slot = SlotBits'(onehot_index(OnehotWidth'(acquire_grant)));
   assign bank_ctrl_range_ready = !range_valid_q;
 
   // pass choice: line operation, then acquisition, then range walk
@@ -511,7 +500,7 @@ module ntw_bank_walker
 
   assign bank_bias_flip_lost = lost_q;
   assign acquire_report_pick = acquire_report_q & (~acquire_report_q + 1'b1);
-  assign acquire_report_slot = slot_of(acquire_report_pick);
+  assign acquire_report_slot = SlotBits'(onehot_index(OnehotWidth'(acquire_report_pick)));
   assign acquire_reported = (acquire_report_q != '0) && !line_op_done_q;
   assign bank_bias_op_done_valid = line_op_done_q || (acquire_report_q != '0);
   assign bank_bias_op_done_owned = line_op_done_q ? line_op_owned_q

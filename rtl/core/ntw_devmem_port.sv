@@ -64,17 +64,6 @@ module ntw_devmem_port
   localparam logic [2:0] BeatSize = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
 
-  function automatic logic [SourceWidth-1:0] source_of(input logic [Sources-1:0] onehot);
-    logic [SourceWidth-1:0] index;
-    index = '0;
-    for (int unsigned source = 0; source < Sources; source++) begin
-      if (onehot[source]) begin
-        index |= SourceWidth'(source);
-      end
-    end
-    return index;
-  endfunction
-
   function automatic logic [BankIdWidth-1:0] global_bank(input logic from_bias,
                                                          input logic [1:0] bank);
     return from_bias ? '0 : BankIdWidth'(ManagerId * GroupBanks) + BankIdWidth'(bank);
@@ -232,7 +221,7 @@ module ntw_devmem_port
 
   assign write_free   = (!aw_valid_q || axi_aw_ready) && (!w_valid_q || axi_w_ready);
   assign write_load   = active_q && write_free && (write_request != '0);
-  assign write_winner = source_of(write_grant);
+  assign write_winner = SourceWidth'(onehot_index(OnehotWidth'(write_grant)));
 
   ntw_rr_arb #(
       .Width(Sources)
@@ -339,7 +328,6 @@ module ntw_devmem_port
   // error log: read errors, poisoned table reads, then write errors
   axi_id_t   log_id;
   axi_resp_e log_resp;
-
 
   always_comb begin
     mem_ctrl_err_valid = r_log || r_poison_log || (b_advance && b_error);

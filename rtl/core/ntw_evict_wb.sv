@@ -75,17 +75,6 @@ module ntw_evict_wb
     logic keep;
   } entry_info_t;
 
-  function automatic logic [EvictIdWidth-1:0] index_of(input entry_mask_t onehot);
-    logic [EvictIdWidth-1:0] index;
-    index = '0;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (onehot[entry]) begin
-        index |= EvictIdWidth'(entry);
-      end
-    end
-    return index;
-  endfunction
-
   // entry arrays hold only the configured entries, so the upper index bits are
   // zero in builds with fewer than sixteen
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,7 +115,7 @@ module ntw_evict_wb
   assign new_valid_s2 = bank_evict_alloc_valid_s2 || bank_evict_flush_valid_s2;
   assign free_mask = ~valid_q;
   assign first_free = free_mask & (~free_mask + 1'b1);
-  assign evict_bank_entry_s2 = index_of(first_free);
+  assign evict_bank_entry_s2 = EvictIdWidth'(onehot_index(OnehotWidth'(first_free)));
   assign new_mask_s2 = new_valid_s2 ? first_free : '0;
   assign evict_bank_free_count = CountWidth'($countones(free_mask));
 
@@ -149,7 +138,7 @@ module ntw_evict_wb
     end
   end
 
-  assign stored_entry_s1 = index_of(match_mask_s1);
+  assign stored_entry_s1 = EvictIdWidth'(onehot_index(OnehotWidth'(match_mask_s1)));
   assign bypass_hit_s1 = new_valid_s2 && (bank_evict_line_s2 == bank_evict_match_line_s1);
   assign data_bypass_s1 = bank_evict_data_valid_s6 && (bank_evict_data_entry_s6 == stored_entry_s1);
 
@@ -321,7 +310,7 @@ module ntw_evict_wb
       .grant(release_grant)
   );
 
-  assign release_entry = index_of(release_grant);
+  assign release_entry = EvictIdWidth'(onehot_index(OnehotWidth'(release_grant)));
   assign evict_bank_release_valid = (finished != '0);
   assign evict_bank_release_entry = release_entry;
   assign evict_bank_release_line = info_q[slot(release_entry)].line_addr;

@@ -66,7 +66,7 @@ module ntw_mshr
     input logic decide_mshr_rearm_upgrade_s2,
     input logic decide_mshr_rearm_own_s2,
     input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
-    input logic [Ports-1:0] decide_mshr_replay_late_s2 = '0,
+    input logic [Ports-1:0] decide_mshr_replay_late_s2,
     input logic decide_mshr_fill_done_s2,
     input logic decide_mshr_fill_upgrade_s2,
     input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
@@ -109,11 +109,11 @@ module ntw_mshr
     output logic [StoreSlotWidth-1:0] mshr_store_slot_s2,
     output logic [Ports-1:0] mshr_store_first_s2,
     output logic [Ports-1:0] mshr_store_extra_s2,
-    input logic [Ports-1:0] pipe_store_ports_s7 = '0,
-    input logic [StoreSlotWidth-1:0] pipe_store_slot_s7 = '0,
-    input logic pipe_store_line_s7 = 1'b0,
-    input logic [WordIdxWidth-1:0] pipe_store_word_s7 = '0,
-    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7 = '0,
+    input logic [Ports-1:0] pipe_store_ports_s7,
+    input logic [StoreSlotWidth-1:0] pipe_store_slot_s7,
+    input logic pipe_store_line_s7,
+    input logic [WordIdxWidth-1:0] pipe_store_word_s7,
+    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7,
     output logic [Ports-1:0] mshr_reply_late_valid,
     input logic [Ports-1:0] reply_mshr_late_ready,
     output lane_rsp_t mshr_reply_late_rsp,
@@ -148,8 +148,8 @@ module ntw_mshr
     // flip acquisitions taken through an mshr
     output logic [Mshrs-1:0] mshr_acquire_open,
     output logic [Mshrs-1:0] mshr_acquire,
-    input logic walk_mshr_acquire_s2 = 1'b0,
-    input logic [IndexWidth-1:0] walk_mshr_acquire_index_s2 = '0
+    input logic walk_mshr_acquire_s2,
+    input logic [IndexWidth-1:0] walk_mshr_acquire_index_s2
 );
 
   typedef enum logic [3:0] {
@@ -198,17 +198,6 @@ module ntw_mshr
   } mshr_entry_t;
 
   mshr_entry_t [Mshrs-1:0] entry_q;
-
-  function automatic logic [IndexWidth-1:0] index_of(input logic [Mshrs-1:0] onehot);
-    logic [IndexWidth-1:0] index;
-    index = '0;
-    for (int unsigned slot = 0; slot < Mshrs; slot++) begin
-      if (onehot[slot]) begin
-        index |= IndexWidth'(slot);
-      end
-    end
-    return index;
-  endfunction
 
   function automatic line_state_e grant_state(input host_rsp_op_e op);
     case (op)
@@ -283,7 +272,8 @@ module ntw_mshr
 
   assign alloc_bypass_s1 = decide_mshr_alloc_s2 && (decide_mshr_alloc_line_s2 == pipe_mshr_line_s1);
   assign mshr_pipe_match_s1 = alloc_bypass_s1 || (line_match_s1 != '0);
-  assign mshr_pipe_match_index_s1 = alloc_bypass_s1 ? mshr_alloc_index : index_of(line_match_s1);
+  assign mshr_pipe_match_index_s1 = alloc_bypass_s1 ? mshr_alloc_index
+      : IndexWidth'(onehot_index(OnehotWidth'(line_match_s1)));
 
   // replay lists and the reply store
   logic store_fill_s2;
@@ -431,11 +421,11 @@ module ntw_mshr
   );
 
   assign mshr_issue_snoop_valid = (snoop_ready != '0);
-  assign mshr_issue_snoop_index = index_of(snoop_grant);
+  assign mshr_issue_snoop_index = IndexWidth'(onehot_index(OnehotWidth'(snoop_grant)));
   assign mshr_issue_snoop = entry_q[mshr_issue_snoop_index].snoop;
 
   assign mshr_issue_fill_valid = (fill_ready != '0);
-  assign mshr_issue_fill_index = index_of(fill_grant);
+  assign mshr_issue_fill_index = IndexWidth'(onehot_index(OnehotWidth'(fill_grant)));
   assign mshr_issue_fill_line = entry_q[mshr_issue_fill_index].line_addr;
   assign mshr_issue_fill_way = entry_q[mshr_issue_fill_index].way;
   assign mshr_issue_fill_state = entry_q[mshr_issue_fill_index].fill_state;
@@ -444,7 +434,7 @@ module ntw_mshr
   assign mshr_issue_fill_tags = entry_q[mshr_issue_fill_index].read_tags;
 
   assign mshr_issue_replay_valid = (replay_ready != '0);
-  assign mshr_issue_replay_index = index_of(replay_grant);
+  assign mshr_issue_replay_index = IndexWidth'(onehot_index(OnehotWidth'(replay_grant)));
   assign mshr_issue_replay_ports = list_head_ports[mshr_issue_replay_index];
   assign mshr_issue_replay_fadd = list_head_fadd[mshr_issue_replay_index];
 

@@ -42,31 +42,31 @@ module ntw_mshr_replay
 
     // replies kept until their lanes have room: a popped entry keeps its slot, and each list
     // has one more slot for the reads of its fill pass
-    input logic [Ports-1:0] decide_replay_pop_late_s2 = '0,
-    input logic decide_store_fill_s2 = 1'b0,
-    input logic [ListWidth-1:0] decide_store_fill_list_s2 = '0,
-    input logic [Ports-1:0] decide_store_fill_late_s2 = '0,
-    input logic [Ports-1:0][ExtraWidth-1:0] decide_store_fill_extra_s2 = '0,
+    input logic [Ports-1:0] decide_replay_pop_late_s2,
+    input logic decide_store_fill_s2,
+    input logic [ListWidth-1:0] decide_store_fill_list_s2,
+    input logic [Ports-1:0] decide_store_fill_late_s2,
+    input logic [Ports-1:0][ExtraWidth-1:0] decide_store_fill_extra_s2,
     output logic [SlotWidth-1:0] store_slot_s2,
     output logic [Lists-1:0] store_fill_busy,
 
     // tags of the reads a fill pass answers after each port's first, written as they merge
-    input logic decide_store_read_s2 = 1'b0,
-    input logic [ListWidth-1:0] decide_store_read_list_s2 = '0,
-    input logic [Ports-1:0] decide_store_read_ports_s2 = '0,
-    input logic [Ports-1:0][ExtraWidth-1:0] decide_store_read_place_s2 = '0,
-    input logic [ReqTagWidth-1:0] decide_store_read_tag_s2 = '0,
+    input logic decide_store_read_s2,
+    input logic [ListWidth-1:0] decide_store_read_list_s2,
+    input logic [Ports-1:0] decide_store_read_ports_s2,
+    input logic [Ports-1:0][ExtraWidth-1:0] decide_store_read_place_s2,
+    input logic [ReqTagWidth-1:0] decide_store_read_tag_s2,
 
     // s7 replies of those ports
-    input logic [Ports-1:0] pipe_store_ports_s7 = '0,
-    input logic [SlotWidth-1:0] pipe_store_slot_s7 = '0,
-    input logic pipe_store_line_s7 = 1'b0,
-    input logic [WordIdxWidth-1:0] pipe_store_word_s7 = '0,
-    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7 = '0,
+    input logic [Ports-1:0] pipe_store_ports_s7,
+    input logic [SlotWidth-1:0] pipe_store_slot_s7,
+    input logic pipe_store_line_s7,
+    input logic [WordIdxWidth-1:0] pipe_store_word_s7,
+    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7,
 
     // stored replies to the lanes
     output logic [Ports-1:0] store_reply_valid,
-    input logic [Ports-1:0] reply_store_ready = '0,
+    input logic [Ports-1:0] reply_store_ready,
     output lane_rsp_t store_reply_rsp,
     output logic store_reply_line,
     output logic [Ports-1:0] store_reply_pending

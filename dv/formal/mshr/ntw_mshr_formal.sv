@@ -269,6 +269,7 @@ module ntw_mshr_formal
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .top_bank_id('0),
       .pipe_mshr_line_s1(line_s1_q),
       .pipe_mshr_set_s1(set_of(line_s1_q, 0, line_set_bits(Cfg))),
       .mshr_pipe_match_s1(mshr_pipe_match_s1),
@@ -309,6 +310,7 @@ module ntw_mshr_formal
       .decide_mshr_rearm_upgrade_s2(rearm_upgrade),
       .decide_mshr_rearm_own_s2(rearm_own),
       .decide_mshr_replay_index_s2(index_s2_q),
+      .decide_mshr_replay_late_s2('0),
       .decide_mshr_fill_done_s2(kind_s2_q == KindFill),
       .decide_mshr_fill_upgrade_s2(decide_fill_upgrade_s2),
       .decide_mshr_fill_index_s2(index_s2_q),
@@ -339,6 +341,11 @@ module ntw_mshr_formal
       .mshr_pipe_replay_entry_s1(mshr_pipe_replay_entry_s1),
       .mshr_pipe_fill_data_s1(mshr_pipe_fill_data_s1),
       .mshr_pipe_fill_poison_s1(mshr_pipe_fill_poison_s1),
+      .pipe_store_ports_s7('0),
+      .pipe_store_slot_s7('0),
+      .pipe_store_line_s7(1'b0),
+      .pipe_store_word_s7('0),
+      .pipe_store_rsp_s7('0),
       .mshr_reply_late_valid(),
       .reply_mshr_late_ready('0),
       .mshr_reply_late_rsp(),
@@ -358,7 +365,9 @@ module ntw_mshr_formal
       .bias_bank_rsp_valid(bias_bank_rsp_valid),
       .bias_bank_rsp(bias_bank_rsp),
       .evict_mshr_release_valid(evict_mshr_release_valid),
-      .evict_mshr_release_entry(EvictIdWidth'(evict_mshr_release_entry))
+      .evict_mshr_release_entry(EvictIdWidth'(evict_mshr_release_entry)),
+      .walk_mshr_acquire_s2(1'b0),
+      .walk_mshr_acquire_index_s2('0)
   );
 
   // the chain state behind the same decisions; maps, data and replies are free

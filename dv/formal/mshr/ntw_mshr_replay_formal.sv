@@ -72,7 +72,29 @@ module ntw_mshr_replay_formal
       .replay_list_nonempty(replay_list_nonempty),
       .replay_list_head_ports(replay_list_head_ports),
       .replay_list_head_fadd(replay_list_head_fadd),
-      .replay_list_count(replay_list_count)
+      .replay_list_count(replay_list_count),
+      .decide_replay_pop_late_s2('0),
+      .decide_store_fill_s2(1'b0),
+      .decide_store_fill_list_s2('0),
+      .decide_store_fill_late_s2('0),
+      .decide_store_fill_extra_s2('0),
+      .store_slot_s2(),
+      .store_fill_busy(),
+      .decide_store_read_s2(1'b0),
+      .decide_store_read_list_s2('0),
+      .decide_store_read_ports_s2('0),
+      .decide_store_read_place_s2('0),
+      .decide_store_read_tag_s2('0),
+      .pipe_store_ports_s7('0),
+      .pipe_store_slot_s7('0),
+      .pipe_store_line_s7(1'b0),
+      .pipe_store_word_s7('0),
+      .pipe_store_rsp_s7('0),
+      .store_reply_valid(),
+      .reply_store_ready('0),
+      .store_reply_rsp(),
+      .store_reply_line(),
+      .store_reply_pending()
   );
 
   ntw_mshr_replay_formal_sva #(
