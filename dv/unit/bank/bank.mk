@@ -136,3 +136,6 @@ BANK_ARGS_acquire_race := +requests=0 +bound_case=acquire_race +sets=2 +tags=12 
   +require2=acquire_mark
 BANK_ARGS_held_lanes := +requests=3000 +sets=1 +tags=10 +write_percent=10 +burst_percent=60 \
   +ready_percent=10 +snoop_permille=40 +require0=merged +require1=snoop_park
+BANK_ARGS_mark_read_after_fill := +requests=0 +bound_case=mark_read_after_fill +max_delay=60 \
+  +require0=acquire_mark +require1=mark_shared_hit
+BANK_ARGS_mark_abort := +requests=0 +bound_case=mark_abort +max_delay=60 +require0=acquire_mark

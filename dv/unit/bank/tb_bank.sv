@@ -710,6 +710,13 @@ module tb_bank;
 
   host_job_t host_jobs[$];
   bit grant_shared;
+  // answers the host keeps back: RD_SHARED, and UPGRADE or RD_OWN, of a line
+  bit host_hold_shared[line_t];
+  bit host_hold_own[line_t];
+  // UPGRADE and RD_OWN requests of one line, counted while the watch is on
+  bit own_watch_on;
+  line_t own_watch_line;
+  int unsigned own_watch_requests;
   host_view_e host_view[line_t];
   bit snoop_busy[line_t];
   longint unsigned snoop_start[64];
@@ -728,6 +735,10 @@ module tb_bank;
       end
       host_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), writeback: 1'b0,
                             req: bank_host_req});
+      if (own_watch_on && (bank_host_req.line_addr == own_watch_line)
+          && (bank_host_req.op != HREQ_RD_SHARED)) begin
+        own_watch_requests++;
+      end
     end
     if (rst_n && bank_host_wb_valid && host_bank_wb_ready) begin
       host_req_t job;
@@ -768,7 +779,7 @@ module tb_bank;
       req  = host_jobs[job].req;
       line = req.line_addr;
       if (!host_jobs[job].writeback && (host_jobs[job].due <= cycle)
-          && !(snoop_busy.exists(line) && snoop_busy[line])) begin
+          && !(snoop_busy.exists(line) && snoop_busy[line]) && !host_held(req)) begin
         rsp = '0;
         rsp.id = req.id;
         begin
@@ -797,6 +808,13 @@ module tb_bank;
       end
     end
   end
+
+  function automatic bit host_held(input host_req_t req);
+    if (req.op == HREQ_RD_SHARED) begin
+      return host_hold_shared.exists(req.line_addr) && host_hold_shared[req.line_addr];
+    end
+    return host_hold_own.exists(req.line_addr) && host_hold_own[req.line_addr];
+  endfunction
 
   // snoop injection on host-coherent lines that have no grant waiting
   bit snoops_enabled;
@@ -882,6 +900,9 @@ module tb_bank;
       end
     end
   end
+
+  // the tracker's abort of a flip to device bias, played by the testbench
+  logic flip_abort;
 
   // a held port keeps its ready low
   logic [Ports-1:0] port_hold;
@@ -1403,6 +1424,8 @@ module tb_bank;
              "a request took an mshr for %h while its acquisition waited", acquire_wait_line));
       end
       count_event("acquire_mark", dut.walk_mark_s2);
+      count_event("mark_shared_hit", dut.do_hit_s2 && dut.mshr_live_s2
+                  && dut.mshr_acquire[dut.mshr_match_index_s2_q]);
       if (dut.walk_alloc_s2 || dut.walk_mark_s2
           || (bank_bias_op_done_valid && bank_bias_op_done_acquire)) begin
         acquire_waiting = 0;
@@ -1601,6 +1624,18 @@ module tb_bank;
   bit range_done_seen;
   bit line_done_seen;
   bit line_done_owned;
+  int unsigned acquire_reports;
+  int unsigned acquire_owned_reports;
+
+  // an acquisition handed to the bank without waiting for its report
+  task automatic send_acquire(input line_t line);
+    bias_bank_op = '{op: LOP_ACQUIRE, line_addr: line};
+    bias_bank_op_valid = 1'b1;
+    operations_open++;
+    while (!bank_bias_op_ready) @(negedge clk);
+    @(negedge clk);
+    bias_bank_op_valid = 1'b0;
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && bank_ctrl_range_done) begin
@@ -1613,6 +1648,10 @@ module tb_bank;
       operations_open--;
       operations_done++;
       line_done_owned = bank_bias_op_done_owned;
+      if (bank_bias_op_done_acquire) begin
+        acquire_reports++;
+        acquire_owned_reports += int'(bank_bias_op_done_owned);
+      end
     end
   end
 
@@ -1988,6 +2027,10 @@ module tb_bank;
     host_bank_snp_valid = 1'b0;
     port_hold = '0;
     grant_shared = 0;
+    flip_abort = 1'b0;
+    own_watch_on = 0;
+    acquire_reports = 0;
+    acquire_owned_reports = 0;
     snoop_longest = 0;
     acquire_longest = 0;
     rst_n = 1'b0;
@@ -2080,6 +2123,14 @@ module tb_bank;
   // host answers of at most max_delay (60 in this case) each
   localparam int unsigned SnoopBoundSpec = Ports > 4 ? 2574 : 2582;
   localparam int unsigned FlipBound = 4096 + 3 * 60;
+  // a held port's four replies, two of them in the reply store, drain well within the bound
+  // of a stored reply under a hot word
+  localparam int unsigned MarkReplyBound = DrainBound;
+  localparam int unsigned MarkSettle = 200;
+  // an aborted flip's acquisitions report within a few cycles of the abort reaching the bank
+  localparam int unsigned AbortReportBound = 64;
+  localparam logic [3:0] MshrHostWait = 4'd5;
+  localparam int unsigned PageLineWidth = LineAddrWidth - PageAddrWidth;
   string bound_case;
   int unsigned chain_joins;
   int unsigned chain_atomics;
@@ -2203,6 +2254,34 @@ module tb_bank;
       end
     end
   endtask
+
+  // the mshr that holds a line, waited for
+  task automatic wait_mshr(input line_t line, output int unsigned index);
+    bit found;
+    found = 0;
+    while (!found) begin
+      @(negedge clk);
+      for (int unsigned slot = 0; slot < Cfg.num_mshrs; slot++) begin
+        if (dut.u_mshr.valid[slot] && (dut.u_mshr.entry_q[slot].line_addr == line)) begin
+          index = slot;
+          found = 1;
+        end
+      end
+    end
+  endtask
+
+  // another line of the same page in this bank, not yet used
+  function automatic line_t page_partner(input line_t line);
+    for (int unsigned offset = 1; offset < LinesPerPage; offset++) begin
+      line_t other;
+      other = {line[LineAddrWidth-1-:PageAddrWidth],
+               PageLineWidth'(line[PageLineWidth-1:0] + PageLineWidth'(offset))};
+      if ((bank_of(other, BankBits) == BankIdWidth'(TestBank)) && !current.exists(other)) begin
+        return other;
+      end
+    end
+    return line;
+  endfunction
 
   task automatic bound_cases(input string name);
     line_t line;
@@ -2448,6 +2527,138 @@ module tb_bank;
           checks++;
           drain("acquire offset");
         end
+      end
+      // Port 0 holds its responses while an acquisition marks the mshr of its read miss and
+      // two more reads of port 0 merge. The shared fill asks for the mark's upgrade, which the
+      // host keeps back, and a fourth read of port 0 meets the live mshr. Every reply must
+      // arrive once, and all within MarkReplyBound cycles of the port opening.
+      "mark_read_after_fill": begin
+        grant_shared = 1;
+        for (int unsigned round = 0; round < 4; round++) begin
+          int unsigned index;
+          longint unsigned start;
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          host_hold_shared[line] = 1;
+          host_hold_own[line] = 1;
+          port_hold[0] = 1'b1;
+          void'(make_request(0, line, OP_READ, 1));
+          wait_mshr(line, index);
+          fork
+            line_operation(LOP_ACQUIRE, line, 1);
+          join_none
+          while (!dut.u_mshr.entry_q[index].acquire) @(negedge clk);
+          void'(make_request(0, line, OP_READ, 1));
+          void'(make_request(0, line, OP_READ, 1));
+          while (dut.u_mshr.entry_q[index].extra_count[0] != 2) @(negedge clk);
+          host_hold_shared[line] = 0;
+          while (!dut.u_mshr.entry_q[index].upgrade) @(negedge clk);
+          void'(make_request(0, line, OP_READ, 1));
+          repeat (MarkSettle) @(negedge clk);
+          port_hold[0] = 1'b0;
+          start = cycle;
+          while ((outstanding_count[0] != 0) && (cycle - start <= MarkReplyBound)) begin
+            @(negedge clk);
+          end
+          checks++;
+          $display("RESULT mark read after fill round %0d: %0d replies of port 0 open %0d cycles after it opened",
+                   round, outstanding_count[0], cycle - start);
+          if (outstanding_count[0] != 0) begin
+            fail($sformatf("mark read after fill: %0d replies of port 0 to %h missing %0d cycles after it opened",
+                           outstanding_count[0], line, MarkReplyBound));
+          end
+          host_hold_own[line] = 0;
+          wait fork;
+          drain("mark read after fill");
+        end
+        grant_shared = 0;
+      end
+      // A flip acquires two lines of one page, one through the mshr of a read miss whose
+      // RD_SHARED the host keeps back, and a snoop to the other line aborts it. The aborted
+      // flip's acquisitions must report within AbortReportBound cycles of the abort, and the
+      // host must see no UPGRADE or RD_OWN for the mark once it grants the read in S. A second
+      // flip of the page must then acquire both lines, with exactly its own two reports.
+      "mark_abort": begin
+        grant_shared = 1;
+        for (int unsigned round = 0; round < 4; round++) begin
+          line_t other;
+          int unsigned index;
+          int unsigned reports;
+          int unsigned owned;
+          longint unsigned start;
+          line = chain_line(CHAIN_HOST_BIAS);
+          other = page_partner(line);
+          if (other == line) begin
+            fail($sformatf("mark abort: no other line of the page of %h in the bank", line));
+            break;
+          end
+          host_hold_shared[line] = 1;
+          void'(make_request(1 % Ports, line, OP_READ, 1));
+          wait_mshr(line, index);
+          while (dut.u_mshr.entry_q[index].state != MshrHostWait) @(negedge clk);
+
+          // first flip, aborted while the mshr is marked
+          reports = acquire_reports;
+          send_acquire(line);
+          send_acquire(other);
+          while (!dut.u_mshr.entry_q[index].acquire) @(negedge clk);
+          repeat (round * 20) @(negedge clk);
+          inject_snoop(other, SNP_INV);
+          while (snoops_open()) @(negedge clk);
+          flip_abort = 1'b1;
+          own_watch_line = line;
+          own_watch_requests = 0;
+          own_watch_on = 1;
+          start = cycle;
+          while ((acquire_reports - reports < 2) && (cycle - start <= AbortReportBound)) begin
+            @(negedge clk);
+          end
+          checks++;
+          $display("RESULT mark abort round %0d: %0d of 2 acquisitions reported %0d cycles after the abort",
+                   round, acquire_reports - reports, cycle - start);
+          if (acquire_reports - reports < 2) begin
+            fail($sformatf("mark abort: %0d of 2 acquisitions reported %0d cycles after the abort",
+                           acquire_reports - reports, AbortReportBound));
+          end
+          host_hold_shared[line] = 0;
+          start = cycle;
+          while ((acquire_reports - reports < 2) && (cycle - start <= StallLimit)) begin
+            @(negedge clk);
+          end
+          while (dut.u_mshr.valid[index] && (dut.u_mshr.entry_q[index].line_addr == line)) begin
+            @(negedge clk);
+          end
+          repeat (MarkSettle) @(negedge clk);
+          flip_abort = 1'b0;
+          own_watch_on = 0;
+          checks++;
+          if (own_watch_requests != 0) begin
+            fail($sformatf("mark abort: %0d UPGRADE or RD_OWN of %h after the abort",
+                           own_watch_requests, line));
+          end
+          if (acquire_reports - reports != 2) begin
+            fail($sformatf("mark abort: the aborted flip had %0d reports",
+                           acquire_reports - reports));
+          end
+
+          // second flip of the page
+          reports = acquire_reports;
+          owned = acquire_owned_reports;
+          send_acquire(line);
+          send_acquire(other);
+          start = cycle;
+          while ((acquire_reports - reports < 2) && (cycle - start <= FlipBound)) begin
+            @(negedge clk);
+          end
+          drain("mark abort");
+          checks++;
+          $display("RESULT mark abort round %0d: second flip %0d reports, %0d owned",
+                   round, acquire_reports - reports, acquire_owned_reports - owned);
+          if ((acquire_reports - reports != 2) || (acquire_owned_reports - owned != 2)) begin
+            fail($sformatf("mark abort: second flip of %h had %0d reports, %0d owned", line,
+                           acquire_reports - reports, acquire_owned_reports - owned));
+          end
+        end
+        grant_shared = 0;
       end
       default: fail($sformatf("unknown bound case %s", name));
     endcase
