@@ -204,6 +204,7 @@ module ntw_top
   logic bias_bank_flip_protect;
   logic bias_bank_flip_frozen;
   logic bias_bank_flip_committed;
+  logic bias_bank_flip_abort;
   logic [PageAddrWidth-1:0] bias_bank_flip_page;
   logic [Banks-1:0] bank_bias_flip_lost;
 
@@ -357,6 +358,7 @@ module ntw_top
         .bias_bank_flip_protect(bias_bank_flip_protect),
         .bias_bank_flip_frozen(bias_bank_flip_frozen),
         .bias_bank_flip_committed(bias_bank_flip_committed),
+        .bias_bank_flip_abort(bias_bank_flip_abort),
         .bias_bank_flip_page(bias_bank_flip_page),
         .bank_bias_flip_lost(bank_bias_flip_lost[bank]),
         .ctrl_bank_range_valid(ctrl_bank_range_valid[bank]),
@@ -533,6 +535,7 @@ module ntw_top
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
       .bias_bank_flip_committed(bias_bank_flip_committed),
+      .bias_bank_flip_abort(bias_bank_flip_abort),
       .bias_bank_flip_page(bias_bank_flip_page),
       .bank_bias_flip_lost(bank_bias_flip_lost),
       .host_bias_req_valid(host_bias_req_valid),

@@ -68,6 +68,7 @@ module ntw_bank
     input logic bias_bank_flip_protect,
     input logic bias_bank_flip_frozen,
     input logic bias_bank_flip_committed,
+    input logic bias_bank_flip_abort,
     input logic [PageAddrWidth-1:0] bias_bank_flip_page,
     output logic bank_bias_flip_lost,
 
@@ -271,6 +272,8 @@ module ntw_bank
   logic issue_walk_room;
   logic [Mshrs-1:0] mshr_acquire_open;
   logic [Mshrs-1:0] mshr_acquire;
+  logic [Mshrs-1:0] mshr_mark_shared;
+  logic walk_mshr_unmark;
   logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0] walk_acquire_block;
   logic [acquire_slots(Cfg.num_banks, Cfg.num_mshrs)-1:0][LineAddrWidth-1:0] walk_acquire_line;
   logic walk_evict_s2;
@@ -516,6 +519,7 @@ module ntw_bank
       .mshr_granted(mshr_granted),
       .mshr_closed(mshr_closed),
       .mshr_acquire(mshr_acquire),
+      .mshr_mark_shared(mshr_mark_shared),
       .walk_acquire_block(walk_acquire_block),
       .walk_acquire_line(walk_acquire_line),
       .evict_release_valid(evict_release_valid),
@@ -608,6 +612,7 @@ module ntw_bank
       .bank_bias_op_done_acquire(bank_bias_op_done_acquire),
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
+      .bias_bank_flip_abort(bias_bank_flip_abort),
       .bank_bias_flip_lost(bank_bias_flip_lost),
       .tag_walk_protect_ways_s2(protect_ways_s2),
       .ctrl_bank_range_valid(ctrl_bank_range_valid),
@@ -658,6 +663,7 @@ module ntw_bank
       .walk_alloc_s2(walk_alloc_s2),
       .walk_alloc_upgrade_s2(walk_alloc_upgrade_s2),
       .walk_mark_s2(walk_mark_s2),
+      .walk_mshr_unmark(walk_mshr_unmark),
       .walk_acquire_block(walk_acquire_block),
       .walk_acquire_line(walk_acquire_line)
   );
@@ -1269,8 +1275,10 @@ module ntw_bank
       .evict_mshr_release_valid(evict_release_valid),
       .mshr_acquire_open(mshr_acquire_open),
       .mshr_acquire(mshr_acquire),
+      .mshr_mark_shared(mshr_mark_shared),
       .walk_mshr_acquire_s2(walk_mark_s2),
       .walk_mshr_acquire_index_s2(mshr_match_index_s2_q),
+      .walk_mshr_unmark(walk_mshr_unmark),
       .evict_mshr_release_entry(evict_release_entry)
   );
 

@@ -63,6 +63,7 @@ module ntw_bank_lookup
     input logic [Mshrs-1:0] mshr_granted,
     input logic [Mshrs-1:0] mshr_closed,
     input logic [Cfg.num_mshrs-1:0] mshr_acquire,
+    input logic [Cfg.num_mshrs-1:0] mshr_mark_shared,
     input logic [Slots-1:0] walk_acquire_block,
     input logic [Slots-1:0][LineAddrWidth-1:0] walk_acquire_line,
     input logic evict_release_valid,
@@ -337,6 +338,11 @@ module ntw_bank_lookup
         do_chain_s2 = 1'b1;
       end else if (mshr_live_s2 && merge_ok_s2) begin
         do_merge_s2 = 1'b1;
+      end else if (mshr_live_s2 && read_s2 && state_ok_s2 && !evict_live_s2
+                   && mshr_mark_shared[mshr_match_index_s2_q]) begin
+        // A marked mshr past its shared fill records no more reads and waits for its upgrade.
+        // A read takes the S copy, as it would with no mshr on the line.
+        do_hit_s2 = 1'b1;
       end else if (mshr_live_s2 && (mshr_closed[mshr_match_index_s2_q]
                                     || (hit_s2 && (hit_state_s2 inside {LS_E, LS_M, LS_DC, LS_DD})
                                         && mshr_granted[mshr_match_index_s2_q]))) begin

@@ -26,6 +26,7 @@ module ntw_bank_walker
     // a line of it that leaves the device is reported
     input logic bias_bank_flip_protect,
     input logic bias_bank_flip_frozen,
+    input logic bias_bank_flip_abort,
     output logic bank_bias_flip_lost,
     input logic [Ways-1:0] tag_walk_protect_ways_s2,
 
@@ -84,6 +85,7 @@ module ntw_bank_walker
     output logic walk_alloc_s2,
     output logic walk_alloc_upgrade_s2,
     output logic walk_mark_s2,
+    output logic walk_mshr_unmark,
 
     // lines of acquisitions that have not yet taken their mshrs
     output logic [Slots-1:0] walk_acquire_block,
@@ -143,7 +145,7 @@ module ntw_bank_walker
 
   assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
   assign acquire_ready = acquire_valid_q & ~acquire_busy_q & ~acquire_hold_q & ~acquire_report_q
-      & ~(issue_walk_room ? '0 : acquire_room_wait_q);
+      & ~(issue_walk_room ? '0 : acquire_room_wait_q) & ~{Slots{bias_bank_flip_abort}};
   assign walk_acquire_ready = (acquire_ready != '0);
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
@@ -263,8 +265,10 @@ module ntw_bank_walker
       // A line whose mshr has a fill pass ahead is acquired through that mshr, which the mark
       // makes bring ownership, and the acquisition then waits for it to free. A miss still
       // waiting for its bias has sent nothing and holds no data, so an invalidate passes over it.
-      if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
-          && !acquire_allocated_q[acquire_slot_s2_q]) begin
+      if ((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) begin
+        walk_done_s2 = 1'b1;
+      end else if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
+                   && !acquire_allocated_q[acquire_slot_s2_q]) begin
         walk_mark_s2  = 1'b1;
         walk_retry_s2 = 1'b1;
       end else if ((mshr_live_s2 && !((walk_op_s2 == LOP_INVALIDATE) && mshr_bias_wait_s2))
@@ -327,6 +331,7 @@ module ntw_bank_walker
   logic line_op_done_q;
   logic line_op_owned_q;
   logic walk_acquire_s2;
+  logic [Slots-1:0] acquire_drop;
   logic range_done_q;
   logic [Cfg.evict_entries-1:0] release_mask;
 
@@ -334,6 +339,8 @@ module ntw_bank_walker
   logic lost_q;
 
   assign walk_acquire_s2 = walk_s2 && !walk_range_s2 && (walk_op_s2 == LOP_ACQUIRE);
+  assign acquire_drop = acquire_valid_q & ~acquire_busy_q & ~acquire_report_q;
+  assign walk_mshr_unmark = bias_bank_flip_abort;
 
   always_comb begin
     release_mask = '0;
@@ -418,6 +425,15 @@ module ntw_bank_walker
       acquire_slot_s2_q <= acquire_slot_s1_q;
       if (walk_wake) begin
         acquire_hold_q <= '0;
+      end
+
+      // An aborted flip's acquisitions report at once, unowned, whatever they wait for. An
+      // mshr that one allocated goes on as any other, and the marks are taken back.
+      if (bias_bank_flip_abort) begin
+        acquire_report_q <= acquire_report_q | acquire_drop;
+        acquire_owned_q <= acquire_owned_q & ~acquire_drop;
+        acquire_hold_q <= '0;
+        acquire_room_wait_q <= '0;
       end
       if (walk_acquire_s2) begin
         acquire_busy_q[acquire_slot_s2_q] <= 1'b0;

@@ -28,6 +28,7 @@ module ntw_bias_tracker
     output logic bias_bank_flip_protect,
     output logic bias_bank_flip_frozen,
     output logic bias_bank_flip_committed,
+    output logic bias_bank_flip_abort,
     output logic [PageAddrWidth-1:0] bias_bank_flip_page,
     input logic [Cfg.num_banks-1:0] bank_bias_flip_lost,
 
@@ -104,6 +105,7 @@ module ntw_bias_tracker
   logic command_device;
   logic command_protect;
   logic command_frozen;
+  logic command_abort_drain;
   logic command_committed;
   logic [PageAddrWidth-1:0] snoop_page;
   logic [PendingPages-1:0] pending_valid;
@@ -434,6 +436,7 @@ module ntw_bias_tracker
       .walker_command_protect(command_protect),
       .walker_command_frozen(command_frozen),
       .walker_command_committed(command_committed),
+      .walker_command_abort_drain(command_abort_drain),
       .walker_pending_valid(pending_valid),
       .walker_pending_page(pending_page),
       .walker_table_command_req(command_table_req),
@@ -449,6 +452,7 @@ module ntw_bias_tracker
   logic flip_protect_q;
   logic flip_frozen_q;
   logic flip_committed_q;
+  logic flip_abort_q;
   logic [PageAddrWidth-1:0] flip_page_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -456,10 +460,12 @@ module ntw_bias_tracker
       flip_protect_q <= 1'b0;
       flip_frozen_q <= 1'b0;
       flip_committed_q <= 1'b0;
+      flip_abort_q <= 1'b0;
     end else begin
       flip_protect_q <= command_protect;
       flip_frozen_q <= command_frozen;
       flip_committed_q <= command_committed;
+      flip_abort_q <= command_abort_drain;
     end
   end
 
@@ -470,6 +476,7 @@ module ntw_bias_tracker
   assign bias_bank_flip_protect = flip_protect_q;
   assign bias_bank_flip_frozen = flip_frozen_q;
   assign bias_bank_flip_committed = flip_committed_q;
+  assign bias_bank_flip_abort = flip_abort_q;
   assign bias_bank_flip_page = flip_page_q;
   assign bias_host_hold_page = command_page;
   assign bias_host_record_free = pending_free;

@@ -45,6 +45,7 @@ module ntw_bias_walker
     output logic walker_command_protect,
     output logic walker_command_frozen,
     output logic walker_command_committed,
+    output logic walker_command_abort_drain,
     output logic [PendingPages-1:0] walker_pending_valid,
     output logic [PendingPages-1:0][PageAddrWidth-1:0] walker_pending_page,
     output logic walker_table_command_req,
@@ -442,6 +443,9 @@ module ntw_bias_walker
   // device-bias lines to a snoop
   assign walker_command_committed = command_to_device_q && !command_aborted_q
       && (command_state_q inside {CMD_CONVERT, CMD_WALK_DRAIN});
+
+  // an aborted flip's acquisitions still in the banks report at once and send nothing more
+  assign walker_command_abort_drain = (command_state_q == CMD_ABORT_DRAIN);
 
   // pending pages, pushed by the tracker only for pages not yet in the list
   logic pending_push;

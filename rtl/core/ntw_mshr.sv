@@ -148,8 +148,10 @@ module ntw_mshr
     // flip acquisitions taken through an mshr
     output logic [Mshrs-1:0] mshr_acquire_open,
     output logic [Mshrs-1:0] mshr_acquire,
+    output logic [Mshrs-1:0] mshr_mark_shared,
     input logic walk_mshr_acquire_s2,
-    input logic [IndexWidth-1:0] walk_mshr_acquire_index_s2
+    input logic [IndexWidth-1:0] walk_mshr_acquire_index_s2,
+    input logic walk_mshr_unmark
 );
 
   typedef enum logic [3:0] {
@@ -195,6 +197,8 @@ module ntw_mshr
     logic [Ports-1:0][ExtraWidth-1:0] extra_count;
     logic [Ports-1:0] store_ports;
     logic acquire;
+    logic acquire_own;
+    logic acquire_upgrade;
   } mshr_entry_t;
 
   mshr_entry_t [Mshrs-1:0] entry_q;
@@ -238,8 +242,9 @@ module ntw_mshr
   // for the upgrade, and one that has sent nothing and answers no read asks for ownership.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_acquire
     assign mshr_acquire_open[slot] = valid[slot] && (entry_q[slot].state != MS_ACTIVE);
-    assign mshr_acquire[slot] = entry_q[slot].acquire;
+    assign mshr_acquire[slot] = entry_q[slot].acquire && !walk_mshr_unmark;
   end
+
   // an entry whose fill left replies in the store is taken again once they have drained
   assign free_mask = ~valid & ~store_fill_busy;
   assign mshr_free_count = CountWidth'($countones(free_mask));
@@ -357,7 +362,7 @@ module ntw_mshr
   // read ports the fill pass reads at s0 from changing under it. Up to ReadsPerPort reads per
   // port are kept, every one after the first answered from the store.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_read_open
-    assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own
+    assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own && !entry_q[slot].closed
         && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT, MS_HOST_REQ,
                                         MS_HOST_WAIT, MS_MEM_REQ, MS_MEM_WAIT})
         && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot];
@@ -366,6 +371,13 @@ module ntw_mshr
       assign mshr_read_full[slot][port] =
           (entry_q[slot].extra_count[port] == ExtraWidth'(ReadsPerPort - 1));
     end
+  end
+
+  // a marked entry past its shared fill waits for the upgrade with nothing parked or chained
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_mark_shared
+    assign mshr_mark_shared[slot] = mshr_acquire[slot] && entry_q[slot].closed
+        && entry_q[slot].upgrade && (entry_q[slot].state inside {MS_HOST_REQ, MS_HOST_WAIT})
+        && !entry_q[slot].replay_busy && !list_nonempty[slot] && !chain_mshr_mapped[slot];
   end
 
   // s0 candidates
@@ -440,6 +452,7 @@ module ntw_mshr
 
   // host requests
   logic [Mshrs-1:0] host_ready;
+  logic [Mshrs-1:0] host_presented;
   logic [IndexWidth-1:0] host_index;
   logic host_fire;
 
@@ -448,6 +461,12 @@ module ntw_mshr
   end
 
   assign host_fire = mshr_host_req_valid && host_mshr_req_ready;
+
+  // the entry on the host channel, whose request may not change
+  always_comb begin
+    host_presented = '0;
+    host_presented[host_index] = mshr_host_req_valid;
+  end
 
   ntw_rr_arb_hold #(
       .Width(Mshrs)
@@ -657,6 +676,7 @@ module ntw_mshr
           if ((entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT})
               && !entry_q[slot].hold && (entry_q[slot].read_ports == '0)) begin
             entry.own = 1'b1;
+            entry.acquire_own = !entry_q[slot].own;
           end
         end
 
@@ -755,6 +775,30 @@ module ntw_mshr
           entry.fill_issued = 1'b0;
           entry.fill_done = 1'b0;
           entry.fill_has_data = 1'b0;
+          entry.acquire_upgrade = !chain_mshr_mapped[slot];
+        end
+
+        // An aborted flip takes its mark back. Ownership or an upgrade that only the mark asked
+        // for and that is not yet on the host channel is dropped, so the entry asks for RD_SHARED
+        // or ends in S after its shared fill.
+        if (walk_mshr_unmark && entry_q[slot].acquire) begin
+          entry.acquire = 1'b0;
+          if (entry_q[slot].acquire_own && !host_presented[slot]
+              && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT,
+                                              MS_HOST_REQ})) begin
+            entry.own = 1'b0;
+          end
+          if (entry_q[slot].acquire_upgrade && !host_presented[slot]
+              && (entry_q[slot].state == MS_HOST_REQ)) begin
+            entry.state = MS_ACTIVE;
+            entry.own = 1'b0;
+            entry.upgrade = 1'b0;
+            entry.granted = 1'b1;
+            entry.fill_issued = 1'b1;
+            entry.fill_done = 1'b1;
+          end
+          entry.acquire_own = 1'b0;
+          entry.acquire_upgrade = 1'b0;
         end
 
         // replays
@@ -775,6 +819,8 @@ module ntw_mshr
             entry.upgrade = decide_mshr_rearm_upgrade_s2;
             entry.copy = decide_mshr_rearm_upgrade_s2;
             entry.own = decide_mshr_rearm_own_s2;
+            entry.acquire_own = 1'b0;
+            entry.acquire_upgrade = 1'b0;
             entry.granted = 1'b0;
             entry.fill_issued = 1'b0;
             entry.fill_done = 1'b0;

@@ -227,6 +227,8 @@ module ntw_bank_formal
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
       .bias_bank_flip_committed(bias_bank_flip_committed),
+      // the flip model aborts only once its acquisition has reported
+      .bias_bank_flip_abort(1'b0),
       .bias_bank_flip_page(bias_bank_flip_page),
       .bank_bias_flip_lost(),
       .bias_bank_op_valid(bias_bank_op_valid),

@@ -86,6 +86,8 @@ module tb_bank;
   logic bank_bias_op_done_valid;
   logic bank_bias_op_done_owned;
   logic bank_bias_op_done_acquire;
+  // the tracker's abort of a flip to device bias, played by the testbench
+  logic flip_abort;
   // the flip page's protection is exercised at the top level
   /* verilator lint_off UNUSEDSIGNAL */
   logic bank_bias_flip_lost;
@@ -153,6 +155,7 @@ module tb_bank;
       .bias_bank_flip_protect(1'b0),
       .bias_bank_flip_frozen(1'b0),
       .bias_bank_flip_committed(1'b0),
+      .bias_bank_flip_abort(flip_abort),
       .bias_bank_flip_page('0),
       .bank_bias_flip_lost(bank_bias_flip_lost),
       .ctrl_bank_range_valid(ctrl_bank_range_valid),
@@ -900,9 +903,6 @@ module tb_bank;
       end
     end
   end
-
-  // the tracker's abort of a flip to device bias, played by the testbench
-  logic flip_abort;
 
   // a held port keeps its ready low
   logic [Ports-1:0] port_hold;

@@ -33,6 +33,7 @@ module tb_bias_tracker;
   logic bias_bank_flip_protect;
   logic bias_bank_flip_frozen;
   logic bias_bank_flip_committed;
+  logic bias_bank_flip_abort;
   logic [PageAddrWidth-1:0] bias_bank_flip_page;
   logic [Banks-1:0] bank_bias_flip_lost;
   logic host_bias_req_valid;
@@ -86,6 +87,7 @@ module tb_bias_tracker;
       .bias_bank_flip_protect(bias_bank_flip_protect),
       .bias_bank_flip_frozen(bias_bank_flip_frozen),
       .bias_bank_flip_committed(bias_bank_flip_committed),
+      .bias_bank_flip_abort(bias_bank_flip_abort),
       .bias_bank_flip_page(bias_bank_flip_page),
       .bank_bias_flip_lost(bank_bias_flip_lost),
       .host_bias_req_valid(host_bias_req_valid),
