@@ -438,10 +438,23 @@ and a marked MSHR whose fill brings the line in S asks for the UPGRADE at that
 fill pass, as a shared fill under a chain does. A marked MSHR that has sent
 nothing yet and holds no merged read asks for RD_OWN in place of RD_SHARED. The
 acquisition sends no request of its own and ends on the first pass after the
-MSHR frees, which finds the line in E or M, or reports it lost. An MSHR past
+MSHR frees, which finds the line in E or M, or reports it lost. An MSHR that
+holds a range-flushed line until its eviction entry's release (``hold``) is
+marked too, but its line is still in E, so it sends nothing and the
+acquisition finds the line in E once it frees. An MSHR past
 its fill pass only drains its replays, so the acquisition waits for it to free
 and then sends its own UPGRADE or RD_OWN. Both waits are limited by the MSHR
 lifetime bound in `MSHR file and chains`_.
+
+An abort holds ``bias_bank_flip_abort`` from the tracker for as long as the
+command context drains (``CMD_ABORT_DRAIN``). A bank then issues no acquisition
+pass and reports each open acquisition unowned at once, whatever it waits for,
+and every MSHR takes its mark back (``walk_mshr_unmark``). The entry records
+whether the mark alone asked for ownership (``acquire_own``) or for the
+UPGRADE of a shared fill (``acquire_upgrade``). Such a request that is not yet
+on the host channel is dropped, so the MSHR sends RD_SHARED, or goes back to
+``MS_ACTIVE`` with the line in S. The drain therefore never waits for an MSHR,
+and no report of the aborted flip is left for the next one.
 
 Until the acquisition holds its own MSHR or has marked one, a queue entry to
 its line that would allocate one is cancelled with the younger entries of its
@@ -483,7 +496,10 @@ read), whatever the line class.
 A read that misses is recorded in the MSHR it allocates and is answered by the
 fill pass, with the line as it arrived. A later read to the line is recorded
 the same way while the MSHR has no fill data yet, no write or atomic has
-reached the line, nothing is parked and no snoop waits. The MSHR records up
+reached the line, nothing is parked and no snoop waits. No read is recorded
+after the first fill pass (``closed``). A marked MSHR waiting after its shared
+fill for its UPGRADE, with nothing parked or chained (``mshr_mark_shared``),
+lets a read hit the S copy instead of cancelling it. The MSHR records up
 to six reads per port (``ReadsPerPort``). The first read's tag is kept in the
 MSHR entry with a count of the port's later reads, and the later tags are
 written as they arrive into the MSHR's row of the read tag RAM in the reply
@@ -622,11 +638,11 @@ derived rather than measured, and holds whatever the ports do, provided the
 host keeps ``host_req_ready`` and ``host_wb_ready`` high. The time the host
 takes to answer each of the MSHR's requests, and a victim's WRITEBACK, is
 added. Without a snoop to the line an MSHR sends at most two requests, its own
-and one UPGRADE when a replay or the shared fill of a chain finds the line in
-S. Each snoop that takes the line from it can add one more request, which
-may be a RD_OWN answered without data and followed by a device memory read,
-so each such snoop adds the request, device memory read, fill pass issue and
-fill pass rows again (817 cycles, small 533).
+and one UPGRADE when a replay finds the line in S or a shared fill has a
+chain or a flip's mark. Each snoop that takes the line from it can add one
+more request, which may be a RD_OWN answered without data and followed by a
+device memory read, so each such snoop adds the request, device memory read,
+fill pass issue and fill pass rows again (817 cycles, small 533).
 
 .. list-table:: MSHR lifetime in cycles, from allocation
    :header-rows: 1

@@ -1046,8 +1046,8 @@ Recording six reads per port in an MSHR, acquiring a page's lines of one bank
 together, and acquiring a line through its live MSHR by a mark were read
 against the requirements by a reviewer who had no part in them and was given
 only the changed text of the architecture. The cases found are rows J1 to J6.
-Only J5 is fixed in part, and each is listed in ``dv/known_issues.txt`` under
-the name given in its row. The reviewer also recomputed the acquisition slot
+J1, J3, J5 and J6 are fixed. J2 and J4 are open, each listed in
+``dv/known_issues.txt`` under the name given in its row. The reviewer also recomputed the acquisition slot
 counts (4 large, 16 small, the page's lines per bank, within 24 MSHRs), the
 MSHR lifetime table, the snoop bound, the six-line share of a port against six
 recorded reads, and reset in mid-operation, and found them to hold.
@@ -1071,12 +1071,22 @@ recorded reads, and reset in mid-operation, and found them to hold.
        holding its responses the UPGRADE's fill pass finds the slot taken, so
        a reply can be lost.
      - High
-     - Not made. Record reads only before an MSHR's first fill pass, and
-       answer a read that meets a marked MSHR after its shared fill from the
-       S copy (``mark_read_after_fill``).
-     - None. The checker of ``ntw_mshr_replay`` asserts that a later read tag
-       is written only while the MSHR's slot is empty, and no test has fired
-       it.
+     - Fixed. An MSHR records reads only before its first fill pass
+       (``closed``). A read that meets a marked MSHR waiting after its shared
+       fill for the UPGRADE, with nothing parked or chained, hits the S copy
+       (``mshr_mark_shared``). The source before the change did not record
+       such a read either. It cancelled the read until the MSHR freed after
+       the UPGRADE's grant, so no reply was lost, but the read waited for the
+       host.
+     - ``bank_mark_read_after_fill`` holds port 0 while an acquisition marks
+       the MSHR of its read miss and two more reads merge, keeps the UPGRADE
+       back after GRANT_S, sends a fourth read and requires all four replies,
+       once each, within 64 cycles of the port opening. The design returns
+       them within 6 cycles. The source before the change cancelled the
+       fourth read, which was still open 64 cycles after the port opened in
+       each of the four rounds. The checker of ``ntw_mshr_replay`` still
+       asserts that a later read tag is written only while the MSHR's slot
+       is empty.
    * - J2
      - On the large build an acquisition can find an MSHR at its allocation
        and wait up to the MSHR lifetime bound of 3,554 cycles, which with its
@@ -1099,10 +1109,23 @@ recorded reads, and reset in mid-operation, and found them to hold.
        817 cycles and a host answer, and if it does not, a late report can
        reach the next flip's count.
      - Medium
-     - Not made. On abort, clear the marks of MSHRs that have sent nothing,
-       detach the others from the walker, and state the request the host sees
-       (``mark_abort``).
-     - None.
+     - Fixed. While the command context drains an abort, the tracker holds
+       ``bias_bank_flip_abort``. Each bank then reports its open acquisitions
+       unowned at once and its MSHRs take their marks back. A RD_OWN or
+       UPGRADE that only the mark asked for and that is not yet on the host
+       channel is dropped, so the MSHR sends RD_SHARED or ends in S. The
+       drain waits only for these reports, and no report of the aborted flip
+       reaches the next one. The interface specification states what the
+       host sees.
+     - ``bank_mark_abort`` marks the MSHR of a read miss whose RD_SHARED the
+       host keeps back, aborts the flip after a snoop to another line of the
+       page, then grants the read in S. It requires both acquisitions to
+       report within 64 cycles of the abort, no UPGRADE or RD_OWN of the
+       line after it, and a second flip of the page to end with exactly two
+       owned reports. The design reports within 3 cycles. The source before
+       the change reported one acquisition of two within 64 cycles and sent
+       the mark's UPGRADE after the abort, in each of the four rounds. No test
+       aborts a flip while a mark's RD_OWN or UPGRADE is still to be sent.
    * - J4
      - Port 1 holds ``port_rsp_ready`` low and sends 24 read misses to bank 0,
        whose fill passes store its replies, so no MSHR index frees. A flip's
@@ -1120,15 +1143,19 @@ recorded reads, and reset in mid-operation, and found them to hold.
        flush of a line held in E would, read literally, ask for RD_OWN of a
        line the device owns.
      - Medium
-     - Partly made. The interface specification gives RD_OWN in place of
+     - Fixed. The interface specification gives RD_OWN in place of
        RD_SHARED for a marked MSHR that has sent nothing and holds no merged
-       read, and UPGRADE at a shared fill. The range flush case is not stated
-       (``mark_interface_text``).
-     - None.
+       read, and UPGRADE at a shared fill. An MSHR that keeps a range-flushed
+       line in E until the WB_ACK sends nothing for the flip, and the line is
+       acquired in E once it frees. The mark sets ownership only on an MSHR
+       that is not such a hold, and a hold goes to ``MS_ACTIVE`` at the
+       release without a request, so the RTL needed no change.
+     - None reaches a marked hold. Read from ``ntw_mshr``.
    * - J6
      - The MSHR lifetime text gives a replay or a chain's shared fill as the
        causes of an UPGRADE and leaves out the mark. The lifetime count still
        holds.
      - Low
-     - Not made (``mark_interface_text``).
+     - Fixed. The MSHR lifetime text names the shared fill of a marked MSHR
+       among the causes of an UPGRADE.
      - Not applicable.

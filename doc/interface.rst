@@ -1512,9 +1512,13 @@ M, once, with UPGRADE for a line held in S and RD_OWN for a line not held. A
 line whose MSHR has its fill still to come is acquired through that MSHR. If
 the MSHR has sent nothing yet and holds no merged read, it sends RD_OWN in
 place of RD_SHARED, and if its fill brings the line in S, it sends UPGRADE at
-that fill. A line whose MSHR is past its fill is requested after that MSHR
+that fill. A read that reaches the line after that shared fill and before the
+UPGRADE's grant, with no write or atomic to the line waiting, is answered from
+the S copy. A line whose MSHR is past its fill is requested after that MSHR
 frees, and a line with a WRITEBACK awaiting WB_ACK is requested only after the
-WB_ACK. While the
+WB_ACK. An MSHR that keeps a range-flushed line held in E until its WB_ACK
+sends nothing for the flip, and the line is acquired in E once it frees. If a
+snoop takes that line first, the MSHR requests it as a miss does. While the
 flip runs, no line of the page is chosen as a victim. Misses to the page are
 host-bias misses until the commit, so they ask the host for their lines.
 
@@ -1527,6 +1531,16 @@ counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page stays host bias and the
 lines already acquired stay in E or M under the host's coherence, so a later
 snoop to them is answered as for any host-bias line. No line is acquired twice,
 so every flip to device bias ends.
+
+An acquisition whose own RD_OWN or UPGRADE was allocated in its bank before
+the abort reached it, at most two cycles after the abort, still sends it, and
+no other acquisition sends anything. An MSHR that the flip acquires through
+goes on as if it had not been marked. If its RD_OWN for the flip is not yet on the
+request channel, it sends RD_SHARED instead. If it has sent RD_SHARED, or its
+UPGRADE for the flip is not yet on the request channel, a line granted in S
+stays in S unless a write or atomic to the line needs the UPGRADE. A RD_OWN or
+UPGRADE already on the channel completes as usual. ``DONE`` does not wait for
+these MSHRs, and no acquisition of the aborted flip counts toward a later one.
 
 From the cycle the tracker has seen every line of the page held in E or M,
 range operations skip the page's lines as victim choice does. The commit is a
