@@ -1513,8 +1513,8 @@ line whose MSHR has its fill still to come is acquired through that MSHR. If
 the MSHR has sent nothing yet and holds no merged read, it sends RD_OWN in
 place of RD_SHARED, and if its fill brings the line in S, it sends UPGRADE at
 that fill. A read that reaches the line after that shared fill and before the
-UPGRADE's grant, with no write or atomic to the line waiting, is answered from
-the S copy. A line whose MSHR is past its fill is requested after that MSHR
+UPGRADE's grant is answered from the S copy while the line is held in S,
+unless a request to the line that the fill did not answer still waits. A line whose MSHR is past its fill is requested after that MSHR
 frees, and a line with a WRITEBACK awaiting WB_ACK is requested only after the
 WB_ACK. An MSHR that keeps a range-flushed line held in E until its WB_ACK
 sends nothing for the flip, and the line is acquired in E once it frees. If a

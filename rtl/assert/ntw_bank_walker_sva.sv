@@ -21,7 +21,10 @@ module ntw_bank_walker_sva
     input logic [Slots-1:0][LineAddrWidth-1:0] acquire_line_q,
     input logic [Slots-1:0] acquire_busy_q,
     input logic [$clog2(Slots > 1 ? Slots : 2)-1:0] acquire_slot_s2_q,
-    input logic walk_acquire_s2
+    input logic walk_acquire_s2,
+    input logic bias_bank_flip_abort,
+    input logic walk_mark_s2,
+    input logic walk_alloc_s2
 );
 
   // An acquisition can wait for a host grant, so it never sits in the line operation slot,
@@ -52,6 +55,10 @@ module ntw_bank_walker_sva
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_acquire_s2 |-> acquire_busy_q[acquire_slot_s2_q]);
+
+  // an aborted flip's acquisition passes take no mshr and mark none
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_bank_flip_abort && walk_acquire_s2 |-> !walk_mark_s2 && !walk_alloc_s2);
 
   cover property (@(posedge clk) disable iff (!rst_n) (acquire_valid_q != '0) && line_op_valid_q);
   cover property (@(posedge clk) disable iff (!rst_n)

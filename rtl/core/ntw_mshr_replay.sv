@@ -322,14 +322,7 @@ module ntw_mshr_replay
   // one offer in flight keeps its port from being picked twice
   assign drain_s0 = (drain_ready != '0) && !drain_valid_s1_q;
 
-  always_comb begin
-    drain_slot_s0 = '0;
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (drain_grant[slot]) begin
-        drain_slot_s0 |= SlotWidth'(slot);
-      end
-    end
-  end
+  assign drain_slot_s0 = SlotWidth'(onehot_index(OnehotWidth'(drain_grant)));
 
   assign drain_candidates_s0 = (first_q[drain_slot_s0] | extra_pending[drain_slot_s0])
       & written_q[drain_slot_s0] & reply_store_ready;

@@ -366,8 +366,10 @@ module ntw_mshr_formal
       .bias_bank_rsp(bias_bank_rsp),
       .evict_mshr_release_valid(evict_mshr_release_valid),
       .evict_mshr_release_entry(EvictIdWidth'(evict_mshr_release_entry)),
+      .mshr_mark_shared(),
       .walk_mshr_acquire_s2(1'b0),
-      .walk_mshr_acquire_index_s2('0)
+      .walk_mshr_acquire_index_s2('0),
+      .walk_mshr_unmark(1'b0)
   );
 
   // the chain state behind the same decisions; maps, data and replies are free

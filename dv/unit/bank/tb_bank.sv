@@ -716,6 +716,8 @@ module tb_bank;
   // answers the host keeps back: RD_SHARED, and UPGRADE or RD_OWN, of a line
   bit host_hold_shared[line_t];
   bit host_hold_own[line_t];
+  // the request channel held not ready
+  bit host_req_block;
   // UPGRADE and RD_OWN requests of one line, counted while the watch is on
   bit own_watch_on;
   line_t own_watch_line;
@@ -765,7 +767,7 @@ module tb_bank;
   always @(negedge clk) begin
     host_bank_rsp_valid <= 1'b0;
     host_bank_ack_valid <= 1'b0;
-    host_bank_req_ready <= ($urandom_range(0, 99) < ready_percent);
+    host_bank_req_ready <= !host_req_block && ($urandom_range(0, 99) < ready_percent);
     host_bank_wb_ready <= ($urandom_range(0, 99) < ready_percent);
     for (int job = 0; job < host_jobs.size(); job++) begin
       if (host_jobs[job].writeback && host_jobs[job].due <= cycle) begin
@@ -2028,6 +2030,7 @@ module tb_bank;
     port_hold = '0;
     grant_shared = 0;
     flip_abort = 1'b0;
+    host_req_block = 0;
     own_watch_on = 0;
     acquire_reports = 0;
     acquire_owned_reports = 0;
@@ -2129,6 +2132,7 @@ module tb_bank;
   localparam int unsigned MarkSettle = 200;
   // an aborted flip's acquisitions report within a few cycles of the abort reaching the bank
   localparam int unsigned AbortReportBound = 64;
+  localparam logic [3:0] MshrHostReq = 4'd4;
   localparam logic [3:0] MshrHostWait = 4'd5;
   localparam int unsigned PageLineWidth = LineAddrWidth - PageAddrWidth;
   string bound_case;
@@ -2576,7 +2580,9 @@ module tb_bank;
       // RD_SHARED the host keeps back, and a snoop to the other line aborts it. The aborted
       // flip's acquisitions must report within AbortReportBound cycles of the abort, and the
       // host must see no UPGRADE or RD_OWN for the mark once it grants the read in S. A second
-      // flip of the page must then acquire both lines, with exactly its own two reports.
+      // flip of the page must then acquire both lines, with exactly its own two reports. In the
+      // later rounds the read is granted in S before the abort, and the mark's UPGRADE waits
+      // behind another miss that the request channel holds, so the abort must drop it.
       "mark_abort": begin
         grant_shared = 1;
         for (int unsigned round = 0; round < 4; round++) begin
@@ -2601,7 +2607,19 @@ module tb_bank;
           send_acquire(line);
           send_acquire(other);
           while (!dut.u_mshr.entry_q[index].acquire) @(negedge clk);
-          repeat (round * 20) @(negedge clk);
+          if (round >= 2) begin
+            line_t blocker;
+            int unsigned blocker_index;
+            blocker = chain_line(CHAIN_HOST);
+            host_req_block = 1;
+            void'(make_request(2 % Ports, blocker, OP_READ, 1));
+            wait_mshr(blocker, blocker_index);
+            while (dut.u_mshr.entry_q[blocker_index].state != MshrHostReq) @(negedge clk);
+            host_hold_shared[line] = 0;
+            while (!dut.u_mshr.entry_q[index].upgrade) @(negedge clk);
+          end else begin
+            repeat (round * 20) @(negedge clk);
+          end
           inject_snoop(other, SNP_INV);
           while (snoops_open()) @(negedge clk);
           flip_abort = 1'b1;
@@ -2619,6 +2637,12 @@ module tb_bank;
             fail($sformatf("mark abort: %0d of 2 acquisitions reported %0d cycles after the abort",
                            acquire_reports - reports, AbortReportBound));
           end
+          if (dut.u_mshr.valid[index] && (dut.u_mshr.entry_q[index].line_addr == line)
+              && (dut.u_mshr.entry_q[index].state == MshrHostReq)) begin
+            fail($sformatf("mark abort: the mark's request of %h still waits after the abort",
+                           line));
+          end
+          host_req_block = 0;
           host_hold_shared[line] = 0;
           start = cycle;
           while ((acquire_reports - reports < 2) && (cycle - start <= StallLimit)) begin

@@ -236,6 +236,8 @@ module tb_bias_tracker;
   bank_op_t bank_acquire[Banks][$];
   bit line_owned[logic [LineAddrWidth-1:0]];
   bit withhold_grants;
+  // the tracker's loss report and drain, with every bank answering in the cycle after the abort
+  localparam int unsigned AbortDrainLimit = 64;
   int unsigned op_ready_pct;
 
   // lookup requesters: banks 0..Banks-1 and the host as Banks
@@ -359,12 +361,16 @@ module tb_bias_tracker;
       loss_pulse--;
     end
 
-    // bank op responders: an acquisition ends when the line is owned, or reports it lost
+    // bank op responders: an acquisition ends when the line is owned, or reports it lost, and
+    // under an abort every acquisition reports at once, unowned
+    check(!bias_bank_flip_abort || (command_flip.active && command_flip.abort_cause),
+          "abort to the banks outside an aborted flip to device");
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       int acquire_due;
       acquire_due = -1;
       foreach (bank_acquire[bank][index]) begin
-        if (acquire_due < 0 && bank_acquire[bank][index].due <= cycle_count) begin
+        if (acquire_due < 0
+            && (bank_acquire[bank][index].due <= cycle_count || bias_bank_flip_abort)) begin
           acquire_due = index;
         end
       end
@@ -373,7 +379,7 @@ module tb_bias_tracker;
       bank_bias_op_done_owned[bank] = 0;
       bank_bias_op_done_acquire[bank] = 0;
       if ((bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count)
-          || (acquire_due >= 0 && !withhold_grants)) begin
+          || (acquire_due >= 0 && (!withhold_grants || bias_bank_flip_abort))) begin
         line_op_t op;
         logic [PageAddrWidth-1:0] page;
         int unsigned line;
@@ -402,9 +408,13 @@ module tb_bias_tracker;
             if (in_command(page)) command_flip.invalidated[line] = 1;
           end
           LOP_ACQUIRE: begin
-            bank_bias_op_done_owned[bank] = !(lost_lines < max_lost && $urandom_range(9) == 0);
-            if (!bank_bias_op_done_owned[bank]) begin
-              lost_lines++;
+            if (bias_bank_flip_abort) begin
+              bank_bias_op_done_owned[bank] = 0;
+            end else begin
+              bank_bias_op_done_owned[bank] = !(lost_lines < max_lost && $urandom_range(9) == 0);
+              if (!bank_bias_op_done_owned[bank]) begin
+                lost_lines++;
+              end
             end
             line_owned[op.line_addr] = bank_bias_op_done_owned[bank];
             if (in_command(page)) begin
@@ -1050,6 +1060,25 @@ module tb_bias_tracker;
     check(command_flip.active, "flip to device finished without grants");
     withhold_grants = 0;
     wait_command(20000);
+
+    // the same wait ended by a loss: the banks report every acquisition at once under the
+    // abort, so the flip ends without its grants and leaves no report for the next flip
+    flip_page = page_with_bias(1'b0, 1300);
+    aborts_before = aborts_seen;
+    withhold_grants = 1;
+    start_command(flip_page, 1'b1);
+    repeat (300) tick();
+    check(command_flip.active, "flip to device finished without grants");
+    loss_pulse = 1;
+    wait_command(AbortDrainLimit);
+    check(aborts_seen == aborts_before + 1, "flip to device with its grants held not aborted");
+    acquisitions_held = 0;
+    foreach (bank_acquire[bank]) begin
+      acquisitions_held += bank_acquire[bank].size();
+    end
+    check(acquisitions_held == 0, $sformatf(
+          "%0d acquisitions of the aborted flip still open at its end", acquisitions_held));
+    withhold_grants = 0;
 
     // a poisoned table line: host bias, not cached
     flip_page = DevPage0 + PageAddrWidth'(512 * 3);
