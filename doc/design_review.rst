@@ -1122,10 +1122,16 @@ recorded reads, and reset in mid-operation, and found them to hold.
        page, then grants the read in S. It requires both acquisitions to
        report within 64 cycles of the abort, no UPGRADE or RD_OWN of the
        line after it, and a second flip of the page to end with exactly two
-       owned reports. The design reports within 3 cycles. The source before
-       the change reported one acquisition of two within 64 cycles and sent
-       the mark's UPGRADE after the abort, in each of the four rounds. No test
-       aborts a flip while a mark's RD_OWN or UPGRADE is still to be sent.
+       owned reports. In two of its four rounds the read is granted in S
+       before the abort and the mark's UPGRADE waits behind another miss
+       held on the request channel, and the abort must drop it. The design
+       reports within 3 cycles. The source before the change reported one
+       acquisition of two within 64 cycles and sent the mark's UPGRADE after
+       the abort in each of the first four rounds, run before the later
+       rounds were added. ``mem_bias_tracker`` aborts a flip whose grants its
+       bank model holds and requires it to end within 64 cycles with no
+       acquisition open. No test aborts a flip while a mark's RD_OWN is
+       still to be sent.
    * - J4
      - Port 1 holds ``port_rsp_ready`` low and sends 24 read misses to bank 0,
        whose fill passes store its replies, so no MSHR index frees. A flip's

@@ -238,6 +238,8 @@ module tb_bias_tracker;
   bit withhold_grants;
   // the tracker's loss report and drain, with every bank answering in the cycle after the abort
   localparam int unsigned AbortDrainLimit = 64;
+  bit answer_on_abort;
+  bit abort_answer;
   int unsigned op_ready_pct;
 
   // lookup requesters: banks 0..Banks-1 and the host as Banks
@@ -362,15 +364,16 @@ module tb_bias_tracker;
     end
 
     // bank op responders: an acquisition ends when the line is owned, or reports it lost, and
-    // under an abort every acquisition reports at once, unowned
+    // in the abort case every acquisition reports at once under the abort, unowned
     check(!bias_bank_flip_abort || (command_flip.active && command_flip.abort_cause),
           "abort to the banks outside an aborted flip to device");
+    abort_answer = answer_on_abort && bias_bank_flip_abort;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       int acquire_due;
       acquire_due = -1;
       foreach (bank_acquire[bank][index]) begin
         if (acquire_due < 0
-            && (bank_acquire[bank][index].due <= cycle_count || bias_bank_flip_abort)) begin
+            && (bank_acquire[bank][index].due <= cycle_count || abort_answer)) begin
           acquire_due = index;
         end
       end
@@ -379,7 +382,7 @@ module tb_bias_tracker;
       bank_bias_op_done_owned[bank] = 0;
       bank_bias_op_done_acquire[bank] = 0;
       if ((bank_queue[bank].size() > 0 && bank_queue[bank][0].due <= cycle_count)
-          || (acquire_due >= 0 && (!withhold_grants || bias_bank_flip_abort))) begin
+          || (acquire_due >= 0 && (!withhold_grants || abort_answer))) begin
         line_op_t op;
         logic [PageAddrWidth-1:0] page;
         int unsigned line;
@@ -408,7 +411,7 @@ module tb_bias_tracker;
             if (in_command(page)) command_flip.invalidated[line] = 1;
           end
           LOP_ACQUIRE: begin
-            if (bias_bank_flip_abort) begin
+            if (abort_answer) begin
               bank_bias_op_done_owned[bank] = 0;
             end else begin
               bank_bias_op_done_owned[bank] = !(lost_lines < max_lost && $urandom_range(9) == 0);
@@ -878,6 +881,7 @@ module tb_bias_tracker;
     last_table_write = -1;
     last_written_page = '0;
     withhold_grants = 0;
+    answer_on_abort = 0;
     clear_command = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
@@ -1066,6 +1070,7 @@ module tb_bias_tracker;
     flip_page = page_with_bias(1'b0, 1300);
     aborts_before = aborts_seen;
     withhold_grants = 1;
+    answer_on_abort = 1;
     start_command(flip_page, 1'b1);
     repeat (300) tick();
     check(command_flip.active, "flip to device finished without grants");
@@ -1079,6 +1084,7 @@ module tb_bias_tracker;
     check(acquisitions_held == 0, $sformatf(
           "%0d acquisitions of the aborted flip still open at its end", acquisitions_held));
     withhold_grants = 0;
+    answer_on_abort = 0;
 
     // a poisoned table line: host bias, not cached
     flip_page = DevPage0 + PageAddrWidth'(512 * 3);
