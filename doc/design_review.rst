@@ -1125,10 +1125,10 @@ recorded reads, and reset in mid-operation, and found them to hold.
        owned reports. In two of its four rounds the read is granted in S
        before the abort and the mark's UPGRADE waits behind another miss
        held on the request channel, and the abort must drop it. The design
-       reports within 3 cycles. The source before the change reported one
-       acquisition of two within 64 cycles and sent the mark's UPGRADE after
-       the abort in each of the first four rounds, run before the later
-       rounds were added. ``mem_bias_tracker`` aborts a flip whose grants its
+       reports within 3 cycles. On the source before the change, with every
+       round granting the read after the abort, one acquisition of two
+       reported within 64 cycles and the mark's UPGRADE was sent after the
+       abort in each round. ``mem_bias_tracker`` aborts a flip whose grants its
        bank model holds and requires it to end within 64 cycles with no
        acquisition open. No test aborts a flip while a mark's RD_OWN is
        still to be sent.
