@@ -66,7 +66,7 @@ module ntw_mshr
     input logic decide_mshr_rearm_upgrade_s2,
     input logic decide_mshr_rearm_own_s2,
     input logic [IndexWidth-1:0] decide_mshr_replay_index_s2,
-    input logic [Ports-1:0] decide_mshr_replay_late_s2 = '0,
+    input logic [Ports-1:0] decide_mshr_replay_late_s2,
     input logic decide_mshr_fill_done_s2,
     input logic decide_mshr_fill_upgrade_s2,
     input logic [IndexWidth-1:0] decide_mshr_fill_index_s2,
@@ -109,11 +109,11 @@ module ntw_mshr
     output logic [StoreSlotWidth-1:0] mshr_store_slot_s2,
     output logic [Ports-1:0] mshr_store_first_s2,
     output logic [Ports-1:0] mshr_store_extra_s2,
-    input logic [Ports-1:0] pipe_store_ports_s7 = '0,
-    input logic [StoreSlotWidth-1:0] pipe_store_slot_s7 = '0,
-    input logic pipe_store_line_s7 = 1'b0,
-    input logic [WordIdxWidth-1:0] pipe_store_word_s7 = '0,
-    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7 = '0,
+    input logic [Ports-1:0] pipe_store_ports_s7,
+    input logic [StoreSlotWidth-1:0] pipe_store_slot_s7,
+    input logic pipe_store_line_s7,
+    input logic [WordIdxWidth-1:0] pipe_store_word_s7,
+    input lane_rsp_t [Ports-1:0] pipe_store_rsp_s7,
     output logic [Ports-1:0] mshr_reply_late_valid,
     input logic [Ports-1:0] reply_mshr_late_ready,
     output lane_rsp_t mshr_reply_late_rsp,
@@ -148,8 +148,10 @@ module ntw_mshr
     // flip acquisitions taken through an mshr
     output logic [Mshrs-1:0] mshr_acquire_open,
     output logic [Mshrs-1:0] mshr_acquire,
-    input logic walk_mshr_acquire_s2 = 1'b0,
-    input logic [IndexWidth-1:0] walk_mshr_acquire_index_s2 = '0
+    output logic [Mshrs-1:0] mshr_mark_shared,
+    input logic walk_mshr_acquire_s2,
+    input logic [IndexWidth-1:0] walk_mshr_acquire_index_s2,
+    input logic walk_mshr_unmark
 );
 
   typedef enum logic [3:0] {
@@ -195,20 +197,11 @@ module ntw_mshr
     logic [Ports-1:0][ExtraWidth-1:0] extra_count;
     logic [Ports-1:0] store_ports;
     logic acquire;
+    logic acquire_own;
+    logic acquire_upgrade;
   } mshr_entry_t;
 
   mshr_entry_t [Mshrs-1:0] entry_q;
-
-  function automatic logic [IndexWidth-1:0] index_of(input logic [Mshrs-1:0] onehot);
-    logic [IndexWidth-1:0] index;
-    index = '0;
-    for (int unsigned slot = 0; slot < Mshrs; slot++) begin
-      if (onehot[slot]) begin
-        index |= IndexWidth'(slot);
-      end
-    end
-    return index;
-  endfunction
 
   function automatic line_state_e grant_state(input host_rsp_op_e op);
     case (op)
@@ -249,8 +242,9 @@ module ntw_mshr
   // for the upgrade, and one that has sent nothing and answers no read asks for ownership.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_acquire
     assign mshr_acquire_open[slot] = valid[slot] && (entry_q[slot].state != MS_ACTIVE);
-    assign mshr_acquire[slot] = entry_q[slot].acquire;
+    assign mshr_acquire[slot] = entry_q[slot].acquire && !walk_mshr_unmark;
   end
+
   // an entry whose fill left replies in the store is taken again once they have drained
   assign free_mask = ~valid & ~store_fill_busy;
   assign mshr_free_count = CountWidth'($countones(free_mask));
@@ -283,7 +277,8 @@ module ntw_mshr
 
   assign alloc_bypass_s1 = decide_mshr_alloc_s2 && (decide_mshr_alloc_line_s2 == pipe_mshr_line_s1);
   assign mshr_pipe_match_s1 = alloc_bypass_s1 || (line_match_s1 != '0);
-  assign mshr_pipe_match_index_s1 = alloc_bypass_s1 ? mshr_alloc_index : index_of(line_match_s1);
+  assign mshr_pipe_match_index_s1 = alloc_bypass_s1 ? mshr_alloc_index
+      : IndexWidth'(onehot_index(OnehotWidth'(line_match_s1)));
 
   // replay lists and the reply store
   logic store_fill_s2;
@@ -367,7 +362,7 @@ module ntw_mshr
   // read ports the fill pass reads at s0 from changing under it. Up to ReadsPerPort reads per
   // port are kept, every one after the first answered from the store.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_read_open
-    assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own
+    assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own && !entry_q[slot].closed
         && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT, MS_HOST_REQ,
                                         MS_HOST_WAIT, MS_MEM_REQ, MS_MEM_WAIT})
         && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot];
@@ -376,6 +371,13 @@ module ntw_mshr
       assign mshr_read_full[slot][port] =
           (entry_q[slot].extra_count[port] == ExtraWidth'(ReadsPerPort - 1));
     end
+  end
+
+  // a marked entry past its shared fill waits for the upgrade with nothing parked or chained
+  for (genvar slot = 0; slot < Mshrs; slot++) begin : g_mark_shared
+    assign mshr_mark_shared[slot] = mshr_acquire[slot] && entry_q[slot].closed
+        && entry_q[slot].upgrade && (entry_q[slot].state inside {MS_HOST_REQ, MS_HOST_WAIT})
+        && !entry_q[slot].replay_busy && !list_nonempty[slot] && !chain_mshr_mapped[slot];
   end
 
   // s0 candidates
@@ -431,11 +433,11 @@ module ntw_mshr
   );
 
   assign mshr_issue_snoop_valid = (snoop_ready != '0);
-  assign mshr_issue_snoop_index = index_of(snoop_grant);
+  assign mshr_issue_snoop_index = IndexWidth'(onehot_index(OnehotWidth'(snoop_grant)));
   assign mshr_issue_snoop = entry_q[mshr_issue_snoop_index].snoop;
 
   assign mshr_issue_fill_valid = (fill_ready != '0);
-  assign mshr_issue_fill_index = index_of(fill_grant);
+  assign mshr_issue_fill_index = IndexWidth'(onehot_index(OnehotWidth'(fill_grant)));
   assign mshr_issue_fill_line = entry_q[mshr_issue_fill_index].line_addr;
   assign mshr_issue_fill_way = entry_q[mshr_issue_fill_index].way;
   assign mshr_issue_fill_state = entry_q[mshr_issue_fill_index].fill_state;
@@ -444,12 +446,13 @@ module ntw_mshr
   assign mshr_issue_fill_tags = entry_q[mshr_issue_fill_index].read_tags;
 
   assign mshr_issue_replay_valid = (replay_ready != '0);
-  assign mshr_issue_replay_index = index_of(replay_grant);
+  assign mshr_issue_replay_index = IndexWidth'(onehot_index(OnehotWidth'(replay_grant)));
   assign mshr_issue_replay_ports = list_head_ports[mshr_issue_replay_index];
   assign mshr_issue_replay_fadd = list_head_fadd[mshr_issue_replay_index];
 
   // host requests
   logic [Mshrs-1:0] host_ready;
+  logic [Mshrs-1:0] host_presented;
   logic [IndexWidth-1:0] host_index;
   logic host_fire;
 
@@ -458,6 +461,12 @@ module ntw_mshr
   end
 
   assign host_fire = mshr_host_req_valid && host_mshr_req_ready;
+
+  // the entry on the host channel, whose request may not change
+  always_comb begin
+    host_presented = '0;
+    host_presented[host_index] = mshr_host_req_valid;
+  end
 
   ntw_rr_arb_hold #(
       .Width(Mshrs)
@@ -669,6 +678,7 @@ module ntw_mshr
           if ((entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT})
               && !entry_q[slot].hold && (entry_q[slot].read_ports == '0)) begin
             entry.own = 1'b1;
+            entry.acquire_own = !entry_q[slot].own;
           end
         end
 
@@ -767,6 +777,30 @@ module ntw_mshr
           entry.fill_issued = 1'b0;
           entry.fill_done = 1'b0;
           entry.fill_has_data = 1'b0;
+          entry.acquire_upgrade = !chain_mshr_mapped[slot];
+        end
+
+        // An aborted flip takes its mark back. Ownership or an upgrade that only the mark asked
+        // for and that is not yet on the host channel is dropped, so the entry asks for RD_SHARED
+        // or ends in S after its shared fill.
+        if (walk_mshr_unmark && entry_q[slot].acquire) begin
+          entry.acquire = 1'b0;
+          if (entry_q[slot].acquire_own && !host_presented[slot]
+              && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT,
+                                              MS_HOST_REQ})) begin
+            entry.own = 1'b0;
+          end
+          if (entry_q[slot].acquire_upgrade && !host_presented[slot]
+              && (entry_q[slot].state == MS_HOST_REQ)) begin
+            entry.state = MS_ACTIVE;
+            entry.own = 1'b0;
+            entry.upgrade = 1'b0;
+            entry.granted = 1'b1;
+            entry.fill_issued = 1'b1;
+            entry.fill_done = 1'b1;
+          end
+          entry.acquire_own = 1'b0;
+          entry.acquire_upgrade = 1'b0;
         end
 
         // replays
@@ -787,6 +821,8 @@ module ntw_mshr
             entry.upgrade = decide_mshr_rearm_upgrade_s2;
             entry.copy = decide_mshr_rearm_upgrade_s2;
             entry.own = decide_mshr_rearm_own_s2;
+            entry.acquire_own = 1'b0;
+            entry.acquire_upgrade = 1'b0;
             entry.granted = 1'b0;
             entry.fill_issued = 1'b0;
             entry.fill_done = 1'b0;
