@@ -1624,12 +1624,83 @@ Requests that hit lines of a flipping page before the flip reaches them
 complete normally, and otherwise the order between a request and a flip is
 free.
 
-A flip to device bias ends within 4,096 cycles plus three times the longest
-time the host takes to answer one of the block's requests or WRITEBACKs,
-counted from the ``GO`` write, or from the end of a recorded flip of the same
-page when the command waited for one, provided the host keeps
-``host_req_ready`` high. This holds whatever snoops the host sends, and an
-aborted flip ends within the same time. A flip to host bias needs nothing from the host.
+A flip to device bias ends within the time in the table below plus four times
+the longest time the host takes to answer one of the block's requests or
+WRITEBACKs, counted from the ``GO`` write, or from the end of a recorded flip of
+the same page when the command waited for one, provided the host keeps
+``host_req_ready`` and ``host_wb_ready`` high and device memory returns every
+response within 64 cycles. The lines of a page are acquired together, so the
+time is that of the slowest line. A line waits for at most one MSHR lifetime
+(see the architecture, MSHR file and chains) before its own request, whichever
+MSHR it waits for. A reply kept for a port that holds ``port_rsp_ready`` low
+keeps no MSHR that an acquisition can take, so the wait does not depend on the
+ports. A snoop that takes a line of the page aborts the flip, so the time
+counts no such snoop, and an aborted flip ends within the same time once no
+further snoop takes a line of the page. A flip to host bias needs nothing from
+the host.
+
+.. list-table:: Flip to device bias, in cycles
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Step
+     - Large
+     - Small
+     - Basis
+   * - Table read of the command
+     - 811
+     - 811
+     - The walk's table-read row (544) and one table write of the snoop
+       context, which the table unit takes first, as in the table-read row of
+       the snoop bound (267)
+   * - Acquisitions issued
+     - 64
+     - 64
+     - 64 lines, one per cycle
+   * - First acquisition pass
+     - 161
+     - 165
+     - The row of the snoop bound for the other work of the bank at S0 (153,
+       small 157), and S0 to S7
+   * - Wait for the line's MSHR or for an MSHR
+     - 3,554
+     - 2,842
+     - One MSHR lifetime, with three host answers (WB_ACK, request and
+       UPGRADE). A line whose MSHR has its fill still to come is acquired
+       through it. A line whose MSHR is past its fill waits for it to free. A
+       line without an MSHR waits for the first of the bank's MSHRs to free,
+       because walker operations issue ahead of queue entries.
+   * - Own request
+     - 1,073
+     - 789
+     - The request (384, small 96), device memory read (272), fill pass
+       issue (153, small 157), fill pass (8) and replay (256) rows of the
+       MSHR lifetime, with one host answer. The line's lookup needs no bias
+       read, and a WRITEBACK of the line was queued before the flip and ends
+       within the wait above.
+   * - Last acquisition pass
+     - 161
+     - 165
+     - As the first pass
+   * - Freeze and commit
+     - 8
+     - 8
+     - The last report (2), the hold reaching the banks (1), their
+       loss-report delay (4) and the commit (1)
+   * - Conversion walk
+     - 225
+     - 229
+     - 64 lines, one per cycle, then the other work of the bank at S0 and S0
+       to S7 as for an acquisition pass
+   * - Table write
+     - 939
+     - 939
+     - The read of the table line as for the command's table read (811) and
+       the write, as the device memory write row of the snoop bound (128)
+   * - Flip
+     - 6,996
+     - 6,012
+     - Plus four host answers
 
 A reset ends a flip in progress. ``FLIP_STATUS`` reads zero afterwards, and
 the page's table word in device memory holds its old or its new value. Lines
