@@ -710,6 +710,7 @@ module tb_bank;
 
   host_job_t host_jobs[$];
   bit grant_shared;
+  bit host_stall;
   host_view_e host_view[line_t];
   bit snoop_busy[line_t];
   longint unsigned snoop_start[64];
@@ -767,7 +768,7 @@ module tb_bank;
       line_t line;
       req  = host_jobs[job].req;
       line = req.line_addr;
-      if (!host_jobs[job].writeback && (host_jobs[job].due <= cycle)
+      if (!host_jobs[job].writeback && (host_jobs[job].due <= cycle) && !host_stall
           && !(snoop_busy.exists(line) && snoop_busy[line])) begin
         rsp = '0;
         rsp.id = req.id;
@@ -1601,6 +1602,7 @@ module tb_bank;
   bit range_done_seen;
   bit line_done_seen;
   bit line_done_owned;
+  int unsigned line_done_count;
 
   always @(posedge clk) begin
     if (rst_n && bank_ctrl_range_done) begin
@@ -1610,6 +1612,7 @@ module tb_bank;
     end
     if (rst_n && bank_bias_op_done_valid) begin
       line_done_seen = 1;
+      line_done_count++;
       operations_open--;
       operations_done++;
       line_done_owned = bank_bias_op_done_owned;
@@ -2080,6 +2083,21 @@ module tb_bank;
   // host answers of at most max_delay (60 in this case) each
   localparam int unsigned SnoopBoundSpec = Ports > 4 ? 2574 : 2582;
   localparam int unsigned FlipBound = 4096 + 3 * 60;
+  // The held port's read misses go around port 0's misses. Its lane fills with hits, which
+  // each take the one mshr left for a cycle, and its last miss before the last hit takes that
+  // mshr, so that with today's rule every index would end up with a stored reply. Four more
+  // misses follow.
+  localparam int unsigned RoomFirstReads = Cfg.num_mshrs / 2;
+  localparam int unsigned RoomLaterReads = Cfg.num_mshrs / 2 - 1;
+  localparam int unsigned RoomExtraReads = 4;
+  localparam int unsigned RoomOtherReads = 4;
+  // the mshr lifetime bound of the small build with two host answers of at most 60 cycles
+  localparam int unsigned RoomReadBound = 2842 + 2 * 60;
+  localparam int unsigned RoomSettle = 1500;
+  localparam int unsigned RoomLaneCycles = 200;
+  // the large build's acquisition slots in a bank; their requests are at the host together
+  localparam int unsigned RoomAcquisitions = 4;
+  localparam int unsigned RoomRequestWait = 400;
   string bound_case;
   int unsigned chain_joins;
   int unsigned chain_atomics;
@@ -2447,6 +2465,106 @@ module tb_bank;
           line_operation(LOP_ACQUIRE, line, 1);
           checks++;
           drain("acquire offset");
+        end
+      end
+      // A held port fills its lane, then sends more read misses to the bank than it has
+      // mshrs, so its fill passes keep their reads in the reply store. Port 0's misses queued
+      // ahead of the held port's later reads, and an acquisition that needs an mshr of its own,
+      // must end while the port holds, and every held reply must be right once it opens.
+      "held_mshr_room": begin
+        for (int unsigned round = 0; round < 2; round++) begin
+          longint unsigned start;
+          int unsigned stored;
+          int unsigned done;
+          int unsigned requested;
+          line_t acquired[$];
+          warm = chain_line(CHAIN_HOST);
+          void'(make_request(1, warm, OP_WRITE, 1));
+          drain("held mshr room warm up");
+          port_hold[1] = 1'b1;
+          host_stall = 1;
+          for (int unsigned read = 0; read < RoomFirstReads; read++) begin
+            void'(make_request(1, chain_line((read % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS),
+                               OP_READ, 1));
+          end
+          start = cycle;
+          for (int unsigned read = 0; read < RoomOtherReads; read++) begin
+            void'(make_request(0, chain_line(CHAIN_DEVICE), OP_READ, 1));
+          end
+          for (int unsigned read = 0; read < RoomLaterReads; read++) begin
+            void'(make_request(1, chain_line((read % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS),
+                               OP_READ, 1));
+          end
+          for (int unsigned read = 0; read < HeldLaneDepth - 1; read++) begin
+            void'(make_request(1, warm, (read < HeldLineShare) ? OP_READ : OP_WRITE, 1));
+          end
+          void'(make_request(1, chain_line(CHAIN_HOST), OP_READ, 1));
+          void'(make_request(1, warm, OP_WRITE, 1));
+          for (int unsigned read = 0; read < RoomExtraReads; read++) begin
+            void'(make_request(1, chain_line(CHAIN_HOST), OP_READ, 1));
+          end
+          while ((outstanding_count[0] != 0) && (cycle - start <= RoomReadBound)) begin
+            @(negedge clk);
+          end
+          checks++;
+          $display("RESULT held mshr room round %0d: port 0 misses %0s after %0d cycles",
+                   round, (outstanding_count[0] == 0) ? "done" : "still open", cycle - start);
+          if (outstanding_count[0] != 0) begin
+            fail($sformatf("held mshr room: port 0 misses open after %0d cycles", RoomReadBound));
+          end
+          repeat (RoomLaneCycles) @(negedge clk);
+          host_stall = 0;
+          repeat (RoomSettle) @(negedge clk);
+          stored = $countones(dut.u_mshr.store_fill_busy);
+          host_stall = 1;
+          done = line_done_count;
+          acquired.delete();
+          for (int unsigned index = 0; index < RoomAcquisitions; index++) begin
+            acquired.push_back(chain_line(CHAIN_HOST_BIAS));
+            bias_bank_op = '{op: LOP_ACQUIRE, line_addr: acquired[index]};
+            bias_bank_op_valid = 1'b1;
+            operations_open++;
+            while (!bank_bias_op_ready) @(negedge clk);
+            @(negedge clk);
+            bias_bank_op_valid = 1'b0;
+          end
+          start = cycle;
+          requested = 0;
+          while ((requested < RoomAcquisitions) && (cycle - start <= RoomRequestWait)) begin
+            @(negedge clk);
+            requested = 0;
+            foreach (acquired[index]) begin
+              foreach (host_jobs[job]) begin
+                if (!host_jobs[job].writeback
+                    && (host_jobs[job].req.line_addr == acquired[index])) begin
+                  requested++;
+                  break;
+                end
+              end
+            end
+          end
+          checks++;
+          $display("RESULT held mshr room round %0d: %0d mshr slots with stored replies, %0d of %0d acquisitions at the host after %0d cycles",
+                   round, stored, requested, RoomAcquisitions, cycle - start);
+          if (requested < RoomAcquisitions) begin
+            fail($sformatf("held mshr room: %0d of %0d acquisitions had their request at the host",
+                           requested, RoomAcquisitions));
+          end
+          if (stored == 0) begin
+            fail("held mshr room: no fill pass left a read of the held port in the store");
+          end
+          host_stall = 0;
+          start = cycle;
+          while ((line_done_count - done < RoomAcquisitions) && (cycle - start <= FlipBound)) begin
+            @(negedge clk);
+          end
+          checks++;
+          if (line_done_count - done < RoomAcquisitions) begin
+            fail($sformatf("held mshr room: acquisitions open after %0d cycles", FlipBound));
+          end
+          port_hold[1] = 1'b0;
+          wait fork;
+          drain("held mshr room");
         end
       end
       default: fail($sformatf("unknown bound case %s", name));
