@@ -13,6 +13,7 @@ module ntw_mshr_sva
     input logic [Mshrs-1:0] valid,
     input logic [Mshrs-1:0][LineAddrWidth-1:0] entry_line,
     input logic decide_mshr_alloc_s2,
+    input logic decide_mshr_alloc_read_s2,
     input logic [IndexWidth-1:0] mshr_alloc_index,
     input logic [CountWidth-1:0] mshr_free_count,
     input logic decide_mshr_park_s2,
@@ -63,9 +64,11 @@ module ntw_mshr_sva
     end
   end
 
-  // allocation takes a free entry, never below zero
+  // allocation takes an idle entry, and a read miss one whose store slot is empty
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_mshr_alloc_s2 |-> (mshr_free_count != '0) && !valid[mshr_alloc_index]);
+    decide_mshr_alloc_s2 |-> !valid[mshr_alloc_index]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_alloc_s2 && decide_mshr_alloc_read_s2 |-> (mshr_free_count != '0));
 
   // parking needs a live mshr and a replay entry
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,7 +138,9 @@ module ntw_mshr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     store_fill_s2 |-> !store_fill_busy[decide_mshr_fill_index_s2]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_mshr_alloc_s2 |-> !store_fill_busy[mshr_alloc_index]);
+    decide_mshr_alloc_s2 && decide_mshr_alloc_read_s2 |-> !store_fill_busy[mshr_alloc_index]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_mshr_merge_s2 |-> !store_fill_busy[decide_mshr_merge_index_s2]);
 
   // A port's extra reads are kept only beside its first, and their tags are written only
   // while the entry's store slot is empty, so a fill pass never finds tags of an earlier one.
@@ -204,6 +209,7 @@ bind ntw_mshr ntw_mshr_sva #(
     .valid(valid),
     .entry_line(entry_line),
     .decide_mshr_alloc_s2(decide_mshr_alloc_s2),
+    .decide_mshr_alloc_read_s2(decide_mshr_alloc_read_s2),
     .mshr_alloc_index(mshr_alloc_index),
     .mshr_free_count(mshr_free_count),
     .decide_mshr_park_s2(decide_mshr_park_s2),

@@ -74,6 +74,8 @@ module ntw_bank_issue
 
     // reservations
     input logic [MshrCountWidth-1:0] mshr_free_count,
+    input logic [MshrCountWidth-1:0] mshr_idle_count,
+    input logic [Ports-1:0][MshrCountWidth-1:0] mshr_read_share_count,
     input logic [ReplayCountWidth-1:0] replay_free_count,
     input logic [Ports-1:0] reply_issue_available,
     input logic [Ports-1:0] reply_issue_line_available,
@@ -101,6 +103,8 @@ module ntw_bank_issue
 );
 
   localparam int unsigned WindowPtrWidth = $clog2(WindowDepth);
+  // mshrs that one port's recorded and stored reads may hold
+  localparam int unsigned ReadShare = Mshrs / 2;
 
   function automatic logic [Ports-1:0] entry_ports(input member_t [MaxPorts-1:0] members);
     logic [Ports-1:0] ports;
@@ -132,8 +136,15 @@ module ntw_bank_issue
   logic walk_line_s2_q;
   logic [1:0] mshr_reserve_in_flight;
   logic [MshrCountWidth-1:0] mshr_free_q;
+  logic [MshrCountWidth-1:0] mshr_idle_q;
   logic [ReplayCountWidth-1:0] replay_free_q;
   logic mshr_room;
+  logic mshr_idle_room;
+  logic request_mshr_room;
+  logic [Ports-1:0] read_ports_s1_q;
+  logic [Ports-1:0] read_ports_s2_q;
+  logic [Ports-1:0][MshrCountWidth-1:0] read_share_q;
+  logic [Ports-1:0] read_share_room;
   logic [Ports-1:0] fill_answer_ports;
   logic [Ports-1:0] request_line_ports;
   logic resources_free;
@@ -320,10 +331,11 @@ module ntw_bank_issue
 
   // each queue entry in s1 or s2 may still need one mshr and one replay entry
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
-  assign resources_free = mshr_room
+  assign resources_free = request_mshr_room
       && (32'(replay_free_q) > 32'(reserve_in_flight))
       && ((request_ports & ~reply_issue_available) == '0)
-      && ((request_line_ports & ~reply_issue_line_available) == '0);
+      && ((request_line_ports & ~reply_issue_line_available) == '0)
+      && ((request_line_ports & ~read_share_room) == '0);
 
   // The free counts come from registers to keep the entry states off the router pop. Each
   // holds last cycle's count less the entry that the operation then at s2 may have taken, so
@@ -336,12 +348,41 @@ module ntw_bank_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mshr_free_q   <= MshrCountWidth'(Mshrs);
+      mshr_idle_q   <= MshrCountWidth'(Mshrs);
       replay_free_q <= ReplayCountWidth'(Cfg.replay_entries);
     end else begin
       mshr_free_q   <= (s2_may_alloc && (mshr_free_count != '0))
           ? mshr_free_count - 1'b1 : mshr_free_count;
+      mshr_idle_q   <= (s2_may_alloc && (mshr_idle_count != '0))
+          ? mshr_idle_count - 1'b1 : mshr_idle_count;
       replay_free_q <= (queue_op_s2 && (replay_free_count != '0))
           ? replay_free_count - 1'b1 : replay_free_count;
+    end
+  end
+
+  // A read that misses is recorded in an mshr whose store slot is empty, and a fill pass that
+  // finds its port without room keeps it there, so each port may hold only ReadShare such
+  // mshrs. A read takes a place at s0 as it takes a lane slot, and a held port's read waits at
+  // the queue head once its places are taken. The count is registered as the free counts are.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ports_s1_q <= '0;
+      read_ports_s2_q <= '0;
+      read_share_q <= '0;
+    end else begin
+      read_ports_s1_q <= take_request ? request_line_ports : '0;
+      read_ports_s2_q <= read_ports_s1_q;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        read_share_q[port] <= mshr_read_share_count[port]
+            + MshrCountWidth'(read_ports_s2_q[port]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      read_share_room[port] = (32'(read_share_q[port]) + 32'(read_ports_s1_q[port])
+                               + 32'(read_ports_s2_q[port])) < ReadShare;
     end
   end
 
@@ -353,7 +394,9 @@ module ntw_bank_issue
       && (op_s1_q.walk_op == LOP_ACQUIRE) && op_s1_q.walk_room;
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
   assign mshr_room = (32'(mshr_free_q) > 32'(mshr_reserve_in_flight));
-  assign issue_walk_room = mshr_room;
+  assign mshr_idle_room = (32'(mshr_idle_q) > 32'(mshr_reserve_in_flight));
+  assign request_mshr_room = (request_line_ports != '0) ? mshr_room : mshr_idle_room;
+  assign issue_walk_room = mshr_idle_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,7 +484,7 @@ module ntw_bank_issue
       op_s0.walk_range = walk_issue_range;
       op_s0.walk_op = walk_issue_op;
       op_s0.walk_set = walk_issue_set;
-      op_s0.walk_room = mshr_room;
+      op_s0.walk_room = mshr_idle_room;
       op_s0.entry.line_addr = walk_issue_line;
     end else if (take_replay) begin
       op_s0.kind = OPK_REQ;

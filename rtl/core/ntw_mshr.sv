@@ -50,9 +50,12 @@ module ntw_mshr
     input logic decide_mshr_alloc_hold_s2,
     input logic [EvictIdWidth-1:0] decide_mshr_alloc_evict_entry_s2,
     input logic decide_mshr_alloc_host_bias_s2,
+    input logic decide_mshr_alloc_read_s2 = 1'b1,
     output logic [Mshrs-1:0] mshr_bias_pending,
     output logic [IndexWidth-1:0] mshr_alloc_index,
     output logic [CountWidth-1:0] mshr_free_count,
+    output logic [CountWidth-1:0] mshr_idle_count,
+    output logic [Ports-1:0][CountWidth-1:0] mshr_read_share_count,
 
     // parked requests and their replays at s2
     input logic decide_mshr_park_s2,
@@ -251,16 +254,45 @@ module ntw_mshr
     assign mshr_acquire_open[slot] = valid[slot] && (entry_q[slot].state != MS_ACTIVE);
     assign mshr_acquire[slot] = entry_q[slot].acquire;
   end
-  // an entry whose fill left replies in the store is taken again once they have drained
+  // A read miss records its read, so it takes an entry whose store slot is empty. Any other
+  // allocation takes an idle entry whose slot still holds replies first, because it never
+  // records a read, so stored replies keep no entry from an acquisition or a write.
+  logic [Mshrs-1:0] reuse_mask;
+  logic [IndexWidth-1:0] free_index;
+  logic [IndexWidth-1:0] reuse_index;
+
   assign free_mask = ~valid & ~store_fill_busy;
+  assign reuse_mask = ~valid & store_fill_busy;
   assign mshr_free_count = CountWidth'($countones(free_mask));
+  assign mshr_idle_count = CountWidth'($countones(~valid));
 
   always_comb begin
-    mshr_alloc_index = '0;
+    free_index  = '0;
+    reuse_index = '0;
     for (int slot = int'(Mshrs) - 1; slot >= 0; slot--) begin
       if (free_mask[slot]) begin
-        mshr_alloc_index = IndexWidth'(slot);
+        free_index = IndexWidth'(slot);
       end
+      if (reuse_mask[slot]) begin
+        reuse_index = IndexWidth'(slot);
+      end
+    end
+  end
+
+  assign mshr_alloc_index = (decide_mshr_alloc_read_s2 || (reuse_mask == '0)) ? free_index
+                                                                              : reuse_index;
+
+  // entries a port's reads hold: recorded and waiting for the fill, or kept in the store
+  logic [Mshrs-1:0][Ports-1:0] store_fill_ports;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      logic [Mshrs-1:0] held;
+      for (int unsigned slot = 0; slot < Mshrs; slot++) begin
+        held[slot] = (valid[slot] && entry_q[slot].read_ports[port])
+            || store_fill_ports[slot][port];
+      end
+      mshr_read_share_count[port] = CountWidth'($countones(held));
     end
   end
 
@@ -331,6 +363,7 @@ module ntw_mshr
       .decide_store_read_tag_s2(decide_mshr_merge_tag_s2),
       .store_slot_s2(mshr_store_slot_s2),
       .store_fill_busy(store_fill_busy),
+      .store_fill_ports(store_fill_ports),
       .pipe_store_ports_s7(pipe_store_ports_s7),
       .pipe_store_slot_s7(pipe_store_slot_s7),
       .pipe_store_line_s7(pipe_store_line_s7),
@@ -367,7 +400,7 @@ module ntw_mshr
   // read ports the fill pass reads at s0 from changing under it. Up to ReadsPerPort reads per
   // port are kept, every one after the first answered from the store.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_read_open
-    assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own
+    assign mshr_read_open[slot] = valid[slot] && !entry_q[slot].own && !store_fill_busy[slot]
         && (entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT, MS_HOST_REQ,
                                         MS_HOST_WAIT, MS_MEM_REQ, MS_MEM_WAIT})
         && !entry_q[slot].snoop_valid && !list_nonempty[slot] && !chain_mshr_mapped[slot];

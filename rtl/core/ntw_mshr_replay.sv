@@ -49,6 +49,7 @@ module ntw_mshr_replay
     input logic [Ports-1:0][ExtraWidth-1:0] decide_store_fill_extra_s2 = '0,
     output logic [SlotWidth-1:0] store_slot_s2,
     output logic [Lists-1:0] store_fill_busy,
+    output logic [Lists-1:0][Ports-1:0] store_fill_ports,
 
     // tags of the reads a fill pass answers after each port's first, written as they merge
     input logic decide_store_read_s2 = 1'b0,
@@ -209,6 +210,7 @@ module ntw_mshr_replay
 
   for (genvar list = 0; list < Lists; list++) begin : g_fill_busy
     assign store_fill_busy[list] = slot_busy[Entries+list];
+    assign store_fill_ports[list] = first_q[Entries+list] | extra_pending[Entries+list];
   end
 
   assign claim_s2 = (decide_replay_pop_s2 && (decide_replay_pop_late_s2 != '0))
