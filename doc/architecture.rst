@@ -242,6 +242,10 @@ An operation issues at S0 only when its port reservations can be made:
   may hold at most six line slots, counted over reservations in flight and
   slots whose line it has not yet taken. A fill pass counts its slot against
   every port it answers.
+* For a READ, an MSHR place in its port's read share. A port may hold at most
+  12 MSHRs (half of them) with its reads, counted over reads at S1 and S2,
+  MSHRs that have recorded a read of the port, and MSHR store slots with a
+  reply of the port still to drain (see `MSHR file and chains`_).
 
 A queue entry waits until every check passes. A fill pass, with or without
 data, and a replay never wait. A port that fails any of the checks for them
@@ -366,8 +370,8 @@ which need nothing from the host. The command context sends a page's
 acquisitions as fast as the operation registers take them, and ``ntw_bias_walker``
 counts the acquisitions open at each bank against its slots. The slots take
 their passes in rotation, so every acquisition of a page has its request at the
-host at the same time and ends on its own answer, and a page needs one host
-answer rather than one per line of a bank. A bank reports one acquisition per
+host at the same time and ends on its own answer, and the host answers of a
+page's lines overlap rather than add up over the lines of a bank. A bank reports one acquisition per
 cycle, apart from the other line operations (``bank_bias_op_done_acquire``), in
 any order, and it answers the other line operations in order.
 
@@ -454,7 +458,10 @@ issued whether or not an MSHR is free, and carries whether S0 found room
 (``walk_room`` in the operation). Only a pass with room reserves an MSHR and
 allocates one at S2. A pass without room can still mark the line's MSHR, and
 otherwise its slot waits until S0 sees room again, not for a wake, so a busy
-MSHR file delays only the acquisitions that need an MSHR of their own. The walker
+MSHR file delays only the acquisitions that need an MSHR of their own. Room
+for an acquisition is an idle MSHR, whether or not its store slot holds
+replies, so the wait ends when the first MSHR of the bank frees, within one
+MSHR lifetime, whatever the ports do. The walker
 drives ``walker_command_lookup_hold`` from the completion step's first cycle (state
 ``CMD_HOLD``) through the table write, and again for the completion pass after
 a re-acquisition. The completion pass passes over an MSHR that is still
@@ -505,9 +512,14 @@ and drains into its lane later.
 The store has one slot for each of the 32 replay entries and one for each
 MSHR. A replay that leaves replies keeps its entry's slot, and the entry is
 not reused, until they have drained. A fill pass that leaves replies takes its
-MSHR's slot, so that MSHR index is not allocated again until they have
-drained, but the MSHR itself is freed as usual and its line is free for a new
-one. A slot holds the line of a line reply (a read, or the reads of a fill
+MSHR's slot, and the MSHR itself is freed as usual. Until the slot has
+drained, its MSHR index is not taken by a READ miss, and a read is not
+recorded in an MSHR of that index. Any other allocation (a write, an atomic, a
+group or an acquisition) records no read and never needs the slot, so it takes
+such an index first. A port that holds ``port_rsp_ready`` low therefore keeps
+at most its read share of 12 indices from READ misses, and none from other
+allocations. At S0 a READ from the queue needs an MSHR whose slot is empty, and
+every other queue entry and an acquisition pass need only an idle MSHR. A slot holds the line of a line reply (a read, or the reads of a fill
 pass), or one word per port for a write, an atomic or the members of a group,
 with each port's tag and status. An MSHR's slot also counts the later reads
 of each port that are still to drain, and their tags stay in the read tag RAM

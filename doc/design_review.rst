@@ -1046,8 +1046,9 @@ Recording six reads per port in an MSHR, acquiring a page's lines of one bank
 together, and acquiring a line through its live MSHR by a mark were read
 against the requirements by a reviewer who had no part in them and was given
 only the changed text of the architecture. The cases found are rows J1 to J6.
-Only J5 is fixed in part, and each is listed in ``dv/known_issues.txt`` under
-the name given in its row. The reviewer also recomputed the acquisition slot
+J4 is fixed, J2 is answered in the specification and J5 is fixed in part, and
+each case still open is listed in ``dv/known_issues.txt`` under the name given
+in its row. The reviewer also recomputed the acquisition slot
 counts (4 large, 16 small, the page's lines per bank, within 24 MSHRs), the
 MSHR lifetime table, the snoop bound, the six-line share of a port against six
 recorded reads, and reset in mid-operation, and found them to hold.
@@ -1086,10 +1087,19 @@ recorded reads, and reset in mid-operation, and found them to hold.
        plus 743). The new sentence that a page needs one host answer
        contradicts the three answers of the MSHR.
      - Medium
-     - Not made. Derive the flip time from its rows in the interface
-       specification, and shorten the acquisition's wait or state the larger
-       figure (``flip_acquire_behind_mshr``).
-     - None reaches it. ``top_*_flip_busy_lines`` end within 549 cycles.
+     - Made in the specification. The interface specification (Bias flips and
+       the host) derives the flip time per build from its steps: the
+       command's table read with a snoop-context table write ahead of it, one
+       MSHR lifetime for the line's MSHR or for room, the line's own request,
+       the acquisition passes, the freeze and commit, the conversion walk and
+       the table write. It is 6,996 cycles large and 6,012 small plus four
+       host answers (three in the MSHR lifetime and the line's own request),
+       past 4,096 plus three on both builds, so the larger figures are stated.
+       With J4 the wait for room does not depend on held ports. The overlap
+       of a page's host answers is stated in place of one answer per page
+       (``flip_acquire_behind_mshr``).
+     - None reaches it. The figure is derived, not measured.
+       ``top_*_flip_busy_lines`` end within 549 cycles.
    * - J3
      - A marked MSHR m has sent RD_SHARED or nothing, and a snoop to another
        line of the page aborts the flip. GRANT_S then arrives and the mark
@@ -1109,10 +1119,21 @@ recorded reads, and reset in mid-operation, and found them to hold.
        acquisitions in bank 0 that need their own MSHR then wait for room
        without a bound.
      - Medium
-     - Not made. Keep MSHR indices that only acquisitions may take, or free an
-       index independently of its stored replies, or state that the flip time
-       assumes every port takes its responses (``acquire_mshr_room``).
-     - None.
+     - Fixed. A READ miss takes an MSHR whose store slot is empty, and a read
+       is recorded only in such an MSHR. Every other allocation, an
+       acquisition included, takes any idle MSHR, one with a busy slot first,
+       because it records no read. The reads of one port may hold at most 12
+       MSHRs (recorded or stored), reserved at S0 as a lane slot is, so a
+       held port's further READ waits at the head of its bank queue. A single
+       held port cannot in fact take all 24 indices, because the hits that
+       fill its lane each need an MSHR at S0, but it took 23.
+     - ``bank_held_mshr_room`` holds port 1 with 28 read misses and a full
+       lane, queues port 0's four misses ahead of port 1's later reads, and
+       requires four acquisitions to have their requests at the host within
+       400 cycles. The source before the change left 23 MSHR slots with stored
+       replies and 1 of 4 acquisitions at the host, in both rounds. The design
+       leaves 6 and has all 4 there after 4 cycles, port 0's misses end in 129
+       to 131 cycles, and every reply is right once port 1 opens.
    * - J5
      - The interface specification still says a read miss sends RD_SHARED and
        that a line is acquired through its MSHR after the MSHR's own grant. A

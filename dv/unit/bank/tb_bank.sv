@@ -2079,10 +2079,10 @@ module tb_bank;
   localparam int unsigned ChainHoldGroups = 2;
   localparam int unsigned ChainHoldWord = 2;
   localparam int unsigned ChainHoldSettle = 40;
-  // the snoop bound and the flip bound of the interface specification, the latter with three
-  // host answers of at most max_delay (60 in this case) each
+  // the snoop bound and the flip bound of the interface specification, the latter with four
+  // host answers of at most max_delay (60 in these cases) each
   localparam int unsigned SnoopBoundSpec = Ports > 4 ? 2574 : 2582;
-  localparam int unsigned FlipBound = 4096 + 3 * 60;
+  localparam int unsigned FlipBound = (Ports > 4 ? 6996 : 6012) + 4 * 60;
   // The held port's read misses go around port 0's misses. Its lane fills with hits, which
   // each take the one mshr left for a cycle, and its last miss before the last hit takes that
   // mshr, so that with today's rule every index would end up with a stored reply. Four more
