@@ -345,9 +345,11 @@ a response slot for each request before it issues it, so a port that holds
 on every port. Host snoops, fills and maintenance keep making progress while
 this happens, and so do requests already issued that wait on the same line as
 a request of the held port. A bank keeps at most ten responses of one port
-that the port has not taken, at most six of them line READ responses. A
+ready on its response channel, at most six of them line READ responses. A
 request of a held port that would need an eleventh, or a seventh line, waits
-at the head of its bank's queue.
+at the head of its bank's queue. So does a READ of a port whose READs already
+hold 12 of the bank's 24 MSHRs, counting each MSHR from the READ's issue until
+every response of its fill to the port is among those ten.
 
 Ordering
 --------
