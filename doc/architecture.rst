@@ -371,9 +371,10 @@ acquisitions as fast as the operation registers take them, and ``ntw_bias_walker
 counts the acquisitions open at each bank against its slots. The slots take
 their passes in rotation, so every acquisition of a page has its request at the
 host at the same time and ends on its own answer, and the host answers of a
-page's lines overlap rather than add up over the lines of a bank. A bank reports one acquisition per
-cycle, apart from the other line operations (``bank_bias_op_done_acquire``), in
-any order, and it answers the other line operations in order.
+page's lines overlap rather than add up over the lines of a bank. A bank
+reports one acquisition per cycle, apart from the other line operations
+(``bank_bias_op_done_acquire``), in any order, and it answers the other line
+operations in order.
 
 Snooped lines take a separate path. The host agent hands each snoop whose
 bias check finds device bias to the walker with its snoop ID and goes on to
@@ -461,8 +462,8 @@ otherwise its slot waits until S0 sees room again, not for a wake, so a busy
 MSHR file delays only the acquisitions that need an MSHR of their own. Room
 for an acquisition is an idle MSHR, whether or not its store slot holds
 replies, so the wait ends when the first MSHR of the bank frees, within one
-MSHR lifetime, whatever the ports do. The walker
-drives ``walker_command_lookup_hold`` from the completion step's first cycle (state
+MSHR lifetime, whatever the ports do. The walker drives
+``walker_command_lookup_hold`` from the completion step's first cycle (state
 ``CMD_HOLD``) through the table write, and again for the completion pass after
 a re-acquisition. The completion pass passes over an MSHR that is still
 waiting for its lookup and reports its line lost, so the lookup is released in
@@ -519,8 +520,10 @@ group or an acquisition) records no read and never needs the slot, so it takes
 such an index first. A port that holds ``port_rsp_ready`` low therefore keeps
 at most its read share of 12 indices from READ misses, and none from other
 allocations. At S0 a READ from the queue needs an MSHR whose slot is empty, and
-every other queue entry and an acquisition pass need only an idle MSHR. A slot holds the line of a line reply (a read, or the reads of a fill
-pass), or one word per port for a write, an atomic or the members of a group,
+every other queue entry and an acquisition pass need only an idle MSHR.
+
+A slot holds the line of a line reply (a read, or the reads of a fill pass),
+or one word per port for a write, an atomic or the members of a group,
 with each port's tag and status. An MSHR's slot also counts the later reads
 of each port that are still to drain, and their tags stay in the read tag RAM
 until then. Its row is written only while the slot is empty. Replies are
