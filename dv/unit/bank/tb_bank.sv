@@ -2091,8 +2091,8 @@ module tb_bank;
   localparam int unsigned RoomLaterReads = Cfg.num_mshrs / 2 - 1;
   localparam int unsigned RoomExtraReads = 4;
   localparam int unsigned RoomOtherReads = 4;
-  // the mshr lifetime bound of the small build with two host answers of at most 60 cycles
-  localparam int unsigned RoomReadBound = 2842 + 2 * 60;
+  // the mshr lifetime bound of the build with two host answers of at most 60 cycles
+  localparam int unsigned RoomReadBound = (Ports > 4 ? 3554 : 2842) + 2 * 60;
   localparam int unsigned RoomSettle = 1500;
   localparam int unsigned RoomLaneCycles = 200;
   // the large build's acquisition slots in a bank; their requests are at the host together
