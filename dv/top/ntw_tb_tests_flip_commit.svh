@@ -1,4 +1,10 @@
-  localparam int unsigned FlipAnswerTime = 4096;
+  // the flip to device bias of the interface specification, plus FlipAnswers host answers
+`ifdef NTW_SMALL
+  localparam int unsigned FlipAnswerTime = 6012;
+`else
+  localparam int unsigned FlipAnswerTime = 6996;
+`endif
+  localparam int unsigned FlipAnswers = 4;
   localparam int unsigned FlipPollSlack = 8;
 
   // expected flip outcomes and the port events they depend on
@@ -75,7 +81,7 @@
     longint unsigned answer;
     answer = longest_answer;
     if (64'(u_host.writeback_latency) > answer) answer = 64'(u_host.writeback_latency);
-    return 64'(FlipAnswerTime) + 3 * answer;
+    return 64'(FlipAnswerTime) + FlipAnswers * answer;
   endfunction
 
   function automatic logic [AddrWidth-1:0] page_of(logic [AddrWidth-1:0] addr);
