@@ -13,7 +13,7 @@ module ntw_mshr_sva
     input logic [Mshrs-1:0] valid,
     input logic [Mshrs-1:0][LineAddrWidth-1:0] entry_line,
     input logic decide_mshr_alloc_s2,
-    input logic decide_mshr_alloc_read_s2,
+    input logic decide_mshr_alloc_reply_s2,
     input logic [IndexWidth-1:0] mshr_alloc_index,
     input logic [CountWidth-1:0] mshr_free_count,
     input logic decide_mshr_park_s2,
@@ -68,7 +68,7 @@ module ntw_mshr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_mshr_alloc_s2 |-> !valid[mshr_alloc_index]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_mshr_alloc_s2 && decide_mshr_alloc_read_s2 |-> (mshr_free_count != '0));
+    decide_mshr_alloc_s2 && decide_mshr_alloc_reply_s2 |-> (mshr_free_count != '0));
 
   // parking needs a live mshr and a replay entry
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,7 +138,7 @@ module ntw_mshr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     store_fill_s2 |-> !store_fill_busy[decide_mshr_fill_index_s2]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_mshr_alloc_s2 && decide_mshr_alloc_read_s2 |-> !store_fill_busy[mshr_alloc_index]);
+    decide_mshr_alloc_s2 && decide_mshr_alloc_reply_s2 |-> !store_fill_busy[mshr_alloc_index]);
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_mshr_merge_s2 |-> !store_fill_busy[decide_mshr_merge_index_s2]);
 
@@ -209,7 +209,7 @@ bind ntw_mshr ntw_mshr_sva #(
     .valid(valid),
     .entry_line(entry_line),
     .decide_mshr_alloc_s2(decide_mshr_alloc_s2),
-    .decide_mshr_alloc_read_s2(decide_mshr_alloc_read_s2),
+    .decide_mshr_alloc_reply_s2(decide_mshr_alloc_reply_s2),
     .mshr_alloc_index(mshr_alloc_index),
     .mshr_free_count(mshr_free_count),
     .decide_mshr_park_s2(decide_mshr_park_s2),

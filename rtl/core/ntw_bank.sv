@@ -205,7 +205,7 @@ module ntw_bank
   logic [MshrCountWidth-1:0] mshr_free_count;
   logic [MshrCountWidth-1:0] mshr_idle_count;
   logic [Ports-1:0][MshrCountWidth-1:0] mshr_read_share_count;
-  logic alloc_read_s2;
+  logic alloc_reply_s2;
   logic [ReplayCountWidth-1:0] replay_free_count;
   logic [Mshrs-1:0] mshr_valid;
   logic [Mshrs-1:0] mshr_granted;
@@ -1168,9 +1168,8 @@ module ntw_bank
 
   assign host_to_mshr = host_bank_rsp_valid && (host_bank_rsp.id.kind == HID_MSHR);
 
-  // only a read from the queue records a read when it allocates
-  assign alloc_read_s2 = (op_s2_q.kind != OPK_WALK) && !(op_s2_q.from_queue
-      && (op_s2_q.entry.is_group || (op_s2_q.entry.member[op_s2_q.entry.port].op != OP_READ)));
+  // every allocation but an acquisition may leave its fill's replies in the store slot
+  assign alloc_reply_s2 = (op_s2_q.kind != OPK_WALK);
 
   ntw_mshr #(
       .Cfg(Cfg)
@@ -1207,7 +1206,7 @@ module ntw_bank
       .decide_mshr_alloc_hold_s2(do_hold_s2),
       .decide_mshr_alloc_evict_entry_s2(evict_match_entry_s2_q),
       .decide_mshr_alloc_host_bias_s2(walk_alloc_s2),
-      .decide_mshr_alloc_read_s2(alloc_read_s2),
+      .decide_mshr_alloc_reply_s2(alloc_reply_s2),
       .mshr_bias_pending(mshr_bias_pending),
       .mshr_alloc_index(mshr_alloc_index_s2),
       .mshr_free_count(mshr_free_count),

@@ -395,7 +395,7 @@ module ntw_bank_issue
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
   assign mshr_room = (32'(mshr_free_q) > 32'(mshr_reserve_in_flight));
   assign mshr_idle_room = (32'(mshr_idle_q) > 32'(mshr_reserve_in_flight));
-  assign request_mshr_room = (request_line_ports != '0) ? mshr_room : mshr_idle_room;
+  assign request_mshr_room = mshr_room;
   assign issue_walk_room = mshr_idle_room;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -50,7 +50,7 @@ module ntw_mshr
     input logic decide_mshr_alloc_hold_s2,
     input logic [EvictIdWidth-1:0] decide_mshr_alloc_evict_entry_s2,
     input logic decide_mshr_alloc_host_bias_s2,
-    input logic decide_mshr_alloc_read_s2 = 1'b1,
+    input logic decide_mshr_alloc_reply_s2,
     output logic [Mshrs-1:0] mshr_bias_pending,
     output logic [IndexWidth-1:0] mshr_alloc_index,
     output logic [CountWidth-1:0] mshr_free_count,
@@ -247,9 +247,10 @@ module ntw_mshr
     assign mshr_acquire_open[slot] = valid[slot] && (entry_q[slot].state != MS_ACTIVE);
     assign mshr_acquire[slot] = entry_q[slot].acquire && !walk_mshr_unmark;
   end
-  // A read miss records its read, so it takes an entry whose store slot is empty. Any other
-  // allocation takes an idle entry whose slot still holds replies first, because it never
-  // records a read, so stored replies keep no entry from an acquisition or a write.
+
+  // An allocation whose fill pass may leave a reply in the store takes an entry whose slot is
+  // empty. An acquisition leaves none, so it takes an idle entry whose slot still holds replies
+  // first, and stored replies keep no entry from a flip.
   logic [Mshrs-1:0] reuse_mask;
   logic [IndexWidth-1:0] free_index;
   logic [IndexWidth-1:0] reuse_index;
@@ -272,7 +273,7 @@ module ntw_mshr
     end
   end
 
-  assign mshr_alloc_index = (decide_mshr_alloc_read_s2 || (reuse_mask == '0)) ? free_index
+  assign mshr_alloc_index = (decide_mshr_alloc_reply_s2 || (reuse_mask == '0)) ? free_index
                                                                               : reuse_index;
 
   // entries a port's reads hold: recorded and waiting for the fill, or kept in the store

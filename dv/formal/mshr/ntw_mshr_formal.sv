@@ -296,6 +296,7 @@ module ntw_mshr_formal
       .decide_mshr_alloc_evict_wait_s2(alloc_evict_wait),
       .decide_mshr_alloc_evict_entry_s2('0),
       .decide_mshr_alloc_host_bias_s2(alloc_host_bias),
+      .decide_mshr_alloc_reply_s2(1'b1),
       .mshr_bias_pending(mshr_bias_pending),
       .mshr_alloc_index(mshr_alloc_index),
       .mshr_free_count(mshr_free_count),
