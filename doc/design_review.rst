@@ -1185,3 +1185,97 @@ recorded reads, and reset in mid-operation, and found them to hold.
      - Fixed. The MSHR lifetime text names the shared fill of a marked MSHR
        among the causes of an UPGRADE.
      - Not applicable.
+
+The fixes of rows J1 to J6, the READ share of a port and the derived flip time
+were read against the requirements by a reviewer who had no part in them and
+was given only the changed text of the architecture and the interface
+specification. The cases found are rows K1 to K9. K1 is fixed, and every other
+row is listed in ``dv/known_issues.txt`` under the name given in its row. The
+reviewer recomputed the rows of the flip time table (6,996 and 6,012 cycles)
+and found their sums and their bases, other than the MSHR lifetime row of K5,
+to hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - K1
+     - Port 0 holds its responses, and its READ miss leaves its line in the
+       store slot of MSHR 3, which frees. A WRITE miss of port 1 takes MSHR 3,
+       because any allocation but a READ took an index with a full slot first.
+       At its fill pass port 1 has no lane room, so its reply needs slot 3,
+       which is full.
+     - High
+     - Fixed. Only a flip's acquisition, which leaves no reply, takes an index
+       whose slot still holds replies. Every other allocation takes an empty
+       slot and waits at issue for one (``mshr_room`` for every queue
+       request).
+     - The checker of ``ntw_mshr_replay`` asserts that a reply is stored
+       only in an empty slot. No test places the case.
+   * - K2
+     - Ports 0 and 1 both hold their responses and each fills its share of
+       12 READ MSHRs in bank 0. Port 2's misses to bank 0 find no MSHR with an
+       empty slot and wait at the queue head as long as both hold.
+     - Medium
+     - Not made (``read_share_held_ports``).
+     - None.
+   * - K3
+     - A range-flushed line L waits for its WB_ACK in a hold MSHR, and a flip
+       of its page marks that MSHR. After the WB_ACK the line is gone, so the
+       flip either aborts on a loss or counts L as held after the host took it
+       back.
+     - High
+     - Not made. Leave the hold unmarked and send the acquisition's own
+       RD_OWN after the WB_ACK, as for a line with a WRITEBACK in flight
+       (``mark_flush_hold``).
+     - None.
+   * - K4
+     - The marked hold MSHR of K3 sees a snoop take L during the flip. The
+       text says it requests the line as a miss does, while the snoop aborts
+       the flip and an aborted flip sends nothing.
+     - Medium
+     - Not made (``mark_hold_snoop``).
+     - None.
+   * - K5
+     - Every MSHR of bank 0 holds a chain on a line outside page P, and a line
+       of P without an MSHR waits for any of them. The host snoops each of
+       those lines after its chain, which does not abort the flip, and each
+       MSHR requests again (817 cycles and one host answer more), so the wait
+       row of the flip time is exceeded.
+     - Medium
+     - Not made. Add the lifetime's snoop term and the number of such snoops
+       the bound allows (``flip_acquire_behind_mshr``).
+     - None.
+   * - K6
+     - A marked MSHR waits for its UPGRADE after a shared fill with nothing
+       parked. Port 0's WRITE W to the line is past S0 but not yet parked when
+       its READ R reads the MSHR's flag, so R hits the S copy and returns the
+       value from before W.
+     - Medium
+     - Not made. Clear the flag while a request to the line is between S0 and
+       its park (``mark_shared_order``).
+     - None.
+   * - K7
+     - Every MSHR that sends RD_SHARED has recorded its allocating read, so
+       "holds no merged read" must mean a read besides that one.
+     - Low
+     - Not made (``mark_text_cases``).
+     - Not applicable.
+   * - K8
+     - An acquisition pass is at S1 when the abort arrives and allocates at
+       S2. The text does not say whether that allocation still sends RD_OWN.
+     - Low
+     - Not made (``mark_text_cases``).
+     - None.
+   * - K9
+     - An acquisition takes an index whose slot holds replies, and a READ of
+       another port meets its MSHR. The text does not say whether the read
+       parks or is cancelled.
+     - Low
+     - Not made (``mark_text_cases``).
+     - Not applicable.

@@ -1093,7 +1093,7 @@ their make targets.
      -
      -
      -
-     - not routed yet
+     - not routed: on d9356c0 detailed routing was killed by the machine's out-of-memory handler at 90% of its first pass (7.6 GB resident, 5,791 violations), with other builds beside it
    * - ``make pnr-ntw_large@ntw_devmem_port``
      -
      - full
@@ -1104,14 +1104,14 @@ their make targets.
      -
      - not routed yet, detailed routing ran out of the former 6 GB address-space cap on 8537038
    * - ``make pnr-ntw_small@ntw_req_port``
-     -
+     - d9356c0
      - full
-     -
-     -
-     -
-     -
-     -
-     - not routed yet, detailed routing ran out of the former 6 GB address-space cap on 8537038
+     - 12,896
+     - 1,739
+     - 12%
+     - 829.8 / 91.6
+     - 1,033.3 / 42.8
+     - passes: every net routed, no router DRC violation (3,230, 449, 234, 5 and 0 violations after the five iterations, 9.2 GB peak, 29 minutes of detailed routing on two threads)
    * - ``make pnr-ntw_large@ntw_req_port``
      -
      - full
@@ -1156,7 +1156,7 @@ their make targets.
      -
      -
      -
-     - not routed yet, detailed routing ran out of the former 6 GB address-space cap on d598b45
+     - not routed: on d9356c0 detailed routing was killed by the machine's out-of-memory handler at 50% of its first pass (8.2 GB resident, 1,595 violations), with other builds beside it
    * - ``make pnr-ntw_host_agent``
      -
      - ``CfgReduced``

@@ -129,7 +129,7 @@ are committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test (`MUTANT_IDS=M03,M07` picks rows) |
 | `make formal` | The SymbiYosys proofs and the simulation runs of their checkers |
 | `make model` | The Rumur models (outside CI) |
-| `make seeds` | `maint_traffic`, `hot_range_race`, `random` and `backpressure` with 20 seeds each on both builds (outside CI) |
+| `make seeds` | `maint_traffic`, `hot_range_race`, `random` and `backpressure` with 20 seeds each on both builds (outside CI); `make seeds-coverage` runs them on the coverage builds and `make seeds-reset` runs `reset_traffic` on 20 seeds of both, plain and coverage |
 | `make synth` | Synthesis of each distinct unit of both builds, the bank split at its instances, each timed at its ports, and the whole blocks timed from the units' models (outside CI) |
 | `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit in a build's configuration, `make pnr-<unit>` at the unit's layout size) (outside CI) |
 | `make netlist` | Gate-level tests of `ntw_top` at a reduced configuration (`make netlist-synth` first, outside CI) |
@@ -166,11 +166,13 @@ the test named in its row, on both builds.
 | Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, 09de65f) | 90% of lines and of branches, every cover point hit | 99.0% of lines (851/860) and 99.3% of branches (1,390/1,400) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
 | Mutants (`make mutants`) | every row killed, at most two waived | 35 rows: 33 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on cbc0a97) | |
 | Seed sweep (`make seeds`) | every run passes | 80 of 80 on 5354bef | 80 of 80 on 6c21801 |
+| Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | coverage build 20 of 20, plain build not run (f5d01ff) | plain 20 of 20, coverage 20 of 20 (f5d01ff) |
+| Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 6,996 cycles (large), 6,012 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
-| Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); every other unit run meets it, the router not run | fails: the bank from its parts misses by 197.1 ps (`make syn-bank-ntw_small`, 041d980); every other unit meets it |
+| Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its parts ntw_mshr, ntw_tag_pipe and ntw_bank_walker meet it on 52eba85 (`make syn-part-ntw_small@<part>`), the glue not run; every other unit meets it |
 | Whole block timed (`make synth`) | 320 MHz at the slow corner | not run | not run |
-| Gate-level reset from X in Icarus (`make netlist-reset`, netlist of 0d0f925) | every control output known after reset | passes, ports open 7 cycles after release | |
-| Gate-level reads and writes replayed on the netlist (`make netlist-test`, netlist of 0d0f925) | equal to the RTL run and the reference model | 11,947 of 11,947 cycles and 106 of 106 responses equal | |
+| Gate-level reset from X in Icarus (`make netlist-reset`, netlist of 52eba85) | every control output known after reset | passes, ports open 7 cycles after release | |
+| Gate-level reads and writes replayed on the netlist (`make netlist-test`, netlist of 52eba85) | equal to the RTL run and the reference model | 11,947 of 11,947 cycles and 106 of 106 responses equal | |
 
 The figures of every unit and bank part are in `doc/implementation.rst`. The
 gate-level tests run at `CfgNetlist` (2 ports, 1 bank, 2 ways, 4 sets, 2
@@ -202,18 +204,19 @@ the two reduced-size ones below.
 | Atomic ALU (`make pnr-ntw_atomic_alu NTW_PNR_PARAMS_ntw_atomic_alu="Width 32 Inputs 2"`, 30b1f37) | 32-bit word, 2 inputs | 4,796 | 611 um² | 43% | 1,016.5 / 94.9 ps | 1,631.4 / 48.1 ps | passes |
 | Combining unit (`make pnr-ntw_combine`) | full | | | | | | not routed yet |
 | Combining unit (`make pnr-ntw_combine NTW_PNR_PARAMS_ntw_combine="Width 4 Inputs 4"`, 30b1f37) | 4-bit word, 4 inputs | 4,817 | 626 um² | 41% | 349.4 / 87.6 ps | 804.8 / 44.8 ps | passes |
-| Control block (`make pnr-ntw_small@ntw_ctrl`) | small build | | | | | | not routed yet |
+| Control block (`make pnr-ntw_small@ntw_ctrl`) | small build | | | | | | not routed: on d9356c0 detailed routing was killed at 90% of its first pass (7.6 GB, 5,791 violations) when the machine ran out of memory |
 | Device memory port (`make pnr-ntw_large@ntw_devmem_port`) | full | | | | | | not routed yet (on 8537038 detailed routing ran out of the former address-space cap) |
-| Small request port (`make pnr-ntw_small@ntw_req_port`) | full | | | | | | not routed yet (on 8537038 detailed routing ran out of the former address-space cap) |
+| Small request port (`make pnr-ntw_small@ntw_req_port`, d9356c0) | full | 12,896 | 1,739 um² | 12% | 829.8 / 91.6 ps | 1,033.3 / 42.8 ps | passes, 9.2 GB peak in detailed routing |
 | Large request port (`make pnr-ntw_large@ntw_req_port`) | full | | | | | | not routed yet |
 | Tag pipe (`make pnr-ntw_small@ntw_tag_pipe`) | small build | | | | | | not routed yet |
 | Data array (`make pnr-ntw_data_array`) | `CfgReduced` | | | | | | not routed yet |
 | MSHR with its replay buffer (`make pnr-ntw_mshr`) | `CfgReduced` | | | | | | not routed yet |
-| Router (`make pnr-ntw_bank_router`) | `CfgReducedQueue` | | | | | | not routed yet (on d598b45 detailed routing ran out of the former address-space cap) |
+| Router (`make pnr-ntw_bank_router`) | `CfgReducedQueue` | | | | | | not routed: on d9356c0 detailed routing was killed at 50% of its first pass (8.2 GB, 1,595 violations) when the machine ran out of memory |
 | Host agent (`make pnr-ntw_host_agent`) | `CfgReduced` | | | | | | not routed yet |
 | Bias tracker (`make pnr-ntw_bias_tracker`) | `CfgReduced` | | | | | | not routed yet |
 
-Slack is after routing and extraction. Open faults, unmet targets and checks
-not yet in place, among them the failing tests `bank_seven_reads` and the
-coverage build of `top_small_reset_traffic`, are listed in
+Slack is after routing and extraction. On d9356c0 the router and the control block
+were stopped in the first pass of detailed routing when the machine ran out of memory
+beside other builds, at 8.2 GB and 7.6 GB resident, and were not run again. Open
+faults, unmet targets and checks not yet in place are listed in
 `dv/known_issues.txt`.
