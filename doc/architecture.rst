@@ -530,13 +530,14 @@ The store has one slot for each of the 32 replay entries and one for each
 MSHR. A replay that leaves replies keeps its entry's slot, and the entry is
 not reused, until they have drained. A fill pass that leaves replies takes its
 MSHR's slot, and the MSHR itself is freed as usual. Until the slot has
-drained, its MSHR index is not taken by a READ miss, and a read is not
-recorded in an MSHR of that index. Any other allocation (a write, an atomic, a
-group or an acquisition) records no read and never needs the slot, so it takes
-such an index first. A port that holds ``port_rsp_ready`` low therefore keeps
-at most its read share of 12 indices from READ misses, and none from other
-allocations. At S0 a READ from the queue needs an MSHR whose slot is empty, and
-every other queue entry and an acquisition pass need only an idle MSHR.
+drained, its MSHR index is taken only by a flip's acquisition, and a read is
+not recorded in an MSHR of that index. A write, an atomic or a group can leave
+its own reply in the slot at its fill pass, so it needs an empty slot as a
+READ miss does. An acquisition leaves no reply, so it takes an index whose slot
+still holds replies first. A port that holds ``port_rsp_ready`` low therefore
+keeps at most its read share of 12 indices from the queue's misses, and none
+from acquisitions. At S0 every queue entry needs an MSHR whose slot is empty,
+and an acquisition pass needs only an idle MSHR.
 
 A slot holds the line of a line reply (a read, or the reads of a fill pass),
 or one word per port for a write, an atomic or the members of a group,
