@@ -563,7 +563,13 @@ at ``CfgFormal`` (four sets, without flips or range operations), so every bank
 property is bounded.
 
 In simulation the same properties are concurrent assertions over every line
-and page.
+and page. The host rules let a grant cross a snoop of its line, and a snoop
+answer without data that arrives after the grant leaves the line as the grant
+left it, so the simulation checker takes, in each cycle, snoop answers and
+releases first, then grants, then new snoops. ``make bank-ownership`` (part of
+``make formal``) runs the checker alone: the two crossed orders must pass, and
+an answer with data, a snoop after the grant, a grant and snoop in one cycle
+and a reset must each stop it at the following write hit.
 
 Bank progress
 =============

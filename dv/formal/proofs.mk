@@ -6,6 +6,11 @@ SBY ?= sby
 .PHONY: formal-router formal-replay formal-mshr formal-sva-router formal-sva-mshr
 formal: formal-router formal-replay formal-mshr formal-sva-router formal-sva-mshr
 
+# the bank ownership checker alone in simulation, through the grant and snoop orders of the
+# host rules; it runs here rather than in make test because it contains no design code, so a
+# coverage run of it would have no points to count
+formal: bank-ownership
+
 # unit folder, sby file, tasks
 define proof_run
 	mkdir -p $(PROOF_BUILD)/$(1)
