@@ -140,7 +140,6 @@ module ntw_bank_issue
   logic [ReplayCountWidth-1:0] replay_free_q;
   logic mshr_room;
   logic mshr_idle_room;
-  logic request_mshr_room;
   logic [Ports-1:0] read_ports_s1_q;
   logic [Ports-1:0] read_ports_s2_q;
   logic [Ports-1:0][MshrCountWidth-1:0] read_share_q;
@@ -331,7 +330,7 @@ module ntw_bank_issue
 
   // each queue entry in s1 or s2 may still need one mshr and one replay entry
   assign reserve_in_flight = 2'(op_s1_q.valid && op_s1_q.from_queue) + 2'(queue_op_s2);
-  assign resources_free = request_mshr_room
+  assign resources_free = mshr_room
       && (32'(replay_free_q) > 32'(reserve_in_flight))
       && ((request_ports & ~reply_issue_available) == '0)
       && ((request_line_ports & ~reply_issue_line_available) == '0)
@@ -395,7 +394,6 @@ module ntw_bank_issue
   assign mshr_reserve_in_flight = reserve_in_flight + 2'(walk_line_s1) + 2'(walk_line_s2_q);
   assign mshr_room = (32'(mshr_free_q) > 32'(mshr_reserve_in_flight));
   assign mshr_idle_room = (32'(mshr_idle_q) > 32'(mshr_reserve_in_flight));
-  assign request_mshr_room = mshr_room;
   assign issue_walk_room = mshr_idle_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
