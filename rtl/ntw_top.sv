@@ -70,13 +70,24 @@ module ntw_top
   localparam int unsigned GroupBanks = Banks / Managers;
   localparam int unsigned GroupSizeWidth = 4;
 
-  // internal reset, released on the clock
-  logic rst_n_core;
+  // internal reset, released on the clock, one copy per unit instance
+  localparam int unsigned ResetCtrl = 0;
+  localparam int unsigned ResetRouter = 1;
+  localparam int unsigned ResetHost = 2;
+  localparam int unsigned ResetBias = 3;
+  localparam int unsigned ResetPort = 4;
+  localparam int unsigned ResetBank = ResetPort + Ports;
+  localparam int unsigned ResetDevmem = ResetBank + Banks;
+  localparam int unsigned ResetCopies = ResetDevmem + Managers;
 
-  ntw_rst_sync u_rst_sync (
+  logic [ResetCopies-1:0] rst_n_unit;
+
+  ntw_rst_sync #(
+      .Copies(ResetCopies)
+  ) u_rst_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .rst_n_sync(rst_n_core)
+      .rst_n_sync(rst_n_unit)
   );
 
   // control
@@ -212,7 +223,7 @@ module ntw_top
       .Cfg(Cfg)
   ) u_ctrl (
       .clk(clk),
-      .rst_n(rst_n_core),
+      .rst_n(rst_n_unit[ResetCtrl]),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite(apb_pwrite),
@@ -265,7 +276,7 @@ module ntw_top
         .PortId(port)
     ) u_req_port (
         .clk(clk),
-        .rst_n(rst_n_core),
+        .rst_n(rst_n_unit[ResetPort+port]),
         .ctrl_port_enable(ctrl_port_enable),
         .port_req_valid(port_req_valid[port]),
         .port_req_ready(port_req_ready[port]),
@@ -287,7 +298,7 @@ module ntw_top
       .Cfg(Cfg)
   ) u_router (
       .clk(clk),
-      .rst_n(rst_n_core),
+      .rst_n(rst_n_unit[ResetRouter]),
       .port_router_valid(port_router_valid),
       .router_port_ready(router_port_ready),
       .port_router_req(port_router_req),
@@ -307,7 +318,7 @@ module ntw_top
         .Cfg(Cfg)
     ) u_bank (
         .clk(clk),
-        .rst_n(rst_n_core),
+        .rst_n(rst_n_unit[ResetBank+bank]),
         .top_bank_id(BankIdWidth'(bank)),
         .bank_ctrl_sweep_done(bank_ctrl_sweep_done[bank]),
         .ctrl_bank_devmem_base(ctrl_devmem_base),
@@ -415,7 +426,7 @@ module ntw_top
         .ManagerId(manager)
     ) u_devmem_port (
         .clk(clk),
-        .rst_n(rst_n_core),
+        .rst_n(rst_n_unit[ResetDevmem+manager]),
         .bank_mem_rd_valid(bank_mem_rd_valid[FirstBank+:GroupBanks]),
         .mem_bank_rd_ready(mem_bank_rd_ready[FirstBank+:GroupBanks]),
         .bank_mem_rd(bank_mem_rd[FirstBank+:GroupBanks]),
@@ -460,7 +471,7 @@ module ntw_top
       .Cfg(Cfg)
   ) u_host_agent (
       .clk(clk),
-      .rst_n(rst_n_core),
+      .rst_n(rst_n_unit[ResetHost]),
       .ctrl_host_enable(ctrl_port_enable),
       .ctrl_host_devmem_base(ctrl_devmem_base),
       .ctrl_host_devmem_limit(ctrl_devmem_limit),
@@ -518,7 +529,7 @@ module ntw_top
       .Cfg(Cfg)
   ) u_bias_tracker (
       .clk(clk),
-      .rst_n(rst_n_core),
+      .rst_n(rst_n_unit[ResetBias]),
       .ctrl_bias_table_base(ctrl_bias_table_base),
       .ctrl_bias_devmem_base(ctrl_devmem_base),
       .bank_bias_req_valid(bank_bias_req_valid),

@@ -42,6 +42,8 @@ if {$stage eq "synth"} {
 } elseif {$stage eq "route"} {
   load_design 5_route.odb 5_route.sdc
   set_propagated_clock [all_clocks]
+  # the reset net is buffered now, so its release is timed to every clear
+  set sta_recovery_removal_checks_enabled 1
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
 } elseif {$stage eq "block"} {
