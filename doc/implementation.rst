@@ -68,39 +68,54 @@ period.
      - Maximum
      - Minimum
      - Reason
-   * - Inputs
+   * - Inputs, and ``rst_n`` of a unit
      - 30%
-     - 5%
+     - 0%
      - The driver is a flop of the neighbouring unit or block plus the top
-       level wire. The earliest arrival is that flop with no logic.
+       level wire.
    * - Outputs
      - 30%
      - 0%
-     - The receiver needs its wire and setup time. Its hold is covered by its
-       own clock tree.
-   * - ``rst_n``
+     - The receiver needs its wire and setup time. An output must not change
+       before the edge, which is what the receiving unit assumes of its
+       inputs, so the hold budgets of a path between units add up.
+   * - ``rst_n`` of a block (``ntw_large``, ``ntw_small``, ``ntw_top``,
+       ``ntw_netlist_top``)
      - false path
      - false path
-     - Assertion is asynchronous and release goes through a reset
-       synchronizer. Recovery and removal are timed after placement.
+     - Assertion is asynchronous and release goes through the reset
+       synchronizer.
 
-In layout the input delays start at the clock pin of the unit's earliest
-clock tree sink instead of the ideal edge. The launching flop of a neighbouring
-unit sits behind a clock tree of its own, and an input delay from the ideal
-edge makes most input paths miss hold against the propagated clock of the
-capturing flops. The pnr rule sets ``NTW_LAUNCH_LATENCY=1``. Once the clock
-tree is built, ``syn/pnr_hold.tcl`` finds the sink with the least insertion
-delay, names it in ``NTW_LAUNCH_PIN`` and reads the constraint file again, so
-that both input delays take that pin as their reference at each corner. The
-fractions stay as given above. ``syn/pnr_hold.tcl`` also lifts the resizer's
-limit on hold buffers, which a pin-bound unit on a large die can need.
-Synthesis has ideal clocks and keeps the ideal edge.
+Every input except the clock is driven by a ``BUFx4_ASAP7_75t_R``, and every
+output drives 10 fF, which stands for four buffer inputs and about 40 um of
+top-level wire.
+
+A unit's ``rst_n`` is its own copy of the synchronized reset. The
+synchronizer's last stage in ``ntw_top`` has one flop per unit instance, so
+each unit's reset net starts at a flop and is constrained as any other input.
+Inside the unit the net is buffered by placement, and the routed timing checks
+the release at every asynchronous clear by recovery and removal, at both
+corners. Before placement the reset net is not buffered, so synthesis times
+data pins only and leaves out recovery and removal checks.
+
+In layout the port delays start at the clock pin of the unit's earliest clock
+tree sink instead of the ideal edge. The launching flop of a neighbouring unit
+sits behind a clock tree of its own, and an input delay from the ideal edge
+makes most input paths miss hold against the propagated clock of the capturing
+flops. The pnr rule sets ``NTW_LAUNCH_LATENCY=1``. Once the clock tree is
+built, ``syn/pnr_hold.tcl`` finds the sink with the least insertion delay,
+names it in ``NTW_LAUNCH_PIN`` and reads the constraint file again, so that
+the input and output delays take that pin as their reference at each corner.
+Both ends of a path between units thereby take their own earliest sink as the
+other unit's insertion delay. The skew between the clock trees of two units is
+not known to either run, and no run times the paths between units with both
+trees propagated. The fractions stay as given above. ``syn/pnr_hold.tcl`` also
+lifts the resizer's limit on hold buffers, which a pin-bound unit on a large
+die can need. Synthesis has ideal clocks and keeps the ideal edge.
 
 A unit without flops (``ntw_map_compose``, ``ntw_map_apply``) is timed against
 a virtual clock of the same period with zero port delays, so its slack is the
-period less its own input to output delay. Before placement the reset net is
-not buffered, so the synthesis report times data pins only and leaves out
-recovery and removal checks.
+period less its own input to output delay.
 
 RAM macros
 ==========

@@ -2098,7 +2098,13 @@ Reset
 
 The block has one clock domain and one reset, and there is no partial reset.
 ``rst_n`` is asserted asynchronously and released inside the block
-synchronously to ``clk``. A reset clears every control flop and register,
+synchronously to ``clk`` by a two-stage synchronizer. Its second stage has one
+flop per unit instance (each request port, the router, each bank, each device
+memory port, the host agent, the bias tracker and the control block), and each
+copy drives only the asynchronous clears of its own unit. The release of a copy
+reaches every clear of its unit within the cycle that follows, so every flop
+of the block leaves reset at the same edge.
+A reset clears every control flop and register,
 discards the cache contents, the queues and every outstanding transaction, and
 loses dirty data. Requests outstanding at the reset get no response.
 
