@@ -433,7 +433,11 @@ moved stay in DC or DD, and the bank answers a snoop to such a line as for E or
 M (S2 in ``ntw_bank_lookup``). A snoop to a device-bias page never reaches its
 bank, so the rule never applies there.
 
-Bank lookups of a page flipping to host bias wait for the end of the flip. A
+Bank lookups of a page flipping to host bias wait for the end of the flip.
+The walk's ``LOP_INVALIDATE`` passes over an MSHR that waits for its bias
+lookup, whether the MSHR is a new miss or was re-armed after losing its line.
+A line operation held on an MSHR is woken when the MSHR frees or enters its
+bias lookup, so the walk and a re-armed MSHR never wait for each other. A
 page flipping to device bias keeps its host bias for bank lookups until the
 walker enters the completion step, because an acquire operation waits for the
 line's MSHR and that MSHR must not wait for the flip in turn. An acquisition
@@ -647,7 +651,11 @@ parked requests until the eviction entry's release.
 Its replay list therefore only shrinks after the first fill pass. A replay
 never parks again either, because only queue entries are chain candidates at
 S1, and a replay at S2 is either answered or re-arms the MSHR in place with
-its entry kept at the head of the list. An MSHR is freed within the bound
+its entry kept at the head of the list. A replay that finds the line in S
+re-arms it with UPGRADE. One that finds the line gone re-arms a host memory
+MSHR at its host request and a device memory MSHR at its bias lookup
+(``MS_BIAS_REQ``), because the page may have started a flip since the last
+answer. The lookup then waits for a flip to host bias as a new miss does. An MSHR is freed within the bound
 below, counted from its allocation. The bound adds the rows of the snoop bound
 (see the interface specification, Snoop bound) that an MSHR can meet, is
 derived rather than measured, and holds whatever the ports do, provided the
@@ -658,7 +666,12 @@ and one UPGRADE when a replay finds the line in S or a shared fill has a
 chain or a flip's mark. Each snoop that takes the line from it can add one
 more request, which may be a RD_OWN answered without data and followed by a
 device memory read, so each such snoop adds the request, device memory read,
-fill pass issue and fill pass rows again (817 cycles, small 533).
+fill pass issue and fill pass rows again (817 cycles, small 533). On a device
+memory line the bias lookup row comes first as well (2,433 cycles, small
+2,149). A snoop that takes a device-bias line has started the flip of its page
+to host bias, and the lookup also waits for that flip, which ends within 64
+walk times of the snoop's transfer (see the interface specification, Bias
+flips and the host).
 
 .. list-table:: MSHR lifetime in cycles, from allocation
    :header-rows: 1
@@ -713,8 +726,9 @@ fill pass issue and fill pass rows again (817 cycles, small 533).
    * - Bound
      - 3,554
      - 2,842
-     - Plus the host's answers, and 817 (small: 533) for each snoop that
-       takes the line
+     - Plus the host's answers, and for each snoop that takes the line 817
+       (small: 533) on a host memory line or 2,433 (small: 2,149) and the
+       wait for a flip on a device memory line
 
 Combining unit and atomic ALU
 =============================

@@ -1566,7 +1566,9 @@ page wait until the flip ends and then use host bias. A walk flushes every
 line of the page, writing DD lines to device memory and dropping DC lines. A
 line whose MSHR has a fill or chain in progress is flushed after them, and an
 MSHR that has sent nothing yet is passed over and resolves with host bias
-after the flip. When every write has its B response, the table word is written
+after the flip. An MSHR whose line is lost after its fill and that a parked
+request then re-arms starts again with a bias lookup, so it is passed over
+and waits for the flip in the same way. When every write has its B response, the table word is written
 in every bias cache copy and in device memory, and only then is the page host
 bias. The flip sends no host message. A snoop to the page while it flips is
 answered as a snoop to a device-bias page and starts nothing else.
@@ -1610,7 +1612,8 @@ checks miss the bias cache.
      - 540
      - 544
      - The fill, fill pass and parked-request rows of the snoop bound
-       (272, 12 or 16, and 256). Lines wait for their MSHRs together.
+       (272, 12 or 16, and 256). Lines wait for their MSHRs together. An
+       MSHR that the parked requests re-arm is passed over.
    * - Line operations
      - 64
      - 64

@@ -53,7 +53,14 @@ module ntw_mshr_sva
     input mem_rd_req_t bank_mem_rd,
     input logic bank_bias_req_valid,
     input logic bias_bank_req_ready,
-    input bias_req_t bank_bias_req
+    input bias_req_t bank_bias_req,
+    input logic decide_mshr_alloc_devmem_s2,
+    input logic decide_mshr_alloc_upgrade_s2,
+    input logic decide_mshr_alloc_host_bias_s2,
+    input logic decide_mshr_rearm_upgrade_s2,
+    input logic [Mshrs-1:0] mshr_bias_pending,
+    input logic bias_bank_rsp_valid,
+    input bias_rsp_t bias_bank_rsp
 );
 
   // one mshr per line
@@ -189,6 +196,39 @@ module ntw_mshr_sva
       bank_bias_req
   ));
 
+  // A device memory entry asks the host only with host bias known for its page: a bias answer
+  // of host bias since its allocation or its last re-arm, an S copy it upgrades, or an
+  // acquisition of a page the flip found host bias.
+  logic [Mshrs-1:0] devmem_q;
+  logic [Mshrs-1:0] host_bias_q;
+  logic [IndexWidth-1:0] host_req_index;
+  logic [IndexWidth-1:0] bias_rsp_index;
+
+  assign host_req_index = IndexWidth'(mshr_host_req.id.index);
+  assign bias_rsp_index = IndexWidth'(bias_bank_rsp.index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      devmem_q <= '0;
+      host_bias_q <= '0;
+    end else begin
+      if (decide_mshr_alloc_s2) begin
+        devmem_q[mshr_alloc_index] <= decide_mshr_alloc_devmem_s2;
+        host_bias_q[mshr_alloc_index] <= decide_mshr_alloc_upgrade_s2
+            || decide_mshr_alloc_host_bias_s2;
+      end
+      if (bias_bank_rsp_valid && mshr_bias_pending[bias_rsp_index]) begin
+        host_bias_q[bias_rsp_index] <= !bias_bank_rsp.device_bias;
+      end
+      if (decide_mshr_replay_rearm_s2) begin
+        host_bias_q[decide_mshr_replay_index_s2] <= decide_mshr_rearm_upgrade_s2;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mshr_host_req_valid && devmem_q[host_req_index] |-> host_bias_q[host_req_index]);
+
   cover property (@(posedge clk) disable iff (!rst_n) mshr_free_count == '0);
   cover property (@(posedge clk) disable iff (!rst_n) replay_free_count == '0);
   cover property (@(posedge clk) disable iff (!rst_n) decide_mshr_replay_rearm_s2);
@@ -249,5 +289,12 @@ bind ntw_mshr ntw_mshr_sva #(
     .bank_mem_rd(bank_mem_rd),
     .bank_bias_req_valid(bank_bias_req_valid),
     .bias_bank_req_ready(bias_bank_req_ready),
-    .bank_bias_req(bank_bias_req)
+    .bank_bias_req(bank_bias_req),
+    .decide_mshr_alloc_devmem_s2(decide_mshr_alloc_devmem_s2),
+    .decide_mshr_alloc_upgrade_s2(decide_mshr_alloc_upgrade_s2),
+    .decide_mshr_alloc_host_bias_s2(decide_mshr_alloc_host_bias_s2),
+    .decide_mshr_rearm_upgrade_s2(decide_mshr_rearm_upgrade_s2),
+    .mshr_bias_pending(mshr_bias_pending),
+    .bias_bank_rsp_valid(bias_bank_rsp_valid),
+    .bias_bank_rsp(bias_bank_rsp)
 );

@@ -600,6 +600,22 @@ module ntw_bank
     end
   end
 
+  // An invalidate passes over an mshr waiting for its bias lookup. One held on an mshr that is
+  // then re-armed into its lookup is woken, because that mshr stays valid until the flip has
+  // ended and would otherwise never wake it.
+  logic [Mshrs-1:0] mshr_bias_pending_q;
+  logic walk_wake;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_bias_pending_q <= '0;
+    end else begin
+      mshr_bias_pending_q <= mshr_bias_pending;
+    end
+  end
+
+  assign walk_wake = window_wake || ((mshr_bias_pending & ~mshr_bias_pending_q) != '0);
+
   // walker passes
   ntw_bank_walker #(
       .Cfg(Cfg)
@@ -631,7 +647,7 @@ module ntw_bank
       .walk_issue_set(walk_issue_set),
       .issue_walk_take_s0(take_walk),
       .issue_walk_room(issue_walk_room),
-      .walk_wake(window_wake),
+      .walk_wake(walk_wake),
       .walk_valid_s2(op_s2_q.valid && (op_s2_q.kind == OPK_WALK)),
       .walk_range_s2(op_s2_q.walk_range),
       .walk_op_s2(op_s2_q.walk_op),

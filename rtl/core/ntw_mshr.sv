@@ -847,10 +847,12 @@ module ntw_mshr
           if (decide_mshr_replay_done_s2 && (entry_q[slot].snoop_ahead != '0)) begin
             entry.snoop_ahead = entry_q[slot].snoop_ahead - 1'b1;
           end
-          // a hold's line was lost while it waited, so its request starts as a miss's does
+          // A device memory line that was lost starts again at its bias lookup, as a miss does,
+          // because its page may have started a flip since the last answer. A line still held
+          // in S is under the host's coherence and asks for the upgrade.
           if (decide_mshr_replay_rearm_s2) begin
-            entry.state = (entry_q[slot].hold && entry_q[slot].devmem
-                           && !decide_mshr_rearm_upgrade_s2) ? MS_BIAS_REQ : MS_HOST_REQ;
+            entry.state = (entry_q[slot].devmem && !decide_mshr_rearm_upgrade_s2) ? MS_BIAS_REQ
+                                                                                : MS_HOST_REQ;
             entry.hold = 1'b0;
             entry.upgrade = decide_mshr_rearm_upgrade_s2;
             entry.copy = decide_mshr_rearm_upgrade_s2;

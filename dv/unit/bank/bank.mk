@@ -176,3 +176,4 @@ bank-ownership: $(BANK_OWNERSHIP_BUILD)/Vtb_bank_ownership
 BANK_ARGS_mark_read_after_fill := +requests=0 +bound_case=mark_read_after_fill +max_delay=60 \
   +require0=acquire_mark +require1=mark_shared_hit
 BANK_ARGS_mark_abort := +requests=0 +bound_case=mark_abort +max_delay=60 +require0=acquire_mark
+BANK_ARGS_rearm_flip := +requests=0 +bound_case=rearm_flip +max_delay=60 +require0=rearm

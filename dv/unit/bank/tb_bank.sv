@@ -200,9 +200,17 @@ module tb_bank;
     return (line >= window_base) && (line < window_limit);
   endfunction
 
-  // device bias for pages with address bit 16 set
+  // device bias for pages with address bit 16 set, unless a flip has moved the page to host bias
+  bit page_flipped[logic [PageAddrWidth-1:0]];
+  // pages flipping to host bias, whose bias lookups wait for the end of the flip
+  bit page_flipping[logic [PageAddrWidth-1:0]];
+
   function automatic logic page_device_bias(input logic [PageAddrWidth-1:0] page);
-    return page[4];
+    return page[4] && !page_flipped.exists(page);
+  endfunction
+
+  function automatic logic page_held(input logic [PageAddrWidth-1:0] page);
+    return page_flipping.exists(page) && page_flipping[page];
   endfunction
 
   function automatic data_t initial_data(input line_t line);
@@ -619,6 +627,8 @@ module tb_bank;
 
   mem_job_t mem_reads [$];
   mem_job_t mem_writes[$];
+  // the read channel held not ready
+  bit mem_read_block;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -643,7 +653,7 @@ module tb_bank;
   always @(negedge clk) begin
     mem_bank_rd_valid <= 1'b0;
     mem_bank_wr_rsp_valid <= 1'b0;
-    mem_bank_rd_ready <= ($urandom_range(0, 99) < ready_percent);
+    mem_bank_rd_ready <= !mem_read_block && ($urandom_range(0, 99) < ready_percent);
     mem_bank_wr_ready <= ($urandom_range(0, 99) < ready_percent);
     for (int job = 0; job < mem_reads.size(); job++) begin
       if (mem_reads[job].due <= cycle) begin
@@ -686,7 +696,8 @@ module tb_bank;
     bias_bank_rsp_valid <= 1'b0;
     bias_bank_req_ready <= ($urandom_range(0, 99) < ready_percent);
     for (int job = 0; job < bias_jobs.size(); job++) begin
-      if (bias_jobs[job].due <= cycle) begin
+      if ((bias_jobs[job].due <= cycle)
+          && !page_held(bias_jobs[job].line[LineAddrWidth-1-:PageAddrWidth])) begin
         bias_bank_rsp_valid <= 1'b1;
         bias_bank_rsp <= '{
             index: bias_jobs[job].index,
@@ -741,6 +752,14 @@ module tb_bank;
       end
       host_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), writeback: 1'b0,
                             req: bank_host_req});
+      // device-bias lines never cause host messages, and misses to a page flipping to host
+      // bias wait for the end of the flip
+      if (is_devmem(bank_host_req.line_addr)
+          && (page_device_bias(bank_host_req.line_addr[LineAddrWidth-1-:PageAddrWidth])
+              || page_held(bank_host_req.line_addr[LineAddrWidth-1-:PageAddrWidth]))) begin
+        fail($sformatf("host request %0d for line %h of a device-bias or flipping page",
+                       bank_host_req.op, bank_host_req.line_addr));
+      end
       if (own_watch_on && (bank_host_req.line_addr == own_watch_line)
           && (bank_host_req.op != HREQ_RD_SHARED)) begin
         own_watch_requests++;
@@ -2034,6 +2053,7 @@ module tb_bank;
     grant_shared = 0;
     flip_abort = 1'b0;
     host_req_block = 0;
+    mem_read_block = 0;
     own_watch_on = 0;
     acquire_reports = 0;
     acquire_owned_reports = 0;
@@ -2153,6 +2173,10 @@ module tb_bank;
   // the large build's acquisition slots in a bank; their requests are at the host together
   localparam int unsigned RoomAcquisitions = 4;
   localparam int unsigned RoomRequestWait = 400;
+  // the device memory read of the flip case waits this long, and the requests that park behind
+  // the snoop come this long after it
+  localparam int unsigned RearmReadHold = 400;
+  localparam int unsigned RearmParkDelay = 200;
   string bound_case;
   int unsigned chain_joins;
   int unsigned chain_atomics;
@@ -2800,6 +2824,54 @@ module tb_bank;
           port_hold[1] = 1'b0;
           wait fork;
           drain("held mshr room");
+        end
+      end
+      // A device-bias miss has its bias answer and waits for its device memory read when a
+      // snoop starts the flip of its page to host bias. Requests that park behind the snoop find
+      // the line gone after the fill and re-arm the mshr, which must wait for the flip and then
+      // ask the host, while the flip's invalidate of the line must not wait for that mshr.
+      "rearm_flip": begin
+        for (int unsigned round = 0; round < 2; round++) begin
+          logic [PageAddrWidth-1:0] page;
+          int unsigned index;
+          longint unsigned start;
+          longint unsigned released;
+          bit walk_done;
+          line = chain_line(CHAIN_DEVICE);
+          page = line[LineAddrWidth-1-:PageAddrWidth];
+          mem_read_block = 1;
+          start = cycle;
+          void'(make_request(0, line, OP_ADD, 1));
+          void'(make_request(1 % Ports, line, OP_READ, 1));
+          wait_granted(line);
+          wait_mshr(line, index);
+
+          // the snoop marks the page flipping and waits for the fill
+          page_flipping[page] = 1;
+          inject_snoop(line, (round == 0) ? SNP_INV : SNP_SHARED);
+          while (!dut.u_mshr.entry_q[index].snoop_valid) @(negedge clk);
+          walk_done = 0;
+          fork
+            begin
+              line_operation(LOP_INVALIDATE, line, 0);
+              walk_done = 1;
+            end
+          join_none
+          repeat (RearmParkDelay) @(negedge clk);
+          void'(make_request(Ports - 1, line, OP_UMAX, 1));
+          void'(make_request(Ports - 1, line, OP_LOAD, 1));
+          while (cycle - start < RearmReadHold) @(negedge clk);
+          mem_read_block = 0;
+          released = cycle;
+
+          // the walk ends, then the table word makes the page host bias
+          while (!walk_done) @(negedge clk);
+          checks++;
+          $display("RESULT rearm flip round %0d: walk ended %0d cycles after the read was released",
+                   round, cycle - released);
+          page_flipped[page] = 1;
+          page_flipping[page] = 0;
+          drain("rearm flip");
         end
       end
       default: fail($sformatf("unknown bound case %s", name));
