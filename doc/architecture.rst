@@ -650,23 +650,23 @@ parked requests until the eviction entry's release.
 
 Its replay list therefore only shrinks after the first fill pass. A replay
 never parks again either, because only queue entries are chain candidates at
-S1, and a replay at S2 is either answered or re-arms the MSHR in place with
-its entry kept at the head of the list. A replay that finds the line in S
-re-arms it with UPGRADE. One that finds the line gone re-arms a host memory
-MSHR at its host request and a device memory MSHR at its bias lookup
-(``MS_BIAS_REQ``), because the page may have started a flip since the last
-answer. The lookup then waits for a flip to host bias as a new miss does. An MSHR is freed within the bound
-below, counted from its allocation. The bound adds the rows of the snoop bound
-(see the interface specification, Snoop bound) that an MSHR can meet, is
+S1, and a replay at S2 is either answered or re-arms the MSHR in place with its
+entry kept at the head of the list. A replay that finds the line in S re-arms
+it with UPGRADE. One that finds the line gone re-arms a host memory MSHR at its
+host request and a device memory MSHR at its bias lookup (``MS_BIAS_REQ``),
+because the page may have started a flip since the last answer. The lookup then
+waits for a flip to host bias as a new miss does. An MSHR is freed within the
+bound below, counted from its allocation. The bound adds the rows of the snoop
+bound (see the interface specification, Snoop bound) that an MSHR can meet, is
 derived rather than measured, and holds whatever the ports do, provided the
 host keeps ``host_req_ready`` and ``host_wb_ready`` high. The time the host
 takes to answer each of the MSHR's requests, and a victim's WRITEBACK, is
 added. Without a snoop to the line an MSHR sends at most two requests, its own
-and one UPGRADE when a replay finds the line in S or a shared fill has a
-chain or a flip's mark. Each snoop that takes the line from it can add one
-more request, which may be a RD_OWN answered without data and followed by a
-device memory read, so each such snoop adds the request, device memory read,
-fill pass issue and fill pass rows again (817 cycles, small 533). On a device
+and one UPGRADE when a replay finds the line in S or a shared fill has a chain
+or a flip's mark. Each snoop that takes the line from it can add one more
+request, which may be a RD_OWN answered without data and followed by a device
+memory read, so each such snoop adds the request, device memory read, fill pass
+issue and fill pass rows again (817 cycles, small 533). On a device
 memory line the bias lookup row comes first as well (2,433 cycles, small
 2,149). A snoop that takes a device-bias line has started the flip of its page
 to host bias, and the lookup also waits for that flip, which ends within 64

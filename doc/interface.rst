@@ -1562,16 +1562,16 @@ completes with ``DONE``.
 
 A flip from device to host bias marks the page as flipping from its start (the
 ``GO`` write, or the bias check of the snoop that starts it). Misses to the
-page wait until the flip ends and then use host bias. A walk flushes every
-line of the page, writing DD lines to device memory and dropping DC lines. A
-line whose MSHR has a fill or chain in progress is flushed after them, and an
-MSHR that has sent nothing yet is passed over and resolves with host bias
-after the flip. An MSHR whose line is lost after its fill and that a parked
-request then re-arms starts again with a bias lookup, so it is passed over
-and waits for the flip in the same way. When every write has its B response, the table word is written
-in every bias cache copy and in device memory, and only then is the page host
-bias. The flip sends no host message. A snoop to the page while it flips is
-answered as a snoop to a device-bias page and starts nothing else.
+page wait until the flip ends and then use host bias. A walk flushes every line
+of the page, writing DD lines to device memory and dropping DC lines. A line
+whose MSHR has a fill or chain in progress is flushed after them, and an MSHR
+that has sent nothing yet is passed over and resolves with host bias after the
+flip. An MSHR whose line is lost after its fill and that a parked request then
+re-arms starts again with a bias lookup, so it is passed over and waits for the
+flip in the same way. When every write has its B response, the table word is
+written in every bias cache copy and in device memory, and only then is the
+page host bias. The flip sends no host message. A snoop to the page while it
+flips is answered as a snoop to a device-bias page and starts nothing else.
 
 Every page that a snoop starts flipping is recorded, whether or not the host
 reuses the snoop IDs, and the recorded pages are walked one after another in
