@@ -118,12 +118,27 @@ module ntw_bias_tracker_sva
   cover property (@(posedge clk) disable iff (!rst_n) passed_q == PassWidth'(PassLimit));
 
   // the committed page answers device bias to every snoop check taken from the commit on
+  logic committed_check;
+  logic [PendingPages-1:0] committed_ids_q;
+
+  assign committed_check = host_bias_req_valid && bias_host_req_ready && command_flipping
+      && command_to_device && command_device && (host_bias_req_page == command_page);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_ids_q <= '0;
+    end else begin
+      if (bias_host_rsp_valid) begin
+        committed_ids_q[bias_host_rsp_id] <= 1'b0;
+      end
+      if (committed_check) begin
+        committed_ids_q[host_bias_req_id] <= 1'b1;
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_bias_req_valid && bias_host_req_ready && command_flipping && command_to_device
-      && command_device && (host_bias_req_page == command_page)
-      ##1 (!bias_host_rsp_valid || (bias_host_rsp_id != $past(host_bias_req_id)))
-      [* 0: $] ##1 bias_host_rsp_valid && (bias_host_rsp_id == $past(host_bias_req_id))
-      |-> bias_host_rsp_device);
+      bias_host_rsp_valid && committed_ids_q[bias_host_rsp_id] |-> bias_host_rsp_device);
 
   // handshakes hold until taken, and no bank lookup is taken for a page that was pending
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank

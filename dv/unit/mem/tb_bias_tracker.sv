@@ -556,8 +556,8 @@ module tb_bias_tracker;
             end
             host_lookups++;
             // a device-bias answer starts a flip of the page to host bias
-            if (device && !in_snoop_flip(page) && !slots[requester][slot].snoop_flip_at_accept
-                && !(in_command(page) && command_flip.to_device)) begin
+            if (device && !in_snoop_flip(page)
+                && !slots[requester][slot].snoop_flip_at_accept) begin
               snoop_flips[page] = '{active: 1'b1, page: page, to_device: 1'b0,
                                     start: cycle_count, abort_kind: ABORT_NONE,
                                     default: '0};
@@ -848,6 +848,63 @@ module tb_bias_tracker;
     check(!open, "snoop-started flip did not complete");
   endtask
 
+  task automatic finish_test();
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+  endtask
+
+  // A host check of a page whose flip to device has committed, answered before the flip's table
+  // write, and after both flips a host check of a host-bias page of the same table word.
+  task automatic commit_check();
+    localparam logic [SnoopIdWidth-1:0] CommitId = 1;
+    localparam logic [SnoopIdWidth-1:0] WordId = 2;
+    logic [PageAddrWidth-1:0] flip_page;
+    logic [PageAddrWidth-1:0] word_page;
+    int unsigned updates_before;
+
+    lookup_pct = 0;
+    repeat (100) tick();
+    flip_page = page_with_bias(1'b0, 64 * 20);
+    word_page = page_with_bias(1'b0, int'(flip_page - DevPage0) + 1);
+    check((word_page - DevPage0) / 64 == (flip_page - DevPage0) / 64, $sformatf(
+          "pages %h and %h not in one table word", flip_page, word_page));
+    updates_before = table_updates;
+
+    start_command(flip_page, 1'b1);
+    for (int unsigned waited = 0; waited < 20000 && !bias_bank_flip_committed; waited++) begin
+      tick();
+    end
+    check(bias_bank_flip_committed, "flip to device never committed");
+    presented[Banks] = '{presented: 1'b1, page: flip_page, index: CommitId};
+    for (int unsigned waited = 0; waited < 500
+         && (presented[Banks].presented || slots[Banks][CommitId].busy); waited++) begin
+      tick();
+    end
+    check(!slots[Banks][CommitId].busy, "check of the committed page never answered");
+    check(command_flip.active && !command_flip.table_written,
+          "check of the committed page answered after the flip's table write");
+    check(snoop_flips.exists(flip_page), "check of the committed page recorded no flip to host");
+
+    wait_command(20000);
+    wait_snoop_flips(20000);
+    check(table_updates == updates_before + 2, $sformatf(
+          "%0d table writes for the two flips", table_updates - updates_before));
+    check(!ref_bias(flip_page), "flip back to host left the table bit set");
+
+    presented[Banks] = '{presented: 1'b1, page: word_page, index: WordId};
+    for (int unsigned waited = 0; waited < 500
+         && (presented[Banks].presented || slots[Banks][WordId].busy); waited++) begin
+      tick();
+    end
+    check(!slots[Banks][WordId].busy, "check of the table word's host-bias page never answered");
+    repeat (20) tick();
+  endtask
+
   initial begin
     logic [PageAddrWidth-1:0] flip_page;
     logic [PageAddrWidth-1:0] snoop_page;
@@ -902,6 +959,10 @@ module tb_bias_tracker;
       end
     end
     do_reset();
+    if ($test$plusargs("commit_check")) begin
+      commit_check();
+      finish_test();
+    end
 
     // lookups fill the cache, then mostly hit
     repeat (3000) tick();
@@ -1236,13 +1297,7 @@ module tb_bias_tracker;
         "bias_tracker: %0d lookups (%0d host), %0d table reads, %0d table updates, %0d flips, %0d snoop-started, %0d aborted, %0d checks",
         lookups_answered, host_lookups, table_reads, table_updates, flips_done, snoop_flips_done,
         aborts_seen, checks);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    finish_test();
   end
 
 endmodule
