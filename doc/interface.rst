@@ -674,12 +674,15 @@ Range flush and invalidate
      - 1 from the ``GO`` write until the operation has completed
 
 The range covers the lines whose address ``L`` satisfies ``START <= L < END``.
-A range with ``END <= START`` is empty and completes at once. A flush writes
-back every dirty line in the range and keeps it cached and clean. An invalidate
-writes back every dirty line in the range and removes every line in the range
-from the cache. Writebacks go to device memory or to the host as described in
+A range with ``END <= START`` is empty and completes at once. An operation
+handles every line in the range other than a line of a page that a flip to
+device bias holds (see `Bias flips and the host`_). A flush writes back every
+dirty line it handles and keeps the line cached and clean. An invalidate writes
+back every dirty line it handles and removes every line it handles from the
+cache. Writebacks go to device memory or to the host as described in
 `Host link`_ and `Device memory`_. When the operation completes,
-``RANGE_STATUS.BUSY`` falls and ``IRQ_STATUS.RANGE_DONE`` is set.
+``RANGE_STATUS.BUSY`` falls and ``IRQ_STATUS.RANGE_DONE`` is set. The operation
+completes once every writeback it started has its B response or WB_ACK.
 
 Bias flips
 ----------
@@ -861,6 +864,8 @@ full is dropped and sets ``ERR_STATUS.OVERFLOW``.
      - Poison received with a line from device memory or the host. Bank and set
        of the line, way where it was installed, word zero.
 
+Fields that a record type does not name read zero.
+
 Counters
 --------
 
@@ -871,6 +876,13 @@ any high half returns the value captured by the last low-half read, so software
 reads the low half first. Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0) sets every
 counter to zero. An event in the cycle of the clear may or may not be counted.
 Requests answered ERROR are not counted.
+
+An event is in its count from the third rising edge of ``clk`` after the cycle
+in which it occurs in its unit, so a read whose access phase follows that edge
+returns it. Bank events and requests take all three edges, because the bank or
+the bank router registers the event before the counters register it again. A
+request occurs in the cycle the bank router takes it from its port. Host
+messages, snoops and flips are in their counts from the second edge.
 
 .. list-table:: Event counters
    :header-rows: 1
@@ -901,11 +913,12 @@ Requests answered ERROR are not counted.
        channel of their own, are not counted.
    * - 0x130
      - ``CNT_SNOOP``
-     - Snoops received
+     - Snoops transferred, including one dropped as unexpected
    * - 0x138
      - ``CNT_FLIP``
      - Page flips that ended, started by command or by a snoop, aborted flips
-       included
+       included. A command refused because its page lies outside the window is
+       not counted.
    * - 0x140
      - ``CNT_ECC_CE``
      - Correctable tag and data errors
@@ -1471,9 +1484,10 @@ Responses
 
 OKAY and EXOKAY are both taken as success. SLVERR or DECERR on a read poisons
 every word of the fill and logs ``AXI_READ``. On a write, SLVERR or DECERR logs
-``AXI_WRITE`` and has no other effect. A table read that returns an error or
-``user`` = 1 is logged, is not cached, and its lookups take the page as host
-bias.
+``AXI_WRITE`` and has no other effect. A table read that returns an error logs
+``AXI_READ``, and one that returns ``user`` = 1 without an error logs
+``POISON_IN`` with the fields of ``AXI_READ``. Neither is cached, and their
+lookups take the page as host bias.
 
 Bias table and flips
 ====================
@@ -1527,12 +1541,13 @@ host-bias misses until the commit, so they ask the host for their lines.
 The flip aborts when the device loses a line of the page before the commit, to
 a snoop, a range invalidate or an uncorrectable tag error. It also aborts on
 any snoop to the page in that time, held line or not, and on a snoop to the
-page that is between its bias check and its answer when the flip starts. An
-aborted flip sends no further acquisition, sets ``DONE`` and ``ABORTED`` and
-counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page stays host bias and the
-lines already acquired stay in E or M under the host's coherence, so a later
-snoop to them is answered as for any host-bias line. No line is acquired twice,
-so every flip to device bias ends.
+page that is between its bias check and its answer when the flip starts.
+Whether a snoop checked before the ``GO`` write and answered after it aborts
+the flip is free. An aborted flip sends no further acquisition, sets ``DONE``
+and ``ABORTED`` and counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page
+stays host bias and the lines already acquired stay in E or M under the host's
+coherence, so a later snoop to them is answered as for any host-bias line. No
+line is acquired twice, so every flip to device bias ends.
 
 An acquisition whose own RD_OWN or UPGRADE was allocated in its bank before
 the abort reached it, at most two cycles after the abort, still sends it, and
@@ -1974,9 +1989,10 @@ the line's serial order.
    * - Range operation against traffic
      - Order free per line. A line with an MSHR is handled after its fill.
        When ``RANGE_STATUS.BUSY`` falls, every line of the range that was
-       cached when ``GO`` was written and not requested since has been written
-       back (flush) or dropped (invalidate). Lines requested during the
-       operation may be cached and dirty again.
+       cached when ``GO`` was written and not requested since, other than a
+       line of a page that a flip to device bias holds, has been written back
+       (flush) or dropped (invalidate). Lines requested during the operation
+       may be cached and dirty again.
    * - Command against a busy unit
      - The ``GO`` write gets PSLVERR and is ignored
    * - Error records in one cycle
@@ -2067,7 +2083,8 @@ the line (``poison`` or ``user`` set when any word of the line is poisoned).
        no longer poisoned. A poisoned word with only some bytes enabled stays
        poisoned and unchanged. Other words take their enabled bytes as usual.
        The reply is POISON when a poisoned word had only some bytes enabled,
-       and OK otherwise.
+       and OK otherwise. A poisoned word with no byte enabled stays poisoned
+       and unchanged and does not make the reply POISON.
    * - CAS, FADD
      - POISON, the word stays poisoned and unchanged
    * - Combinable atomic, alone, in a group or in an MSHR chain
@@ -2083,10 +2100,12 @@ have Boolean at either size, SMIN and SMAX have signed clamp with their size,
 and UMIN and UMAX have unsigned clamp with their size. LOAD and 64-bit STORE
 and SWAP fit any segment. A 32-bit STORE or SWAP fits a Boolean segment or a
 32-bit add or clamp segment. A segment takes the key of its first member that
-has one, and a member that does not fit starts a new segment. A segment's map
-is constant when its result does not depend on the old word, for example a
-segment holding a 64-bit STORE, one whose 32-bit stores cover both halves, or
-a clamp whose bounds meet (SMAX 5 followed by SMIN 3).
+has one, and a member that does not fit starts a new segment. A keyed member
+that a 32-bit STORE or SWAP ahead of it in the segment does not fit also starts
+a new segment. A segment's map is constant when its result does not depend on
+the old word, for example a segment holding a 64-bit STORE, one whose 32-bit
+stores cover both halves, or a clamp whose bounds meet (SMAX 5 followed by
+SMIN 3).
 
 Without poison, a group or chain gives the same replies and final value as its
 members applied one at a time in its order, so segments are visible only
