@@ -1541,7 +1541,8 @@ host-bias misses until the commit, so they ask the host for their lines.
 The flip aborts when the device loses a line of the page before the commit, to
 a snoop, a range invalidate or an uncorrectable tag error. It also aborts on
 any snoop to the page in that time, held line or not, and on a snoop to the
-page that is between its bias check and its answer when the flip starts.
+page checked after the ``GO`` write that is still unanswered when the flip
+starts.
 Whether a snoop checked before the ``GO`` write and answered after it aborts
 the flip is free. An aborted flip sends no further acquisition, sets ``DONE``
 and ``ABORTED`` and counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page
@@ -1972,8 +1973,9 @@ the line's serial order.
        page. After one that aborted, the page is host bias and its lines are
        held as the host granted them.
    * - Snoop against a host-to-device flip
-     - A snoop to the page checked before the commit, or between its check
-       and its answer when the flip starts, aborts the flip and is answered
+     - A snoop to the page checked before the commit, or checked after the
+       ``GO`` write and still unanswered when the flip starts, aborts the flip
+       and is answered
        as a host-bias snoop. A snoop checked in the cycle of the commit also
        aborts it. A snoop checked after the commit is a snoop to a
        device-bias page, and a line not yet converted answers as DC from E
