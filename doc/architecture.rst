@@ -635,6 +635,14 @@ eviction buffer has changed (victim data arrived, a write was answered or an
 entry was released). An event in the cycles the snoop spent between S0 and S2
 lets it go again at once, because its S1 match may have missed the change.
 
+A snoop that takes a host line's data from the eviction buffer marks the entry
+as taken. The S1 match reports the mark, including a take at S2 in the same
+cycle, so a later snoop is answered from the tag state while requests to the
+line still wait for the entry's release. A WRITEBACK in the buffer's output
+register has not yet reached the host agent, so the take withdraws it and the
+register is emptied in the next cycle. One that the agent has already taken is
+on ``host_wb``, and its entry waits for the WB_ACK.
+
 An MSHR takes parked requests only until its first fill pass. From then on a
 queue entry that meets it and can neither join its chain nor be recorded is
 cancelled, with the younger entries of its queue, and issued again when an

@@ -1257,9 +1257,13 @@ described after the table is over.
      - RSP_I with data, line dropped
 
 When a snoop takes the data of a line in the eviction buffer, the entry's
-WRITEBACK is dropped if it has not yet been presented. One already presented
-completes, and the host must accept a WRITEBACK and a snoop response with data
-for the same line in either order.
+WRITEBACK is dropped if it has not yet been presented on ``host_wb``. One
+already presented completes unchanged, and the entry is freed by its WB_ACK.
+The host must accept a WRITEBACK and a snoop response with data for the same
+line in either order, and a WRITEBACK of the line that was not presented before
+that response is never presented. The entry gives its data to no later snoop,
+which is answered from the state the first snoop left in the cache, so a line
+held only in the eviction buffer is then Not held.
 
 A snoop to a line whose MSHR has not started (its bias lookup or a flip of its
 page is still pending) or is still waiting for its first grant is answered at

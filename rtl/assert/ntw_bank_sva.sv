@@ -38,6 +38,8 @@ module ntw_bank_sva
     input logic bank_host_wb_valid,
     input logic host_bank_wb_ready,
     input host_wb_t bank_host_wb,
+    input logic evict_snoop_taken_s2,
+    input logic [EvictIdWidth-1:0] evict_snoop_taken_entry_s2,
     input logic bank_host_snp_rsp_valid,
     input logic host_bank_snp_rsp_ready,
     input host_snp_rsp_t bank_host_snp_rsp,
@@ -88,16 +90,23 @@ module ntw_bank_sva
     combine_valid_s1 && (combine_segment_count_s1 == SegmentCountWidth'(Cfg.num_ports)));
 
   // outputs hold until taken
+  logic wb_withdrawn_s2;
+
   assert property (@(posedge clk) disable iff (!rst_n)
     bank_host_req_valid && !host_bank_req_ready |=> bank_host_req_valid
         && $stable(
       bank_host_req
   ));
+  // a writeback whose entry a snoop takes is withdrawn, since it has not reached the host link
+  assign wb_withdrawn_s2 = evict_snoop_taken_s2
+      && (evict_snoop_taken_entry_s2 == EvictIdWidth'(bank_host_wb.id.index));
   assert property (@(posedge clk) disable iff (!rst_n)
-    bank_host_wb_valid && !host_bank_wb_ready |=> bank_host_wb_valid
+    bank_host_wb_valid && !host_bank_wb_ready && !wb_withdrawn_s2 |=> bank_host_wb_valid
         && $stable(
       bank_host_wb
   ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_host_wb_valid && !host_bank_wb_ready && wb_withdrawn_s2 |=> !bank_host_wb_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
     bank_host_snp_rsp_valid && !host_bank_snp_rsp_ready |=> bank_host_snp_rsp_valid
         && $stable(
@@ -153,6 +162,8 @@ bind ntw_bank ntw_bank_sva #(
     .bank_host_wb_valid(bank_host_wb_valid),
     .host_bank_wb_ready(host_bank_wb_ready),
     .bank_host_wb(bank_host_wb),
+    .evict_snoop_taken_s2(do_snoop_from_evict_s2 && evict_match_dirty_s2_q),
+    .evict_snoop_taken_entry_s2(evict_match_entry_s2_q),
     .bank_host_snp_rsp_valid(bank_host_snp_rsp_valid),
     .host_bank_snp_rsp_ready(host_bank_snp_rsp_ready),
     .bank_host_snp_rsp(bank_host_snp_rsp),

@@ -44,6 +44,8 @@ module ntw_evict_wb_sva
   logic [LineAddrWidth-1:0] line_shadow_q[Entries];
   line_class_e class_shadow_q[Entries];
   logic [Entries-1:0] data_seen_q;
+  logic [Entries-1:0] taken_seen_q;
+  logic wb_withdrawn;
   logic [Entries-1:0] write_busy;
   logic same_line_writes;
 
@@ -52,16 +54,22 @@ module ntw_evict_wb_sva
   // shadow of each entry's line and class
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_seen_q <= '0;
+      data_seen_q  <= '0;
+      taken_seen_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (new_valid_s2 && (evict_bank_entry_s2 == EvictIdWidth'(entry))) begin
           line_shadow_q[entry] <= bank_evict_line_s2;
           class_shadow_q[entry] <= bank_evict_class_s2;
           data_seen_q[entry] <= 1'b0;
+          taken_seen_q[entry] <= 1'b0;
         end else if (bank_evict_data_valid_s6
             && (bank_evict_data_entry_s6 == EvictIdWidth'(entry))) begin
           data_seen_q[entry] <= 1'b1;
+        end
+        if (bank_evict_snoop_taken_valid
+            && (bank_evict_snoop_taken_entry == EvictIdWidth'(entry))) begin
+          taken_seen_q[entry] <= 1'b1;
         end
       end
     end
@@ -107,6 +115,13 @@ module ntw_evict_wb_sva
       bank_evict_snoop_taken_valid |-> valid_q[bank_evict_snoop_taken_entry]
           && (class_shadow_q[bank_evict_snoop_taken_entry] != LC_DEV_BIAS));
 
+  // the data of an entry goes to one snoop, and a writeback that the snoop withdrew is not offered
+  // again
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_evict_snoop_taken_valid |-> !taken_seen_q[bank_evict_snoop_taken_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_host_wb_valid |-> !taken_seen_q[EvictIdWidth'(evict_host_wb.id.index)]);
+
   // a snoop takes an entry only once its device memory write has been answered, so the write
   // is never dropped and never lands after the host has the line
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,11 +135,17 @@ module ntw_evict_wb_sva
       evict_mem_wr_valid && !mem_evict_wr_ready |=> evict_mem_wr_valid && $stable(
       evict_mem_wr
   ));
+  assign wb_withdrawn = bank_evict_snoop_taken_valid
+      && (bank_evict_snoop_taken_entry == EvictIdWidth'(evict_host_wb.id.index));
+
+  // a writeback holds until taken, unless a snoop takes its entry first
   assert property (@(posedge clk) disable iff (!rst_n)
-      evict_host_wb_valid && !host_evict_wb_ready
+      evict_host_wb_valid && !host_evict_wb_ready && !wb_withdrawn
       |=> evict_host_wb_valid && $stable(
       evict_host_wb
   ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_host_wb_valid && !host_evict_wb_ready && wb_withdrawn |=> !evict_host_wb_valid);
 
   // a writeback names an entry that waits to send it, and only host memory lines carry data
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,6 +175,10 @@ module ntw_evict_wb_sva
       new_valid_s2 && (evict_bank_free_count == CountWidth'(1)));
   cover property (@(posedge clk) disable iff (!rst_n) evict_mem_wr_valid && !mem_evict_wr_ready);
   cover property (@(posedge clk) disable iff (!rst_n) evict_host_wb_valid && !host_evict_wb_ready);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      evict_host_wb_valid && !host_evict_wb_ready && wb_withdrawn);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bank_evict_snoop_taken_valid && wb_wait_q[bank_evict_snoop_taken_entry]);
   cover property (@(posedge clk) disable iff (!rst_n)
       mem_evict_wr_rsp_valid && host_evict_ack_valid);
   cover property (@(posedge clk) disable iff (!rst_n) evict_bank_match_hit_s1 && new_valid_s2);

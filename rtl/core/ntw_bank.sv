@@ -256,6 +256,7 @@ module ntw_bank
   logic [DataWidth-1:0] evict_match_data_s1;
   logic evict_match_poison_s1;
   logic evict_match_write_s1;
+  logic evict_match_taken_s1;
   logic [EvictCountWidth-1:0] evict_free_count;
   logic [EvictIdWidth-1:0] evict_alloc_entry_s2;
   logic evict_release_valid;
@@ -520,6 +521,7 @@ module ntw_bank
       .evict_match_data_s1(evict_match_data_s1),
       .evict_match_poison_s1(evict_match_poison_s1),
       .evict_match_write_s1(evict_match_write_s1),
+      .evict_match_taken_s1(evict_match_taken_s1),
       .mshr_valid(mshr_valid),
       .mshr_granted(mshr_granted),
       .mshr_closed(mshr_closed),
@@ -1319,6 +1321,7 @@ module ntw_bank
       .evict_bank_match_data_s1(evict_match_data_s1),
       .evict_bank_match_poison_s1(evict_match_poison_s1),
       .evict_bank_match_write_s1(evict_match_write_s1),
+      .evict_bank_match_taken_s1(evict_match_taken_s1),
       .bank_evict_snoop_taken_valid(do_snoop_from_evict_s2 && evict_match_dirty_s2_q),
       .bank_evict_snoop_taken_entry(evict_match_entry_s2_q),
       .evict_mem_wr_valid(bank_mem_wr_valid),

@@ -57,6 +57,7 @@ module ntw_bank_lookup
     input logic [DataWidth-1:0] evict_match_data_s1,
     input logic evict_match_poison_s1,
     input logic evict_match_write_s1,
+    input logic evict_match_taken_s1,
 
     // mshr and eviction buffer state
     input logic [Mshrs-1:0] mshr_valid,
@@ -214,6 +215,7 @@ module ntw_bank_lookup
   logic [DataWidth-1:0] evict_match_data_s2_q;
   logic evict_match_poison_s2_q;
   logic evict_match_write_s2_q;
+  logic evict_match_taken_s2_q;
   logic [DataWidth-1:0] fill_data_s2_q;
   logic fill_poison_s2_q;
   logic fill_poison_in_s2_q;
@@ -251,6 +253,7 @@ module ntw_bank_lookup
       evict_match_data_s2_q <= evict_match_data_s1;
       evict_match_poison_s2_q <= evict_match_poison_s1;
       evict_match_write_s2_q <= evict_match_write_s1;
+      evict_match_taken_s2_q <= evict_match_taken_s1;
       fill_data_s2_q <= fill_data_s1;
       fill_poison_s2_q <= fill_poison_s1;
       fill_poison_in_s2_q <= fill_poison_in_s1;
@@ -262,6 +265,7 @@ module ntw_bank_lookup
   logic error_op_s2;
   logic state_ok_s2;
   logic snoop_line_held_s2;
+  logic evict_snoop_live_s2;
   logic snoop_line_dirty_s2;
   logic read_s2;
   logic merge_ok_s2;
@@ -280,6 +284,9 @@ module ntw_bank_lookup
   assign evict_live_s2 = evict_match_s2_q
       && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
+
+  // an entry whose data a snoop took holds the line for requests only
+  assign evict_snoop_live_s2 = evict_live_s2 && !evict_match_taken_s2_q;
 
   // a read joins the fill of a read miss while its port has fewer than ReadsPerPort reads there
   assign read_s2 = !op_s2_q.entry.is_group && (op_code_s2 == OP_READ);
@@ -403,10 +410,11 @@ module ntw_bank_lookup
     if (op_s2_q.valid && (op_s2_q.kind == OPK_SNOOP)) begin
       if (!op_s2_q.from_mshr && mshr_live_s2 && mshr_granted[mshr_match_index_s2_q]) begin
         do_snoop_park_s2 = 1'b1;
-      end else if (evict_live_s2 && (!evict_match_data_valid_s2_q || !evict_match_dirty_s2_q
-                                     || evict_match_write_s2_q)) begin
+      end else if (evict_snoop_live_s2 && (!evict_match_data_valid_s2_q
+                                           || !evict_match_dirty_s2_q
+                                           || evict_match_write_s2_q)) begin
         do_snoop_defer_s2 = 1'b1;
-      end else if (evict_live_s2) begin
+      end else if (evict_snoop_live_s2) begin
         do_snoop_from_evict_s2 = 1'b1;
         do_snoop_answer_s2 = 1'b1;
       end else begin

@@ -35,6 +35,7 @@ module ntw_evict_wb
     output logic [DataWidth-1:0] evict_bank_match_data_s1,
     output logic evict_bank_match_poison_s1,
     output logic evict_bank_match_write_s1,
+    output logic evict_bank_match_taken_s1,
 
     // a snoop took the data of a dirty host line in the buffer
     input logic bank_evict_snoop_taken_valid,
@@ -101,6 +102,7 @@ module ntw_evict_wb
   entry_mask_t write_wait_q;
   entry_mask_t wb_todo_q;
   entry_mask_t wb_wait_q;
+  entry_mask_t taken_q;
   entry_mask_t order_q[Entries];
   entry_info_t [Entries-1:0] info_q;
   logic [Entries-1:0][DataWidth-1:0] data_q;
@@ -124,6 +126,11 @@ module ntw_evict_wb
       same_line_s2[entry] = valid_q[entry] && (info_q[entry].line_addr == bank_evict_line_s2);
     end
   end
+
+  // a snoop that takes an entry also stops it from being picked in the same cycle
+  entry_mask_t taken_mask;
+
+  assign taken_mask = bank_evict_snoop_taken_valid ? mask_of(bank_evict_snoop_taken_entry) : '0;
 
   // address match
   entry_mask_t match_mask_s1;
@@ -151,6 +158,9 @@ module ntw_evict_wb
     evict_bank_match_poison_s1 = poison_q[slot(stored_entry_s1)];
     evict_bank_match_write_s1 = write_todo_q[slot(stored_entry_s1)] ||
         write_wait_q[slot(stored_entry_s1)];
+    // a take in this cycle counts, so that the snoop behind it finds the line gone
+    evict_bank_match_taken_s1 = taken_q[slot(stored_entry_s1)] ||
+        ((taken_mask & match_mask_s1) != '0);
     if (data_bypass_s1) begin
       evict_bank_match_data_s1   = bank_evict_data_s6;
       evict_bank_match_poison_s1 = bank_evict_data_poison_s6;
@@ -160,6 +170,7 @@ module ntw_evict_wb
       evict_bank_match_class_s1 = bank_evict_class_s2;
       evict_bank_match_data_valid_s1 = 1'b0;
       evict_bank_match_write_s1 = (bank_evict_class_s2 != LC_HOST_MEM);
+      evict_bank_match_taken_s1 = 1'b0;
     end
   end
 
@@ -171,11 +182,6 @@ module ntw_evict_wb
       order_clear[entry] = (order_q[entry] == '0);
     end
   end
-
-  // a snoop that takes an entry also stops it from being picked in the same cycle
-  entry_mask_t taken_mask;
-
-  assign taken_mask = bank_evict_snoop_taken_valid ? mask_of(bank_evict_snoop_taken_entry) : '0;
 
   // victim data arriving this cycle may start its write or writeback at once
   entry_mask_t data_mask;
@@ -237,8 +243,10 @@ module ntw_evict_wb
   // host writeback issue, after any device memory write of the entry
   logic wb_busy_q;
   entry_id_t wb_entry_q;
+  logic wb_live_q;
+  logic wb_withdraw;
   logic wb_fire;
-  logic unused_wb_load;
+  logic wb_load;
   entry_mask_t wb_candidate;
   entry_mask_t wb_data_ready;
   entry_mask_t unused_wb_ready;
@@ -250,7 +258,10 @@ module ntw_evict_wb
     end
   end
 
-  assign wb_fire = wb_busy_q && host_evict_wb_ready;
+  // A writeback in the output register has not reached the host link yet. A snoop that takes
+  // its entry withdraws it, and the stale register is then emptied as if it had been taken.
+  assign wb_withdraw = wb_busy_q && !wb_live_q;
+  assign wb_fire = wb_live_q && host_evict_wb_ready;
   assign wb_candidate = valid_q & wb_todo_q & ~write_todo_q & ~write_wait_q & wb_data_ready
       & order_clear & ~taken_mask & ~(wb_busy_q ? mask_of(
       wb_entry_q
@@ -267,15 +278,25 @@ module ntw_evict_wb
       .in_valid(wb_candidate),
       .in_ready(unused_wb_ready),
       .in_data(entry_number),
-      .load(unused_wb_load),
+      .load(wb_load),
       .load_data(unused_wb_next),
       .out_valid(wb_busy_q),
-      .out_ready(host_evict_wb_ready),
+      .out_ready(host_evict_wb_ready || wb_withdraw),
       .out_data(wb_entry_q)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_live_q <= 1'b0;
+    end else if (wb_load) begin
+      wb_live_q <= 1'b1;
+    end else if (wb_fire || taken_mask[slot(wb_entry_q)]) begin
+      wb_live_q <= 1'b0;
+    end
+  end
+
   always_comb begin
-    evict_host_wb_valid = wb_busy_q;
+    evict_host_wb_valid = wb_live_q;
     evict_host_wb.id.kind = HID_EVICT;
     evict_host_wb.id.bank = top_bank_id;
     evict_host_wb.id.index = MshrIdWidth'(wb_entry_q);
@@ -319,14 +340,12 @@ module ntw_evict_wb
   entry_mask_t write_sent_mask;
   entry_mask_t wb_sent_mask;
   entry_mask_t write_held_mask;
-  entry_mask_t wb_held_mask;
 
   assign write_sent_mask = write_fire ? mask_of(write_entry_q) : '0;
   assign wb_sent_mask = wb_fire ? mask_of(wb_entry_q) : '0;
 
-  // a request already presented is not withdrawn when a snoop takes the line
+  // a device memory write already presented is not withdrawn when a snoop takes the line
   assign write_held_mask = write_busy_q ? mask_of(write_entry_q) : '0;
-  assign wb_held_mask = wb_busy_q ? mask_of(wb_entry_q) : '0;
 
   // control flops
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,6 +358,7 @@ module ntw_evict_wb
       write_wait_q <= '0;
       wb_todo_q <= '0;
       wb_wait_q <= '0;
+      taken_q <= '0;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         order_q[entry] <= '0;
       end
@@ -366,6 +386,7 @@ module ntw_evict_wb
           wb_todo_q[entry] <= (bank_evict_class_s2 == LC_HOST_MEM)
               || ((bank_evict_class_s2 == LC_HOST_BIAS) && !bank_evict_flush_valid_s2);
           wb_wait_q[entry] <= 1'b0;
+          taken_q[entry] <= 1'b0;
         end else begin
           if (new_valid_s2 && same_line_s2[entry]) begin
             newest_q[entry] <= 1'b0;
@@ -396,13 +417,13 @@ module ntw_evict_wb
             wb_wait_q[entry] <= 1'b0;
           end
 
-          // the host holds the line now, so steps not yet started are dropped
+          // The host holds the line now, so steps not yet on the host link are dropped. A
+          // writeback handed on in this same cycle is already waiting for its WB_ACK.
           if (taken_mask[entry]) begin
+            taken_q[entry]   <= 1'b1;
+            wb_todo_q[entry] <= 1'b0;
             if (!write_held_mask[entry]) begin
               write_todo_q[entry] <= 1'b0;
-            end
-            if (!wb_held_mask[entry]) begin
-              wb_todo_q[entry] <= 1'b0;
             end
           end
         end

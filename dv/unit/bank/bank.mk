@@ -136,6 +136,7 @@ BANK_ARGS_acquire_race := +requests=0 +bound_case=acquire_race +sets=2 +tags=12 
   +require2=acquire_mark
 BANK_ARGS_held_mshr_room := +requests=0 +bound_case=held_mshr_room +max_delay=60 \
   +ready_percent=100
+BANK_ARGS_evict_snoop_taken := +requests=500 +sets=2 +tags=12 +evict_snoop_cases
 BANK_ARGS_held_lanes := +requests=3000 +sets=1 +tags=10 +write_percent=10 +burst_percent=60 \
   +ready_percent=10 +snoop_permille=40 +require0=merged +require1=snoop_park
 

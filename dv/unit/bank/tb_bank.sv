@@ -718,6 +718,14 @@ module tb_bank;
   bit host_hold_own[line_t];
   // the request channel held not ready
   bit host_req_block;
+  // the writeback channel held not ready but for single cycles, and WB_ACKs held back
+  bit host_wb_block;
+  bit host_wb_pulse;
+  bit host_ack_block;
+  int unsigned writebacks_of[line_t];
+  // the last snoop answer of each line
+  bit snoop_last_has_data[line_t];
+  data_t snoop_last_data[line_t];
   // UPGRADE and RD_OWN requests of one line, counted while the watch is on
   bit own_watch_on;
   line_t own_watch_line;
@@ -758,6 +766,10 @@ module tb_bank;
         host_memory[bank_host_wb.line_addr] = bank_host_wb.data;
       end
       host_view[bank_host_wb.line_addr] = HV_I;
+      if (!writebacks_of.exists(bank_host_wb.line_addr)) begin
+        writebacks_of[bank_host_wb.line_addr] = 0;
+      end
+      writebacks_of[bank_host_wb.line_addr]++;
       job = '0;
       job.id = bank_host_wb.id;
       job.line_addr = bank_host_wb.line_addr;
@@ -769,9 +781,10 @@ module tb_bank;
     host_bank_rsp_valid <= 1'b0;
     host_bank_ack_valid <= 1'b0;
     host_bank_req_ready <= !host_req_block && ($urandom_range(0, 99) < ready_percent);
-    host_bank_wb_ready <= ($urandom_range(0, 99) < ready_percent);
+    host_bank_wb_ready <= host_wb_pulse
+        || (!host_wb_block && ($urandom_range(0, 99) < ready_percent));
     for (int job = 0; job < host_jobs.size(); job++) begin
-      if (host_jobs[job].writeback && host_jobs[job].due <= cycle) begin
+      if (host_jobs[job].writeback && host_jobs[job].due <= cycle && !host_ack_block) begin
         host_bank_ack_valid <= 1'b1;
         host_bank_ack_entry <= EvictIdWidth'(host_jobs[job].req.id.index);
         host_jobs.delete(job);
@@ -899,6 +912,8 @@ module tb_bank;
         if (bank_host_snp_rsp.has_data) begin
           store_backing(line, bank_host_snp_rsp.data);
         end
+        snoop_last_has_data[line] = bank_host_snp_rsp.has_data;
+        snoop_last_data[line] = bank_host_snp_rsp.data;
         host_view[line]   = (bank_host_snp_rsp.op == SRSP_S) ? HV_S : HV_I;
         snoop_busy[line]  = 0;
         snoop_id_busy[id] = 0;
@@ -1811,6 +1826,128 @@ module tb_bank;
     end
   endtask
 
+  // SNP_INV of a line, answered before the task returns
+  task automatic snoop_and_wait(input line_t line);
+    longint unsigned start;
+    inject_snoop(line, SNP_INV);
+    start = cycle;
+    while (snoop_busy[line] && (cycle - start < SnoopBound)) begin
+      @(negedge clk);
+    end
+    if (snoop_busy[line]) begin
+      fail($sformatf("snoop of line %h not answered", line));
+    end
+  endtask
+
+  // Four dirty lines of one set are evicted while the writeback channel is held. The first
+  // writeback is handed on and waits for its WB_ACK, the second waits in the bank's output
+  // register and the others are queued. A line is taken by a snoop from each place, the host
+  // then writes it, and a second snoop must find the line not held, with no writeback of it
+  // sent after the first snoop.
+  localparam int unsigned EvictSnoopSet = 20;
+  localparam int unsigned EvictSnoopTag = 'h80;
+  localparam int unsigned EvictSnoopVictims = 4;
+
+  task automatic evict_snoop_cases();
+    line_t filled[$];
+    line_t sent_line;
+    line_t held_line;
+    line_t queued_line;
+    line_t order[3];
+    bit found;
+
+    for (int unsigned tag = 0; tag < Cfg.num_ways; tag++) begin
+      filled.push_back(make_line(EvictSnoopSet, EvictSnoopTag + tag));
+      while (!make_request(0, filled[tag], OP_WRITE, 1)) begin
+        @(negedge clk);
+      end
+    end
+    drain("evict snoop fill");
+
+    host_wb_block  = 1;
+    host_ack_block = 1;
+    for (int unsigned tag = 0; tag < EvictSnoopVictims; tag++) begin
+      while (!make_request(0, make_line(EvictSnoopSet, EvictSnoopTag + Cfg.num_ways + tag),
+                           OP_WRITE, 1)) begin
+        @(negedge clk);
+      end
+    end
+    drain("evict snoop victims");
+    repeat (20) @(negedge clk);
+    if ($countones(dut.u_evict.valid_q) != EvictSnoopVictims || !bank_host_wb_valid) begin
+      fail("evicted lines not waiting in the eviction buffer");
+      return;
+    end
+    sent_line = bank_host_wb.line_addr;
+
+    // the first writeback is handed on and the next one loads behind it
+    #1 host_wb_pulse = 1;
+    @(negedge clk);
+    #1 host_wb_pulse = 0;
+    repeat (4) @(negedge clk);
+    if (!writebacks_of.exists(sent_line) || !bank_host_wb_valid
+        || (bank_host_wb.line_addr == sent_line)) begin
+      fail("first writeback not handed on, or none behind it");
+      return;
+    end
+    held_line = bank_host_wb.line_addr;
+    found = 0;
+    for (int unsigned entry = 0; entry < Cfg.evict_entries; entry++) begin
+      line_t line;
+      line = dut.u_evict.info_q[entry].line_addr;
+      if (!found && dut.u_evict.valid_q[entry] && (line != sent_line) && (line != held_line)) begin
+        queued_line = line;
+        found = 1;
+      end
+    end
+    if (!found) begin
+      fail("no queued writeback");
+      return;
+    end
+
+    // the queued line goes first, because withdrawing the held writeback loads the next one
+    order = '{queued_line, held_line, sent_line};
+    foreach (order[index]) begin
+      line_t line;
+      data_t written;
+      line = order[index];
+      snoop_and_wait(line);
+      checks++;
+      if (!snoop_last_has_data[line] || (snoop_last_data[line] != line_value(line))) begin
+        fail($sformatf("first snoop of evicted line %h did not carry its dirty data", line));
+      end
+
+      // the host writes the line it no longer records as held
+      written = random_data();
+      current[line] = written;
+      host_memory[line] = written;
+      repeat (4) @(negedge clk);
+
+      snoop_and_wait(line);
+      checks++;
+      if (snoop_last_has_data[line]) begin
+        fail($sformatf("second snoop of line %h answered with data", line));
+      end
+    end
+
+    repeat (20) @(negedge clk);
+    host_wb_block  = 0;
+    host_ack_block = 0;
+    drain("evict snoop writebacks");
+    repeat (100) @(negedge clk);
+    checks++;
+    if (writebacks_of[sent_line] != 1 || writebacks_of.exists(held_line)
+        || writebacks_of.exists(queued_line)) begin
+      fail($sformatf("writebacks after the snoops: handed on %0d, held %0d, queued %0d",
+                     writebacks_of[sent_line],
+                     writebacks_of.exists(held_line) ? writebacks_of[held_line] : 0,
+                     writebacks_of.exists(queued_line) ? writebacks_of[queued_line] : 0));
+    end
+    if (dut.u_evict.valid_q != '0) begin
+      fail("eviction entries left after the WB_ACKs");
+    end
+  endtask
+
   task automatic inject_snoop(input line_t line, input snoop_op_e op);
     host_snp_t snoop;
     int id;
@@ -2034,6 +2171,9 @@ module tb_bank;
     grant_shared = 0;
     flip_abort = 1'b0;
     host_req_block = 0;
+    host_wb_block = 0;
+    host_wb_pulse = 0;
+    host_ack_block = 0;
     own_watch_on = 0;
     acquire_reports = 0;
     acquire_owned_reports = 0;
@@ -2058,6 +2198,9 @@ module tb_bank;
     if ($value$plusargs("bound_case=%s", bound_case)) begin
       chain_line_count = 0;
       bound_cases(bound_case);
+    end
+    if ($test$plusargs("evict_snoop_cases")) begin
+      evict_snoop_cases();
     end
     if ($test$plusargs("group_cases")) begin
       group_cases();

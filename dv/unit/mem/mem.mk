@@ -17,7 +17,7 @@ $(MEM_BUILD)/evict_wb/Vtb_evict_wb: $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_evict_
 	  dv/unit/mem/tb_evict_wb.sv
 
 mem-evict-wb: $(MEM_BUILD)/evict_wb/Vtb_evict_wb
-	$< $(MEM_RUN) || { echo "TEST FAILED"; exit 1; }
+	$< $(MEM_RUN) $(MEM_ARGS) || { echo "TEST FAILED"; exit 1; }
 
 $(MEM_BUILD)/devmem_port/Vtb_devmem_port: $(MEM_COMMON) $(MEM_ARB) rtl/core/ntw_devmem_port.sv \
     rtl/assert/ntw_devmem_port_sva.sv dv/unit/mem/tb_devmem_port.sv dv/unit/mem/mem.vlt

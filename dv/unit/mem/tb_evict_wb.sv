@@ -29,6 +29,7 @@ module tb_evict_wb;
   logic [DataWidth-1:0] evict_bank_match_data_s1;
   logic evict_bank_match_poison_s1;
   logic evict_bank_match_write_s1;
+  logic evict_bank_match_taken_s1;
   logic bank_evict_snoop_taken_valid;
   logic [EvictIdWidth-1:0] bank_evict_snoop_taken_entry;
   logic evict_mem_wr_valid;
@@ -70,6 +71,7 @@ module tb_evict_wb;
       .evict_bank_match_data_s1(evict_bank_match_data_s1),
       .evict_bank_match_poison_s1(evict_bank_match_poison_s1),
       .evict_bank_match_write_s1(evict_bank_match_write_s1),
+      .evict_bank_match_taken_s1(evict_bank_match_taken_s1),
       .bank_evict_snoop_taken_valid(bank_evict_snoop_taken_valid),
       .bank_evict_snoop_taken_entry(bank_evict_snoop_taken_entry),
       .evict_mem_wr_valid(evict_mem_wr_valid),
@@ -124,6 +126,7 @@ module tb_evict_wb;
   bit knob_taken;
   int unsigned knob_taken_entry;
   bit hold_write_rsp;
+  bit hold_ack;
   int unsigned write_ready_pct;
   int unsigned host_ready_pct;
   int unsigned rsp_delay_max;
@@ -260,7 +263,7 @@ module tb_evict_wb;
     mem_evict_wr_rsp_valid = (rsp_entry >= 0);
     mem_evict_wr_rsp.index = MshrIdWidth'(rsp_entry);
     mem_evict_wr_rsp.error = 1'b0;
-    ack_entry = pop_due(ack_queue);
+    ack_entry = hold_ack ? -1 : pop_due(ack_queue);
     host_evict_ack_valid = (ack_entry >= 0);
     host_evict_ack_entry = EvictIdWidth'(ack_entry);
     mem_evict_wr_ready = ($urandom_range(99) < write_ready_pct);
@@ -271,12 +274,18 @@ module tb_evict_wb;
     check(int'(evict_bank_free_count) == int'(model_free()), $sformatf(
           "free count %0d, model %0d", evict_bank_free_count, model_free()));
 
+    // a writeback whose entry a snoop took is not offered again
+    if (evict_host_wb_valid) begin
+      check(!model[int'(evict_host_wb.id.index)].taken, $sformatf(
+            "writeback of entry %0d offered after the snoop took it", evict_host_wb.id.index));
+    end
+
     // address match, the allocation of this cycle included
     expected = newest_of(knob_match_line);
     if (knob_alloc && knob_line == knob_match_line) begin
       check(
           evict_bank_match_hit_s1 && evict_bank_match_entry_s1 == evict_bank_entry_s2
-            && !evict_bank_match_data_valid_s1,
+            && !evict_bank_match_data_valid_s1 && !evict_bank_match_taken_s1,
           "match misses the allocation of this cycle");
     end else if (expected < 0) begin
       check(!evict_bank_match_hit_s1, $sformatf("match hit on absent line %h", knob_match_line));
@@ -311,13 +320,18 @@ module tb_evict_wb;
                                                && !model[expected].write_allowed)),
             $sformatf("match write pending %0b for entry %0d", evict_bank_match_write_s1,
                       expected));
+      // a take in this cycle is seen by the match, so the snoop behind it finds the line gone
+      check(evict_bank_match_taken_s1 == (model[expected].taken
+                                          || (knob_taken && int'(knob_taken_entry) == expected)),
+            $sformatf("match taken %0b for entry %0d", evict_bank_match_taken_s1, expected));
       if (want_data) begin
         check(evict_bank_match_data_s1 == want_value && evict_bank_match_poison_s1 == want_poison,
               "match data differs from the victim data");
       end
     end
 
-    // snoop takes the newest host entry; steps already presented still complete
+    // Snoop takes the newest host entry. A device memory write already presented completes, and
+    // so does a writeback already handed on or handed on in this cycle.
     if (knob_taken) begin
       int unsigned entry;
       entry = knob_taken_entry;
@@ -325,7 +339,8 @@ module tb_evict_wb;
       model[entry].write_allowed = model[entry].write_sent
           || (evict_mem_wr_valid && int'(evict_mem_wr.index) == int'(entry));
       model[entry].wb_allowed = model[entry].wb_sent
-          || (evict_host_wb_valid && int'(evict_host_wb.id.index) == int'(entry));
+          || (evict_host_wb_valid && host_evict_wb_ready
+              && int'(evict_host_wb.id.index) == int'(entry));
     end
 
     // device memory write handshake
@@ -519,6 +534,87 @@ module tb_evict_wb;
     return -1;
   endfunction
 
+  // Take a line from each place a host writeback can be: handed on and waiting for its WB_ACK,
+  // in the output register, and queued. Each entry is taken once, and later matches see it
+  // taken until it is released.
+  task automatic snoop_taken_cases();
+    logic [LineAddrWidth-1:0] lines[3];
+    int entries[3];
+    int order[3];
+    int sent_entry;
+    int held_entry;
+    int queued_entry;
+    int unsigned timeout;
+
+    host_ready_pct = 0;
+    hold_ack = 1;
+    for (int unsigned index = 0; index < 3; index++) begin
+      lines[index] = pool_line(PoolLines + 1 + index);
+      allocate(lines[index], LC_HOST_MEM, 1'b0, entries[index]);
+    end
+    idle(6);
+    check(evict_host_wb_valid && int'(evict_host_wb.id.index) == entries[0],
+          "first writeback not in the output register");
+    sent_entry = entries[0];
+
+    // the first writeback is handed on and the second loads behind it
+    host_ready_pct = 100;
+    cycle();
+    host_ready_pct = 0;
+    idle(2);
+    check(wb_by_entry[sent_entry] == 1, "first writeback not handed on");
+    check(evict_host_wb_valid && int'(evict_host_wb.id.index) != sent_entry,
+          "no second writeback in the output register");
+    held_entry   = int'(evict_host_wb.id.index);
+    queued_entry = (held_entry == entries[1]) ? entries[2] : entries[1];
+
+    // the queued entry goes first, because the held one's withdrawal would load it
+    order = '{queued_entry, held_entry, sent_entry};
+    foreach (order[index]) begin
+      int entry;
+      entry = order[index];
+      knob_match_line = model[entry].line_addr;
+      idle(1);
+      check(evict_bank_match_hit_s1 && int'(evict_bank_match_entry_s1) == entry
+              && evict_bank_match_data_valid_s1 && !evict_bank_match_taken_s1,
+            $sformatf("entry %0d not offered to its first snoop", entry));
+      knob_taken = 1'b1;
+      knob_taken_entry = entry;
+      cycle();
+      idle(3);
+      if (model[entry].valid) begin
+        check(evict_bank_match_hit_s1 && int'(evict_bank_match_entry_s1) == entry
+                && evict_bank_match_taken_s1,
+              $sformatf("entry %0d offered again after the snoop took it", entry));
+      end
+      if (entry == held_entry) begin
+        check(!evict_host_wb_valid, "taken writeback still in the output register");
+      end
+      if (entry == queued_entry) begin
+        check(evict_host_wb_valid && int'(evict_host_wb.id.index) == held_entry,
+              "held writeback left the output register");
+      end
+    end
+
+    // the dropped writebacks free their entries, the one handed on waits for its WB_ACK
+    idle(10);
+    check(!model[held_entry].valid && !model[queued_entry].valid,
+          "entries with dropped writebacks not released");
+    check(model[sent_entry].valid, "entry released before the WB_ACK of its writeback");
+    host_ready_pct = 100;
+    hold_ack = 0;
+    timeout = 0;
+    while (model[sent_entry].valid && timeout < 100) begin
+      cycle();
+      timeout++;
+    end
+    check(!model[sent_entry].valid, "entry handed on not released after its WB_ACK");
+    check(wb_by_entry[sent_entry] == 1 && wb_by_entry[held_entry] == 0
+            && wb_by_entry[queued_entry] == 0,
+          "writebacks sent differ from those handed on before the snoops");
+    release_order.delete();
+  endtask
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -532,7 +628,9 @@ module tb_evict_wb;
     int unsigned timeout;
     logic [LineAddrWidth-1:0] line_x;
     logic [LineAddrWidth-1:0] line_y;
+    bit directed_only;
 
+    directed_only = $test$plusargs("directed_only");
     errors = 0;
     checks = 0;
     releases = 0;
@@ -548,6 +646,7 @@ module tb_evict_wb;
     knob_class = LC_DEV_BIAS;
     knob_match_line = '0;
     hold_write_rsp = 0;
+    hold_ack = 0;
     write_ready_pct = 100;
     host_ready_pct = 100;
     rsp_delay_max = 8;
@@ -643,11 +742,13 @@ module tb_evict_wb;
           "taken writeback was sent, or the flush writeback was not");
     release_order.delete();
 
+    snoop_taken_cases();
+
     // random traffic over a few lines, with backpressure and slow responses
     write_ready_pct = 70;
     host_ready_pct  = 60;
     rsp_delay_max   = 60;
-    for (int unsigned step = 0; step < 20000; step++) begin
+    for (int unsigned step = 0; step < (directed_only ? 0 : 20000); step++) begin
       int unsigned pick;
       if (step == 10000) begin
         mid_reset();
