@@ -53,7 +53,8 @@ module ntw_host_agent_sva
     input logic ack_good,
     input logic [AckSlots-1:0] ack_waiting_q,
     input logic [IdEntries-1:0] waiting_q,
-    input logic [SnoopSlots-1:0] open_q
+    input logic [SnoopSlots-1:0] open_q,
+    input logic [LineAddrWidth-1:0] open_line_q[SnoopSlots]
 );
 
   // the channels hold until taken
@@ -92,7 +93,19 @@ module ntw_host_agent_sva
     // a bank answers only snoops that are open
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_host_snp_rsp_valid[bank] |-> open_q[bank_host_snp_rsp[bank].id]);
+
+    // no request leaves while its line's dirty data waits at the head of a bank's answers
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_req_valid && host_req_ready && bank_host_snp_rsp_valid[bank]
+        && bank_host_snp_rsp[bank].has_data
+        |-> (open_line_q[bank_host_snp_rsp[bank].id] != host_req.line_addr));
   end
+
+  // no request leaves while its line's dirty data waits on the snoop response channel, in the
+  // same cycle included, because the two channels are not ordered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_valid && host_req_ready && host_snp_rsp_valid && host_snp_rsp.has_data
+      |-> (open_line_q[host_snp_rsp.id] != host_req.line_addr));
 
   // the response channel is never blocked once the block is open
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_host_enable |-> host_rsp_ready);

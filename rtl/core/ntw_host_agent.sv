@@ -96,9 +96,12 @@ module ntw_host_agent
     return {bank, entry};
   endfunction
 
-  // requests: round robin over the banks into the output register
+  // requests: round robin over the banks, a snoop check, then the output register
   logic req_load;
   host_req_t req_next;
+  logic req_check_valid;
+  logic req_check_ready;
+  host_req_t req_check;
 
   ntw_rr_arb_reg #(
       .T(host_req_t),
@@ -112,9 +115,9 @@ module ntw_host_agent
       .in_data(bank_host_req),
       .load(req_load),
       .load_data(req_next),
-      .out_valid(host_req_valid),
-      .out_ready(host_req_ready),
-      .out_data(host_req)
+      .out_valid(req_check_valid),
+      .out_ready(req_check_ready),
+      .out_data(req_check)
   );
 
   assign host_ctrl_event_message = host_req_valid && host_req_ready;
@@ -562,6 +565,61 @@ module ntw_host_agent
 
   assign open_close = host_snp_rsp_valid && host_snp_rsp_ready;
   assign open_close_id = host_snp_rsp.id;
+
+  // request output register, held behind snoops of its line
+  logic [SnoopSlots-1:0] req_snoop_match;
+  logic [SnoopSlots-1:0] req_snoop_close;
+  logic [SnoopSlots-1:0] out_wait_q;
+  logic [SnoopSlots-1:0] out_wait_next;
+  logic out_valid_q;
+  logic out_present_q;
+  host_req_t out_req_q;
+  logic out_send;
+  logic out_free;
+  logic out_load;
+  logic out_valid_next;
+
+  // The answer of a snoop open at the check may carry the line's dirty data, and the snoop
+  // response channel is not ordered against the request channel. So the request is not
+  // presented until each such snoop has been answered on the host link. A snoop opened later
+  // reached its bank after the request left it, when the bank held no dirty copy of the line.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SnoopSlots; slot++) begin
+      req_snoop_match[slot] = open_q[slot] && (open_line_q[slot] == req_check.line_addr);
+    end
+  end
+
+  assign req_snoop_close = open_close ? (SnoopSlots'(1) << open_close_id) : '0;
+
+  assign out_send = host_req_valid && host_req_ready;
+  assign out_free = !out_valid_q || out_send;
+  assign req_check_ready = out_free;
+  assign out_load = req_check_valid && out_free;
+  assign out_valid_next = out_load || (out_valid_q && !out_send);
+  assign out_wait_next = (out_load ? req_snoop_match : out_wait_q) & ~req_snoop_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_present_q <= 1'b0;
+      out_wait_q <= '0;
+    end else begin
+      out_valid_q   <= out_valid_next;
+      out_present_q <= out_valid_next && (out_wait_next == '0);
+      if (out_load || out_valid_q) begin
+        out_wait_q <= out_wait_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_req_q <= req_check;
+    end
+  end
+
+  assign host_req_valid = out_present_q;
+  assign host_req = out_req_q;
 
   // unexpected messages
   always_comb begin
