@@ -5,7 +5,8 @@ MEM_ARB := rtl/common/ntw_rr_arb_reg.sv rtl/assert/ntw_rr_arb_reg_sva.sv
 MEM_VFLAGS := --binary --timing -Wall --assert --x-initial unique --x-assign unique \
   -j 2 rtl/lint.vlt dv/unit/mem/mem.vlt
 MEM_SEED ?= 7
-MEM_RUN := +verilator+rand+reset+2 +verilator+seed+$(MEM_SEED)
+MEM_PLUSARGS ?=
+MEM_RUN := +verilator+rand+reset+2 +verilator+seed+$(MEM_SEED) $(MEM_PLUSARGS)
 
 .PHONY: mem-evict-wb mem-devmem-port mem-bias-tracker mem-host-agent
 

@@ -218,6 +218,16 @@ module tb_host_agent;
   bit bank_answer_presented[Banks];
   host_snp_rsp_t host_answer_expect[$];
 
+  // lines a bank holds dirty, and the line of each request id
+  bit dirty_line[logic [LineAddrWidth-1:0]];
+  logic [LineAddrWidth-1:0] req_line[Banks][32];
+  int unsigned answer_data_pct;
+  int unsigned snp_rsp_ready_pct;
+  int unsigned snooped_req_pct;
+  int unsigned held_requests;
+  int unsigned sent_count[logic [LineAddrWidth-1:0]];
+  string test_name;
+
   // bias tracker model: checks answered by id, in any order
   longint check_due[64];
   bit busy_expect_q;
@@ -238,6 +248,40 @@ module tb_host_agent;
     for (int unsigned slot = 0; slot < 64; slot++) begin
       if (snoops[slot].open && snoops[slot].snp.line_addr == line_addr) begin
         return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // a bank holds no dirty copy of a line it has a request for, from its offer to its grant
+  function automatic bit line_requested(input logic [LineAddrWidth-1:0] line_addr);
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (req_presented[bank] && req_offer[bank].line_addr == line_addr) begin
+        return 1'b1;
+      end
+      for (int unsigned index = 0; index < 32; index++) begin
+        if (ids[bank][0][index] && req_line[bank][index] == line_addr) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // a snoop response with data for the line that the host has not yet taken
+  function automatic bit data_answer_waiting(input logic [LineAddrWidth-1:0] line_addr);
+    foreach (host_answer_expect[index]) begin
+      if (host_answer_expect[index].has_data
+          && snoops[host_answer_expect[index].id].snp.line_addr == line_addr) begin
+        return 1'b1;
+      end
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      foreach (bank_answers[bank][index]) begin
+        if (bank_answers[bank][index].rsp.has_data
+            && snoops[bank_answers[bank][index].rsp.id].snp.line_addr == line_addr) begin
+          return 1'b1;
+        end
       end
     end
     return 1'b0;
@@ -324,6 +368,8 @@ module tb_host_agent;
     delivered_expect.delete();
     error_expect.delete();
     host_answer_expect.delete();
+    dirty_line.delete();
+    sent_count.delete();
     snp_presented = 0;
     foreach (check_due[slot]) check_due[slot] = -1;
     busy_expect_q = 0;
@@ -349,6 +395,15 @@ module tb_host_agent;
           req.id.bank = BankIdWidth'(bank);
           req.id.index = MshrIdWidth'(index);
           req.line_addr = $urandom_range(1) ? random_dev_line() : random_host_line();
+          // now and then the line of an open snoop
+          if ($urandom_range(99) < snooped_req_pct) begin
+            for (int unsigned slot = $urandom_range(63); slot < 64; slot++) begin
+              if (snoops[slot].open) begin
+                req.line_addr = snoops[slot].snp.line_addr;
+                break;
+              end
+            end
+          end
           req.op = host_req_op_e'($urandom_range(2));
           req_offer[bank] = req;
           req_presented[bank] = 1;
@@ -491,7 +546,7 @@ module tb_host_agent;
     end
     host_snp_valid = snp_presented;
     host_snp = snp_offer;
-    host_snp_rsp_ready = ($urandom_range(99) < 80);
+    host_snp_rsp_ready = ($urandom_range(99) < snp_rsp_ready_pct);
 
     // bank snoop ports and their answers
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -550,6 +605,7 @@ module tb_host_agent;
         req = req_offer[bank];
         loaded.push_back(req);
         ids[bank][0][req.id.index] = 1'b1;
+        req_line[bank][req.id.index] = req.line_addr;
         req_presented[bank] = 0;
       end
       if (host_bank_wb_ready[bank]) begin
@@ -562,6 +618,12 @@ module tb_host_agent;
       end
     end
     both_cycles += (host_req_valid && host_req_ready && host_wb_valid && host_wb_ready) ? 1 : 0;
+    foreach (loaded[index]) begin
+      if (data_answer_waiting(loaded[index].line_addr)) begin
+        held_requests++;
+        break;
+      end
+    end
     if (host_wb_valid && host_wb_ready) begin
       host_wb_t expected;
       writebacks_seen++;
@@ -576,6 +638,15 @@ module tb_host_agent;
     if (host_req_valid && host_req_ready) begin
       host_req_t expected;
       messages_seen++;
+      check(
+          !data_answer_waiting(host_req.line_addr), $sformatf(
+          "request for line %h sent while a snoop response with its data waits", host_req.line_addr
+          ));
+      if (sent_count.exists(host_req.line_addr)) begin
+        sent_count[host_req.line_addr]++;
+      end else begin
+        sent_count[host_req.line_addr] = 1;
+      end
       check(loaded.size() > 0, "request on the host link that no bank sent");
       if (loaded.size() > 0) begin
         expected = loaded.pop_front();
@@ -679,11 +750,27 @@ module tb_host_agent;
                                      rsp: '{
                                          op: SRSP_I,
                                          id: snp.id,
-                                         has_data: $urandom_range(1),
+                                         has_data:
+                                         dirty_line.exists
+                                         (
+                                             snp.line_addr
+                                         ) || (
+                                         !
+                                         line_requested
+                                         (
+                                             snp.line_addr
+                                         ) && $urandom_range(
+                                             99
+                                         ) <
+                                         answer_data_pct
+                                         ),
                                          poison: 1'b0,
                                          data: random_line()
                                      },
                                      due: cycle_count + longint'($urandom_range(20, 2))});
+        if (dirty_line.exists(snp.line_addr)) begin
+          dirty_line.delete(snp.line_addr);
+        end
       end
       if (bank_host_snp_rsp_valid[bank] && host_bank_snp_rsp_ready[bank]) begin
         host_answer_expect.push_back(bank_answers[bank][0].rsp);
@@ -800,28 +887,50 @@ module tb_host_agent;
     end
   endtask
 
-  initial begin
-    errors = 0;
-    checks = 0;
-    cycle_count = 0;
-    messages_seen = 0;
-    message_events = 0;
-    responses_delivered = 0;
-    bad_responses = 0;
-    acks_delivered = 0;
-    writebacks_seen = 0;
-    bad_acks = 0;
-    both_cycles = 0;
-    snoops_sent = 0;
-    snoop_events = 0;
-    snoops_answered = 0;
-    device_snoops = 0;
-    duplicates = 0;
-    busy_seen = 0;
-    for (int unsigned page = 0; page < DevPages; page++) begin
-      page_device[page] = $urandom_range(1);
+
+  function automatic logic [LineAddrWidth-1:0] host_line_in_bank(input int unsigned bank);
+    logic [LineAddrWidth-1:0] line_addr;
+    do begin
+      line_addr = random_host_line();
+    end while (int'(bank_of(
+        line_addr, BankBits
+    )) != int'(bank));
+    return line_addr;
+  endfunction
+
+  function automatic int unsigned times_sent(input logic [LineAddrWidth-1:0] line_addr);
+    return sent_count.exists(line_addr) ? sent_count[line_addr] : 0;
+  endfunction
+
+  task automatic send_snoop(input int unsigned id, input logic [LineAddrWidth-1:0] line_addr);
+    while (snp_presented) tick();
+    snp_offer.id = SnoopIdWidth'(id);
+    snp_offer.op = SNP_INV;
+    snp_offer.line_addr = line_addr;
+    snp_offer_duplicate = 0;
+    snp_presented = 1;
+    while (snp_presented) tick();
+  endtask
+
+  task automatic offer_request(input int unsigned bank, input int unsigned index,
+                               input host_req_op_e op, input logic [LineAddrWidth-1:0] line_addr);
+    while (req_presented[bank]) tick();
+    check(!ids[bank][0][index], "request id of the directed case in use");
+    req_offer[bank].id.kind = HID_MSHR;
+    req_offer[bank].id.bank = BankIdWidth'(bank);
+    req_offer[bank].id.index = MshrIdWidth'(index);
+    req_offer[bank].op = op;
+    req_offer[bank].line_addr = line_addr;
+    req_presented[bank] = 1;
+  endtask
+
+  task automatic wait_sent(input logic [LineAddrWidth-1:0] line_addr, input int unsigned limit);
+    for (int unsigned waited = 0; waited < limit && times_sent(line_addr) == 0; waited++) begin
+      tick();
     end
-    do_reset();
+  endtask
+
+  task automatic test_random();
 
     // closed until the sweep ends
     req_pct = 50;
@@ -866,9 +975,143 @@ module tb_host_agent;
           && busy_seen > 0, "error, device-bias or busy cases never ran");
     check(both_cycles > 0, "a request and a writeback never left in the same cycle");
     $display(
-        "host_agent: %0d responses, %0d unexpected responses, %0d acknowledgements, %0d unexpected acknowledgements, %0d cycles with a request and a writeback, %0d snoops, %0d duplicate snoops, %0d device-bias snoops, %0d busy cycles, %0d checks",
+        "host_agent: %0d responses, %0d unexpected responses, %0d acknowledgements, %0d unexpected acknowledgements, %0d cycles with a request and a writeback, %0d snoops, %0d duplicate snoops, %0d device-bias snoops, %0d busy cycles, %0d cycles with a request behind an answer with data, %0d checks",
         responses_delivered, bad_responses, acks_delivered, bad_acks, both_cycles, snoops_answered,
-        duplicates, device_snoops, busy_seen, checks);
+        duplicates, device_snoops, busy_seen, held_requests, checks);
+  endtask
+
+  // requests to lines whose snoop responses with data wait on the host link
+  task automatic test_snoop_data_hold();
+    int unsigned bank_a;
+    int unsigned bank_b;
+    int unsigned bank_c;
+    logic [LineAddrWidth-1:0] line_a;
+    logic [LineAddrWidth-1:0] line_m1;
+    logic [LineAddrWidth-1:0] line_m2;
+    logic [LineAddrWidth-1:0] line_l2;
+    logic [LineAddrWidth-1:0] line_n1;
+    logic [LineAddrWidth-1:0] line_n2;
+
+    req_pct = 0;
+    snoop_pct = 0;
+    bad_pct = 0;
+    host_ready_pct = 100;
+    answer_data_pct = 0;
+    snooped_req_pct = 0;
+    ctrl_host_enable = 1;
+    repeat (20) tick();
+
+    // a dirty line snooped while the host holds the snoop response channel, then requested
+    bank_a = $urandom_range(Banks - 1);
+    line_a = host_line_in_bank(bank_a);
+    dirty_line[line_a] = 1;
+    snp_rsp_ready_pct = 0;
+    send_snoop(5, line_a);
+    repeat (40) tick();
+    check(host_snp_rsp_valid && host_snp_rsp.id == 5 && host_snp_rsp.has_data,
+          "the answer with data does not wait on the snoop response channel");
+    repeat ($urandom_range(120, 60)) tick();
+    offer_request(bank_a, 3, HREQ_RD_OWN, line_a);
+    repeat (200) tick();
+    check(times_sent(line_a) == 0, "RD_OWN sent ahead of the snoop response with its line's data");
+    snp_rsp_ready_pct = 100;
+    wait_sent(line_a, 20);
+    check(times_sent(line_a) == 1, "RD_OWN not sent once the snoop response was taken");
+    repeat (100) tick();
+
+    // the answer with data queued in its bank behind two answers without data
+    bank_b = (bank_a + 1) % Banks;
+    bank_c = (bank_a + 2) % Banks;
+    line_m1 = host_line_in_bank(bank_b);
+    line_m2 = host_line_in_bank(bank_b);
+    line_l2 = host_line_in_bank(bank_b);
+    line_n1 = host_line_in_bank(bank_c);
+    line_n2 = host_line_in_bank(bank_c);
+    dirty_line[line_l2] = 1;
+    snp_rsp_ready_pct = 0;
+    send_snoop(10, line_m1);
+    repeat (30) tick();
+    send_snoop(11, line_m2);
+    repeat (30) tick();
+    send_snoop(12, line_l2);
+    repeat (30) tick();
+    check(
+        host_snp_rsp_valid && !host_snp_rsp.has_data && bank_answers[bank_b].size() == 2
+          && bank_answers[bank_b][1].rsp.has_data,
+        "the answer with data is not queued behind two answers");
+
+    // a line with no snoop open still leaves
+    offer_request(bank_c, 6, HREQ_RD_SHARED, line_n1);
+    wait_sent(line_n1, 20);
+    check(times_sent(line_n1) == 1, "request for a line with no snoop open was not sent");
+
+    offer_request(bank_b, 4, HREQ_RD_SHARED, line_l2);
+    repeat (5) tick();
+    offer_request(bank_c, 7, HREQ_RD_OWN, line_n2);
+    repeat (150) tick();
+    check(times_sent(line_l2) == 0,
+          "RD_SHARED sent ahead of a queued snoop response with its line's data");
+    snp_rsp_ready_pct = 100;
+    wait_sent(line_l2, 40);
+    wait_sent(line_n2, 40);
+    check(times_sent(line_l2) == 1 && times_sent(line_n2) == 1,
+          "requests not sent once the snoop responses were taken");
+    drain();
+
+    // random traffic with requests to snooped lines and a slow snoop response channel
+    held_requests = 0;
+    req_pct = 50;
+    snoop_pct = 20;
+    bad_pct = 2;
+    host_ready_pct = 70;
+    answer_data_pct = 50;
+    snp_rsp_ready_pct = 30;
+    snooped_req_pct = 30;
+    repeat (6000) tick();
+    snp_rsp_ready_pct = 100;
+    drain();
+    check(held_requests > 0, "no request met a waiting answer with data");
+    $display(
+        "host_agent snoop_data_hold: %0d cycles with a request behind an answer with data, %0d checks",
+        held_requests, checks);
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle_count = 0;
+    messages_seen = 0;
+    message_events = 0;
+    responses_delivered = 0;
+    bad_responses = 0;
+    acks_delivered = 0;
+    writebacks_seen = 0;
+    bad_acks = 0;
+    both_cycles = 0;
+    snoops_sent = 0;
+    snoop_events = 0;
+    snoops_answered = 0;
+    device_snoops = 0;
+    duplicates = 0;
+    busy_seen = 0;
+    for (int unsigned page = 0; page < DevPages; page++) begin
+      page_device[page] = $urandom_range(1);
+    end
+    answer_data_pct = 50;
+    snp_rsp_ready_pct = 80;
+    snooped_req_pct = 10;
+    held_requests = 0;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random";
+    end
+    do_reset();
+    if (test_name == "random") begin
+      test_random();
+    end else if (test_name == "snoop_data_hold") begin
+      test_snoop_data_hold();
+    end else begin
+      fail($sformatf("unknown test %s", test_name));
+    end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
       $finish;
