@@ -653,7 +653,10 @@ below, counted from its allocation. The bound adds the rows of the snoop bound
 derived rather than measured, and holds whatever the ports do, provided the
 host keeps ``host_req_ready`` and ``host_wb_ready`` high. The time the host
 takes to answer each of the MSHR's requests, and a victim's WRITEBACK, is
-added. Without a snoop to the line an MSHR sends at most two requests, its own
+added. So is the time a request waits in the host agent behind a snoop of its
+line (see the interface specification, Writebacks), up to the snoop bound for
+each such request, the MSHR's own or one ahead of it. Without a snoop to the
+line an MSHR sends at most two requests, its own
 and one UPGRADE when a replay finds the line in S or a shared fill has a
 chain or a flip's mark. Each snoop that takes the line from it can add one
 more request, which may be a RD_OWN answered without data and followed by a

@@ -1217,6 +1217,22 @@ unacknowledged is neither requested again, by a miss or by a flip's
 acquisition, nor written back again until its WB_ACK has arrived. Such a miss
 waits with its MSHR allocated, and the acquisition retries.
 
+The snoop response channel is not ordered against the request channel either.
+No request for a line (RD_SHARED, RD_OWN or UPGRADE, from a miss, a re-arm or a
+flip's acquisition) is sent while a snoop response with data for that line
+waits to be transferred, in the host agent or in the bank. The host would
+otherwise grant the line from its own stale copy before the dirty data arrived.
+The host agent compares the line of each request, after the rotation over the
+banks, with the lines of the snoops it has taken and not yet answered, because
+it cannot tell at that point which answers will carry data. A request that
+matches is not presented until every snoop it matched has been answered on the
+snoop response channel. It waits at the head of the request channel, and the
+requests behind it wait with it, as they do while ``host_req_ready`` is low. A
+snoop taken after the comparison does not hold the request, since the bank had
+no dirty copy of the line once it offered the request. The hold cannot
+deadlock, because a snoop response waits only for ``host_snp_rsp_ready`` and
+never for a request, so the hold ends when the host takes the response.
+
 Snoops
 ------
 
