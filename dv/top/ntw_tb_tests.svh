@@ -644,6 +644,45 @@
     minimum_checks = 12;
   endtask
 
+  // A snoop takes a written line while the host holds the snoop response channel, and an ADD to
+  // the line misses 60 to 120 cycles later. Its RD_OWN must wait for the snoop response, so the
+  // grant carries the written data and the ADD returns the written word.
+  task automatic test_snoop_data_before_request();
+    start_test();
+    for (int i = 0; i < 4; i++) begin
+      logic [AddrWidth-1:0] addr;
+      line_addr_t line_addr;
+      int unsigned waited;
+      longint unsigned requests_before;
+      addr = class_addr(i % 2 ? CLASS_HOST_BIAS : CLASS_HOST, 280 + i);
+      line_addr = addr >> LineOffsetWidth;
+      send(i % Ports, make_write(addr, random_line(), '1));
+      drain();
+
+      u_host.snp_rsp_ready_pct = 0;
+      u_host.snoop(line_addr, SNP_INV, 0);
+      waited = 0;
+      while (!u_host.snp_rsp_valid && waited < Watchdog) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(u_host.snp_rsp_valid, $sformatf("no snoop answer presented for line %h", line_addr));
+      wait_cycles($urandom_range(120, 60));
+      requests_before = u_host.requests_seen;
+      send(i % Ports, make_atomic(OP_ADD, 1'b1, addr + 8 * $urandom_range(7), word_t'(i + 1)));
+      wait_cycles(300);
+      check(u_host.requests_seen == requests_before,
+            $sformatf("line %h requested while its snoop response with data waits", line_addr));
+      u_host.snp_rsp_ready_pct = 100;
+      drain();
+      wait_snoops();
+      check(u_host.snoop_data_seen[line_addr],
+            $sformatf("snoop of written line %h answered without data", line_addr));
+    end
+    read_back();
+    minimum_checks = 12;
+  endtask
+
   // A snoop of a shared line is answered at once while its UPGRADE is outstanding, the grant is
   // delivered after the snoop's transfer and before its answer leaves the block, and a write then
   // hits the line. The answer carries no data, so the host's rules leave the line granted.
@@ -1621,6 +1660,14 @@
     if (test_name == "upgrade_snoop") begin
       test_matched = 1'b1;
       test_upgrade_snoop();
+      test_done = 1'b1;
+    end
+  end
+  initial begin
+    wait (test_go);
+    if (test_name == "snoop_data_before_request") begin
+      test_matched = 1'b1;
+      test_snoop_data_before_request();
       test_done = 1'b1;
     end
   end
