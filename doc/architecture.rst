@@ -669,8 +669,10 @@ bound (see the interface specification, Snoop bound) that an MSHR can meet, is
 derived rather than measured, and holds whatever the ports do, provided the
 host keeps ``host_req_ready`` and ``host_wb_ready`` high. The time the host
 takes to answer each of the MSHR's requests, and a victim's WRITEBACK, is
-added. Without a snoop to the line an MSHR sends at most two requests, its own
-and one UPGRADE when a replay finds the line in S or a shared fill has a chain
+added. So is the time a request waits in the host agent behind a snoop of its
+line (see the interface specification, Writebacks), up to the snoop bound for
+each such request, the MSHR's own or one ahead of it. Without a snoop to the
+line an MSHR sends at most two requests, its own and one UPGRADE when a replay finds the line in S or a shared fill has a chain
 or a flip's mark. Each snoop that takes the line from it can add one more
 request, which may be a RD_OWN answered without data and followed by a device
 memory read, so each such snoop adds the request, device memory read, fill pass
