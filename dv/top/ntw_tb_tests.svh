@@ -1334,6 +1334,60 @@
     minimum_checks = 1000;
   endtask
 
+  // hits from every port to uniformly random lines of a cached set. Each port writes or adds
+  // only in its own words of a line, because writes of different ports to one line are
+  // unordered and the reference model could not otherwise give the final value.
+  localparam int unsigned HitLines = 1024;
+  localparam int unsigned HitFirstLine = 3000;
+
+  function automatic logic [ByteEnWidth-1:0] port_bytes(int unsigned p);
+    /*verilator no_inline_task*/
+    logic [ByteEnWidth-1:0] enables;
+    enables = '0;
+    for (int w = 0; w < WordsPerLine; w++) if (w % Ports == p) enables[8*w+:8] = '1;
+    return enables;
+  endfunction
+
+  task automatic hit_stream(opcode_e op, output real rate);
+    longint unsigned start_count;
+    for (int p = 0; p < Ports; p++) begin
+      for (int i = 0; i < 6000; i++) begin
+        logic [AddrWidth-1:0] addr;
+        int unsigned word;
+        addr = class_addr(CLASS_DEV_BIAS, HitFirstLine + $urandom % HitLines);
+        word = p + Ports * ($urandom % (WordsPerLine / Ports));
+        if (op == OP_WRITE) begin
+          send(p, make_write(addr, random_line(), port_bytes(p) & {$urandom, $urandom}));
+        end else begin
+          send(p, make_atomic(op, 1'b1, addr + 48'(8 * word), {$urandom, $urandom}));
+        end
+      end
+    end
+    wait_cycles(500);
+    start_count = completions;
+    wait_cycles(4000);
+    rate = real'(completions - start_count) / real'(4000 * Ports);
+    drain();
+  endtask
+
+  task automatic test_perf_write_hits();
+    real rate;
+    start_test();
+    for (int i = 0; i < HitLines; i++) begin
+      send(i % Ports, make_read(class_addr(CLASS_DEV_BIAS, HitFirstLine + i)));
+    end
+    drain();
+    hit_stream(OP_WRITE, rate);
+    result($sformatf("uniform random WRITE hits, fraction of port bandwidth, %s build", BuildName),
+           rate, "at least 0.90");
+    check(rate >= 0.90, $sformatf("uniform random WRITE hits %0.3f below 0.90", rate));
+    hit_stream(OP_ADD, rate);
+    result($sformatf("uniform random ADD64 hits, fraction of port bandwidth, %s build", BuildName),
+           rate, "printed");
+    read_back();
+    minimum_checks = 2 * 6000 * Ports;
+  endtask
+
   // streams sit 1 MiB apart, which differs in the bank bits that choose the manager, so at
   // every step the four streams use four different managers (or banks in the small build)
   localparam int unsigned StreamSpacing = 16384;
@@ -1800,6 +1854,15 @@
     if (test_name == "perf_hits") begin
       test_matched = 1'b1;
       test_perf_hits();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf_write_hits") begin
+      test_matched = 1'b1;
+      test_perf_write_hits();
       test_done = 1'b1;
     end
   end
