@@ -185,7 +185,13 @@ write from S6 is registered once (the staged write) before it merges into an
 entry, takes a free entry or writes its sub-array, so the choice never waits
 for the ALU result of the same cycle. The S3 read is completed from the
 buffer, the staged write and the write arriving in S3, in that order of age.
-A staged write that does not merge counts as a buffer entry for the S0 hold.
+S0 is held by a flop that is set in the cycle before the buffer could hold
+two or more of its eight entries. Its bound counts the entries that stay, adds
+the write arriving from S6 when its sub-array will be read by the next S2
+operation (the S1 operation now) or holds an entry, and subtracts one for each
+other sub-array that holds an entry and will not be read. When the hold is
+low, the seven operations from S0 to S6 add at most seven entries to the one
+that may remain.
 
 A way hits when its stored code word lies within distance one of the lookup's
 code word (encoded in S1 from the request tag with a zero state), or differs

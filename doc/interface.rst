@@ -1736,6 +1736,18 @@ credits never leaves its bank idle. A bank issues one queue entry, group,
 fill, snoop or maintenance operation per cycle, and a hot word sustains one
 group per cycle.
 
+READ hits issue at one per cycle. WRITE and atomic hits to different lines
+issue at about 0.96 per cycle when their lines fall in uniformly random sets.
+A WRITE or atomic hit reads its line and writes it back, because the data array
+stores whole 64-bit words with their check bits, so it takes the single-port
+data sub-array of its set twice. A bank has four sub-arrays, interleaved by
+set, and a write that meets a read of its sub-array waits in the bank's
+eight-entry write buffer. S0 is held while the buffer could hold two entries in
+the next cycle, because the seven operations from S0 to S6 may each still add
+one. Hits whose lines all fall in one sub-array therefore issue at no more than
+one every two cycles, unless their writes merge in the buffer because they
+share a line.
+
 A miss that finds every way of its set pending, or no free eviction entry, is
 cancelled together with the younger entries of its bank queue and reissued in
 order later. So is a request to a line whose earlier miss has already been

@@ -1,9 +1,10 @@
 module ntw_data_array_sva
   import ntw_pkg::*;
 #(
-    parameter int unsigned WbDepth   = 8,
-    parameter int unsigned SetWidth  = 8,
-    parameter int unsigned WayWidth  = 4,
+    parameter int unsigned WbDepth = 8,
+    parameter int unsigned WbHoldMargin = 6,
+    parameter int unsigned SetWidth = 8,
+    parameter int unsigned WayWidth = 4,
     parameter int unsigned SubArrays = 4
 ) (
     input logic clk,
@@ -50,15 +51,18 @@ module ntw_data_array_sva
     end
   end
 
-  // a full buffer has raised the hold
+  // a full buffer has raised the hold, and without the hold the next count is within the margin
   assert property (@(posedge clk) disable iff (!rst_n) (wb_valid_q == '1) |-> wb_almost_full);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !wb_almost_full |=> ($countones(wb_valid_q) < (WbDepth - WbHoldMargin)));
 
 endmodule
 
 bind ntw_data_array ntw_data_array_sva #(
-    .WbDepth  (WbDepth),
-    .SetWidth (SetWidth),
-    .WayWidth (WayWidth),
+    .WbDepth(WbDepth),
+    .WbHoldMargin(WbHoldMargin),
+    .SetWidth(SetWidth),
+    .WayWidth(WayWidth),
     .SubArrays(SubArrays)
 ) u_data_array_sva (
     .clk(clk),

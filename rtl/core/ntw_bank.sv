@@ -1144,6 +1144,8 @@ module ntw_bank
   ) u_data_array (
       .clk(clk),
       .rst_n(rst_n),
+      .s1_op_valid(op_s1_q.valid),
+      .s1_set(set_s1),
       .s2_op_valid(op_s2_q.valid),
       .s2_rd_valid(late_s2.valid && late_s2.read),
       .s2_rd_set(late_s2.set),

@@ -10,6 +10,10 @@ module ntw_data_array
 
     // set and way fields are sized for the largest build, so smaller builds leave upper bits unused
     /* verilator lint_off UNUSEDSIGNAL */
+    // s1 operation, whose sub-array is known a cycle ahead of its s2 access
+    input logic s1_op_valid,
+    input logic [SetIdxWidth-1:0] s1_set,
+
     // s2 operation and read request
     input logic s2_op_valid,
     input logic s2_rd_valid,
@@ -263,17 +267,68 @@ module ntw_data_array
     end
   end
 
-  // a staged write that will need an entry counts as one
-  logic [CountWidth-1:0] wb_count;
+  // s0 hold
+  //
+  // The hold is a flop that bounds the entries held after next cycle's staged write and
+  // drains, with next cycle's s2 sub-array taken from the s1 operation. A staged write that does
+  // not merge takes an entry only when that read blocks it. Otherwise it writes through or takes
+  // the place of the entry that drains from its sub-array, which is then not counted as a drain.
+  logic [SetWidth-1:0] s1_set_index;
+  logic [WbDepth-1:0] entry_stays;
+  logic [WbDepth-1:0] wb_valid_next;
+  logic [SubArrays-1:0] next_sub_slot;
+  logic [SubArrays-1:0] next_sub_entry;
+  logic [SubArrays-1:0] next_sub_write;
+  logic [CountWidth-1:0] next_count;
+  logic [CountWidth-1:0] next_drains;
+  logic next_merge;
+  logic next_alloc;
+  logic wb_hold_q;
+
+  assign s1_set_index  = s1_set[SetWidth-1:0];
+  assign entry_stays   = wb_valid_q & ~draining;
+  assign wb_valid_next = entry_stays | alloc_select;
 
   always_comb begin
-    wb_count = CountWidth'(staged_valid_q && !wr_merge);
+    next_count = '0;
     for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
-      wb_count += CountWidth'(wb_valid_q[entry_idx]);
+      next_count += CountWidth'(wb_valid_next[entry_idx]);
+    end
+    for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
+      next_sub_slot[sub_idx]  = s1_op_valid && (sub_of(s1_set_index) == SubIdxWidth'(sub_idx));
+      next_sub_write[sub_idx] = wr_valid && (sub_of(wr_set_index) == SubIdxWidth'(sub_idx));
+      next_sub_entry[sub_idx] = wr_alloc && (sub_of(staged_set_q) == SubIdxWidth'(sub_idx));
+      for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
+        if (entry_stays[entry_idx] && (sub_of(wb_set_q[entry_idx]) == SubIdxWidth'(sub_idx))) begin
+          next_sub_entry[sub_idx] = 1'b1;
+        end
+      end
+    end
+    next_merge = wr_alloc && (staged_set_q == wr_set_index) && (staged_way_q == wr_way_index);
+    for (int unsigned entry_idx = 0; entry_idx < WbDepth; entry_idx++) begin
+      if (entry_stays[entry_idx] && (wb_set_q[entry_idx] == wr_set_index)
+          && (wb_way_q[entry_idx] == wr_way_index)) begin
+        next_merge = 1'b1;
+      end
+    end
+    next_alloc  = ((next_sub_write & next_sub_slot) != '0) && !next_merge;
+    next_drains = '0;
+    for (int unsigned sub_idx = 0; sub_idx < SubArrays; sub_idx++) begin
+      next_drains += CountWidth'(next_sub_entry[sub_idx] && !next_sub_slot[sub_idx]
+                                 && !next_sub_write[sub_idx]);
     end
   end
 
-  assign wb_almost_full = (wb_count >= CountWidth'(WbDepth - WbHoldMargin));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_hold_q <= 1'b0;
+    end else begin
+      wb_hold_q <= (32'(next_count) + 32'(next_alloc))
+          >= (32'(next_drains) + WbDepth - WbHoldMargin);
+    end
+  end
+
+  assign wb_almost_full = wb_hold_q;
 
   // sub-arrays, with their inputs registered at the end of s2 and the access in s3
   logic [SubArrays-1:0][LineCodeWidth-1:0] sub_read_data;

@@ -11,6 +11,8 @@ module ntw_data_array
     input logic rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
+    input logic s1_op_valid,
+    input logic [SetIdxWidth-1:0] s1_set,
     input logic s2_op_valid,
     input logic s2_rd_valid,
     input logic [SetIdxWidth-1:0] s2_rd_set,

@@ -53,6 +53,8 @@ module tb_data_array
 
   logic clk;
   logic rst_n;
+  logic s1_op_valid;
+  logic [SetIdxWidth-1:0] s1_set;
   logic s2_op_valid;
   logic s2_rd_valid;
   logic [SetIdxWidth-1:0] s2_rd_set;
@@ -76,6 +78,8 @@ module tb_data_array
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .s1_op_valid(s1_op_valid),
+      .s1_set(s1_set),
       .s2_op_valid(s2_op_valid),
       .s2_rd_valid(s2_rd_valid),
       .s2_rd_set(s2_rd_set),
@@ -173,6 +177,8 @@ module tb_data_array
   endtask
 
   task automatic idle_inputs();
+    s1_op_valid = 1'b0;
+    s1_set = '0;
     s2_op_valid = 1'b0;
     s2_rd_valid = 1'b0;
     s2_rd_set = '0;
@@ -254,8 +260,12 @@ module tb_data_array
     end
     pending_valid = 1'b0;
 
-    // s2 operation, which reserves its sub-array, and its read
+    // s2 operation, which reserves its sub-array, and its read; the s1 operation's set
     foreach (pipeline[idx]) begin
+      if (pipeline_issue[idx] == cycle - 1) begin
+        s1_op_valid = 1'b1;
+        s1_set = SetIdxWidth'(line_set(pipeline[idx].line));
+      end
       if (pipeline_issue[idx] == cycle - int'(ReadStage)) begin
         s2_op_valid = 1'b1;
         s2_rd_set = SetIdxWidth'(line_set(pipeline[idx].line));
@@ -312,6 +322,7 @@ module tb_data_array
   initial begin
     int hot_lines[8];
     int unsigned uniform_holds;
+    int unsigned write_holds;
     checks = 0;
     errors = 0;
     cycle = 0;
@@ -368,6 +379,16 @@ module tb_data_array
       bank_cycle(1'b1, random_op($urandom_range(Lines - 1), 50, 1));
     end
     uniform_holds = hold_cycles - uniform_holds;
+    quiesce();
+
+    // uniform random write hits, each a read and a write of its line, hold measured
+    write_holds = hold_cycles;
+    repeat (20000) begin
+      automatic op_t op = random_op($urandom_range(Lines - 1), 100, 0);
+      op.read = 1'b1;
+      bank_cycle(1'b1, op);
+    end
+    write_holds = hold_cycles - write_holds;
     quiesce();
 
     // A partial write of a line's old tenant followed at once by the full-line write of its new
@@ -441,6 +462,8 @@ module tb_data_array
              poison_words);
     $display("RESULT s0 hold %0d of 20000 cycles in uniform random traffic, %0d in all",
              uniform_holds, hold_cycles);
+    $display("RESULT s0 issue rate of uniform random write hits %0.3f",
+             1.0 - real'(write_holds) / 20000.0);
     check(reads.size() == 0, "reads outstanding");
     if (errors == 0 && checks > 0 && reads_checked > 10000 && singles > 100 && doubles > 100
         && poison_words > 100 && forwarded_reads > 1000 && hold_cycles > 0
