@@ -154,7 +154,7 @@ the test named in its row, on both builds.
 | Hot word, mixed families and 32-bit two-lane streams (`make test`, `top_*_hot_mixed_lanes`) | printed | mixed 1.32, two-lane ADD32 8.00, two-lane mixed 1.31 | 1.27, 4.00, 1.27 |
 | Old values and final value fit one serial order per word (`make test`, hot-word tests) | every run | passes | passes |
 | 64 atomics to one word across a miss, cold host line / host line held S / cold host-bias line / device-bias line (`make test`, `top_*_chain_classes`) | printed | 0.28 / 0.24 / 0.16 / 0.52 | 0.21 / 0.22 / 0.17 / 0.50 |
-| Uniform random READ hits over 256 lines (large 512) (`make test`, `top_*_perf_hits`) | at least 90% of port bandwidth | 97.5% | 91.4% (seed 27, 6b7e334) |
+| Uniform random READ hits over 256 lines (large 512) (`make test`, `top_*_perf_hits`) | at least 90% of port bandwidth | 97.5%, not measured again on 6b7e334 | 91.4% (seed 27, 6b7e334) |
 | Uniform random WRITE hits with random byte enables over 1,024 lines (`make test`, `top_*_perf_write_hits`) | at least 90% of port bandwidth | not measured on 6b7e334 | missed, 88.0% at seed 32 (87.2% to 89.6% over seeds 32 to 35, 6b7e334), because a WRITE hit takes its data sub-array twice (listed in `dv/known_issues.txt`) |
 | Uniform random ADD64 hits over the same lines (`make test`, `top_*_perf_write_hits`) | printed | not measured on 6b7e334 | 86.9% at seed 32 (86.9% to 89.7% over seeds 32 to 35, 6b7e334) |
 | Device memory reads at 100 ns, one stream per AXI4 manager (`make test`, `top_*_perf_devmem`) | at least 90% of the AXI4 ports | 96.3% | 100% |
