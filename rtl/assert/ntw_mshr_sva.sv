@@ -26,6 +26,8 @@ module ntw_mshr_sva
     input logic [Mshrs-1:0] chain_mshr_busy,
     input logic [Mshrs-1:0] chain_mshr_mapped,
     input logic [Mshrs-1:0] entry_own,
+    input logic [Mshrs-1:0] entry_hold,
+    input logic [Mshrs-1:0] entry_marked,
     input line_state_e [Mshrs-1:0] entry_fill_state,
     input logic [Mshrs-1:0] mshr_read_open,
     input logic [Mshrs-1:0][Ports-1:0] mshr_read_ports,
@@ -173,6 +175,10 @@ module ntw_mshr_sva
       decide_mshr_fill_index_s2
   )]);
 
+  // a hold is never marked: the acquisition waits for it to free and then finds the line or
+  // requests it
+  assert property (@(posedge clk) disable iff (!rst_n) (valid & entry_hold & entry_marked) == '0);
+
   // requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
     mshr_host_req_valid && !host_mshr_req_ready |=> mshr_host_req_valid
@@ -222,6 +228,8 @@ bind ntw_mshr ntw_mshr_sva #(
     .chain_mshr_busy(chain_mshr_busy),
     .chain_mshr_mapped(chain_mshr_mapped),
     .entry_own(entry_own),
+    .entry_hold(entry_hold),
+    .entry_marked(entry_marked),
     .entry_fill_state(entry_fill_state),
     .mshr_read_open(mshr_read_open),
     .mshr_read_ports(mshr_read_ports),

@@ -221,6 +221,8 @@ module ntw_mshr
   // read only by the assertion module
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Mshrs-1:0] entry_own;
+  logic [Mshrs-1:0] entry_hold;
+  logic [Mshrs-1:0] entry_marked;
   line_state_e [Mshrs-1:0] entry_fill_state;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Mshrs-1:0] store_fill_busy;
@@ -229,6 +231,8 @@ module ntw_mshr
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_valid
     assign valid[slot] = (entry_q[slot].state != MS_IDLE);
     assign entry_own[slot] = entry_q[slot].own;
+    assign entry_hold[slot] = entry_q[slot].hold;
+    assign entry_marked[slot] = entry_q[slot].acquire;
     assign entry_fill_state[slot] = entry_q[slot].fill_state;
     assign mshr_closed[slot] = entry_q[slot].closed;
     assign mshr_granted[slot] = entry_q[slot].granted;
@@ -242,9 +246,12 @@ module ntw_mshr
   assign mshr_valid = valid;
 
   // An entry with a fill pass still ahead can carry a flip's acquisition: a shared fill then asks
-  // for the upgrade, and one that has sent nothing and answers no read asks for ownership.
+  // for the upgrade, and one that has sent nothing and answers no read asks for ownership. A hold
+  // is never marked, because a snoop can take its line before the release. The acquisition waits
+  // for it to free and then finds the line or requests it.
   for (genvar slot = 0; slot < Mshrs; slot++) begin : g_acquire
-    assign mshr_acquire_open[slot] = valid[slot] && (entry_q[slot].state != MS_ACTIVE);
+    assign mshr_acquire_open[slot] = valid[slot] && (entry_q[slot].state != MS_ACTIVE)
+        && !entry_q[slot].hold;
     assign mshr_acquire[slot] = entry_q[slot].acquire && !walk_mshr_unmark;
   end
 
@@ -710,7 +717,7 @@ module ntw_mshr
         if (walk_mshr_acquire_s2 && (walk_mshr_acquire_index_s2 == IndexWidth'(slot))) begin
           entry.acquire = 1'b1;
           if ((entry_q[slot].state inside {MS_EVICT_WAIT, MS_BIAS_REQ, MS_BIAS_WAIT})
-              && !entry_q[slot].hold && (entry_q[slot].read_ports == '0)) begin
+              && (entry_q[slot].read_ports == '0)) begin
             entry.own = 1'b1;
             entry.acquire_own = !entry_q[slot].own;
           end

@@ -718,6 +718,10 @@ module tb_bank;
   bit host_hold_own[line_t];
   // the request channel held not ready
   bit host_req_block;
+  // WB_ACKs the host keeps back, writebacks seen and host requests made, per line
+  bit host_hold_ack[line_t];
+  bit wb_seen[line_t];
+  int unsigned line_requests[line_t];
   // UPGRADE and RD_OWN requests of one line, counted while the watch is on
   bit own_watch_on;
   line_t own_watch_line;
@@ -741,6 +745,10 @@ module tb_bank;
       end
       host_jobs.push_back('{due: cycle + $urandom_range(1, max_delay), writeback: 1'b0,
                             req: bank_host_req});
+      if (!line_requests.exists(bank_host_req.line_addr)) begin
+        line_requests[bank_host_req.line_addr] = 0;
+      end
+      line_requests[bank_host_req.line_addr]++;
       if (own_watch_on && (bank_host_req.line_addr == own_watch_line)
           && (bank_host_req.op != HREQ_RD_SHARED)) begin
         own_watch_requests++;
@@ -758,6 +766,7 @@ module tb_bank;
         host_memory[bank_host_wb.line_addr] = bank_host_wb.data;
       end
       host_view[bank_host_wb.line_addr] = HV_I;
+      wb_seen[bank_host_wb.line_addr] = 1;
       job = '0;
       job.id = bank_host_wb.id;
       job.line_addr = bank_host_wb.line_addr;
@@ -771,7 +780,9 @@ module tb_bank;
     host_bank_req_ready <= !host_req_block && ($urandom_range(0, 99) < ready_percent);
     host_bank_wb_ready <= ($urandom_range(0, 99) < ready_percent);
     for (int job = 0; job < host_jobs.size(); job++) begin
-      if (host_jobs[job].writeback && host_jobs[job].due <= cycle) begin
+      if (host_jobs[job].writeback && host_jobs[job].due <= cycle
+          && !(host_hold_ack.exists(host_jobs[job].req.line_addr)
+               && host_hold_ack[host_jobs[job].req.line_addr])) begin
         host_bank_ack_valid <= 1'b1;
         host_bank_ack_entry <= EvictIdWidth'(host_jobs[job].req.id.index);
         host_jobs.delete(job);
@@ -1427,6 +1438,14 @@ module tb_bank;
              "a request took an mshr for %h while its acquisition waited", acquire_wait_line));
       end
       count_event("acquire_mark", dut.walk_mark_s2);
+      count_event("hold_mark", dut.walk_mark_s2 && dut.u_mshr.entry_q[dut.mshr_match_index_s2_q].hold);
+      count_event("hold_acquire_wait", dut.u_walker.walk_acquire_s2 && dut.mshr_live_s2
+                  && !dut.walk_mark_s2 && dut.u_mshr.entry_q[dut.mshr_match_index_s2_q].hold
+                  && (dut.u_mshr.entry_q[dut.mshr_match_index_s2_q].state == MshrEvictWait));
+      count_event("mark_order_kill", dut.cancel_s2 && dut.mshr_live_s2
+                  && dut.mshr_mark_shared[dut.mshr_match_index_s2_q] && dut.op_s1_q.valid
+                  && dut.op_s1_q.from_queue
+                  && (dut.op_s1_q.entry.line_addr == dut.op_s2_q.entry.line_addr));
       count_event("mark_shared_hit", dut.do_hit_s2 && dut.mshr_live_s2
                   && dut.mshr_acquire[dut.mshr_match_index_s2_q]);
       if (dut.walk_alloc_s2 || dut.walk_mark_s2
@@ -1629,6 +1648,18 @@ module tb_bank;
   bit line_done_owned;
   int unsigned acquire_reports;
   int unsigned acquire_owned_reports;
+
+  // a range flush of one line, left to finish while the case goes on
+  task automatic flush_line(input line_t line);
+    ctrl_bank_range.start_line = line;
+    ctrl_bank_range.end_line = line + 1'b1;
+    ctrl_bank_range.invalidate = 1'b0;
+    ctrl_bank_range_valid = 1'b1;
+    operations_open++;
+    while (!bank_ctrl_range_ready) @(negedge clk);
+    @(negedge clk);
+    ctrl_bank_range_valid = 1'b0;
+  endtask
 
   // an acquisition handed to the bank without waiting for its report
   task automatic send_acquire(input line_t line);
@@ -2134,6 +2165,11 @@ module tb_bank;
   localparam int unsigned MarkSettle = 200;
   // an aborted flip's acquisitions report within a few cycles of the abort reaching the bank
   localparam int unsigned AbortReportBound = 64;
+  // cycles for a flip's acquisition to meet a hold mshr, and for a marked mshr to settle
+  // after its shared fill
+  localparam int unsigned HoldSettle = 100;
+  localparam int unsigned OrderSettle = 20;
+  localparam logic [3:0] MshrEvictWait = 4'd1;
   localparam logic [3:0] MshrHostReq = 4'd4;
   localparam logic [3:0] MshrHostWait = 4'd5;
   localparam int unsigned PageLineWidth = LineAddrWidth - PageAddrWidth;
@@ -2699,6 +2735,135 @@ module tb_bank;
             fail($sformatf("mark abort: second flip of %h had %0d reports, %0d owned", line,
                            acquire_reports - reports, acquire_owned_reports - owned));
           end
+        end
+        grant_shared = 0;
+      end
+      // A range flush of line L in M keeps L in E until its WB_ACK, which the host keeps back,
+      // and a read of L parks in a hold mshr. A snoop then takes L or leaves it in S, or none
+      // comes, and a flip acquires L. Nothing may be requested for L before the WB_ACK, and the
+      // acquisition must end with L owned. In the last rounds the snoop comes during the flip,
+      // which the tracker aborts, and no UPGRADE or RD_OWN of L may follow the abort.
+      "mark_flush_hold": begin
+        for (int unsigned round = 0; round < 8; round++) begin
+          int unsigned index;
+          int unsigned requests;
+          int unsigned early;
+          int unsigned reports;
+          int unsigned owned;
+          longint unsigned start;
+          bit during;
+          bit snooped;
+          bit marked;
+          snoop_op_e kind;
+          line = chain_line(CHAIN_HOST);
+          during = (round >= 6);
+          snooped = during || (round % 3 != 0);
+          kind = (during ? (round % 2 == 0) : (round % 3 == 1)) ? SNP_SHARED : SNP_INV;
+          void'(make_request(0, line, OP_WRITE, 1));
+          drain("mark flush hold warm up");
+          host_hold_ack[line] = 1;
+          wb_seen[line] = 0;
+          flush_line(line);
+          while (!wb_seen[line]) @(negedge clk);
+          void'(make_request(1 % Ports, line, OP_READ, 1));
+          wait_mshr(line, index);
+          if (!dut.u_mshr.entry_q[index].hold) begin
+            fail($sformatf("mark flush hold: the read of %h took no hold mshr", line));
+          end
+          if (snooped && !during) begin
+            inject_snoop(line, kind);
+            while (snoops_open()) @(negedge clk);
+          end
+          requests = line_requests.exists(line) ? line_requests[line] : 0;
+          reports = acquire_reports;
+          owned = acquire_owned_reports;
+          send_acquire(line);
+          repeat (HoldSettle) @(negedge clk);
+          marked = dut.u_mshr.entry_q[index].acquire;
+          if (during) begin
+            inject_snoop(line, kind);
+            while (snoops_open()) @(negedge clk);
+            flip_abort = 1'b1;
+            own_watch_line = line;
+            own_watch_requests = 0;
+            own_watch_on = 1;
+            start = cycle;
+            while ((acquire_reports == reports) && (cycle - start <= AbortReportBound)) begin
+              @(negedge clk);
+            end
+          end
+          early = (line_requests.exists(line) ? line_requests[line] : 0) - requests;
+          checks++;
+          $display("RESULT mark flush hold round %0d: snoop %0d kind %0d during %0d, hold marked %0d, %0d requests before the WB_ACK",
+                   round, snooped, kind, during, marked, early);
+          if (early != 0) begin
+            fail($sformatf("mark flush hold: %0d requests of %h before its WB_ACK", early, line));
+          end
+          host_hold_ack[line] = 0;
+          start = cycle;
+          while ((acquire_reports == reports) && (cycle - start <= FlipBound)) @(negedge clk);
+          while (!range_done_seen) @(negedge clk);
+          range_done_seen = 0;
+          drain("mark flush hold");
+          checks++;
+          $display("RESULT mark flush hold round %0d: %0d reports, %0d owned, %0d cycles after the WB_ACK was let go",
+                   round, acquire_reports - reports, acquire_owned_reports - owned, cycle - start);
+          if (acquire_reports - reports != 1) begin
+            fail($sformatf("mark flush hold: the acquisition of %h had %0d reports", line,
+                           acquire_reports - reports));
+          end else if (!during && (acquire_owned_reports - owned != 1)) begin
+            fail($sformatf("mark flush hold: the acquisition of %h ended without the line", line));
+          end else if (during && (acquire_owned_reports - owned != 0)) begin
+            fail($sformatf("mark flush hold: the aborted acquisition of %h reported it owned",
+                           line));
+          end
+          if (during) begin
+            while (dut.u_mshr.valid[index] && (dut.u_mshr.entry_q[index].line_addr == line)) begin
+              @(negedge clk);
+            end
+            repeat (MarkSettle) @(negedge clk);
+            flip_abort = 1'b0;
+            own_watch_on = 0;
+            checks++;
+            if (own_watch_requests != 0) begin
+              fail($sformatf("mark flush hold: %0d UPGRADE or RD_OWN of %h after the abort",
+                             own_watch_requests, line));
+            end
+          end
+        end
+      end
+      // An acquisition marks the mshr of port 0's read miss, the read is granted in S and the
+      // host keeps the mark's UPGRADE back. Port 0 then sends a write or an atomic to the line
+      // and a read right behind it, which must return the line with the write applied.
+      "mark_shared_order": begin
+        grant_shared = 1;
+        for (int unsigned round = 0; round < 8; round++) begin
+          int unsigned index;
+          int unsigned hits;
+          line = chain_line((round % 2 == 0) ? CHAIN_HOST : CHAIN_HOST_BIAS);
+          host_hold_shared[line] = 1;
+          host_hold_own[line] = 1;
+          void'(make_request(0, line, OP_READ, 1));
+          wait_mshr(line, index);
+          fork
+            line_operation(LOP_ACQUIRE, line, 1);
+          join_none
+          while (!dut.u_mshr.entry_q[index].acquire) @(negedge clk);
+          host_hold_shared[line] = 0;
+          while (!dut.u_mshr.mshr_mark_shared[index]) @(negedge clk);
+          repeat (OrderSettle) @(negedge clk);
+          hits = event_count.exists("mark_shared_hit") ? event_count["mark_shared_hit"] : 0;
+          void'(make_request(0, line, ((round / 2) % 2 == 0) ? OP_WRITE : OP_ADD, 1));
+          repeat (round / 4) @(negedge clk);
+          void'(make_request(0, line, OP_READ, 1));
+          repeat (MarkSettle) @(negedge clk);
+          checks++;
+          $display("RESULT mark shared order round %0d: %0d reads hit the S copy, %0d replies of port 0 open, mark %0d",
+                   round, event_count["mark_shared_hit"] - hits, outstanding_count[0],
+                   dut.u_mshr.entry_q[index].acquire);
+          host_hold_own[line] = 0;
+          wait fork;
+          drain("mark shared order");
         end
         grant_shared = 0;
       end
