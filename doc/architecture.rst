@@ -443,13 +443,14 @@ and a marked MSHR whose fill brings the line in S asks for the UPGRADE at that
 fill pass, as a shared fill under a chain does. A marked MSHR that has sent
 nothing yet and holds no merged read asks for RD_OWN in place of RD_SHARED. The
 acquisition sends no request of its own and ends on the first pass after the
-MSHR frees, which finds the line in E or M, or reports it lost. An MSHR that
-holds a range-flushed line until its eviction entry's release (``hold``) is
-marked too, but its line is still in E, so it sends nothing and the
-acquisition finds the line in E once it frees. An MSHR past
+MSHR frees, which finds the line in E or M, or reports it lost. An MSHR past
 its fill pass only drains its replays, so the acquisition waits for it to free
-and then sends its own UPGRADE or RD_OWN. Both waits are limited by the MSHR
-lifetime bound in `MSHR file and chains`_.
+and then sends its own UPGRADE or RD_OWN. An MSHR that holds a range-flushed
+line until its eviction entry's release (``hold``) is never marked
+(``mshr_acquire_open`` is low for it), because a snoop can take the line or
+leave it in S before the release. The acquisition waits for it as for an MSHR
+past its fill pass. Both waits are limited by the MSHR lifetime bound in
+`MSHR file and chains`_.
 
 An abort holds ``bias_bank_flip_abort`` from the tracker for as long as the
 command context drains (``CMD_ABORT_DRAIN``). A bank then issues no acquisition
@@ -507,7 +508,10 @@ the same way while the MSHR has no fill data yet, no write or atomic has
 reached the line, nothing is parked and no snoop waits. No read is recorded
 after the first fill pass (``closed``). A marked MSHR waiting after its shared
 fill for its UPGRADE, with nothing parked or chained (``mshr_mark_shared``),
-lets a read hit the S copy instead of cancelling it. The MSHR records up
+lets a read hit the S copy instead of cancelling it. A write that meets it at
+S2 is cancelled, and the cancel takes the younger queue entries in S0 and S1
+with it, while an atomic joins its chain, which clears the flag from the next
+cycle. A read issued behind either therefore never reaches the flag first. The MSHR records up
 to six reads per port (``ReadsPerPort``). The first read's tag is kept in the
 MSHR entry with a count of the port's later reads, and the later tags are
 written as they arrive into the MSHR's row of the read tag RAM in the reply

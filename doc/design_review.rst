@@ -1189,8 +1189,9 @@ recorded reads, and reset in mid-operation, and found them to hold.
 The fixes of rows J1 to J6, the READ share of a port and the derived flip time
 were read against the requirements by a reviewer who had no part in them and
 was given only the changed text of the architecture and the interface
-specification. The cases found are rows K1 to K9. K1 is fixed, and every other
-row is listed in ``dv/known_issues.txt`` under the name given in its row. The
+specification. The cases found are rows K1 to K9. K1, K3 and K4 are fixed, K6
+does not occur in the RTL, and every other row is listed in
+``dv/known_issues.txt`` under the name given in its row. The
 reviewer recomputed the rows of the flip time table (6,996 and 6,012 cycles)
 and found their sums and their bases, other than the MSHR lifetime row of K5,
 to hold.
@@ -1230,17 +1231,38 @@ to hold.
        flip either aborts on a loss or counts L as held after the host took it
        back.
      - High
-     - Not made. Leave the hold unmarked and send the acquisition's own
-       RD_OWN after the WB_ACK, as for a line with a WRITEBACK in flight
-       (``mark_flush_hold``).
-     - None.
+     - Fixed. A hold MSHR is never marked (``mshr_acquire_open`` is low for
+       it). The acquisition waits for it to free, as for an MSHR past its fill
+       pass, and then finds the line in E or M or sends its own UPGRADE or
+       RD_OWN, as for a line with a WRITEBACK in flight. The checker of
+       ``ntw_mshr`` asserts that no hold is marked. A flip acquires only
+       device memory lines, whose range flush keeps the line until the B
+       response of its write with no WB_ACK, and a snoop of such a line waits
+       for that response and so aborts the flip. The case is therefore
+       reached only in the bank bench, with a host memory line.
+     - ``bank_mark_flush_hold`` flushes a line in M, keeps its WB_ACK back,
+       parks a read of it in a hold and snoops it (no snoop, SNP_SHARED or
+       SNP_INV) before an acquisition of it, or during one that is then
+       aborted. It requires no request of the line before the WB_ACK, the
+       line owned when no snoop came during the flip, and no UPGRADE or RD_OWN
+       after an abort. The source before the change reported the line lost in
+       both rounds with SNP_SHARED before the flip, and the checker's
+       assertion failed in the first round. No top-level test places the
+       case, for the reason given.
    * - K4
      - The marked hold MSHR of K3 sees a snoop take L during the flip. The
        text says it requests the line as a miss does, while the snoop aborts
        the flip and an aborted flip sends nothing.
      - Medium
-     - Not made (``mark_hold_snoop``).
-     - None.
+     - Fixed with K3. No hold is marked, and the interface specification no
+       longer says that a marked hold requests the line after a snoop. A
+       snoop to the page during the flip aborts it as any snoop does, and the
+       hold replays its requests as it would without a flip.
+     - ``bank_mark_flush_hold`` snoops the line during the acquisition in
+       its last two rounds, aborts the flip, and requires the acquisition to
+       report unowned within 64 cycles and no UPGRADE or RD_OWN of the line
+       after the abort. Those rounds also passed on the source before K3's
+       change.
    * - K5
      - Every MSHR of bank 0 holds a chain on a line outside page P, and a line
        of P without an MSHR waits for any of them. The host snoops each of
@@ -1257,9 +1279,21 @@ to hold.
        its READ R reads the MSHR's flag, so R hits the S copy and returns the
        value from before W.
      - Medium
-     - Not made. Clear the flag while a request to the line is between S0 and
-       its park (``mark_shared_order``).
-     - None.
+     - Not a fault of the RTL. W meets the MSHR at S2 after its first fill
+       pass (``closed``), so it is cancelled, and the cancel takes every
+       younger queue entry in S0 and S1, R included. Both are issued again in
+       order, and R parks or waits behind W. An atomic in place of W joins the
+       chain, which clears ``mshr_mark_shared`` from the next cycle. The
+       architecture and the interface specification now state this. The
+       checker of ``ntw_bank_lookup`` asserts that no READ takes the S copy
+       within two cycles of a request to the line that parked, chained or was
+       cancelled at S2.
+     - ``bank_mark_shared_order`` sends W (WRITE or ADD) and R from port 0
+       back to back or one cycle apart to the line of a marked MSHR that
+       waits for its UPGRADE, in eight rounds, and R returns the line with W
+       applied in each, on the source before and after K3's change. On a copy
+       of ``ntw_bank_lookup`` whose cancel does not take the entry in S1, the
+       assertion and the data check both fail.
    * - K7
      - Every MSHR that sends RD_SHARED has recorded its allocating read, so
        "holds no merged read" must mean a read besides that one.

@@ -1516,13 +1516,17 @@ the MSHR has sent nothing yet and holds no merged read, it sends RD_OWN in
 place of RD_SHARED, and if its fill brings the line in S, it sends UPGRADE at
 that fill. A read that reaches the line after that shared fill and before the
 UPGRADE's grant is answered from the S copy while the line is held in S,
-unless a request to the line that the fill did not answer still waits. A line whose MSHR is past its fill is requested after that MSHR
-frees, and a line with a WRITEBACK awaiting WB_ACK is requested only after the
-WB_ACK. An MSHR that keeps a range-flushed line held in E until its WB_ACK
-sends nothing for the flip, and the line is acquired in E once it frees. If a
-snoop takes that line first, the MSHR requests it as a miss does. While the
-flip runs, no line of the page is chosen as a victim. Misses to the page are
-host-bias misses until the commit, so they ask the host for their lines.
+unless a request to the line that the fill did not answer still waits. An
+earlier write or atomic of the same port to the line counts as such a
+request until it has taken effect. A line whose MSHR is past its fill is
+requested after that MSHR frees, and a line with a WRITEBACK awaiting WB_ACK
+is requested only after the WB_ACK. The same holds for a range-flushed line
+that an MSHR keeps in E until its writeback completes (the WB_ACK, or the B
+response of a device memory line's write). The flip sends nothing for it
+while that MSHR waits, and once the MSHR frees the line is counted if it is
+held in E or M and requested otherwise. While the flip runs, no line of the
+page is chosen as a victim. Misses to the page are host-bias misses until the
+commit, so they ask the host for their lines.
 
 The flip aborts when the device loses a line of the page before the commit, to
 a snoop, a range invalidate or an uncorrectable tag error. It also aborts on
@@ -1683,7 +1687,8 @@ the host.
      - 2,842
      - One MSHR lifetime, with three host answers (WB_ACK, request and
        UPGRADE). A line whose MSHR has its fill still to come is acquired
-       through it. A line whose MSHR is past its fill waits for it to free. A
+       through it. A line whose MSHR is past its fill, or keeps the line after
+       a range flush, waits for it to free. A
        line without an MSHR waits for the first of the bank's MSHRs to free,
        because walker operations issue ahead of queue entries.
    * - Own request
