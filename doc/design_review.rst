@@ -1292,8 +1292,9 @@ to hold.
        back to back or one cycle apart to the line of a marked MSHR that
        waits for its UPGRADE, in eight rounds, and R returns the line with W
        applied in each, on the source before and after K3's change. On a copy
-       of ``ntw_bank_lookup`` whose cancel does not take the entry in S1, the
-       assertion and the data check both fail.
+       of ``ntw_bank_lookup`` whose cancel does not take the entry in S1, R
+       takes the S copy in the first round and the assertion fails. With
+       assertions off, the test fails on R answered twice and then stalls.
    * - K7
      - Every MSHR that sends RD_SHARED has recorded its allocating read, so
        "holds no merged read" must mean a read besides that one.
