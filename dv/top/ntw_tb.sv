@@ -883,6 +883,7 @@ module ntw_tb;
   `include "ntw_tb_tests_hold.svh"
   `include "ntw_tb_tests_flip_time.svh"
   `include "ntw_tb_tests_marks.svh"
+  `include "ntw_tb_tests_faults.svh"
 
   // test selection
 
