@@ -620,6 +620,10 @@ package ntw_tb_pkg;
     int unsigned num_ports;
     longint unsigned node_limit;
     longint unsigned nodes;
+    // the longest prefix the last search placed, to report where it ran out
+    int unsigned deepest;
+    word_t deepest_value;
+    int unsigned deepest_position[MaxPorts];
 
     function new(int unsigned ports);
       num_ports = ports;
@@ -707,6 +711,9 @@ package ntw_tb_pkg;
       goal = total();
       value = initial_value;
       nodes = 0;
+      deepest = 0;
+      deepest_value = initial_value;
+      deepest_position = position;
       try_from = 0;
       expand_only = 1'b0;
 
@@ -718,6 +725,11 @@ package ntw_tb_pkg;
         end
 
         stepped = 1'b0;
+        if (frame_port.size() > deepest) begin
+          deepest = frame_port.size();
+          deepest_value = value;
+          deepest_position = position;
+        end
         if (!expand_only) begin
           word_t key;
           if (frame_port.size() == goal && value == final_value) begin

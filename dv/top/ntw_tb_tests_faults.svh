@@ -96,41 +96,20 @@
     return {1'b0, 8'(127 + exponent), 23'((value << (23 - exponent)) & 32'h007F_FFFF)};
   endfunction
 
-  // after a failed order search, the first reply that the accept order does not explain, as a
-  // pointer for the reader; the search over every order is the check itself
-  function automatic void accept_order_case(int slot, string what);
-    int unsigned position[MaxPorts];
+  // after a failed order search, the next reply of every port at the longest prefix it placed
+  function automatic void deepest_case(int slot, string what);
     word_t value;
-    int unsigned placed;
-    for (int p = 0; p < MaxPorts; p++) position[p] = 0;
-    value = slot_initial[slot];
-    placed = 0;
-    forever begin
-      int pick;
-      word_t next;
+    value = checkers[slot].deepest_value;
+    $display("  %s: %0d of %0d replies placed in one serial order, the word then holds %h", what,
+             checkers[slot].deepest, checkers[slot].total(), value);
+    for (int p = 0; p < Ports; p++) begin
       observed_op_t entry;
-      pick = -1;
-      for (int p = 0; p < Ports; p++) begin
-        if (position[p] < checkers[slot].ops[p].size()
-            && (pick < 0 || checkers[slot].ops[p][position[p]].accepted
-                            < checkers[slot].ops[pick][position[pick]].accepted)) begin
-          pick = p;
-        end
-      end
-      if (pick < 0) break;
-      entry = checkers[slot].ops[pick][position[pick]];
-      if (!checkers[slot].explains(entry, value, next)) begin
-        $display("  %s, in accept order after %0d replies: port %0d %s%0d at offset %0d operand %h accepted at cycle %0d returned %h, the accept order gives %h",
-                 what, placed, pick, entry.op.name(), entry.size64 ? 64 : 32, entry.offset, entry.operand,
-                 entry.accepted, entry.observed,
-                 entry.size64 ? value : (value >> (8 * entry.offset)) & 64'hFFFF_FFFF);
-        return;
-      end
-      value = next;
-      position[pick]++;
-      placed++;
+      if (checkers[slot].deepest_position[p] >= checkers[slot].ops[p].size()) continue;
+      entry = checkers[slot].ops[p][checkers[slot].deepest_position[p]];
+      $display("  port %0d %s%0d at offset %0d operand %h accepted at cycle %0d: returned %h, that order gives %h",
+               p, entry.op.name(), entry.size64 ? 64 : 32, entry.offset, entry.operand, entry.accepted,
+               entry.observed, entry.size64 ? value : (value >> (8 * entry.offset)) & 64'hFFFF_FFFF);
     end
-    $display("  %s: the accept order explains all %0d replies and ends at %h", what, placed, value);
   endfunction
 
   task automatic close_fault_slot(int slot, string what);
@@ -140,7 +119,7 @@
     if (errors_seen != errors_before) begin
       $display("case: %s, %0d replies: expected one serial order that explains every reply and the final value, seen none",
                what, checkers[slot].total());
-      accept_order_case(slot, what);
+      deepest_case(slot, what);
     end
   endtask
 
@@ -246,8 +225,8 @@
     $display("line %h: %0d FADD to word 0, %0d ADD to word 1, %0d group members on word 2 and on line %h, %0d ports",
              base, fadd_count, add_count, group_count, other, Ports);
     close_fault_slot(FaddSlot, $sformatf("FADD 32-bit to both halves of word 0 of line %h", base));
-    close_fault_slot(AddSlot, $sformatf("ADD 64-bit and 32-bit to word 1 of line %h", base + 8));
-    close_fault_slot(GroupSlot, $sformatf("ADD and boolean groups on word 2 of line %h", base + 16));
+    close_fault_slot(AddSlot, $sformatf("ADD 64-bit and 32-bit to word 1 of line %h", base));
+    close_fault_slot(GroupSlot, $sformatf("ADD and boolean groups on word 2 of line %h", base));
     close_fault_slot(OtherSlot, $sformatf("ADD and boolean groups on word 0 of line %h", other));
     read_back();
     minimum_checks = Ports * SegmentSteps;
