@@ -647,7 +647,7 @@
   // A snoop takes a written line while the host holds the snoop response channel, and an ADD to
   // the line misses 60 to 120 cycles later. Its RD_OWN must wait for the snoop response, so the
   // grant carries the written data and the ADD returns the written word.
-  task automatic test_snoop_data_before_request();
+  task automatic test_snoop_data_hold_request();
     start_test();
     for (int i = 0; i < 4; i++) begin
       logic [AddrWidth-1:0] addr;
@@ -1719,9 +1719,9 @@
   end
   initial begin
     wait (test_go);
-    if (test_name == "snoop_data_before_request") begin
+    if (test_name == "snoop_data_hold_request") begin
       test_matched = 1'b1;
-      test_snoop_data_before_request();
+      test_snoop_data_hold_request();
       test_done = 1'b1;
     end
   end
