@@ -682,7 +682,8 @@ back every dirty line it handles and removes every line it handles from the
 cache. Writebacks go to device memory or to the host as described in
 `Host link`_ and `Device memory`_. When the operation completes,
 ``RANGE_STATUS.BUSY`` falls and ``IRQ_STATUS.RANGE_DONE`` is set. The operation
-completes once every writeback it started has its B response or WB_ACK.
+completes once every writeback it started has its B response or WB_ACK, or has
+been dropped because a snoop took the line's data (see `Snoops`_).
 
 Bias flips
 ----------
@@ -1236,8 +1237,9 @@ flip's acquisition) is sent while a snoop response with data for that line
 waits to be transferred, in the host agent or in the bank. The host would
 otherwise grant the line from its own stale copy before the dirty data arrived.
 The host agent compares the line of each request, after the rotation over the
-banks, with the lines of the snoops it has taken and not yet answered, because
-it cannot tell at that point which answers will carry data. A request that
+banks, with the lines of the open snoops, those it has taken and not yet
+answered, because it cannot tell at that point which answers will carry data.
+A snoop dropped as unexpected is never open. A request that
 matches is not presented until every snoop it matched has been answered on the
 snoop response channel. It waits at the head of the request channel, and the
 requests behind it wait with it, as they do while ``host_req_ready`` is low. A
@@ -1289,8 +1291,8 @@ When a snoop takes the data of a line in the eviction buffer, the entry's
 WRITEBACK is dropped if it has not yet been presented on ``host_wb``. One
 already presented completes unchanged, and the entry is freed by its WB_ACK.
 The host must accept a WRITEBACK and a snoop response with data for the same
-line in either order, and a WRITEBACK of the line that was not presented before
-that response is never presented. The entry gives its data to no later snoop,
+line in either order, and the entry's WRITEBACK, if it was not presented before
+that response, is never presented. The entry gives its data to no later snoop,
 which is answered from the state the first snoop left in the cache, so a line
 held only in the eviction buffer is then Not held.
 
