@@ -10,7 +10,11 @@ module ntw_bank_data_sva #(
     input logic alu_continue_s5,
     input logic chain_write_s6,
     input logic late_valid_s6,
-    input logic late_atomic_s6
+    input logic late_atomic_s6,
+    input logic late_snoop_s6,
+    input logic fadd_done_valid,
+    input logic op_write_valid_s6,
+    input logic displaced_valid_q
 );
 
   // a later segment takes a slot that the issue stage left empty
@@ -28,6 +32,13 @@ module ntw_bank_data_sva #(
     chain_write_s6 |-> (late_valid_s6 && !late_atomic_s6));
   cover property (@(posedge clk) disable iff (!rst_n) chain_write_s6);
 
+  // a sum displaces only a snoop's scrub, and never while an earlier displaced write waits
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fadd_done_valid && op_write_valid_s6 |-> late_valid_s6 && late_snoop_s6 && !late_atomic_s6);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fadd_done_valid && op_write_valid_s6 |-> !displaced_valid_q);
+  cover property (@(posedge clk) disable iff (!rst_n) fadd_done_valid && op_write_valid_s6);
+
 endmodule
 
 bind ntw_bank_data ntw_bank_data_sva #(
@@ -42,5 +53,9 @@ bind ntw_bank_data ntw_bank_data_sva #(
     .alu_continue_s5(alu_continue_s5),
     .chain_write_s6(chain_data_write_mask_s6 != '0),
     .late_valid_s6(late_s6_q.valid),
-    .late_atomic_s6(late_s6_q.atomic)
+    .late_atomic_s6(late_s6_q.atomic),
+    .late_snoop_s6(late_s6_q.snoop),
+    .fadd_done_valid(alu_fadd_done_valid),
+    .op_write_valid_s6(op_write_s6.valid),
+    .displaced_valid_q(displaced_valid_q)
 );

@@ -14,7 +14,8 @@ module ntw_bank_issue_sva #(
     input logic fill_blocked,
     input logic mshr_issue_fill_valid,
     input logic mshr_issue_fill_has_data,
-    input logic take_fill
+    input logic take_fill,
+    input logic fadd_slot_reserved
 );
 
   // the registered counts may lag but never promise more than is free
@@ -26,6 +27,9 @@ module ntw_bank_issue_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_enable && !segment_hold && !take_snoop && !fill_blocked && mshr_issue_fill_valid
         && mshr_issue_fill_has_data |-> take_fill);
+
+  // no later segment of a group takes the slot in which an fp32 sum writes the array
+  assert property (@(posedge clk) disable iff (!rst_n) !(segment_hold && fadd_slot_reserved));
 
   cover property (@(posedge clk) disable iff (!rst_n) mshr_free_q < mshr_free_count);
   cover property (@(posedge clk) disable iff (!rst_n) mshr_free_q == '0);
@@ -48,5 +52,6 @@ bind ntw_bank_issue ntw_bank_issue_sva #(
     .fill_blocked(fill_blocked),
     .mshr_issue_fill_valid(mshr_issue_fill_valid),
     .mshr_issue_fill_has_data(mshr_issue_fill_has_data),
-    .take_fill(take_fill)
+    .take_fill(take_fill),
+    .fadd_slot_reserved(fadd_slot_reserved)
 );

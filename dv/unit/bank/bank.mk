@@ -90,6 +90,8 @@ BANK_ARGS_flush_race := +requests=3000 +sets=1 +tags=6 +atomic_percent=20 +write
 BANK_ARGS_fadd := +requests=2000 +sets=2 +tags=4 +atomic_percent=40 +fadd_percent=50
 BANK_ARGS_fadd_snoops := +requests=2000 +sets=1 +tags=6 +atomic_percent=40 +fadd_percent=50 \
   +snoop_permille=60 +burst_percent=60 +write_percent=30 +device_percent=0
+BANK_ARGS_fadd_groups := +requests=0 +fadd_groups=3000 +sets=2 +tags=4 +device_percent=100 \
+  +ready_percent=100 +require0=group_behind_fadd +require1=segment_hold
 BANK_ARGS_chain_pending := +requests=300 +sets=2 +tags=8 +atomic_percent=30 +group_percent=20 \
   +chain_case=pending +max_delay=120 +require0=chain_fresh +require1=chain_join
 BANK_ARGS_chain_over_buffer := +requests=0 +chain_case=over_buffer +max_delay=200 \

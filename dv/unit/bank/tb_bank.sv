@@ -1093,6 +1093,181 @@ module tb_bank;
     end
   endtask
 
+  // fp32 adds on word 0 of one line beside groups of two segments on word 1 of that line and of
+  // a line in another set, with single atomics, reads and partial writes between them, one queue
+  // entry per cycle. Every group and single is checked against the model's queue order.
+  int unsigned fadd_groups;
+  int unsigned fadd_groups_sent;
+
+  function automatic logic [63:0] small_operand();
+    return ($urandom_range(0, 2) == 0) ? 64'($urandom_range(0, 3)) : {$urandom, $urandom};
+  endfunction
+
+  function automatic bit word_single(input int unsigned port, input line_t line,
+                                     input int unsigned word, input opcode_e op,
+                                     input logic size64, input logic half);
+    bank_entry_t entry;
+    data_t value;
+    data_t expected;
+    logic [63:0] old;
+    logic [63:0] operand;
+    if (!tag_free(port)) begin
+      return 0;
+    end
+    value = line_value(line);
+    old = value[word*64+:64];
+    operand = small_operand();
+    entry = '0;
+    entry.line_addr = line;
+    entry.port = PortIdWidth'(port);
+    entry.word_idx = WordIdxWidth'(word);
+    entry.data[word*64+:64] = operand;
+    if (op == OP_FADD) begin
+      logic [31:0] sum;
+      sum = fp32_add(half ? old[63:32] : old[31:0], half ? operand[63:32] : operand[31:0]);
+      if (half) begin
+        value[word*64+32+:32] = sum;
+      end else begin
+        value[word*64+:32] = sum;
+      end
+    end else begin
+      value[word*64+:64] = apply_atomic(op, size64, half, old, operand, '0);
+    end
+    expected = atomic_reply(size64, half, word, old);
+    entry.member[port].valid = 1'b1;
+    entry.member[port].op = op;
+    entry.member[port].size64 = size64;
+    entry.member[port].half = half;
+    entry.member[port].tag = ReqTagWidth'(take_tag(port, line, expected, ST_OK));
+    current[line] = value;
+    atomics_sent++;
+    issued++;
+    request_queue.push_back(entry);
+    return 1;
+  endfunction
+
+  // members before the boundary and after it never share a segment: 32-bit adds then a 64-bit
+  // add, adds then Boolean maps, or Boolean maps then a 64-bit add
+  function automatic bit two_segment_group(input line_t line, input int unsigned word);
+    bank_entry_t entry;
+    data_t value;
+    logic [Ports-1:0] members;
+    int unsigned count;
+    int unsigned boundary;
+    int unsigned index;
+    int unsigned mode;
+    logic add_size64;
+    members = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      members[port] = ($urandom_range(0, 3) != 0) && tag_free(port);
+    end
+    count = $countones(members);
+    if (count < 2) begin
+      return 0;
+    end
+    boundary = $urandom_range(1, count - 1);
+    mode = $urandom_range(0, 2);
+    add_size64 = ($urandom_range(0, 1) != 0);
+    value = line_value(line);
+    entry = '0;
+    entry.is_group = 1'b1;
+    entry.line_addr = line;
+    entry.word_idx = WordIdxWidth'(word);
+    index = 0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (members[port]) begin
+        opcode_e op;
+        logic size64;
+        logic half;
+        logic [63:0] operand;
+        logic [63:0] old;
+        bit first;
+        first = (index < boundary);
+        case (mode)
+          0: begin
+            op = OP_ADD;
+            size64 = !first;
+          end
+          1: begin
+            op = first ? OP_ADD : opcode_e'(int'(OP_AND) + $urandom_range(0, 2));
+            size64 = first ? add_size64 : ($urandom_range(0, 1) != 0);
+          end
+          default: begin
+            op = first ? opcode_e'(int'(OP_AND) + $urandom_range(0, 2)) : OP_ADD;
+            size64 = first ? ($urandom_range(0, 1) != 0) : 1'b1;
+          end
+        endcase
+        half = !size64 && ($urandom_range(0, 1) != 0);
+        operand = small_operand();
+        old = value[word*64+:64];
+        value[word*64+:64] = apply_atomic(op, size64, half, old, operand, '0);
+        if (entry.member == '0) begin
+          entry.port = PortIdWidth'(port);
+        end
+        entry.member[port].valid = 1'b1;
+        entry.member[port].op = op;
+        entry.member[port].size64 = size64;
+        entry.member[port].half = half;
+        entry.member[port].tag =
+            ReqTagWidth'(take_tag(port, line, atomic_reply(size64, half, word, old), ST_OK));
+        entry.data[port*64+:64] = operand;
+        issued++;
+        index++;
+      end
+    end
+    current[line] = value;
+    groups_sent++;
+    request_queue.push_back(entry);
+    return 1;
+  endfunction
+
+  task automatic fadd_beside_groups(input int unsigned count);
+    line_t lines[2];
+    int unsigned made;
+    lines[0] = pool[0];
+    lines[1] = pool[num_tags];
+    if (num_sets < 2) begin
+      fail("the fp32 and group test needs two sets");
+      return;
+    end
+    foreach (lines[which]) begin
+      void'(make_request(0, lines[which], OP_READ, 1));
+    end
+    drain("fp32 and group warm up");
+    made = 0;
+    while (made < count) begin
+      @(negedge clk);
+      while ((request_queue.size() < 8) && (made < count)) begin
+        line_t line;
+        int unsigned port;
+        int unsigned pick;
+        bit sent;
+        line = lines[($urandom_range(0, 3) == 0) ? 1 : 0];
+        port = $urandom_range(0, Ports - 1);
+        pick = $urandom_range(0, 99);
+        if (pick < 35) begin
+          sent = word_single(port, line, 0, OP_FADD, 1'b0, ($urandom_range(0, 1) != 0));
+        end else if (pick < 75) begin
+          sent = two_segment_group(line, 1);
+        end else if (pick < 90) begin
+          logic size64;
+          size64 = ($urandom_range(0, 1) != 0);
+          sent = word_single(port, line, 1, ($urandom_range(0, 3) == 0) ? OP_SWAP : OP_ADD, size64,
+                             !size64 && ($urandom_range(0, 1) != 0));
+        end else begin
+          sent = make_request(port, line, ($urandom_range(0, 1) != 0) ? OP_READ : OP_WRITE, 1);
+        end
+        if (sent) begin
+          made++;
+          fadd_groups_sent++;
+        end else begin
+          break;
+        end
+      end
+    end
+    drain("fp32 beside groups");
+  endtask
+
   // directed groups: every member spelled out, the model segments the group by the
   // specification's keys and applies it one member at a time
   typedef struct {
@@ -1366,6 +1541,17 @@ module tb_bank;
     end
   endfunction
 
+  // fp32 adds issued in the last four cycles
+  logic [3:0] fadd_issue_history;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fadd_issue_history <= '0;
+    end else begin
+      fadd_issue_history <= {fadd_issue_history[2:0], dut.u_issue.fadd_issue_s0};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       count_event("miss_bypass",
@@ -1383,6 +1569,9 @@ module tb_bank;
       count_event("snoop_park", dut.do_snoop_park_s2);
       count_event("snoop_defer", dut.do_snoop_defer_s2);
       count_event("segment_hold", dut.segment_hold);
+      count_event("group_behind_fadd",
+                  dut.u_issue.take_request && dut.u_issue.request_entry.is_group
+                  && (dut.u_issue.segment_count_s0 > 1) && (fadd_issue_history != '0));
       count_event("acquire_fetch", dut.walk_alloc_s2);
       count_event("walk_writeback", dut.walk_evict_s2 || dut.walk_flush_s2);
       count_event("flush_hold", dut.do_hold_s2);
@@ -1987,6 +2176,7 @@ module tb_bank;
     if (!$value$plusargs("hot_groups=%d", hot_groups)) hot_groups = 0;
     if (!$value$plusargs("hot_family=%d", hot_family)) hot_family = 0;
     if (!$value$plusargs("fadd_percent=%d", fadd_percent)) fadd_percent = 0;
+    if (!$value$plusargs("fadd_groups=%d", fadd_groups)) fadd_groups = 0;
     maintenance = $test$plusargs("maintenance");
     flush_race = $test$plusargs("flush_race");
     fill_faults = $test$plusargs("fill_faults");
@@ -2058,6 +2248,13 @@ module tb_bank;
     if ($value$plusargs("bound_case=%s", bound_case)) begin
       chain_line_count = 0;
       bound_cases(bound_case);
+    end
+    if (fadd_groups != 0) begin
+      fadd_groups_sent = 0;
+      fadd_beside_groups(fadd_groups);
+      if (fadd_groups_sent == 0) begin
+        fail("no fp32 add or group was sent");
+      end
     end
     if ($test$plusargs("group_cases")) begin
       group_cases();
