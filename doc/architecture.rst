@@ -759,7 +759,9 @@ that cycle.
 
 CAS is a compare and select in the same loop. FADD runs in the separate FP32
 adder, and later operations on its word wait at S0 until the sum is close
-enough to be forwarded.
+enough to be forwarded. The sum writes the array at S6 of the slot two cycles
+behind the FADD, in which only a snoop may issue. A group of several segments
+waits at S0 while one of its later segments would take that slot.
 
 Poison
 ------

@@ -152,7 +152,8 @@ module ntw_bank_issue
   // an fp32 add writes its word FaddLatency cycles after s5. Until its s5 is that close, later
   // operations on the word, and misses to its set that could evict it, wait. The operation issued
   // FaddLatency - 1 cycles after it would write the array in the same cycle as the sum, so only
-  // snoops, which write nothing but a rare scrub, issue in that slot.
+  // snoops, which write nothing but a rare scrub, issue in that slot. A group of several
+  // segments also waits while one of its later segments would take that slot.
   localparam int unsigned FaddWindow = FaddLatency - 1;
   localparam int unsigned ScrubGuardCycles = 7;
 
@@ -179,6 +180,8 @@ module ntw_bank_issue
   logic [LineAddrWidth-1:0] snoop_line_s0;
   logic [SetIdxWidth-1:0] walk_set_s0;
   logic [$clog2(ScrubGuardCycles+1)-1:0] scrub_guard_q;
+  logic [SegmentCountWidth-1:0] request_slots_s0;
+  logic [SegmentCountWidth-1:0] replay_slots_s0;
 
   assign issue_enable = sweep_done && !wb_almost_full && !displaced_write_valid;
   assign fadd_issue_s0 = (take_replay && mshr_issue_replay_fadd)
@@ -244,6 +247,12 @@ module ntw_bank_issue
         end
         if (fadd_track[stage].from_replay && (fadd_track[stage].mshr == mshr_issue_replay_index))
         begin
+          replay_blocked = 1'b1;
+        end
+        if ((stage + 32'(request_slots_s0)) >= FaddWindow) begin
+          request_blocked = 1'b1;
+        end
+        if ((stage + 32'(replay_slots_s0)) >= FaddWindow) begin
           replay_blocked = 1'b1;
         end
         if (fadd_track[stage].line_addr == mshr_issue_fill_line) begin
@@ -315,6 +324,10 @@ module ntw_bank_issue
   // which covers any number of segments it can have.
   assign replay_members_s0 = SegmentCountWidth'($countones(mshr_issue_replay_members));
   assign segment_hold = (follow_slots_q != '0);
+
+  // alu slots from s0 on that a request or a replay fills
+  assign request_slots_s0 = request_entry.is_group ? segment_count_s0 : SegmentCountWidth'(1);
+  assign replay_slots_s0 = (replay_members_s0 > 1) ? replay_members_s0 : SegmentCountWidth'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
