@@ -1314,3 +1314,102 @@ to hold.
      - Low
      - Not made (``mark_text_cases``).
      - Not applicable.
+
+The mends of this round changed the architecture and the interface
+specification in eight places: the reset copies, the re-arm of a device memory
+MSHR at its bias lookup, the host agent's hold of a request behind an open
+snoop, the withdrawal of a WRITEBACK whose data a snoop took, the acquisition's
+wait for a hold MSHR, the registered write buffer hold and the bank's hit
+issue rates, and the counter, poison and error log text. The changed text was
+read against the requirements by a reviewer who had no part in it and was given
+only that text. The cases found are rows L1 to L9. The reviewer found nothing
+to show in the reset copies, the re-arm and its walk, the wait for a hold MSHR
+or the order of a write against a marked MSHR, and recomputed the re-arm's
+2,433 and 2,149 cycles and the hit issue rates of 0.96 and 0.5 per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - A range flush's WRITEBACK of a line in M waits unpresented while
+       ``host_wb_ready`` is low. A SNP_INV takes the line's data and the
+       WRITEBACK is dropped, so no WB_ACK comes, and the operation waits for a
+       WB_ACK of every writeback it started.
+     - High
+     - Fixed in the text. A WRITEBACK dropped because a snoop took the data
+       counts as finished. The entry is released at the take, as for an
+       entry still queued.
+     - None (``range_wb_dropped``).
+   * - L2
+     - A snoop takes an entry at S2 while its WRITEBACK sits in the bank's
+       output register, and the host agent takes the WRITEBACK the next
+       cycle. The entry is freed without its WB_ACK.
+     - Medium
+     - Does not occur. The bank's writeback valid is low from the cycle
+       after the take, so a WRITEBACK is handed on at the latest in the
+       take's own cycle, and such an entry waits for its WB_ACK.
+     - ``bank_evict_snoop_taken`` (the position handed on).
+   * - L3
+     - A flip's RD_OWN waits in the host agent behind a request held by a
+       snoop of another line, whose bias check misses and takes up to the
+       snoop bound, and each request ahead can be held in turn. Other MSHRs
+       of the bank can lose lines of other pages to snoops and re-arm. The
+       flip time and the MSHR lifetime count neither.
+     - High
+     - Not made (``flip_bound_request_hold``).
+     - None.
+   * - L4
+     - A snoop dropped as unexpected stays among the host agent's open
+       snoops, so a request of its line is held for ever and every request
+       behind it stops.
+     - High
+     - Does not occur. A dropped snoop never opens a snoop slot
+       (``ntw_host_agent``), and the text now says so.
+     - None.
+   * - L5
+     - 27 fill passes and 126 snoop passes ahead of a snoop fall in sets of
+       one sub-array, so the fills' line writes wait in the write buffer and
+       the S0 hold idles S0 about once per fill. The 153 operations take
+       about 180 cycles against the 153 of the snoop bound's row for other
+       work at S0.
+     - Medium
+     - Not made (``bound_write_buffer_hold``).
+     - None.
+   * - L6
+     - A range flush skips a line of a page that a flip to device bias holds
+       and leaves it dirty. The flip ends before ``BUSY`` falls, so at that
+       time no flip holds the page, and the text does not say at which moment
+       the exception applies.
+     - Medium
+     - Not made (``range_flip_hold_moment``).
+     - None.
+   * - L7
+     - A flip's table update reads a table line that returns SLVERR or
+       ``user`` = 1, replaces its page's word and writes the whole line back,
+       so the bits of the other pages of that line are written from a read
+       that failed.
+     - High
+     - Not made (``bias_table_update_error``). Found by reading the text,
+       and the RTL was not read for it.
+     - None.
+   * - L8
+     - A bank event in the cycle before a ``CNT_CTRL.CLEAR`` write enters its
+       count three edges after it, after the clear, so an event older than
+       the clear can be counted after it. The paragraph also gives three
+       edges for every event and then two for host events.
+     - Medium
+     - Not made (``counter_clear_delay``).
+     - None.
+   * - L9
+     - "A WRITEBACK of the line that was not presented before that response
+       is never presented" forbids every later WRITEBACK of the line, even
+       after a new grant and eviction.
+     - Low
+     - Fixed. The rule names the entry's own WRITEBACK.
+     - Not applicable.
