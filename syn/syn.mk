@@ -32,6 +32,11 @@ NTW_PNR_FLOW_ARGS_ntw_large@ntw_req_port ?= CORE_UTILIZATION=3
 NTW_PNR_FLOW_ARGS_ntw_small@ntw_req_port ?= CORE_UTILIZATION=10
 NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=3
 
+# The combining unit's reset removal paths met hold by a few picoseconds after
+# repair and missed it by 0.3 ps at BC once routed, so its hold is repaired to
+# a 20 ps margin to leave room for the routed wires.
+NTW_PNR_FLOW_ARGS_ntw_combine ?= HOLD_SLACK_MARGIN=20
+
 # full-size builds, synthesized unit by unit
 #
 # A unit run is named top or top.name.value, and the build's Cfg is added to
