@@ -203,12 +203,12 @@ the two reduced-size ones below.
 | Unit (make target, commit) | Size laid out | Cells | Area | Utilization | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|---|---|---|
 | Atomic ALU (`make pnr-ntw_atomic_alu`) | full | | | | | | not routed yet |
-| Atomic ALU (`make pnr-ntw_atomic_alu NTW_PNR_PARAMS_ntw_atomic_alu="Width 32 Inputs 2"`, 30b1f37) | 32-bit word, 2 inputs | 4,796 | 611 um² | 43% | 1,016.5 / 94.9 ps | 1,631.4 / 48.1 ps | passes |
+| Atomic ALU (`make pnr-ntw_atomic_alu NTW_PNR_PARAMS_ntw_atomic_alu="Width 32 Inputs 2"`, 97c7d4a) | 32-bit word, 2 inputs | 4,799 | 612 um² | 43% | 1,014.9 / 16.6 ps | 1,635.2 / 8.7 ps | passes |
 | Combining unit (`make pnr-ntw_combine`) | full | | | | | | not routed yet |
 | Combining unit (`make pnr-ntw_combine NTW_PNR_PARAMS_ntw_combine="Width 4 Inputs 4"`, 30b1f37) | 4-bit word, 4 inputs | 4,817 | 626 um² | 41% | 349.4 / 87.6 ps | 804.8 / 44.8 ps | passes |
 | Control block (`make pnr-ntw_small@ntw_ctrl`) | small build | | | | | | not routed: on d9356c0 detailed routing was killed at 90% of its first pass (7.6 GB, 5,791 violations) when the machine ran out of memory |
 | Device memory port (`make pnr-ntw_large@ntw_devmem_port`) | full | | | | | | not routed yet (on 8537038 detailed routing ran out of the former address-space cap) |
-| Small request port (`make pnr-ntw_small@ntw_req_port`, d9356c0) | full | 12,896 | 1,739 um² | 12% | 829.8 / 91.6 ps | 1,033.3 / 42.8 ps | passes, 9.2 GB peak in detailed routing |
+| Small request port (`make pnr-ntw_small@ntw_req_port`, 97c7d4a) | full | 15,631 | 1,944 um² | 14% | 932.0 / 40.2 ps | 1,095.1 / 17.3 ps | passes, 9.6 GB peak in detailed routing |
 | Large request port (`make pnr-ntw_large@ntw_req_port`) | full | | | | | | not routed yet |
 | Tag pipe (`make pnr-ntw_small@ntw_tag_pipe`) | small build | | | | | | not routed yet |
 | Data array (`make pnr-ntw_data_array`) | `CfgReduced` | | | | | | not routed yet |
@@ -217,7 +217,14 @@ the two reduced-size ones below.
 | Host agent (`make pnr-ntw_host_agent`) | `CfgReduced` | | | | | | not routed yet |
 | Bias tracker (`make pnr-ntw_bias_tracker`) | `CfgReduced` | | | | | | not routed yet |
 
-Slack is after routing and extraction. On d9356c0 the router and the control block
+Slack is after routing and extraction, with recovery and removal checks on,
+so it includes the release of each unit's reset at every asynchronous clear
+(the worst hold path of the request port and of the combining unit is such a
+removal check). The rows at 97c7d4a were laid out with the present constraints
+and RTL of their units. The request port's cell count grew from 12,896 under
+the former constraints, mostly by buffers for its port loads and hold repair.
+Paths between units are timed by no run (`timing_between_units` in
+`dv/known_issues.txt`). On d9356c0 the router and the control block
 were stopped in the first pass of detailed routing when the machine ran out of memory
 beside other builds, at 8.2 GB and 7.6 GB resident, and were not run again. Open
 faults, unmet targets and checks not yet in place are listed in
