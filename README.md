@@ -154,9 +154,9 @@ the test named in its row, on both builds.
 | Hot word, mixed families and 32-bit two-lane streams (`make test`, `top_*_hot_mixed_lanes`) | printed | mixed 1.32, two-lane ADD32 8.00, two-lane mixed 1.31 | 1.27, 4.00, 1.27 |
 | Old values and final value fit one serial order per word (`make test`, hot-word tests) | every run | passes | passes |
 | 64 atomics to one word across a miss, cold host line / host line held S / cold host-bias line / device-bias line (`make test`, `top_*_chain_classes`) | printed | 0.28 / 0.24 / 0.16 / 0.52 | 0.21 / 0.22 / 0.17 / 0.50 |
-| Uniform random READ hits over 256 lines (large 512) (`make test`, `top_*_perf_hits`) | at least 90% of port bandwidth | 97.5%, not measured again on 6b7e334 | 91.4% (seed 27, 6b7e334) |
-| Uniform random WRITE hits with random byte enables over 1,024 lines (`make test`, `top_*_perf_write_hits`) | at least 90% of port bandwidth | not measured on 6b7e334 | missed, 88.0% at seed 32 (87.2% to 89.6% over seeds 32 to 35, 6b7e334), because a WRITE hit takes its data sub-array twice (listed in `dv/known_issues.txt`) |
-| Uniform random ADD64 hits over the same lines (`make test`, `top_*_perf_write_hits`) | printed | not measured on 6b7e334 | 86.9% at seed 32 (86.9% to 89.7% over seeds 32 to 35, 6b7e334) |
+| Uniform random READ hits over 256 lines (large 512) (`make test`, `top_*_perf_hits`) | at least 90% of port bandwidth | 97.5% (abeded4) | 91.4% (seed 27, abeded4) |
+| Uniform random WRITE hits with random byte enables over 1,024 lines (`make test`, `top_*_perf_write_hits`) | at least 90% of port bandwidth | 97.5% (seed 32, abeded4) | missed, 88.0% at seed 32 (abeded4; 87.2% to 89.6% over seeds 32 to 35 on 6b7e334), because a WRITE hit takes its data sub-array twice (listed in `dv/known_issues.txt`) |
+| Uniform random ADD64 hits over the same lines (`make test`, `top_*_perf_write_hits`) | printed | 97.6% (seed 32, abeded4) | 86.9% at seed 32 (abeded4; 86.9% to 89.7% over seeds 32 to 35 on 6b7e334) |
 | Device memory reads at 100 ns, one stream per AXI4 manager (`make test`, `top_*_perf_devmem`) | at least 90% of the AXI4 ports | 96.3% | 100% |
 | Host reads at 500 ns (`make test`, `top_*_perf_host`) | at least 85% of 16 GB/s | 100% | 50% of 16 GB/s at the 8 GB/s link (no target) |
 | Device reads over a dirty cache (`make test`, `top_*_perf_dirty_device`) | at least 90% | 96.6% | 100% |
@@ -205,7 +205,7 @@ the two reduced-size ones below.
 | Atomic ALU (`make pnr-ntw_atomic_alu`) | full | | | | | | not routed yet |
 | Atomic ALU (`make pnr-ntw_atomic_alu NTW_PNR_PARAMS_ntw_atomic_alu="Width 32 Inputs 2"`, 97c7d4a) | 32-bit word, 2 inputs | 4,799 | 612 um² | 43% | 1,014.9 / 16.6 ps | 1,635.2 / 8.7 ps | passes |
 | Combining unit (`make pnr-ntw_combine`) | full | | | | | | not routed yet |
-| Combining unit (`make pnr-ntw_combine NTW_PNR_PARAMS_ntw_combine="Width 4 Inputs 4"`, 30b1f37) | 4-bit word, 4 inputs | 4,817 | 626 um² | 41% | 349.4 / 87.6 ps | 804.8 / 44.8 ps | passes |
+| Combining unit (`make pnr-ntw_combine NTW_PNR_PARAMS_ntw_combine="Width 4 Inputs 4"`, 7ab9859) | 4-bit word, 4 inputs | 4,822 | 627 um² | 41% | 425.0 / 26.1 ps | 847.3 / 14.0 ps | passes (without the margin, on 97c7d4a, BC hold missed by 0.3 ps on a reset removal path) |
 | Control block (`make pnr-ntw_small@ntw_ctrl`) | small build | | | | | | not routed: on d9356c0 detailed routing was killed at 90% of its first pass (7.6 GB, 5,791 violations) when the machine ran out of memory |
 | Device memory port (`make pnr-ntw_large@ntw_devmem_port`) | full | | | | | | not routed yet (on 8537038 detailed routing ran out of the former address-space cap) |
 | Small request port (`make pnr-ntw_small@ntw_req_port`, 97c7d4a) | full | 15,631 | 1,944 um² | 14% | 932.0 / 40.2 ps | 1,095.1 / 17.3 ps | passes, 9.6 GB peak in detailed routing |
