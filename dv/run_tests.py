@@ -22,6 +22,7 @@ import hashlib
 import json
 import os
 import shutil
+import signal
 import threading
 import pathlib
 import queue
@@ -86,6 +87,21 @@ def schedule(tests):
     first += [(weight[test[3]], ("test", test)) for test in tests if not split_build(test[2])[0]]
     first.sort(key=lambda item: -item[0])
     return [item for _, item in first] + [("test", test) for test in tests if split_build(test[2])[0]]
+
+
+def run_limited(command, cwd, env, timeout):
+    """Runs a shell command in a session of its own, so that a time-out ends every process it
+    started, not only the shell."""
+    process = subprocess.Popen(command, shell=True, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired as error:
+        os.killpg(process.pid, signal.SIGKILL)
+        partial, _ = process.communicate()
+        error.stdout = partial
+        raise error
+    return process.returncode, output
 
 
 def load_known_issues():
@@ -163,9 +179,8 @@ def main():
         first = next(test for test in tests if split_build(test[2])[0] == build)
         cwd, env = place(first)
         try:
-            result = subprocess.run(build, shell=True, cwd=cwd, env=env,
-                                    capture_output=True, text=True, timeout=BUILD_TIMEOUT)
-            return result.returncode, result.stdout + result.stderr
+            code, output = run_limited(build, cwd, env, BUILD_TIMEOUT)
+            return code, output
         except subprocess.TimeoutExpired:
             return None, f"build '{build}' timed out after {BUILD_TIMEOUT} s\n"
 
@@ -185,11 +200,9 @@ def main():
             why = "build timed out" if code is None else f"build exit {code}"
         else:
             try:
-                result = subprocess.run(run, shell=True, cwd=cwd, env=env,
-                                        capture_output=True, text=True, timeout=timeout)
-                output = result.stdout + result.stderr
-                ok = result.returncode == 0 and "TEST PASSED" in output.splitlines()
-                why = "" if ok else f"exit {result.returncode}"
+                code, output = run_limited(run, cwd, env, timeout)
+                ok = code == 0 and "TEST PASSED" in output.splitlines()
+                why = "" if ok else f"exit {code}"
             except subprocess.TimeoutExpired as error:
                 partial = error.stdout or ""
                 output = partial.decode(errors="replace") if isinstance(partial, bytes) else partial
