@@ -938,7 +938,9 @@ The request ports and the device memory port have far more pins than cells
 would give edge at 40% utilization. The placer puts about ten pins on a micron
 of die edge at its default spacing, so these runs are given a lower core
 utilization (``NTW_PNR_FLOW_ARGS_<run>``), chosen so that the pins fit with a
-tenth to spare.
+tenth to spare. The combining unit's hold is repaired to a 20 ps margin
+(``HOLD_SLACK_MARGIN``), because routing took the last picoseconds of its
+reset removal paths.
 
 .. list-table::
    :header-rows: 1
@@ -1046,7 +1048,7 @@ Results
 -------
 
 Slack is from the timing step on the routed database with propagated clocks
-and extracted parasitics. The two routed runs below were made at reduced
+and extracted parasitics, with recovery and removal checks on. The two routed runs below were made at reduced
 sizes that are no longer the units' defaults, and they give those sizes in
 their make targets.
 
@@ -1064,24 +1066,26 @@ their make targets.
      - Result
    * - ``make pnr-ntw_atomic_alu NTW_PNR_PARAMS_ntw_atomic_alu="Width 32
        Inputs 2"``
-     - 30b1f37
+     - 97c7d4a
      - 32-bit word, 2 inputs
-     - 4,796
-     - 611
+     - 4,799
+     - 612
      - 43%
-     - 1,016.5 / 94.9
-     - 1,631.4 / 48.1
-     - passes, every net routed, no router DRC violation
+     - 1,014.9 / 16.6
+     - 1,635.2 / 8.7
+     - passes, every net routed, no router DRC violation (3.4 GB peak)
    * - ``make pnr-ntw_combine NTW_PNR_PARAMS_ntw_combine="Width 4 Inputs
        4"``
-     - 30b1f37
+     - 7ab9859
      - 4-bit word, 4 inputs
-     - 4,817
-     - 626
+     - 4,822
+     - 627
      - 41%
-     - 349.4 / 87.6
-     - 804.8 / 44.8
-     - passes, every net routed, no router DRC violation
+     - 425.0 / 26.1
+     - 847.3 / 14.0
+     - passes, every net routed, no router DRC violation (2.1 GB peak). On
+       97c7d4a, without its hold margin, it missed BC hold by 0.3 ps on a reset
+       removal path (``rst_n`` to ``level_valid[3]``).
    * - ``make pnr-ntw_atomic_alu``
      -
      - full
@@ -1119,14 +1123,14 @@ their make targets.
      -
      - not routed yet, detailed routing ran out of the former 6 GB address-space cap on 8537038
    * - ``make pnr-ntw_small@ntw_req_port``
-     - d9356c0
+     - 97c7d4a
      - full
-     - 12,896
-     - 1,739
-     - 12%
-     - 829.8 / 91.6
-     - 1,033.3 / 42.8
-     - passes: every net routed, no router DRC violation (3,230, 449, 234, 5 and 0 violations after the five iterations, 9.2 GB peak, 29 minutes of detailed routing on two threads)
+     - 15,631
+     - 1,944
+     - 14%
+     - 932.0 / 40.2
+     - 1,095.1 / 17.3
+     - passes: every net routed, no router DRC violation (3,907, 513, 341, 12, 2, 2 and 0 violations after the seven iterations, 9.6 GB peak, 91 minutes of detailed routing on three threads beside other builds)
    * - ``make pnr-ntw_large@ntw_req_port``
      -
      - full
