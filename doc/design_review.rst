@@ -1404,8 +1404,10 @@ or the order of a write against a marked MSHR, and recomputed the re-arm's
        the clear can be counted after it. The paragraph also gives three
        edges for every event and then two for host events.
      - Medium
-     - Not made (``counter_clear_delay``).
-     - None.
+     - Fixed in the text. An event in one of the two cycles before the clear
+       may or may not be counted, and the three edges are those of bank events
+       and requests, two those of host events.
+     - Not applicable.
    * - L9
      - "A WRITEBACK of the line that was not presented before that response
        is never presented" forbids every later WRITEBACK of the line, even

@@ -875,15 +875,16 @@ Every counter is 64 bits wide, counts up from zero and wraps at 2^64. Counter
 offset + 4. A read of a low half captures the matching high half, and a read of
 any high half returns the value captured by the last low-half read, so software
 reads the low half first. Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0) sets every
-counter to zero. An event in the cycle of the clear may or may not be counted.
+counter to zero. An event in the cycle of the clear, or in one of the two
+cycles before it, may or may not be counted.
 Requests answered ERROR are not counted.
 
-An event is in its count from the third rising edge of ``clk`` after the cycle
-in which it occurs in its unit, so a read whose access phase follows that edge
-returns it. Bank events and requests take all three edges, because the bank or
-the bank router registers the event before the counters register it again. A
-request occurs in the cycle the bank router takes it from its port. Host
-messages, snoops and flips are in their counts from the second edge.
+An event is in its count no later than the third rising edge of ``clk`` after
+the cycle in which it occurs in its unit, so a read whose access phase follows
+that edge returns it. Bank events and requests take three edges, because the
+bank or the bank router registers the event before the counters register it
+again, and host messages, snoops and flips take two. A request occurs in the
+cycle the bank router takes it from its port.
 
 .. list-table:: Event counters
    :header-rows: 1
