@@ -1288,22 +1288,21 @@ at four sets.
      - pass, seeds 1 to 100 of each at each set count (1,117 checks for
        seed 1 at four sets)
    * - ``make netlist-synth``
-     - 0d0f925
-     - 544,188 cells, of which 86,489 flops (11,326 with asynchronous reset),
+     - 4b5d754
+     - 554,358 cells, of which 86,863 flops (11,291 with asynchronous reset),
        and 16 macros
    * - ``make netlist-cells``
-     - netlist of 0d0f925
-     - passes, 4,774 checks
+     - netlist of 4b5d754
+     - passes, 4,762 checks
    * - ``make netlist-reset``
-     - netlist of 0d0f925
+     - netlist of 4b5d754
      - passes, the ports open 7 cycles after release and no control output
        is unknown in any of them
    * - ``make netlist-test``
-     - netlist of 0d0f925
-     - passes with 24 requests per class (seed 1), 11,947 of 11,947 cycles
-       equal to the RTL run and 106 of 106 responses equal to the reference
+     - netlist of 4b5d754
+     - passes with 24 requests per class (seed 1), 12,411 of 12,411 cycles
+       equal to the RTL run and 109 of 109 responses equal to the reference
        model's
 
-The netlist of 0d0f925 predates the wider tag and has not been synthesized
-again. ``make netlist-verilator`` has not been run on it, and a routed netlist
-has not been simulated.
+``make netlist-verilator`` has not been run on the netlist of 4b5d754, and a
+routed netlist has not been simulated.

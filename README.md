@@ -173,8 +173,8 @@ the test named in its row, on both builds.
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
 | Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its parts ntw_mshr, ntw_tag_pipe and ntw_bank_walker meet it on 52eba85 (`make syn-part-ntw_small@<part>`), the glue not run; every other unit meets it |
 | Whole block timed (`make synth`) | 320 MHz at the slow corner | not run | not run |
-| Gate-level reset from X in Icarus (`make netlist-reset`, netlist of 52eba85) | every control output known after reset | passes, ports open 7 cycles after release | |
-| Gate-level reads and writes replayed on the netlist (`make netlist-test`, netlist of 52eba85) | equal to the RTL run and the reference model | 11,947 of 11,947 cycles and 106 of 106 responses equal | |
+| Gate-level reset from X in Icarus (`make netlist-reset`, netlist of 4b5d754) | every control output known after reset | passes, ports open 7 cycles after release | |
+| Gate-level reads and writes replayed on the netlist (`make netlist-test`, netlist of 4b5d754) | equal to the RTL run and the reference model | 12,411 of 12,411 cycles and 109 of 109 responses equal | |
 
 The figures of every unit and bank part are in `doc/implementation.rst`. The
 gate-level tests run at `CfgNetlist` (2 ports, 1 bank, 2 ways, 4 sets, 2
