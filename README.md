@@ -167,8 +167,8 @@ the test named in its row, on both builds.
 | Flip to device bias while the host keeps a snoop to the page (`make test`, `top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, 09de65f) | 90% of lines and of branches, every cover point hit | 99.0% of lines (851/860) and 99.3% of branches (1,390/1,400) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
 | Mutants (`make mutants`) | every row killed, at most two waived | 35 rows: 33 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on cbc0a97) | |
-| Seed sweep (`make seeds`) | every run passes | 80 of 80 on 5354bef | 80 of 80 on 6c21801 |
-| Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | coverage build 20 of 20, plain build not run (f5d01ff) | plain 20 of 20, coverage 20 of 20 (f5d01ff) |
+| Seed sweep (`make seeds`) | every run passes | 70 of 80 on bbf7523: maint_traffic, random and backpressure 60 of 60, hot_range_race 10 of 20 (the other 10 seeds not finished when the sweep was stopped) | 80 of 80 on bbf7523 |
+| Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) |
 | Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 6,996 cycles (large), 6,012 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
 | Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its parts ntw_mshr, ntw_tag_pipe and ntw_bank_walker meet it on 52eba85 (`make syn-part-ntw_small@<part>`), the glue not run; every other unit meets it |
