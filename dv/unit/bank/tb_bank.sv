@@ -2530,10 +2530,13 @@ module tb_bank;
   localparam int unsigned HoldSettle = 100;
   localparam int unsigned OrderSettle = 20;
   localparam logic [3:0] MshrEvictWait = 4'd1;
+  localparam logic [3:0] MshrBiasWait = 4'd3;
   localparam logic [3:0] MshrHostReq = 4'd4;
   localparam logic [3:0] MshrHostWait = 4'd5;
   localparam int unsigned PageLineWidth = LineAddrWidth - PageAddrWidth;
   localparam int unsigned FlipBound = (Ports > 4 ? 6996 : 6012) + 4 * 60;
+  // the conversion walk row of the flip to device bias, for one line with the bank otherwise idle
+  localparam int unsigned ConvertBound = Ports > 4 ? 225 : 229;
   // The held port's read misses go around port 0's misses. Its lane fills with hits, which
   // each take the one mshr left for a cycle, and its last miss before the last hit takes that
   // mshr, so that with today's rule every index would end up with a stored reply. Four more
@@ -2704,6 +2707,27 @@ module tb_bank;
     end
     return line;
   endfunction
+
+  // a conversion walk of one line, handed to the bank without waiting for its report
+  task automatic send_convert(input line_t line);
+    bias_bank_op = '{op: LOP_TO_DEVICE, line_addr: line};
+    bias_bank_op_valid = 1'b1;
+    operations_open++;
+    while (!bank_bias_op_ready) @(negedge clk);
+    @(negedge clk);
+    bias_bank_op_valid = 1'b0;
+  endtask
+
+  // conversion walk passes that meet their line's mshr in its bias lookup
+  int unsigned convert_bias_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_walker.walk_s2 && !dut.u_walker.walk_range_s2
+        && (dut.u_walker.walk_op_s2 == LOP_TO_DEVICE) && dut.mshr_live_s2
+        && dut.mshr_bias_pending[dut.mshr_match_index_s2_q]) begin
+      convert_bias_waits++;
+    end
+  end
 
   task automatic bound_cases(input string name);
     line_t line;
@@ -3377,6 +3401,80 @@ module tb_bank;
           page_flipped[page] = 1;
           page_flipping[page] = 0;
           drain("rearm flip");
+        end
+      end
+      // A conversion walk meets its line's mshr waiting in its bias lookup, and the lookup's
+      // answer is held until the walk has reported, as a snoop-started flip recorded after the
+      // commit holds it. In the first round the miss takes its mshr behind the flip, and in the
+      // second requests parked behind a snoop re-arm the mshr after the fill, so the walk waits
+      // for that mshr until it enters its lookup. The walk must then pass over it, and the mshr
+      // asks the host once the answer is released.
+      "convert_bias_wait": begin
+        for (int unsigned round = 0; round < 2; round++) begin
+          logic [PageAddrWidth-1:0] page;
+          int unsigned index;
+          int unsigned met;
+          longint unsigned start;
+          longint unsigned waited;
+          line = chain_line(CHAIN_DEVICE);
+          page = line[LineAddrWidth-1-:PageAddrWidth];
+          met = convert_bias_waits;
+          line_done_seen = 0;
+          if (round == 0) begin
+            page_flipping[page] = 1;
+            void'(make_request(0, line, OP_ADD, 1));
+            wait_mshr(line, index);
+            while (dut.u_mshr.entry_q[index].state != MshrBiasWait) @(negedge clk);
+            send_convert(line);
+          end else begin
+            mem_read_block = 1;
+            start = cycle;
+            void'(make_request(0, line, OP_ADD, 1));
+            void'(make_request(1 % Ports, line, OP_READ, 1));
+            wait_granted(line);
+            wait_mshr(line, index);
+            page_flipping[page] = 1;
+            inject_snoop(line, SNP_INV);
+            while (!dut.u_mshr.entry_q[index].snoop_valid) @(negedge clk);
+            send_convert(line);
+            repeat (RearmParkDelay) @(negedge clk);
+            void'(make_request(Ports - 1, line, OP_UMAX, 1));
+            void'(make_request(Ports - 1, line, OP_LOAD, 1));
+            while (cycle - start < RearmReadHold) @(negedge clk);
+            mem_read_block = 0;
+          end
+
+          // counted in the cycles the mshr is in its lookup with the walk handed over
+          waited = 0;
+          start = cycle;
+          while (!line_done_seen && (waited <= ConvertBound) && (cycle - start <= StallLimit))
+          begin
+            @(negedge clk);
+            if (dut.mshr_bias_pending[index]) begin
+              waited++;
+            end
+          end
+          checks++;
+          $display("RESULT convert bias wait round %0d: walk %s %0d cycles into the bias wait",
+                   round, line_done_seen ? "ended" : "still open", waited);
+          if (!line_done_seen) begin
+            fail($sformatf("conversion walk of %h open after %0d cycles of its mshr's bias wait",
+                           line, waited));
+          end else if (!line_done_owned) begin
+            fail($sformatf("conversion walk of %h reported the line not owned", line));
+          end
+          checks++;
+          if (convert_bias_waits == met) begin
+            fail($sformatf("conversion walk of %h never met its mshr in the bias lookup", line));
+          end
+
+          // the recorded flip ends, and the mshr asks the host
+          page_flipped[page] = 1;
+          page_flipping[page] = 0;
+          start = cycle;
+          while (!line_done_seen && (cycle - start <= StallLimit)) @(negedge clk);
+          line_done_seen = 0;
+          drain("convert bias wait");
         end
       end
       default: fail($sformatf("unknown bound case %s", name));
