@@ -24,7 +24,15 @@ module ntw_bank_walker_sva
     input logic walk_acquire_s2,
     input logic bias_bank_flip_abort,
     input logic walk_mark_s2,
-    input logic walk_alloc_s2
+    input logic walk_alloc_s2,
+    input logic walk_valid_s2,
+    input logic walk_range_s2,
+    input line_op_e walk_op_s2,
+    input logic hit_s2,
+    input logic mshr_live_s2,
+    input logic mshr_bias_wait_s2,
+    input logic evict_live_s2,
+    input logic walk_retry_s2
 );
 
   // An acquisition can wait for a host grant, so it never sits in the line operation slot,
@@ -60,9 +68,20 @@ module ntw_bank_walker_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       bias_bank_flip_abort && walk_acquire_s2 |-> !walk_mark_s2 && !walk_alloc_s2);
 
+  // An mshr in its bias lookup holds no copy of its line, and no line operation but an
+  // acquisition waits for it, because a flip walked after the operation can hold the lookup.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_s2 && !walk_range_s2 && mshr_live_s2 && mshr_bias_wait_s2 |-> !hit_s2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_s2 && !walk_range_s2 && (walk_op_s2 != LOP_ACQUIRE) && mshr_live_s2
+      && mshr_bias_wait_s2 && !evict_live_s2 |-> !walk_retry_s2);
+
   cover property (@(posedge clk) disable iff (!rst_n) (acquire_valid_q != '0) && line_op_valid_q);
   cover property (@(posedge clk) disable iff (!rst_n)
       $countones(acquire_valid_q & ~acquire_report_q) > 1);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_s2 && !walk_range_s2 && (walk_op_s2 == LOP_TO_DEVICE) && mshr_live_s2
+      && mshr_bias_wait_s2);
 
 endmodule
 

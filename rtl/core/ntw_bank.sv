@@ -602,9 +602,9 @@ module ntw_bank
     end
   end
 
-  // An invalidate passes over an mshr waiting for its bias lookup. One held on an mshr that is
-  // then re-armed into its lookup is woken, because that mshr stays valid until the flip has
-  // ended and would otherwise never wake it.
+  // A line operation passes over an mshr waiting for its bias lookup. One held on an mshr that
+  // is then re-armed into its lookup is woken, because that mshr stays valid until the flip
+  // holding the lookup has ended and would otherwise never wake it.
   logic [Mshrs-1:0] mshr_bias_pending_q;
   logic walk_wake;
 

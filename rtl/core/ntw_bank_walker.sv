@@ -263,15 +263,16 @@ module ntw_bank_walker
       end
     end else if (walk_s2) begin
       // A line whose mshr has a fill pass ahead is acquired through that mshr, which the mark
-      // makes bring ownership, and the acquisition then waits for it to free. A miss still
-      // waiting for its bias has sent nothing and holds no data, so an invalidate passes over it.
+      // makes bring ownership, and the acquisition then waits for it to free. An mshr in its
+      // bias lookup has sent nothing and its line is not cached, and its lookup can wait for a
+      // flip walked after this operation, so every operation but an acquisition passes over it.
       if ((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) begin
         walk_done_s2 = 1'b1;
       end else if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
                    && !acquire_allocated_q[acquire_slot_s2_q]) begin
         walk_mark_s2  = 1'b1;
         walk_retry_s2 = 1'b1;
-      end else if ((mshr_live_s2 && !((walk_op_s2 == LOP_INVALIDATE) && mshr_bias_wait_s2))
+      end else if ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2))
                    || evict_live_s2) begin
         walk_retry_s2 = 1'b1;
       end else begin

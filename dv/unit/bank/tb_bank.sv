@@ -3416,6 +3416,7 @@ module tb_bank;
           int unsigned met;
           longint unsigned start;
           longint unsigned waited;
+          string outcome;
           line = chain_line(CHAIN_DEVICE);
           page = line[LineAddrWidth-1-:PageAddrWidth];
           met = convert_bias_waits;
@@ -3455,8 +3456,9 @@ module tb_bank;
             end
           end
           checks++;
+          outcome = line_done_seen ? "ended" : "still open";
           $display("RESULT convert bias wait round %0d: walk %s %0d cycles into the bias wait",
-                   round, line_done_seen ? "ended" : "still open", waited);
+                   round, outcome, waited);
           if (!line_done_seen) begin
             fail($sformatf("conversion walk of %h open after %0d cycles of its mshr's bias wait",
                            line, waited));
