@@ -404,12 +404,13 @@ bank lookup enters one cycle after its page was compared. A lookup taken in
 the cycle the page enters the buffer is answered before the snooped line's
 pass reaches S2, at least five cycles later, and the pass then waits for the
 miss's MSHR. The context walks the oldest page with ``LOP_INVALIDATE`` through
-the line-operation slots, writes its table word and frees the entry once the
-host agent reports no snoop to the page open (``host_bias_walk_busy``). An
-entry made for a page that a command is already flipping to host bias only
-waits for that command (``SNP_FOLLOW``). The walk pauses while a completion
-step runs, and the command walk is no longer suspended by snoop-started
-flips.
+the line-operation slots, writes its table word and frees the entry when the
+write has completed. No entry is made for a page while a command flips it to
+host bias. An entry made for the command's page after the command started is
+walked after the command has ended, and the entries behind it wait with it
+(``snoop_head_held``). A command whose page has an entry made by its start
+waits for that flip before its table probe, so the flips of one page take
+place in the order they start.
 
 A walk's table write reads and writes the table line through the table unit.
 It is taken only when no snoop table read is in flight, so that no snoop read
@@ -418,49 +419,62 @@ runs. While a walker's write waits, the tracker counts the snoop reads it loads.
 At 48 it loads no more until the write is taken, so the reads in flight drain
 and a host whose checks keep missing the bias cache cannot hold a flip open.
 
-A host-to-device command flip acquires the page's lines, then completes in one
-step. The walker keeps a bitmap of owned lines, set by acquire operations that
-find a line in E or M and cleared by the host agent whenever it answers a
-host-bias snoop to a line of the page. The completion step starts only with
-the bitmap full and no snoop to the page between its bias check and its answer
-(the host agent reports both). From that cycle the tracker holds snoop bias
-checks of the page, the walker moves every line to DC or DD, and then writes
-the table word. Snoop bias checks of the page made during that write are
-answered device bias without a table read, so the snoop starts a
-device-to-host flip in the snoop context. That flip's table write waits until
-the command has written the table word, so the page ends in host bias.
+A host-to-device command flip acquires the page's lines, freezes the page,
+commits and then converts the lines. An acquisition reports its line owned
+when its pass finds the line in E or M. Until the commit, an unowned report, a
+line loss reported by a bank (``bank_bias_lost``), a snoop check of the page
+or an open host-bias snoop of it aborts the flip. Once every acquisition has
+reported, the walker enters ``CMD_FREEZE``, from which range walks skip the
+page's lines (``walker_command_frozen``). The commit is taken after five
+cycles in that state, one for the freeze to reach the banks and four for
+their loss reports, so a line taken just before the freeze reached its bank
+still aborts the flip. From the commit (``CMD_CONVERT``) every bias check of
+the page answers device bias without a table read (``walker_command_device``)
+until the new table word is installed, and the page's E and M lines answer
+snoops as DC and DD until the walk has converted them
+(``walker_command_committed``). A snoop checked after the commit therefore
+records the page for a device-to-host flip in the snoop context, which is
+walked after the command, so the page ends in host bias. The conversion walk
+sends ``LOP_TO_DEVICE`` for every line, which moves an E line to DC and an M
+line to DD at S2, and the walker writes the table word (``CMD_UPDATE``) once
+every line operation has reported.
 
-The completion step holds snoops, so its line operation (``LOP_TO_DEVICE``)
-never retries. A line that is not in E or M, or that has an MSHR or an
-eviction entry, is reported lost, and the walker gives the step up after its
-drain. It clears ``command_completing_q``, which releases the snoop and lookup
-holds, and goes back to acquisition through ``CMD_BACKOFF``. Lines already
-moved stay in DC or DD, and the bank answers a snoop to such a line as for E or
-M (S2 in ``ntw_bank_lookup``). A snoop to a device-bias page never reaches its
-bank, so the rule never applies there.
+Bank lookups of a page wait while a command flips it to host bias
+(``page_flipping``) and while it has a recorded snoop-started flip
+(``walker_pending_page``), both in ``ntw_bias_lookup``. A line operation waits
+at S2 for its line's MSHR to free and for its line's eviction entry to be
+released. Every line operation other than an acquisition passes over an MSHR
+in its bias lookup (``mshr_bias_pending``, ``MS_BIAS_REQ`` or
+``MS_BIAS_WAIT``), whether the MSHR is a new miss or was re-armed after losing
+its line. Such an MSHR has sent nothing and its line is not cached, so there
+is nothing to flush or convert, and its lookup can be held by a flip that
+cannot end before the operation does, the operation's own flip to host bias
+or, for ``LOP_TO_DEVICE``, a snoop-started flip recorded after the commit. A
+line operation held on an MSHR is woken when the MSHR frees or enters its bias
+lookup, so the walk and a re-armed MSHR never wait for each other. A range
+walk waits only for an MSHR whose way holds a line of its range
+(``pending_ways_s2``), which an MSHR in its bias lookup never does, because
+its way was cleared at allocation or its line was lost, and an eviction entry
+waits only for the host or device memory.
 
-Bank lookups of a page flipping to host bias wait for the end of the flip.
-The walk's ``LOP_INVALIDATE`` passes over an MSHR that waits for its bias
-lookup, whether the MSHR is a new miss or was re-armed after losing its line.
-A line operation held on an MSHR is woken when the MSHR frees or enters its
-bias lookup, so the walk and a re-armed MSHR never wait for each other. A
-page flipping to device bias keeps its host bias for bank lookups until the
-walker enters the completion step, because an acquire operation waits for the
-line's MSHR and that MSHR must not wait for the flip in turn. An acquisition
-that finds an MSHR with a fill pass still ahead (any state but ``MS_ACTIVE``)
-takes the line through it. The pass marks the MSHR (``acquire`` in the entry),
-and a marked MSHR whose fill brings the line in S asks for the UPGRADE at that
-fill pass, as a shared fill under a chain does. A marked MSHR that has sent
-nothing yet and holds no merged read asks for RD_OWN in place of RD_SHARED. The
-acquisition sends no request of its own and ends on the first pass after the
-MSHR frees, which finds the line in E or M, or reports it lost. An MSHR past
-its fill pass only drains its replays, so the acquisition waits for it to free
-and then sends its own UPGRADE or RD_OWN. An MSHR that holds a range-flushed
-line until its eviction entry's release (``hold``) is never marked
-(``mshr_acquire_open`` is low for it), because a snoop can take the line or
-leave it in S before the release. The acquisition waits for it as for an MSHR
-past its fill pass. Both waits are limited by the MSHR lifetime bound in
-`MSHR file and chains`_.
+A page flipping to device bias keeps its host bias for bank lookups until the
+commit, and a snoop to the page before the commit aborts the flip, so no flip
+of the page is recorded while its acquisitions run. An acquisition therefore
+waits only for MSHRs whose lookups are answered, and it reports at once when
+the flip aborts. An acquisition that finds an MSHR with a fill pass still
+ahead (any state but ``MS_ACTIVE``) takes the line through it. The pass marks
+the MSHR (``acquire`` in the entry), and a marked MSHR whose fill brings the
+line in S asks for the UPGRADE at that fill pass, as a shared fill under a
+chain does. A marked MSHR that has sent nothing yet and holds no merged read
+asks for RD_OWN in place of RD_SHARED. The acquisition sends no request of its
+own and ends on the first pass after the MSHR frees, which finds the line in E
+or M, or reports it lost. An MSHR past its fill pass only drains its replays,
+so the acquisition waits for it to free and then sends its own UPGRADE or
+RD_OWN. An MSHR that holds a range-flushed line until its eviction entry's
+release (``hold``) is never marked (``mshr_acquire_open`` is low for it),
+because a snoop can take the line or leave it in S before the release. The
+acquisition waits for it as for an MSHR past its fill pass. Both waits are
+limited by the MSHR lifetime bound in `MSHR file and chains`_.
 
 An abort holds ``bias_bank_flip_abort`` from the tracker for as long as the
 command context drains (``CMD_ABORT_DRAIN``). A bank then issues no acquisition
@@ -486,12 +500,7 @@ otherwise its slot waits until S0 sees room again, not for a wake, so a busy
 MSHR file delays only the acquisitions that need an MSHR of their own. Room
 for an acquisition is an idle MSHR, whether or not its store slot holds
 replies, so the wait ends when the first MSHR of the bank frees, within one
-MSHR lifetime, whatever the ports do. The walker drives
-``walker_command_lookup_hold`` from the completion step's first cycle (state
-``CMD_HOLD``) through the table write, and again for the completion pass after
-a re-acquisition. The completion pass passes over an MSHR that is still
-waiting for its lookup and reports its line lost, so the lookup is released in
-the back-off that follows and the line is acquired through that MSHR.
+MSHR lifetime, whatever the ports do.
 
 Reset
 =====

@@ -1598,7 +1598,13 @@ commit every bias check of the page answers device bias, and a snoop checked
 after it is a snoop to a device-bias page. A line of the page in E then
 answers as DC and a line in M as DD (see `Snoops`_). A walk converts the
 page's lines from E to DC and from M to DD, and until it has finished no line
-of the page is chosen as a victim or handled by a range operation. No
+of the page is chosen as a victim or handled by a range operation. A line
+whose MSHR has a fill or chain in progress is converted after them. An MSHR
+that is still waiting for its bias lookup has sent nothing and the line is
+not cached, so the walk passes over it, whether it is a new miss or was
+re-armed by a parked request after its line was lost. Its lookup answers
+device bias, or, when a snoop checked after the commit has started a flip of
+the page to host bias, waits for that flip and then uses host bias. No
 line of a device-bias page is ever written back to the host. The table word is
 then written in every bias cache copy and in device memory, and the flip
 completes with ``DONE``.
