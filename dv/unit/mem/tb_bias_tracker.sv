@@ -198,6 +198,7 @@ module tb_bias_tracker;
     int unsigned ops;
     int unsigned late_ops;
     bit was_done;
+    bit update_failed;
   } flip_t;
 
   flip_t command_flip;
@@ -259,6 +260,7 @@ module tb_bias_tracker;
 
   presented_t presented[Banks + 1];
   lookup_slot_t slots[Banks + 1][Lookups];
+  bit answer_device[Banks + 1][Lookups];
   int unsigned lookup_pct;
   int unsigned lookups_answered;
   int unsigned host_lookups;
@@ -277,12 +279,26 @@ module tb_bias_tracker;
   bit host_page_busy_drive;
   int unsigned loss_pulse;
 
-  // table memory responder
+  // table memory responder, which can answer the update read of a flip's table line with an
+  // error or poison and garbage data
+  typedef enum int unsigned {
+    FAULT_NONE,
+    FAULT_ERROR,
+    FAULT_POISON
+  } read_fault_e;
+
+  localparam int unsigned FaultLatency = 100;
+
   typedef struct {
     logic [LineAddrWidth-1:0] line_addr;
     logic [MshrIdWidth-1:0] index;
     longint due;
+    read_fault_e fault;
   } mem_pending_t;
+
+  read_fault_e update_fault;
+  logic [LineAddrWidth-1:0] update_fault_line;
+  int unsigned update_faults;
 
   mem_pending_t read_pending[$];
   longint write_rsp_due[$];
@@ -452,7 +468,9 @@ module tb_bias_tracker;
       end
       if (pick >= 0) begin
         logic [LineAddrWidth-1:0] line_addr;
+        read_fault_e fault;
         line_addr = read_pending[pick].line_addr;
+        fault = read_pending[pick].fault;
         mem_bias_rd.index = read_pending[pick].index;
         read_pending.delete(pick);
         if (!table_mem.exists(line_addr)) begin
@@ -462,6 +480,13 @@ module tb_bias_tracker;
         mem_bias_rd.data = table_mem[line_addr];
         mem_bias_rd.poison = bad_line.exists(line_addr);
         mem_bias_rd.error = 0;
+        if (fault != FAULT_NONE) begin
+          for (int unsigned word = 0; word < DataWidth / 32; word++) begin
+            mem_bias_rd.data[word*32+:32] = $urandom();
+          end
+          mem_bias_rd.poison = (fault == FAULT_POISON);
+          mem_bias_rd.error = (fault == FAULT_ERROR);
+        end
       end
     end
     mem_bias_wr_rsp_valid = 0;
@@ -563,6 +588,7 @@ module tb_bias_tracker;
                                     default: '0};
             end
           end
+          answer_device[requester][slot] = device;
           slots[requester][slot].busy = 0;
           lookups_answered++;
         end
@@ -615,10 +641,38 @@ module tb_bias_tracker;
 
     // table memory transfers
     if (bias_mem_rd_valid && mem_bias_rd_ready) begin
+      read_fault_e fault;
+      fault = FAULT_NONE;
+      // the armed fault takes the table unit's first read of its line after a walk of a page in
+      // that line has finished, which is that flip's update read
+      if (update_fault != FAULT_NONE && bias_mem_rd.index == '0
+          && bias_mem_rd.line_addr == update_fault_line) begin
+        if (command_flip.active && table_line(command_flip.page) == update_fault_line
+            && (command_flip.to_device ? command_flip.converted == '1
+                                       : command_flip.invalidated == '1)) begin
+          command_flip.update_failed = 1;
+          fault = update_fault;
+        end else begin
+          foreach (snoop_flips[page]) begin
+            if (fault == FAULT_NONE && snoop_flips[page].active
+                && table_line(page) == update_fault_line
+                && snoop_flips[page].invalidated == '1) begin
+              snoop_flips[page].update_failed = 1;
+              fault = update_fault;
+            end
+          end
+        end
+        if (fault != FAULT_NONE) begin
+          update_fault = FAULT_NONE;
+          update_faults++;
+        end
+      end
       read_pending.push_back('{
           line_addr: bias_mem_rd.line_addr,
           index: bias_mem_rd.index,
-          due: cycle_count + longint'($urandom_range(read_latency_max, read_latency_min))
+          due: cycle_count + ((fault != FAULT_NONE) ? longint'(FaultLatency)
+              : longint'($urandom_range(read_latency_max, read_latency_min))),
+          fault: fault
       });
       table_reads++;
       if (bias_mem_rd.index != '0) begin
@@ -631,6 +685,14 @@ module tb_bias_tracker;
       logic [DataWidth-1:0] changed;
       bit found;
       line_addr = bias_mem_wr.line_addr;
+      // a flip whose update read failed writes nothing
+      check(!(command_flip.active && command_flip.update_failed), $sformatf(
+            "table line %h written after the update read of page %h failed", line_addr,
+            command_flip.page));
+      foreach (snoop_flips[page]) begin
+        check(!(snoop_flips[page].active && snoop_flips[page].update_failed), $sformatf(
+              "table line %h written after the update read of page %h failed", line_addr, page));
+      end
       // no snoop read may be in flight across a table write
       foreach (read_pending[index]) begin
         check(read_pending[index].index == '0, "table write with a snoop table read in flight");
@@ -678,10 +740,10 @@ module tb_bias_tracker;
     // completions
     if (bias_ctrl_done) begin
       check(command_flip.active, "command done without a command");
-      check(bias_ctrl_aborted == (command_flip.to_device && command_flip.abort_cause
-                                  && !command_flip.was_done), $sformatf(
-            "flip ended with aborted %0b, abort cause %0b", bias_ctrl_aborted,
-            command_flip.abort_cause));
+      check(bias_ctrl_aborted == ((command_flip.to_device && command_flip.abort_cause
+                                   && !command_flip.was_done) || command_flip.update_failed),
+            $sformatf("flip ended with aborted %0b, abort cause %0b, update read failed %0b",
+                      bias_ctrl_aborted, command_flip.abort_cause, command_flip.update_failed));
       check(bias_ctrl_aborted || command_flip.table_written || command_flip.ops == 0,
             "command done before the table write");
       check(!bias_ctrl_aborted || !command_flip.table_written, "aborted flip wrote the table");
@@ -696,8 +758,9 @@ module tb_bias_tracker;
       flips_done++;
     end
     foreach (snoop_flips[page]) begin
-      if (snoop_flips[page].active && snoop_flips[page].table_written && bias_ctrl_event_flip
-          && !bias_ctrl_done) begin
+      if (snoop_flips[page].active
+          && (snoop_flips[page].table_written || snoop_flips[page].update_failed)
+          && bias_ctrl_event_flip && !bias_ctrl_done) begin
         snoop_flips[page].active = 0;
         snoop_flips_done++;
         break;
@@ -905,6 +968,154 @@ module tb_bias_tracker;
     repeat (20) tick();
   endtask
 
+  // one lookup of a page from a bank or the host, answered before it returns
+  task automatic lookup_page(input int unsigned requester, input logic [PageAddrWidth-1:0] page,
+                             output bit device);
+    int unsigned slot;
+    for (int unsigned waited = 0; waited < 2000 && presented[requester].presented; waited++) begin
+      tick();
+    end
+    slot = Lookups;
+    for (int unsigned candidate = 0; candidate < Lookups; candidate++) begin
+      if (slot == Lookups && !slots[requester][candidate].busy) slot = candidate;
+    end
+    check(!presented[requester].presented && slot < Lookups, $sformatf(
+          "no lookup slot of requester %0d free", requester));
+    presented[requester] = '{presented: 1'b1, page: page, index: SnoopIdWidth'(slot)};
+    for (int unsigned waited = 0; waited < 2000
+         && (presented[requester].presented || slots[requester][slot].busy); waited++) begin
+      tick();
+    end
+    check(!presented[requester].presented && !slots[requester][slot].busy, $sformatf(
+          "lookup of page %h by requester %0d never answered", page, requester));
+    device = answer_device[requester][slot];
+  endtask
+
+  // A command flip to host bias whose update read returns an error, a command flip to device
+  // bias whose update read returns user = 1, and a snoop-started flip whose update read returns
+  // an error, all of pages in one table line and each with garbage data. None writes the table,
+  // the command flips end aborted and the snoop-started one frees its record place. Flips of the
+  // same pages and of another page of the line then write only their own bits.
+  task automatic update_error();
+    logic [PageAddrWidth-1:0] host_page;
+    logic [PageAddrWidth-1:0] device_page;
+    logic [PageAddrWidth-1:0] snoop_page;
+    logic [PageAddrWidth-1:0] other_page;
+    logic [LineAddrWidth-1:0] line_addr;
+    logic [DataWidth-1:0] line_before;
+    int unsigned updates_before;
+    int unsigned aborts_before;
+    int unsigned faults_before;
+    bit device;
+
+    lookup_pct = 0;
+    repeat (100) tick();
+    host_page = page_with_bias(1'b1, 512 * 5);
+    device_page = page_with_bias(1'b0, 512 * 5);
+    snoop_page = page_with_bias(1'b1, int'(host_page - DevPage0) + 1);
+    other_page = page_with_bias(1'b1, int'(snoop_page - DevPage0) + 1);
+    line_addr = table_line(host_page);
+    check(table_line(device_page) == line_addr && table_line(snoop_page) == line_addr
+          && table_line(other_page) == line_addr, "pages not in one table line");
+    line_before = table_mem[line_addr];
+
+    // command flip to host bias, update read answered with an error
+    updates_before = table_updates;
+    aborts_before = aborts_seen;
+    faults_before = update_faults;
+    update_fault = FAULT_ERROR;
+    update_fault_line = line_addr;
+    start_command(host_page, 1'b0);
+    wait_command(20000);
+    check(update_faults == faults_before + 1, "update read of the flip to host not answered bad");
+    check(aborts_seen == aborts_before + 1, "flip to host with a failed update not aborted");
+    check(table_updates == updates_before, $sformatf(
+          "%0d table writes after the failed update of the flip to host",
+          table_updates - updates_before));
+    check(table_mem[line_addr] == line_before, "table line changed by a failed update");
+    lookup_page(0, host_page, device);
+    check(device, "page of the failed flip to host not device bias after it");
+
+    // command flip to device bias, update read answered with user = 1; a host check taken while
+    // the read is out still answers device bias
+    updates_before = table_updates;
+    aborts_before = aborts_seen;
+    faults_before = update_faults;
+    update_fault = FAULT_POISON;
+    start_command(device_page, 1'b1);
+    for (int unsigned waited = 0; waited < 20000 && update_faults == faults_before; waited++) begin
+      tick();
+    end
+    check(update_faults == faults_before + 1, "update read of the flip to device not answered bad");
+    lookup_page(Banks, device_page, device);
+    check(command_flip.active, "flip to device ended before the host check was answered");
+    check(device, "host check during the failed update of a flip to device answered host bias");
+    wait_command(20000);
+    check(aborts_seen == aborts_before + 1, "flip to device with a failed update not aborted");
+    check(table_updates == updates_before, $sformatf(
+          "%0d table writes after the failed update of the flip to device",
+          table_updates - updates_before));
+    check(table_mem[line_addr] == line_before, "table line changed by a failed update");
+
+    // the host check started a flip of the page to host bias, whose update writes its own bit
+    check(snoop_flips.exists(device_page), "host check of the committed page started no flip");
+    wait_snoop_flips(20000);
+    check(table_updates == updates_before + 1,
+          "snoop-started flip after the failed one not written");
+    check(table_mem[line_addr] == line_before, "table line changed by a flip to the same bias");
+    lookup_page(0, device_page, device);
+    check(!device, "page of the failed flip to device not host bias after it");
+
+    // snoop-started flip, update read answered with an error
+    updates_before = table_updates;
+    faults_before = update_faults;
+    update_fault = FAULT_ERROR;
+    lookup_page(Banks, snoop_page, device);
+    check(device, "host check of a device-bias page answered host bias");
+    check(snoop_flips.exists(snoop_page), "host check of a device-bias page started no flip");
+    wait_snoop_flips(20000);
+    check(update_faults == faults_before + 1,
+          "update read of the snoop-started flip not answered bad");
+    check(snoop_flips[snoop_page].update_failed && !snoop_flips[snoop_page].table_written,
+          "snoop-started flip with a failed update wrote the table");
+    check(table_updates == updates_before, "table written after the failed snoop-started update");
+    check(table_mem[line_addr] == line_before, "table line changed by a failed update");
+    repeat (5) tick();
+    check(int'(bias_host_record_free) == RecordPlaces, $sformatf(
+          "%0d places of the record free after the failed snoop-started flip",
+          bias_host_record_free));
+
+    // the page is still device bias, so the next check starts a flip that writes its bit
+    lookup_page(Banks, snoop_page, device);
+    check(device, "page of the failed snoop-started flip not device bias after it");
+    wait_snoop_flips(20000);
+    check(table_updates == updates_before + 1, "second snoop-started flip not written");
+    check(!ref_bias(snoop_page), "second snoop-started flip left the table bit set");
+
+    // flips of the failed command pages and of another page of the line
+    updates_before = table_updates;
+    aborts_before = aborts_seen;
+    start_command(host_page, 1'b0);
+    wait_command(20000);
+    start_command(other_page, 1'b0);
+    wait_command(20000);
+    start_command(device_page, 1'b1);
+    wait_command(20000);
+    check(aborts_seen == aborts_before, "flip after the failed updates aborted");
+    check(table_updates == updates_before + 3, $sformatf(
+          "%0d table writes for three flips", table_updates - updates_before));
+    check(!ref_bias(host_page) && !ref_bias(other_page) && ref_bias(device_page),
+          "flips after the failed updates left the wrong table bits");
+    line_before[table_bit(host_page)] = 1'b0;
+    line_before[table_bit(other_page)] = 1'b0;
+    line_before[table_bit(snoop_page)] = 1'b0;
+    line_before[table_bit(device_page)] = 1'b1;
+    check(table_mem[line_addr] == line_before, "table line holds more than the flipped bits");
+    check(update_faults == faults_before + 1, "update read answered bad without a fault armed");
+    $display("update reads answered bad: %0d, table writes: %0d", update_faults, table_updates);
+    repeat (20) tick();
+  endtask
+
   initial begin
     logic [PageAddrWidth-1:0] flip_page;
     logic [PageAddrWidth-1:0] snoop_page;
@@ -940,6 +1151,8 @@ module tb_bias_tracker;
     withhold_grants = 0;
     answer_on_abort = 0;
     clear_command = 0;
+    update_fault = FAULT_NONE;
+    update_faults = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
     lookup_pct = 30;
@@ -961,6 +1174,10 @@ module tb_bias_tracker;
     do_reset();
     if ($test$plusargs("commit_check")) begin
       commit_check();
+      finish_test();
+    end
+    if ($test$plusargs("update_error")) begin
+      update_error();
       finish_test();
     end
 
