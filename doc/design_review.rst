@@ -1395,9 +1395,14 @@ or the order of a write against a marked MSHR, and recomputed the re-arm's
        so the bits of the other pages of that line are written from a read
        that failed.
      - High
-     - Not made (``bias_table_update_error``). Found by reading the text,
-       and the RTL was not read for it.
-     - None.
+     - Fixed. An update whose read returns an error or ``user`` = 1 writes
+       nothing, and its flip ends (a command flip with ``ABORTED``). The
+       converted lines of such a flip to device bias stay DC or DD
+       (``table_update_device_lines``).
+     - ``mem_bias_tracker_update_error`` answers the update reads of a
+       command flip in each direction and of a snoop-started flip with an
+       error or ``user`` = 1 and garbage data, and fails on the source before
+       the fix with the garbage line written back.
    * - L8
      - A bank event in the cycle before a ``CNT_CTRL.CLEAR`` write enters its
        count three edges after it, after the clear, so an event older than

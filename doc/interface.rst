@@ -728,14 +728,17 @@ Bias flips
    * - ``FLIP_STATUS.ABORTED``
      - [3]
      - 0
-     - Set with ``DONE`` when a flip to device bias aborts. The page stays
-       host bias. Cleared by the next ``GO`` write.
+     - Set with ``DONE`` when a flip to device bias aborts, or when the read
+       of a flip's table update returns an error or ``user`` = 1. The page
+       keeps its bias in the table. Cleared by the next ``GO`` write.
 
 One page flips per command. A flip to the bias the page already has completes
 with no change. When a flip ends, ``BUSY`` falls, ``DONE`` is set and
 ``IRQ_STATUS.FLIP_DONE`` is set, whether it completed or aborted. ``REFUSED``
-and ``ABORTED`` are never set together. Only a flip to device bias can abort,
-and `Bias flips and the host`_ gives the causes and the time a flip takes.
+and ``ABORTED`` are never set together. A flip to device bias aborts for the
+causes given in `Bias flips and the host`_, which also gives the time a flip
+takes. A flip in either direction aborts when the read of its table update
+fails.
 
 Interrupt
 ---------
@@ -930,7 +933,7 @@ cycle the bank router takes it from its port.
        of words already poisoned
    * - 0x150
      - ``CNT_FLIP_ABORT``
-     - Flips to device bias that aborted
+     - Command flips that ended with ``FLIP_STATUS.ABORTED``
 
 A queue entry that is cancelled and reissued (see `Flow control`_) is counted
 once, as a hit or a miss, when it completes its lookup. Replays of parked
@@ -1512,6 +1515,16 @@ every word of the fill and logs ``AXI_READ``. On a write, SLVERR or DECERR logs
 ``POISON_IN`` with the fields of ``AXI_READ``. Neither is cached, and their
 lookups take the page as host bias.
 
+When the read of a flip's table update returns an error or ``user`` = 1, the
+flip writes nothing to device memory, because the other pages' bits of the line
+are not known. The read is logged as above, and the bias cache copies drop the
+table word. The flip still ends. A command flip sets ``DONE`` and ``ABORTED``
+and counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``, and a flip started by a snoop
+counts in ``CNT_FLIP`` and frees its place in the record of snoop-started pages.
+The page keeps the bias that the table gives it, and lines that the flip's walk
+has already flushed or converted stay as the walk left them. Software rewrites
+the table line.
+
 Bias table and flips
 ====================
 
@@ -1601,7 +1614,9 @@ page's lines from E to DC and from M to DD, and until it has finished no line
 of the page is chosen as a victim or handled by a range operation. No
 line of a device-bias page is ever written back to the host. The table word is
 then written in every bias cache copy and in device memory, and the flip
-completes with ``DONE``.
+completes with ``DONE``. If the read of that table update fails (see
+`Responses`_), the flip ends with ``DONE`` and ``ABORTED``, the page stays host
+bias in the table, and the converted lines stay DC or DD.
 
 A flip from device to host bias marks the page as flipping from its start (the
 ``GO`` write, or the bias check of the snoop that starts it). Misses to the
@@ -1613,8 +1628,11 @@ flip. An MSHR whose line is lost after its fill and that a parked request then
 re-arms starts again with a bias lookup, so it is passed over and waits for the
 flip in the same way. When every write has its B response, the table word is
 written in every bias cache copy and in device memory, and only then is the
-page host bias. The flip sends no host message. A snoop to the page while it
-flips is answered as a snoop to a device-bias page and starts nothing else.
+page host bias. If the read of that table update fails, the page stays device
+bias and the flip ends, with ``ABORTED`` when a command started it, and misses
+to the page then use device bias. The flip sends no host message. A snoop to
+the page while it flips is answered as a snoop to a device-bias page and starts
+nothing else.
 
 Every page that a snoop starts flipping is recorded, whether or not the host
 reuses the snoop IDs, and the recorded pages are walked one after another in
@@ -1622,9 +1640,10 @@ the order of their first snoops. The record holds 64 pages. A snoop to a device
 memory line holds a place in it from its transfer until its bias check has
 answered, and keeps the place when the check finds a device-bias page that is
 not yet recorded. The place is freed when that page's flip ends, with the B
-response of its table write. ``host_snp_ready`` is low while every place is
-held. The snoop bound counts from the transfer and the walks need nothing from
-the host, so the wait always ends. Snoops are answered without waiting for the
+response of its table write, or with the read of its table update when that
+read fails. ``host_snp_ready`` is low while every place is held. The snoop
+bound counts from the transfer and the walks need nothing from the host, so
+the wait always ends. Snoops are answered without waiting for the
 walks. Flips started by snoops count in ``CNT_FLIP`` but do not change
 ``FLIP_STATUS``.
 

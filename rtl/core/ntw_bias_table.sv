@@ -38,6 +38,7 @@ module ntw_bias_table
     output logic table_walker_command_done,
     output logic table_walker_snoop_done,
     output logic table_walker_result_bit,
+    output logic table_walker_update_failed,
     input logic walker_command_flipping,
     input logic walker_command_to_device,
     input logic walker_command_device,
@@ -95,7 +96,8 @@ module ntw_bias_table
   lookup_t table_lookup_q;
   logic [LineWords-1:0][TableWordBits-1:0] table_line_q;
   logic table_bad_q;
-  logic table_poison_q;
+  logic table_rsp_take;
+  logic table_rsp_bad;
 
   // table coordinates of the request, found as it is taken
   logic [TableWordWidth-1:0] table_word_idx_q;
@@ -394,7 +396,6 @@ module ntw_bias_table
       table_new_bit_q <= 1'b0;
       table_copy_q <= '0;
       table_bad_q <= 1'b0;
-      table_poison_q <= 1'b0;
     end else begin
       unique case (table_state_q)
         TU_IDLE: begin
@@ -423,9 +424,8 @@ module ntw_bias_table
         end
         TU_READ_WAIT: begin
           if (reads_table_rsp) begin
-            table_bad_q <= mem_bias_rd.poison || mem_bias_rd.error;
-            table_poison_q <= mem_bias_rd.poison;
-            table_state_q <= table_update_q ? TU_WRITE : TU_FINISH;
+            table_bad_q   <= table_rsp_bad;
+            table_state_q <= (table_update_q && !table_rsp_bad) ? TU_WRITE : TU_FINISH;
           end
         end
         TU_WRITE: begin
@@ -447,6 +447,11 @@ module ntw_bias_table
       endcase
     end
   end
+
+  // An update whose read returns an error or poison writes nothing and ends failed, because
+  // the other pages' bits of that line are not known. Its cached word is dropped.
+  assign table_rsp_take = (table_state_q == TU_READ_WAIT) && reads_table_rsp;
+  assign table_rsp_bad  = mem_bias_rd.poison || mem_bias_rd.error;
 
   // page's word of the arriving line, through a one-hot select; its bit is chosen a cycle later
   logic [LineWords-1:0][TableWordBits-1:0] table_rsp_line;
@@ -472,13 +477,13 @@ module ntw_bias_table
     end
     if (take_recent) begin
       table_word_q <= take_recent_bits;
-    end else if ((table_state_q == TU_READ_WAIT) && reads_table_rsp) begin
+    end else if (table_rsp_take) begin
       table_word_q <= table_rsp_word;
       if (table_update_q) begin
         table_word_q[table_bit_q] <= table_new_bit_q;
       end
     end
-    if ((table_state_q == TU_READ_WAIT) && reads_table_rsp) begin
+    if (table_rsp_take) begin
       table_line_q <= mem_bias_rd.data;
       if (table_update_q) begin
         table_line_q[table_word_idx_q[LineWordBits-1:0]][table_bit_q] <= table_new_bit_q;
@@ -490,7 +495,7 @@ module ntw_bias_table
   assign bias_mem_wr.index = TableSlot;
   assign bias_mem_wr.line_addr = table_line_addr;
   assign bias_mem_wr.data = table_line_q;
-  assign bias_mem_wr.poison = table_poison_q;
+  assign bias_mem_wr.poison = 1'b0;
 
   // read port state for the snoop table reads
   assign table_reads_take_snoop = table_take_snoop;
@@ -515,6 +520,7 @@ module ntw_bias_table
   assign table_walker_command_done = (table_state_q == TU_ANSWER)
       && (table_owner_q == TU_OWN_COMMAND);
   assign table_walker_snoop_done = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
+  assign table_walker_update_failed = (table_state_q == TU_ANSWER) && table_update_q && table_bad_q;
 
   always_comb begin
     table_lookup_miss_pop = '0;

@@ -128,6 +128,7 @@ module ntw_bias_tracker
   logic table_done_command;
   logic table_done_snoop;
   logic table_result_bit;
+  logic table_update_failed;
 
   // table unit state seen by the lookups and the snoop table reads
   logic table_finish;
@@ -299,6 +300,7 @@ module ntw_bias_tracker
       .table_walker_command_done(table_done_command),
       .table_walker_snoop_done(table_done_snoop),
       .table_walker_result_bit(table_result_bit),
+      .table_walker_update_failed(table_update_failed),
       .walker_command_flipping(command_flipping),
       .walker_command_to_device(command_to_device),
       .walker_command_device(command_device),
@@ -445,7 +447,8 @@ module ntw_bias_tracker
       .walker_snoop_page(snoop_page),
       .table_walker_command_done(table_done_command),
       .table_walker_snoop_done(table_done_snoop),
-      .table_walker_result_bit(table_result_bit)
+      .table_walker_result_bit(table_result_bit),
+      .table_walker_update_failed(table_update_failed)
   );
 
   // the flip page reaches the banks through a register

@@ -54,7 +54,8 @@ module ntw_bias_walker
     output logic [PageAddrWidth-1:0] walker_snoop_page,
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
-    input logic table_walker_result_bit
+    input logic table_walker_result_bit,
+    input logic table_walker_update_failed
 );
 
   localparam int unsigned Banks = Cfg.num_banks;
@@ -405,9 +406,12 @@ module ntw_bias_walker
             command_state_q <= CMD_DONE;
           end
         end
+        // A failed table update leaves the page's bias as it was, so the flip ends aborted. The
+        // flag is set only with the move to CMD_DONE, where it reaches no bias check.
         CMD_UPDATE: begin
           if (table_walker_command_done) begin
-            command_state_q <= CMD_DONE;
+            command_state_q   <= CMD_DONE;
+            command_aborted_q <= table_walker_update_failed;
           end
         end
         default: begin
