@@ -198,6 +198,8 @@ module tb_bias_tracker;
     int unsigned ops;
     int unsigned late_ops;
     bit was_done;
+    bit probed;
+    bit probe_failed;
     bit update_failed;
   } flip_t;
 
@@ -279,8 +281,8 @@ module tb_bias_tracker;
   bit host_page_busy_drive;
   int unsigned loss_pulse;
 
-  // table memory responder, which can answer the update read of a flip's table line with an
-  // error or poison and garbage data
+  // table memory responder, which can answer the probe or update read of a flip's table line
+  // with an error or poison and garbage data
   typedef enum int unsigned {
     FAULT_NONE,
     FAULT_ERROR,
@@ -299,6 +301,8 @@ module tb_bias_tracker;
   read_fault_e update_fault;
   logic [LineAddrWidth-1:0] update_fault_line;
   int unsigned update_faults;
+  read_fault_e probe_fault;
+  int unsigned probe_faults;
 
   mem_pending_t read_pending[$];
   longint write_rsp_due[$];
@@ -607,6 +611,8 @@ module tb_bias_tracker;
         check(in_command(page) || in_snoop_flip(page), $sformatf(
               "line operation for page %h, not flipping", page));
         if (in_command(page)) begin
+          check(!command_flip.probe_failed, $sformatf(
+                "line operation for page %h after its probe read failed", page));
           command_flip.ops++;
           if (command_flip.to_device) begin
             check(bias_bank_op[bank].op != LOP_INVALIDATE, "invalidate in a flip to device");
@@ -643,9 +649,20 @@ module tb_bias_tracker;
     if (bias_mem_rd_valid && mem_bias_rd_ready) begin
       read_fault_e fault;
       fault = FAULT_NONE;
+      // the probe of a command flip is the table unit's first read of its line after the command
+      if (bias_mem_rd.index == '0 && command_flip.active && !command_flip.probed
+          && bias_mem_rd.line_addr == table_line(command_flip.page)) begin
+        command_flip.probed = 1;
+        if (probe_fault != FAULT_NONE) begin
+          command_flip.probe_failed = 1;
+          fault = probe_fault;
+          probe_fault = FAULT_NONE;
+          probe_faults++;
+        end
+      end
       // the armed fault takes the table unit's first read of its line after a walk of a page in
       // that line has finished, which is that flip's update read
-      if (update_fault != FAULT_NONE && bias_mem_rd.index == '0
+      if (fault == FAULT_NONE && update_fault != FAULT_NONE && bias_mem_rd.index == '0
           && bias_mem_rd.line_addr == update_fault_line) begin
         if (command_flip.active && table_line(command_flip.page) == update_fault_line
             && (command_flip.to_device ? command_flip.converted == '1
@@ -685,7 +702,10 @@ module tb_bias_tracker;
       logic [DataWidth-1:0] changed;
       bit found;
       line_addr = bias_mem_wr.line_addr;
-      // a flip whose update read failed writes nothing
+      // a flip whose probe or update read failed writes nothing
+      check(!(command_flip.active && command_flip.probe_failed), $sformatf(
+            "table line %h written after the probe read of page %h failed", line_addr,
+            command_flip.page));
       check(!(command_flip.active && command_flip.update_failed), $sformatf(
             "table line %h written after the update read of page %h failed", line_addr,
             command_flip.page));
@@ -741,9 +761,11 @@ module tb_bias_tracker;
     if (bias_ctrl_done) begin
       check(command_flip.active, "command done without a command");
       check(bias_ctrl_aborted == ((command_flip.to_device && command_flip.abort_cause
-                                   && !command_flip.was_done) || command_flip.update_failed),
-            $sformatf("flip ended with aborted %0b, abort cause %0b, update read failed %0b",
-                      bias_ctrl_aborted, command_flip.abort_cause, command_flip.update_failed));
+                                   && !command_flip.was_done) || command_flip.probe_failed
+                                  || command_flip.update_failed), $sformatf(
+            "flip ended with aborted %0b, abort cause %0b, failed probe %0b, failed update %0b",
+            bias_ctrl_aborted, command_flip.abort_cause, command_flip.probe_failed,
+            command_flip.update_failed));
       check(bias_ctrl_aborted || command_flip.table_written || command_flip.ops == 0,
             "command done before the table write");
       check(!bias_ctrl_aborted || !command_flip.table_written, "aborted flip wrote the table");
@@ -1116,6 +1138,72 @@ module tb_bias_tracker;
     repeat (20) tick();
   endtask
 
+  // A command flip to host bias whose probe read returns an error and a command flip to device
+  // bias whose probe read returns user = 1, each with garbage data. Both end aborted with no line
+  // operation and no table write, lookups still see the old bias, and the same flips then
+  // complete.
+  task automatic probe_error();
+    logic [PageAddrWidth-1:0] host_page;
+    logic [PageAddrWidth-1:0] device_page;
+    logic [LineAddrWidth-1:0] line_addr;
+    logic [DataWidth-1:0] line_before;
+    int unsigned updates_before;
+    int unsigned aborts_before;
+    int unsigned flips_before;
+    bit device;
+
+    lookup_pct = 0;
+    repeat (100) tick();
+    host_page = page_with_bias(1'b1, 512 * 7);
+    device_page = page_with_bias(1'b0, 512 * 7);
+    line_addr = table_line(host_page);
+    check(table_line(device_page) == line_addr, "pages not in one table line");
+    line_before = table_mem[line_addr];
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit to_device;
+      logic [PageAddrWidth-1:0] page;
+      to_device = (round == 1);
+      page = to_device ? device_page : host_page;
+      updates_before = table_updates;
+      aborts_before = aborts_seen;
+      flips_before = flips_done;
+      probe_fault = to_device ? FAULT_POISON : FAULT_ERROR;
+      start_command(page, to_device);
+      wait_command(20000);
+      check(probe_faults == round + 1, $sformatf(
+            "probe read of the flip of page %h not answered bad", page));
+      check(aborts_seen == aborts_before + 1, $sformatf(
+            "flip of page %h to %s with a failed probe not aborted", page,
+            to_device ? "device" : "host"));
+      check(flips_done == flips_before + 1, "flip with a failed probe not counted");
+      check(table_updates == updates_before, $sformatf(
+            "%0d table writes after the failed probe of page %h", table_updates - updates_before,
+            page));
+      check(table_mem[line_addr] == line_before, "table line changed by a failed probe");
+      lookup_page(0, page, device);
+      check(device == !to_device, $sformatf(
+            "page %h answered %s bias after a failed probe", page, device ? "device" : "host"));
+    end
+
+    // the same flips with good reads complete and write their own bits
+    updates_before = table_updates;
+    aborts_before = aborts_seen;
+    start_command(host_page, 1'b0);
+    wait_command(20000);
+    start_command(device_page, 1'b1);
+    wait_command(20000);
+    check(aborts_seen == aborts_before, "flip after a failed probe aborted");
+    check(table_updates == updates_before + 2, $sformatf(
+          "%0d table writes for two flips", table_updates - updates_before));
+    line_before[table_bit(host_page)] = 1'b0;
+    line_before[table_bit(device_page)] = 1'b1;
+    check(table_mem[line_addr] == line_before, "table line holds more than the flipped bits");
+    check(probe_faults == 2, "probe read answered bad without a fault armed");
+    $display("probe reads answered bad: %0d, table writes: %0d", probe_faults, table_updates);
+    repeat (20) tick();
+  endtask
+
   initial begin
     logic [PageAddrWidth-1:0] flip_page;
     logic [PageAddrWidth-1:0] snoop_page;
@@ -1153,6 +1241,8 @@ module tb_bias_tracker;
     clear_command = 0;
     update_fault = FAULT_NONE;
     update_faults = 0;
+    probe_fault = FAULT_NONE;
+    probe_faults = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
     lookup_pct = 30;
@@ -1178,6 +1268,10 @@ module tb_bias_tracker;
     end
     if ($test$plusargs("update_error")) begin
       update_error();
+      finish_test();
+    end
+    if ($test$plusargs("probe_error")) begin
+      probe_error();
       finish_test();
     end
 
