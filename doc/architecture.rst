@@ -419,10 +419,13 @@ At 48 it loads no more until the write is taken, so the reads in flight drain
 and a host whose checks keep missing the bias cache cannot hold a flip open.
 When the read of the line returns an error or poison, the table unit goes
 from ``TU_READ_WAIT`` straight to ``TU_FINISH``, drops the word from the bias
-cache and answers the walker with ``table_walker_update_failed``. The walker
+cache and answers the walker with ``table_walker_read_failed``. The walker
 ends the snoop context's flip as usual, and sets ``command_aborted_q`` only as
 the command context moves to ``CMD_DONE``, so the page's bias checks during
-``CMD_UPDATE`` are unchanged and the flip ends with ``ABORTED``.
+``CMD_UPDATE`` are unchanged and the flip ends with ``ABORTED``. The same flag
+answers a command's table probe whose read fails. The page's bias is then not
+known, so the command context goes from ``CMD_PROBE`` to ``CMD_DONE`` with
+``command_aborted_q`` set in either direction, and sends no line operation.
 
 A host-to-device command flip acquires the page's lines, then completes in one
 step. The walker keeps a bitmap of owned lines, set by acquire operations that

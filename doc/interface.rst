@@ -728,17 +728,17 @@ Bias flips
    * - ``FLIP_STATUS.ABORTED``
      - [3]
      - 0
-     - Set with ``DONE`` when a flip to device bias aborts, or when the read
-       of a flip's table update returns an error or ``user`` = 1. The page
-       keeps its bias in the table. Cleared by the next ``GO`` write.
+     - Set with ``DONE`` when a flip to device bias aborts, or when a flip's
+       first table read or the read of its table update fails (see
+       `Responses`_). The page keeps its bias in the table. Cleared by the
+       next ``GO`` write.
 
 One page flips per command. A flip to the bias the page already has completes
 with no change. When a flip ends, ``BUSY`` falls, ``DONE`` is set and
 ``IRQ_STATUS.FLIP_DONE`` is set, whether it completed or aborted. ``REFUSED``
 and ``ABORTED`` are never set together. A flip to device bias aborts for the
 causes given in `Bias flips and the host`_, which also gives the time a flip
-takes. A flip in either direction aborts when the read of its table update
-fails.
+takes.
 
 Interrupt
 ---------
@@ -1515,15 +1515,25 @@ every word of the fill and logs ``AXI_READ``. On a write, SLVERR or DECERR logs
 ``POISON_IN`` with the fields of ``AXI_READ``. Neither is cached, and their
 lookups take the page as host bias.
 
+A command flip first reads the page's table line to find its bias. When that
+read returns an error or ``user`` = 1, the bias is not known, so the flip ends
+at once with ``DONE`` and ``ABORTED`` in either direction. It sends no line
+operation and writes nothing.
+
 When the read of a flip's table update returns an error or ``user`` = 1, the
 flip writes nothing to device memory, because the other pages' bits of the line
-are not known. The read is logged as above, and the bias cache copies drop the
-table word. The flip still ends. A command flip sets ``DONE`` and ``ABORTED``
-and counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``, and a flip started by a snoop
-counts in ``CNT_FLIP`` and frees its place in the record of snoop-started pages.
-The page keeps the bias that the table gives it, and lines that the flip's walk
-has already flushed or converted stay as the walk left them. Software rewrites
-the table line.
+are not known. The bias cache copies drop the table word. The flip still ends.
+A command flip sets ``DONE`` and ``ABORTED``, and a flip started by a snoop
+frees its place in the record of snoop-started pages. The page keeps the bias
+that the table gives it, and lines that the flip's walk has already flushed or
+converted stay as the walk left them.
+
+Both reads are logged as above. A command flip that ends this way counts in
+``CNT_FLIP`` and ``CNT_FLIP_ABORT``, and a flip started by a snoop counts in
+``CNT_FLIP``. The block does not repair the table line. To rewrite it, software
+resets the block and writes the line before the first request to the window, as
+at initialization (see `Bias table`_). The reset also clears the registers and
+discards every cached line, dirty data included (see `Reset`_).
 
 Bias table and flips
 ====================
@@ -1536,8 +1546,9 @@ device bias and 0 for host bias. Page ``p``, counted from the window base
 (``p = (address - DEVMEM_BASE) / 4096``), is bit ``p mod 64`` of the 64-bit
 little-endian word at byte address ``BIAS_TABLE_BASE + 8 * (p div 64)``. The
 table lives in device memory and the block only reads it and updates it during
-flips. Software initializes it before the first request to the window, and the
-table region must not be accessed through the request ports or by the host.
+flips. Software writes the table only after a reset of the block and before the
+first request to the window, when the bias cache is empty. The table region
+must not be accessed through the request ports or by the host.
 
 Line states
 -----------

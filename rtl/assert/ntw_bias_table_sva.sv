@@ -19,7 +19,7 @@ module ntw_bias_table_sva
     input logic bias_mem_wr_valid,
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
-    input logic table_walker_update_failed
+    input logic table_walker_read_failed
 );
 
   // one request taken at a time, and a read-modify-write only with no snoop read in flight
@@ -38,35 +38,38 @@ module ntw_bias_table_sva
   // only an update writes the table
   assert property (@(posedge clk) disable iff (!rst_n) bias_mem_wr_valid |-> table_update_q);
 
-  // an update whose read returned an error or poison writes nothing and is answered failed
-  logic update_rsp_bad;
-  logic update_bad_q;
+  // a walker read that returned an error or poison is answered failed, and an update with such
+  // a read writes nothing
+  logic rsp_bad;
+  logic read_bad_q;
 
-  assign update_rsp_bad = reads_table_rsp && table_update_q
-      && (mem_bias_rd.poison || mem_bias_rd.error);
+  assign rsp_bad = reads_table_rsp && (mem_bias_rd.poison || mem_bias_rd.error);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_bad_q <= 1'b0;
+      read_bad_q <= 1'b0;
     end else if (table_take_snoop || table_take_command || table_take_fill) begin
-      update_bad_q <= 1'b0;
-    end else if (update_rsp_bad) begin
-      update_bad_q <= 1'b1;
+      read_bad_q <= 1'b0;
+    end else if (rsp_bad) begin
+      read_bad_q <= 1'b1;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) update_bad_q |-> !bias_mem_wr_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_bad_q && (table_walker_command_done || table_walker_snoop_done)
-      |-> table_walker_update_failed);
+      read_bad_q && table_update_q |-> !bias_mem_wr_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-      table_walker_update_failed |-> update_bad_q
-                                     && (table_walker_command_done || table_walker_snoop_done));
+      read_bad_q && (table_walker_command_done || table_walker_snoop_done)
+      |-> table_walker_read_failed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_walker_read_failed |-> read_bad_q
+                                   && (table_walker_command_done || table_walker_snoop_done));
 
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_update_failed && table_walker_command_done);
+      table_walker_read_failed && table_walker_command_done && table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_update_failed && table_walker_snoop_done);
+      table_walker_read_failed && table_walker_command_done && !table_update_q);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      table_walker_read_failed && table_walker_snoop_done);
 
   logic unused_rsp_fields;
 

@@ -25,7 +25,7 @@ module ntw_bias_walker_sva
     input logic walker_table_command_update,
     input logic walker_table_snoop_req,
     input logic table_walker_command_done,
-    input logic table_walker_update_failed,
+    input logic table_walker_read_failed,
     input logic tracker_walker_snoop_checked,
     input logic tracker_walker_record_valid,
     input logic [PendingCountWidth-1:0] walker_tracker_pending_free,
@@ -81,25 +81,25 @@ module ntw_bias_walker_sva
       walker_command_to_device && walker_command_device |-> !command_aborted_q);
   assert property (@(posedge clk) disable iff (!rst_n) bias_ctrl_aborted |-> bias_ctrl_done);
 
-  // a flip to host bias aborts only on a failed table update, which marks the flip aborted only
-  // as it ends, so its bias checks during the update are unchanged
-  logic update_failed_q;
+  // A flip to host bias aborts only on a failed probe or update read, and a failed read ends
+  // the flip aborted in the next cycle. The flag is clear during the update, so the page's bias
+  // checks then are unchanged.
+  logic read_failed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_failed_q <= 1'b0;
+      read_failed_q <= 1'b0;
     end else begin
-      update_failed_q <= table_walker_update_failed;
+      read_failed_q <= table_walker_command_done && table_walker_read_failed;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      bias_ctrl_aborted && !walker_command_to_device |-> update_failed_q);
+      bias_ctrl_aborted && !walker_command_to_device |-> read_failed_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       walker_table_command_update |-> !command_aborted_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      walker_table_command_update && table_walker_command_done && table_walker_update_failed
-      |=> bias_ctrl_aborted);
+      table_walker_command_done && table_walker_read_failed |=> bias_ctrl_aborted);
 
   // the page stays out of victim choice from before its commit until its tags are converted
   assert property (@(posedge clk) disable iff (!rst_n)

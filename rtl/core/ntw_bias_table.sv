@@ -38,7 +38,7 @@ module ntw_bias_table
     output logic table_walker_command_done,
     output logic table_walker_snoop_done,
     output logic table_walker_result_bit,
-    output logic table_walker_update_failed,
+    output logic table_walker_read_failed,
     input logic walker_command_flipping,
     input logic walker_command_to_device,
     input logic walker_command_device,
@@ -520,7 +520,8 @@ module ntw_bias_table
   assign table_walker_command_done = (table_state_q == TU_ANSWER)
       && (table_owner_q == TU_OWN_COMMAND);
   assign table_walker_snoop_done = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
-  assign table_walker_update_failed = (table_state_q == TU_ANSWER) && table_update_q && table_bad_q;
+  assign table_walker_read_failed = (table_state_q == TU_ANSWER) && (table_owner_q != TU_OWN_FILL)
+      && table_bad_q;
 
   always_comb begin
     table_lookup_miss_pop = '0;

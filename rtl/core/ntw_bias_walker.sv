@@ -55,7 +55,7 @@ module ntw_bias_walker
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
     input logic table_walker_result_bit,
-    input logic table_walker_update_failed
+    input logic table_walker_read_failed
 );
 
   localparam int unsigned Banks = Cfg.num_banks;
@@ -356,10 +356,15 @@ module ntw_bias_walker
             command_aborted_q <= 1'b0;
           end
         end
+        // A failed probe leaves the page's bias unknown, so the flip ends aborted in either
+        // direction and sends nothing.
         CMD_PROBE: begin
           if (table_walker_command_done) begin
             command_line_q <= '0;
-            if (table_walker_result_bit == command_to_device_q) begin
+            if (table_walker_read_failed) begin
+              command_state_q   <= CMD_DONE;
+              command_aborted_q <= 1'b1;
+            end else if (table_walker_result_bit == command_to_device_q) begin
               command_state_q   <= CMD_DONE;
               command_aborted_q <= 1'b0;
             end else if (command_abort) begin
@@ -411,7 +416,7 @@ module ntw_bias_walker
         CMD_UPDATE: begin
           if (table_walker_command_done) begin
             command_state_q   <= CMD_DONE;
-            command_aborted_q <= table_walker_update_failed;
+            command_aborted_q <= table_walker_read_failed;
           end
         end
         default: begin
