@@ -199,8 +199,10 @@ module tb_bias_tracker;
     int unsigned late_ops;
     bit was_done;
     bit probed;
-    bit probe_failed;
-    bit update_failed;
+    bit probe_poisoned;
+    bit update_poisoned;
+    int unsigned probe_errors;
+    int unsigned update_errors;
   } flip_t;
 
   flip_t command_flip;
@@ -281,8 +283,9 @@ module tb_bias_tracker;
   bit host_page_busy_drive;
   int unsigned loss_pulse;
 
-  // table memory responder, which can answer the probe or update read of a flip's table line
-  // with an error or poison and garbage data
+  // table memory responder, which can answer the probe or update reads of a flip's table line
+  // with an error or poison and garbage data, for a given number of reads; an update read
+  // answered with poison leaves its line poisoned
   typedef enum int unsigned {
     FAULT_NONE,
     FAULT_ERROR,
@@ -299,10 +302,16 @@ module tb_bias_tracker;
   } mem_pending_t;
 
   read_fault_e update_fault;
+  int unsigned update_fault_reads;
   logic [LineAddrWidth-1:0] update_fault_line;
   int unsigned update_faults;
   read_fault_e probe_fault;
+  int unsigned probe_fault_reads;
   int unsigned probe_faults;
+
+  // a table unit read answered with an error must be followed by a read of the same line
+  bit retry_open;
+  logic [LineAddrWidth-1:0] retry_line;
 
   mem_pending_t read_pending[$];
   longint write_rsp_due[$];
@@ -324,6 +333,7 @@ module tb_bias_tracker;
       end
     end
     command_flip.active = 0;
+    retry_open = 0;
   endtask
 
   function automatic logic [PageAddrWidth-1:0] random_page(input bit host);
@@ -491,6 +501,10 @@ module tb_bias_tracker;
           mem_bias_rd.poison = (fault == FAULT_POISON);
           mem_bias_rd.error = (fault == FAULT_ERROR);
         end
+        if (mem_bias_rd.index == '0 && mem_bias_rd.error) begin
+          retry_open = 1;
+          retry_line = line_addr;
+        end
       end
     end
     mem_bias_wr_rsp_valid = 0;
@@ -611,8 +625,8 @@ module tb_bias_tracker;
         check(in_command(page) || in_snoop_flip(page), $sformatf(
               "line operation for page %h, not flipping", page));
         if (in_command(page)) begin
-          check(!command_flip.probe_failed, $sformatf(
-                "line operation for page %h after its probe read failed", page));
+          check(!(command_flip.probe_poisoned && command_flip.to_device), $sformatf(
+                "line operation for page %h to device after its probe read was poisoned", page));
           command_flip.ops++;
           if (command_flip.to_device) begin
             check(bias_bank_op[bank].op != LOP_INVALIDATE, "invalidate in a flip to device");
@@ -648,40 +662,69 @@ module tb_bias_tracker;
     // table memory transfers
     if (bias_mem_rd_valid && mem_bias_rd_ready) begin
       read_fault_e fault;
+      bit handled;
       fault = FAULT_NONE;
-      // the probe of a command flip is the table unit's first read of its line after the command
+      handled = 0;
+      // a read after an error repeats it
+      if (bias_mem_rd.index == '0 && retry_open) begin
+        check(bias_mem_rd.line_addr == retry_line, $sformatf(
+              "table line %h read after an error of line %h", bias_mem_rd.line_addr, retry_line));
+        retry_open = 0;
+      end
+      // the probe of a command flip is the table unit's first read of its line after the
+      // command, repeated while it returns an error
       if (bias_mem_rd.index == '0 && command_flip.active && !command_flip.probed
           && bias_mem_rd.line_addr == table_line(command_flip.page)) begin
-        command_flip.probed = 1;
-        if (probe_fault != FAULT_NONE) begin
-          command_flip.probe_failed = 1;
+        handled = 1;
+        if (probe_fault_reads > 0) begin
           fault = probe_fault;
-          probe_fault = FAULT_NONE;
+          probe_fault_reads--;
           probe_faults++;
         end
-      end
-      // the armed fault takes the table unit's first read of its line after a walk of a page in
-      // that line has finished, which is that flip's update read
-      if (fault == FAULT_NONE && update_fault != FAULT_NONE && bias_mem_rd.index == '0
-          && bias_mem_rd.line_addr == update_fault_line) begin
-        if (command_flip.active && table_line(command_flip.page) == update_fault_line
-            && (command_flip.to_device ? command_flip.converted == '1
-                                       : command_flip.invalidated == '1)) begin
-          command_flip.update_failed = 1;
-          fault = update_fault;
+        if (fault == FAULT_ERROR) begin
+          command_flip.probe_errors++;
         end else begin
-          foreach (snoop_flips[page]) begin
-            if (fault == FAULT_NONE && snoop_flips[page].active
-                && table_line(page) == update_fault_line
-                && snoop_flips[page].invalidated == '1) begin
-              snoop_flips[page].update_failed = 1;
-              fault = update_fault;
-            end
+          command_flip.probed = 1;
+          command_flip.probe_poisoned = (fault == FAULT_POISON)
+              || bad_line.exists(bias_mem_rd.line_addr);
+        end
+      end
+      // the update read is the table unit's first read of the line after a walk of a page in
+      // that line has finished, repeated while it returns an error
+      if (!handled && bias_mem_rd.index == '0) begin
+        bit command_update;
+        logic [PageAddrWidth-1:0] snoop_page;
+        command_update = command_flip.active && command_flip.probed
+            && table_line(command_flip.page) == bias_mem_rd.line_addr
+            && (command_flip.to_device ? command_flip.converted == '1
+                                       : command_flip.invalidated == '1);
+        foreach (snoop_flips[page]) begin
+          if (!command_update && !handled && snoop_flips[page].active
+              && table_line(page) == bias_mem_rd.line_addr
+              && snoop_flips[page].invalidated == '1) begin
+            handled = 1;
+            snoop_page = page;
           end
         end
-        if (fault != FAULT_NONE) begin
-          update_fault = FAULT_NONE;
+        handled |= command_update;
+        if (handled && update_fault_reads > 0 && bias_mem_rd.line_addr == update_fault_line) begin
+          fault = update_fault;
+          update_fault_reads--;
           update_faults++;
+          if (fault == FAULT_POISON) begin
+            bad_line[bias_mem_rd.line_addr] = 1;
+          end
+        end
+        if (handled) begin
+          if (command_update && fault == FAULT_ERROR) begin
+            command_flip.update_errors++;
+          end else if (command_update) begin
+            command_flip.update_poisoned = bad_line.exists(bias_mem_rd.line_addr);
+          end else if (fault == FAULT_ERROR) begin
+            snoop_flips[snoop_page].update_errors++;
+          end else begin
+            snoop_flips[snoop_page].update_poisoned = bad_line.exists(bias_mem_rd.line_addr);
+          end
         end
       end
       read_pending.push_back('{
@@ -702,16 +745,17 @@ module tb_bias_tracker;
       logic [DataWidth-1:0] changed;
       bit found;
       line_addr = bias_mem_wr.line_addr;
-      // a flip whose probe or update read failed writes nothing
-      check(!(command_flip.active && command_flip.probe_failed), $sformatf(
-            "table line %h written after the probe read of page %h failed", line_addr,
-            command_flip.page));
-      check(!(command_flip.active && command_flip.update_failed), $sformatf(
-            "table line %h written after the update read of page %h failed", line_addr,
-            command_flip.page));
+      // nothing is written between a failed read and its repeat, after a poisoned update
+      // read, or by a flip to device whose probe was poisoned
+      check(!retry_open, $sformatf("table line %h written before a failed read was repeated",
+                                   line_addr));
+      check(!(command_flip.active && (command_flip.update_poisoned
+                                      || (command_flip.to_device && command_flip.probe_poisoned))),
+            $sformatf("table line %h written after a poisoned read of page %h", line_addr,
+                      command_flip.page));
       foreach (snoop_flips[page]) begin
-        check(!(snoop_flips[page].active && snoop_flips[page].update_failed), $sformatf(
-              "table line %h written after the update read of page %h failed", line_addr, page));
+        check(!(snoop_flips[page].active && snoop_flips[page].update_poisoned), $sformatf(
+              "table line %h written after the poisoned update read of page %h", line_addr, page));
       end
       // no snoop read may be in flight across a table write
       foreach (read_pending[index]) begin
@@ -760,14 +804,16 @@ module tb_bias_tracker;
     // completions
     if (bias_ctrl_done) begin
       check(command_flip.active, "command done without a command");
-      check(bias_ctrl_aborted == ((command_flip.to_device && command_flip.abort_cause
-                                   && !command_flip.was_done) || command_flip.probe_failed
-                                  || command_flip.update_failed), $sformatf(
-            "flip ended with aborted %0b, abort cause %0b, failed probe %0b, failed update %0b",
-            bias_ctrl_aborted, command_flip.abort_cause, command_flip.probe_failed,
-            command_flip.update_failed));
-      check(bias_ctrl_aborted || command_flip.table_written || command_flip.ops == 0,
-            "command done before the table write");
+      check(bias_ctrl_aborted == (command_flip.to_device
+                                  && ((command_flip.abort_cause && !command_flip.was_done)
+                                      || command_flip.probe_poisoned
+                                      || command_flip.update_poisoned)), $sformatf(
+            "flip to %0s ended with aborted %0b, abort cause %0b, poisoned probe %0b, update %0b",
+            command_flip.to_device ? "device" : "host", bias_ctrl_aborted,
+            command_flip.abort_cause, command_flip.probe_poisoned, command_flip.update_poisoned));
+      check(bias_ctrl_aborted || command_flip.table_written || command_flip.ops == 0
+            || command_flip.update_poisoned, "command done before the table write");
+      check(!retry_open, "command done before a failed read was repeated");
       check(!bias_ctrl_aborted || !command_flip.table_written, "aborted flip wrote the table");
       check(bias_ctrl_event_flip_abort == bias_ctrl_aborted, "abort event differs from status");
       aborts_seen += bias_ctrl_aborted ? 1 : 0;
@@ -781,8 +827,9 @@ module tb_bias_tracker;
     end
     foreach (snoop_flips[page]) begin
       if (snoop_flips[page].active
-          && (snoop_flips[page].table_written || snoop_flips[page].update_failed)
+          && (snoop_flips[page].table_written || snoop_flips[page].update_poisoned)
           && bias_ctrl_event_flip && !bias_ctrl_done) begin
+        check(!retry_open, "snoop-started flip done before a failed read was repeated");
         snoop_flips[page].active = 0;
         snoop_flips_done++;
         break;
@@ -1013,11 +1060,53 @@ module tb_bias_tracker;
     device = answer_device[requester][slot];
   endtask
 
-  // A command flip to host bias whose update read returns an error, a command flip to device
-  // bias whose update read returns user = 1, and a snoop-started flip whose update read returns
-  // an error, all of pages in one table line and each with garbage data. None writes the table,
-  // the command flips end aborted and the snoop-started one frees its record place. Flips of the
-  // same pages and of another page of the line then write only their own bits.
+  // a lookup of a page of a poisoned table line reads the line and answers host bias
+  task automatic lookup_poisoned(input int unsigned requester,
+                                 input logic [PageAddrWidth-1:0] page);
+    int unsigned reads_before;
+    bit device;
+    reads_before = table_reads;
+    lookup_page(requester, page, device);
+    check(!device, $sformatf("page %h of a poisoned table line answered device bias", page));
+    check(table_reads == reads_before + 1, $sformatf(
+          "%0d table reads for a lookup of page %h of a poisoned line, its word still cached",
+          table_reads - reads_before, page));
+  endtask
+
+  // one command flip, waited for, with the number of aborts and table writes it added
+  task automatic run_command(input logic [PageAddrWidth-1:0] page, input bit to_device,
+                             output int unsigned aborts, output int unsigned writes);
+    int unsigned aborts_before;
+    int unsigned updates_before;
+    aborts_before = aborts_seen;
+    updates_before = table_updates;
+    start_command(page, to_device);
+    wait_command(20000);
+    aborts = aborts_seen - aborts_before;
+    writes = table_updates - updates_before;
+  endtask
+
+  // a host check of a device-bias page and the snoop-started flip it records, waited for
+  task automatic run_snoop_flip(input logic [PageAddrWidth-1:0] page, output int unsigned writes);
+    int unsigned updates_before;
+    bit device;
+    updates_before = table_updates;
+    lookup_page(Banks, page, device);
+    check(device, $sformatf("host check of device-bias page %h answered host bias", page));
+    check(snoop_flips.exists(page), $sformatf("host check of page %h started no flip", page));
+    wait_snoop_flips(20000);
+    writes = table_updates - updates_before;
+    repeat (5) tick();
+    check(int'(bias_host_record_free) == RecordPlaces, $sformatf(
+          "%0d places of the record free after the snoop-started flip of page %h",
+          bias_host_record_free, page));
+  endtask
+
+  // Update reads answered with SLVERR and garbage data, for a command flip of each direction
+  // and a snoop-started flip of pages in one table line, are read again and the flips then
+  // complete, each writing only its own bit. Update reads answered with user = 1 leave the line
+  // poisoned: nothing is written, a flip to host bias (command or snoop-started) completes, a
+  // flip to device bias ends aborted, and every page of the line then answers host bias.
   task automatic update_error();
     logic [PageAddrWidth-1:0] host_page;
     logic [PageAddrWidth-1:0] device_page;
@@ -1025,9 +1114,11 @@ module tb_bias_tracker;
     logic [PageAddrWidth-1:0] other_page;
     logic [LineAddrWidth-1:0] line_addr;
     logic [DataWidth-1:0] line_before;
-    int unsigned updates_before;
-    int unsigned aborts_before;
     int unsigned faults_before;
+    int unsigned aborts_before;
+    int unsigned updates_before;
+    int unsigned aborts;
+    int unsigned writes;
     bit device;
 
     lookup_pct = 0;
@@ -1035,120 +1126,140 @@ module tb_bias_tracker;
     host_page = page_with_bias(1'b1, 512 * 5);
     device_page = page_with_bias(1'b0, 512 * 5);
     snoop_page = page_with_bias(1'b1, int'(host_page - DevPage0) + 1);
-    other_page = page_with_bias(1'b1, int'(snoop_page - DevPage0) + 1);
     line_addr = table_line(host_page);
-    check(table_line(device_page) == line_addr && table_line(snoop_page) == line_addr
-          && table_line(other_page) == line_addr, "pages not in one table line");
+    check(table_line(device_page) == line_addr && table_line(snoop_page) == line_addr,
+          "pages not in one table line");
     line_before = table_mem[line_addr];
+    update_fault_line = line_addr;
 
-    // command flip to host bias, update read answered with an error
-    updates_before = table_updates;
-    aborts_before = aborts_seen;
+    // command flip to host bias, two update reads answered with an error
     faults_before = update_faults;
     update_fault = FAULT_ERROR;
-    update_fault_line = line_addr;
-    start_command(host_page, 1'b0);
-    wait_command(20000);
-    check(update_faults == faults_before + 1, "update read of the flip to host not answered bad");
-    check(aborts_seen == aborts_before + 1, "flip to host with a failed update not aborted");
-    check(table_updates == updates_before, $sformatf(
-          "%0d table writes after the failed update of the flip to host",
-          table_updates - updates_before));
-    check(table_mem[line_addr] == line_before, "table line changed by a failed update");
+    update_fault_reads = 2;
+    run_command(host_page, 1'b0, aborts, writes);
+    check(update_faults == faults_before + 2 && command_flip.update_errors == 2, $sformatf(
+          "%0d update reads of the flip to host answered with an error, 2 armed",
+          command_flip.update_errors));
+    check(aborts == 0, "flip to host with a repeated update read aborted");
+    check(writes == 1, $sformatf("%0d table writes for the flip to host", writes));
+    line_before[table_bit(host_page)] = 1'b0;
+    check(table_mem[line_addr] == line_before, "flip to host wrote more than its own bit");
     lookup_page(0, host_page, device);
-    check(device, "page of the failed flip to host not device bias after it");
+    check(!device, "page of the flip to host not host bias after it");
 
-    // command flip to device bias, update read answered with user = 1; a host check taken while
-    // the read is out still answers device bias
-    updates_before = table_updates;
-    aborts_before = aborts_seen;
+    // command flip to device bias, one update read answered with an error
     faults_before = update_faults;
+    update_fault = FAULT_ERROR;
+    update_fault_reads = 1;
+    run_command(device_page, 1'b1, aborts, writes);
+    check(update_faults == faults_before + 1 && command_flip.update_errors == 1,
+          "update read of the flip to device not answered with an error");
+    check(aborts == 0, "flip to device with a repeated update read aborted");
+    check(writes == 1, $sformatf("%0d table writes for the flip to device", writes));
+    line_before[table_bit(device_page)] = 1'b1;
+    check(table_mem[line_addr] == line_before, "flip to device wrote more than its own bit");
+    lookup_page(0, device_page, device);
+    check(device, "page of the flip to device not device bias after it");
+
+    // snoop-started flip, three update reads answered with an error
+    faults_before = update_faults;
+    update_fault = FAULT_ERROR;
+    update_fault_reads = 3;
+    run_snoop_flip(snoop_page, writes);
+    check(update_faults == faults_before + 3 && snoop_flips[snoop_page].update_errors == 3,
+          "update reads of the snoop-started flip not answered with an error three times");
+    check(writes == 1, $sformatf("%0d table writes for the snoop-started flip", writes));
+    line_before[table_bit(snoop_page)] = 1'b0;
+    check(table_mem[line_addr] == line_before,
+          "snoop-started flip wrote more than its own bit");
+    check(!retry_open && update_fault_reads == 0, "armed update read errors not all used");
+
+    // command flip to host bias whose update read is poisoned: completed, nothing written, and
+    // every page of the line answers host bias
+    host_page = page_with_bias(1'b1, 512 * 9);
+    other_page = page_with_bias(1'b1, int'(host_page - DevPage0) + 1);
+    line_addr = table_line(host_page);
+    check(table_line(other_page) == line_addr, "pages not in one table line");
+    line_before = table_mem[line_addr];
+    lookup_page(0, host_page, device);
+    update_fault_line = line_addr;
     update_fault = FAULT_POISON;
+    update_fault_reads = 1;
+    run_command(host_page, 1'b0, aborts, writes);
+    check(command_flip.update_poisoned, "update read of the flip to host not poisoned");
+    check(aborts == 0, "flip to host with a poisoned update read aborted");
+    check(writes == 0, $sformatf("%0d table writes after a poisoned update read", writes));
+    check(table_mem[line_addr] == line_before, "table line changed by a poisoned update");
+    lookup_poisoned(0, host_page);
+    lookup_poisoned(1, other_page);
+
+    // command flip to device bias whose update read is poisoned: aborted and nothing written; a
+    // host check taken while the read is out answers device bias and records a flip to host
+    // bias, whose update read meets the poisoned line and completes with nothing written
+    device_page = page_with_bias(1'b0, 512 * 11);
+    line_addr = table_line(device_page);
+    line_before = table_mem[line_addr];
+    lookup_page(0, device_page, device);
+    update_fault_line = line_addr;
+    update_fault = FAULT_POISON;
+    update_fault_reads = 1;
+    faults_before = update_faults;
+    aborts_before = aborts_seen;
+    updates_before = table_updates;
     start_command(device_page, 1'b1);
     for (int unsigned waited = 0; waited < 20000 && update_faults == faults_before; waited++) begin
       tick();
     end
-    check(update_faults == faults_before + 1, "update read of the flip to device not answered bad");
+    check(update_faults == faults_before + 1, "update read of the flip to device not poisoned");
     lookup_page(Banks, device_page, device);
     check(command_flip.active, "flip to device ended before the host check was answered");
-    check(device, "host check during the failed update of a flip to device answered host bias");
+    check(device, "host check during the poisoned update of a flip to device answered host bias");
     wait_command(20000);
-    check(aborts_seen == aborts_before + 1, "flip to device with a failed update not aborted");
-    check(table_updates == updates_before, $sformatf(
-          "%0d table writes after the failed update of the flip to device",
-          table_updates - updates_before));
-    check(table_mem[line_addr] == line_before, "table line changed by a failed update");
-
-    // the host check started a flip of the page to host bias, whose update writes its own bit
+    check(aborts_seen == aborts_before + 1,
+          "flip to device with a poisoned update read not aborted");
     check(snoop_flips.exists(device_page), "host check of the committed page started no flip");
     wait_snoop_flips(20000);
-    check(table_updates == updates_before + 1,
-          "snoop-started flip after the failed one not written");
-    check(table_mem[line_addr] == line_before, "table line changed by a flip to the same bias");
-    lookup_page(0, device_page, device);
-    check(!device, "page of the failed flip to device not host bias after it");
-
-    // snoop-started flip, update read answered with an error
-    updates_before = table_updates;
-    faults_before = update_faults;
-    update_fault = FAULT_ERROR;
-    lookup_page(Banks, snoop_page, device);
-    check(device, "host check of a device-bias page answered host bias");
-    check(snoop_flips.exists(snoop_page), "host check of a device-bias page started no flip");
-    wait_snoop_flips(20000);
-    check(update_faults == faults_before + 1,
-          "update read of the snoop-started flip not answered bad");
-    check(snoop_flips[snoop_page].update_failed && !snoop_flips[snoop_page].table_written,
-          "snoop-started flip with a failed update wrote the table");
-    check(table_updates == updates_before, "table written after the failed snoop-started update");
-    check(table_mem[line_addr] == line_before, "table line changed by a failed update");
+    check(snoop_flips[device_page].update_poisoned,
+          "update read of the snoop-started flip on a poisoned line not poisoned");
+    check(table_updates == updates_before, $sformatf(
+          "%0d table writes after poisoned update reads", table_updates - updates_before));
+    check(table_mem[line_addr] == line_before, "table line changed by a poisoned update");
     repeat (5) tick();
-    check(int'(bias_host_record_free) == RecordPlaces, $sformatf(
-          "%0d places of the record free after the failed snoop-started flip",
-          bias_host_record_free));
+    check(int'(bias_host_record_free) == RecordPlaces,
+          "record place of the snoop-started flip not freed");
+    lookup_poisoned(0, device_page);
 
-    // the page is still device bias, so the next check starts a flip that writes its bit
-    lookup_page(Banks, snoop_page, device);
-    check(device, "page of the failed snoop-started flip not device bias after it");
-    wait_snoop_flips(20000);
-    check(table_updates == updates_before + 1, "second snoop-started flip not written");
-    check(!ref_bias(snoop_page), "second snoop-started flip left the table bit set");
+    // snoop-started flip whose own update read is poisoned
+    snoop_page = page_with_bias(1'b1, 512 * 13);
+    line_addr = table_line(snoop_page);
+    line_before = table_mem[line_addr];
+    update_fault_line = line_addr;
+    update_fault = FAULT_POISON;
+    update_fault_reads = 1;
+    run_snoop_flip(snoop_page, writes);
+    check(snoop_flips[snoop_page].update_poisoned,
+          "update read of the snoop-started flip not poisoned");
+    check(writes == 0, $sformatf("%0d table writes after a poisoned update read", writes));
+    check(table_mem[line_addr] == line_before, "table line changed by a poisoned update");
+    lookup_poisoned(Banks, snoop_page);
+    check(!snoop_flips[snoop_page].active, "host check of a poisoned line started a flip");
 
-    // flips of the failed command pages and of another page of the line
-    updates_before = table_updates;
-    aborts_before = aborts_seen;
-    start_command(host_page, 1'b0);
-    wait_command(20000);
-    start_command(other_page, 1'b0);
-    wait_command(20000);
-    start_command(device_page, 1'b1);
-    wait_command(20000);
-    check(aborts_seen == aborts_before, "flip after the failed updates aborted");
-    check(table_updates == updates_before + 3, $sformatf(
-          "%0d table writes for three flips", table_updates - updates_before));
-    check(!ref_bias(host_page) && !ref_bias(other_page) && ref_bias(device_page),
-          "flips after the failed updates left the wrong table bits");
-    line_before[table_bit(host_page)] = 1'b0;
-    line_before[table_bit(other_page)] = 1'b0;
-    line_before[table_bit(snoop_page)] = 1'b0;
-    line_before[table_bit(device_page)] = 1'b1;
-    check(table_mem[line_addr] == line_before, "table line holds more than the flipped bits");
-    check(update_faults == faults_before + 1, "update read answered bad without a fault armed");
     $display("update reads answered bad: %0d, table writes: %0d", update_faults, table_updates);
     repeat (20) tick();
   endtask
 
-  // A command flip to host bias whose probe read returns an error and a command flip to device
-  // bias whose probe read returns user = 1, each with garbage data. Both end aborted with no line
-  // operation and no table write, lookups still see the old bias, and the same flips then
-  // complete.
+  // Probe reads answered with SLVERR and garbage data are read again and the flips then complete
+  // and write their own bits. A poisoned probe of a flip to host bias walks the page and, with
+  // the line still poisoned at the update, completes with nothing written, or, with a clean
+  // update read, writes its bit. A poisoned probe of a flip to device bias ends it aborted with
+  // nothing sent or written.
   task automatic probe_error();
     logic [PageAddrWidth-1:0] host_page;
     logic [PageAddrWidth-1:0] device_page;
     logic [LineAddrWidth-1:0] line_addr;
     logic [DataWidth-1:0] line_before;
-    int unsigned updates_before;
-    int unsigned aborts_before;
+    int unsigned aborts;
+    int unsigned writes;
     int unsigned flips_before;
     bit device;
 
@@ -1160,46 +1271,79 @@ module tb_bias_tracker;
     check(table_line(device_page) == line_addr, "pages not in one table line");
     line_before = table_mem[line_addr];
 
+    // probes answered with an error, twice for the flip to host and once for the flip to device
     for (int unsigned round = 0; round < 2; round++) begin
       bit to_device;
       logic [PageAddrWidth-1:0] page;
       to_device = (round == 1);
       page = to_device ? device_page : host_page;
-      updates_before = table_updates;
-      aborts_before = aborts_seen;
       flips_before = flips_done;
-      probe_fault = to_device ? FAULT_POISON : FAULT_ERROR;
-      start_command(page, to_device);
-      wait_command(20000);
-      check(probe_faults == round + 1, $sformatf(
-            "probe read of the flip of page %h not answered bad", page));
-      check(aborts_seen == aborts_before + 1, $sformatf(
-            "flip of page %h to %s with a failed probe not aborted", page,
-            to_device ? "device" : "host"));
-      check(flips_done == flips_before + 1, "flip with a failed probe not counted");
-      check(table_updates == updates_before, $sformatf(
-            "%0d table writes after the failed probe of page %h", table_updates - updates_before,
-            page));
-      check(table_mem[line_addr] == line_before, "table line changed by a failed probe");
+      probe_fault = FAULT_ERROR;
+      probe_fault_reads = to_device ? 1 : 2;
+      run_command(page, to_device, aborts, writes);
+      check(command_flip.probe_errors == (to_device ? 1 : 2) && probe_fault_reads == 0,
+            $sformatf("%0d probe reads of page %h answered with an error",
+                      command_flip.probe_errors, page));
+      check(aborts == 0, $sformatf("flip of page %h with a repeated probe aborted", page));
+      check(flips_done == flips_before + 1, "flip with a repeated probe not counted");
+      check(command_flip.ops == (to_device ? 2 : 1) * LinesPerPage, $sformatf(
+            "%0d line operations for the flip of page %h", command_flip.ops, page));
+      check(writes == 1, $sformatf("%0d table writes for the flip of page %h", writes, page));
+      line_before[table_bit(page)] = to_device;
+      check(table_mem[line_addr] == line_before, "flip wrote more than its own bit");
       lookup_page(0, page, device);
-      check(device == !to_device, $sformatf(
-            "page %h answered %s bias after a failed probe", page, device ? "device" : "host"));
+      check(device == to_device, $sformatf("page %h answered %0s bias after its flip", page,
+                                           device ? "device" : "host"));
     end
 
-    // the same flips with good reads complete and write their own bits
-    updates_before = table_updates;
-    aborts_before = aborts_seen;
-    start_command(host_page, 1'b0);
-    wait_command(20000);
-    start_command(device_page, 1'b1);
-    wait_command(20000);
-    check(aborts_seen == aborts_before, "flip after a failed probe aborted");
-    check(table_updates == updates_before + 2, $sformatf(
-          "%0d table writes for two flips", table_updates - updates_before));
+    // flip to host bias of a poisoned line: walked, completed, nothing written
+    host_page = page_with_bias(1'b1, 512 * 15);
+    line_addr = table_line(host_page);
+    line_before = table_mem[line_addr];
+    lookup_page(0, host_page, device);
+    bad_line[line_addr] = 1;
+    run_command(host_page, 1'b0, aborts, writes);
+    check(command_flip.probe_poisoned && command_flip.update_poisoned,
+          "probe and update reads of a poisoned line not both poisoned");
+    check(aborts == 0, "flip to host of a poisoned line aborted");
+    check(command_flip.invalidated == '1, "flip to host with a poisoned probe did not walk");
+    check(writes == 0, $sformatf("%0d table writes for a flip of a poisoned line", writes));
+    check(table_mem[line_addr] == line_before, "table line changed by a flip of a poisoned line");
+    lookup_poisoned(0, host_page);
+
+    // flip to host bias whose probe alone is poisoned: walked and its bit written
+    host_page = page_with_bias(1'b1, 512 * 17);
+    line_addr = table_line(host_page);
+    line_before = table_mem[line_addr];
+    probe_fault = FAULT_POISON;
+    probe_fault_reads = 1;
+    run_command(host_page, 1'b0, aborts, writes);
+    check(command_flip.probe_poisoned && !command_flip.update_poisoned,
+          "flip to host not poisoned at its probe alone");
+    check(aborts == 0, "flip to host with a poisoned probe aborted");
+    check(command_flip.invalidated == '1, "flip to host with a poisoned probe did not walk");
+    check(writes == 1, $sformatf("%0d table writes after a clean update read", writes));
     line_before[table_bit(host_page)] = 1'b0;
-    line_before[table_bit(device_page)] = 1'b1;
-    check(table_mem[line_addr] == line_before, "table line holds more than the flipped bits");
-    check(probe_faults == 2, "probe read answered bad without a fault armed");
+    check(table_mem[line_addr] == line_before, "flip wrote more than its own bit");
+
+    // flip to device bias of a poisoned line: aborted at the probe, nothing sent or written
+    device_page = page_with_bias(1'b0, 512 * 19);
+    line_addr = table_line(device_page);
+    line_before = table_mem[line_addr];
+    lookup_page(0, device_page, device);
+    bad_line[line_addr] = 1;
+    flips_before = flips_done;
+    run_command(device_page, 1'b1, aborts, writes);
+    check(command_flip.probe_poisoned, "probe of a poisoned line not poisoned");
+    check(aborts == 1, "flip to device with a poisoned probe not aborted");
+    check(flips_done == flips_before + 1, "flip with a poisoned probe not counted");
+    check(command_flip.ops == 0, $sformatf("%0d line operations after a poisoned probe",
+                                           command_flip.ops));
+    check(writes == 0, $sformatf("%0d table writes after a poisoned probe", writes));
+    check(table_mem[line_addr] == line_before, "table line changed by a poisoned probe");
+    lookup_poisoned(0, device_page);
+
+    check(!retry_open && probe_fault_reads == 0, "armed probe faults not all used");
     $display("probe reads answered bad: %0d, table writes: %0d", probe_faults, table_updates);
     repeat (20) tick();
   endtask
@@ -1240,9 +1384,12 @@ module tb_bias_tracker;
     answer_on_abort = 0;
     clear_command = 0;
     update_fault = FAULT_NONE;
+    update_fault_reads = 0;
     update_faults = 0;
     probe_fault = FAULT_NONE;
+    probe_fault_reads = 0;
     probe_faults = 0;
+    retry_open = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
     lookup_pct = 30;
