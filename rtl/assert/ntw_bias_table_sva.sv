@@ -2,7 +2,9 @@ module ntw_bias_table_sva
   import ntw_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    localparam int unsigned Copies = Cfg.bias_copies
+    localparam int unsigned Copies = Cfg.bias_copies,
+    localparam int unsigned Entries = Cfg.bias_entries,
+    localparam int unsigned EntryIdxWidth = $clog2(Cfg.bias_entries)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,11 +17,17 @@ module ntw_bias_table_sva
     input logic walker_table_command_update,
     input logic table_update_q,
     input logic reads_table_rsp,
+    input logic reads_table_present,
+    input logic table_reads_reading,
+    input logic [LineAddrWidth-1:0] table_reads_line_addr,
+    input logic mem_bias_rd_ready,
     input mem_rd_rsp_t mem_bias_rd,
     input logic bias_mem_wr_valid,
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
-    input logic table_walker_read_failed
+    input logic table_walker_read_poisoned,
+    input logic [EntryIdxWidth-1:0] table_lookup_entry_idx,
+    input logic [Entries-1:0] table_lookup_entry_valid
 );
 
   // one request taken at a time, and a read-modify-write only with no snoop read in flight
@@ -38,38 +46,86 @@ module ntw_bias_table_sva
   // only an update writes the table
   assert property (@(posedge clk) disable iff (!rst_n) bias_mem_wr_valid |-> table_update_q);
 
-  // a walker read that returned an error or poison is answered failed, and an update with such
-  // a read writes nothing
-  logic rsp_bad;
-  logic read_bad_q;
-
-  assign rsp_bad = reads_table_rsp && (mem_bias_rd.poison || mem_bias_rd.error);
+  // a walker read that returned an error is made again, of the same line, before any answer,
+  // write or new request
+  logic walker_request_q;
+  logic rsp_retry;
+  logic retry_wait_q;
+  logic table_read_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_bad_q <= 1'b0;
-    end else if (table_take_snoop || table_take_command || table_take_fill) begin
-      read_bad_q <= 1'b0;
-    end else if (rsp_bad) begin
-      read_bad_q <= 1'b1;
+      walker_request_q <= 1'b0;
+    end else if (table_take_snoop || table_take_command) begin
+      walker_request_q <= 1'b1;
+    end else if (table_take_fill) begin
+      walker_request_q <= 1'b0;
+    end
+  end
+
+  assign rsp_retry = reads_table_rsp && walker_request_q && mem_bias_rd.error;
+  assign table_read_taken = table_reads_reading && reads_table_present && mem_bias_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_wait_q <= 1'b0;
+    end else if (rsp_retry) begin
+      retry_wait_q <= 1'b1;
+    end else if (table_read_taken) begin
+      retry_wait_q <= 1'b0;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_bad_q && table_update_q |-> !bias_mem_wr_valid);
+      rsp_retry |=> table_reads_reading && $stable(table_reads_line_addr));
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_bad_q && (table_walker_command_done || table_walker_snoop_done)
-      |-> table_walker_read_failed);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_failed |-> read_bad_q
-                                   && (table_walker_command_done || table_walker_snoop_done));
+      retry_wait_q |-> !bias_mem_wr_valid && !table_walker_command_done && !table_walker_snoop_done
+                       && !table_take_snoop && !table_take_command && !table_take_fill);
 
+  // no write follows a read that returned an error or poison, so no write carries its data
+  logic rsp_bad_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_bad_q <= 1'b0;
+    end else if (reads_table_rsp) begin
+      rsp_bad_q <= mem_bias_rd.poison || mem_bias_rd.error;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) bias_mem_wr_valid |-> !rsp_bad_q);
+
+  // a walker answer is poisoned exactly when its last read returned user = 1 with no error, and
+  // the cached word is gone by then
+  logic read_poisoned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_poisoned_q <= 1'b0;
+    end else if (table_take_snoop || table_take_command || table_take_fill) begin
+      read_poisoned_q <= 1'b0;
+    end else if (reads_table_rsp) begin
+      read_poisoned_q <= mem_bias_rd.poison && !mem_bias_rd.error;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_poisoned_q && table_update_q |-> !bias_mem_wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_poisoned_q && (table_walker_command_done || table_walker_snoop_done)
+      |-> table_walker_read_poisoned && !table_lookup_entry_valid[table_lookup_entry_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_walker_read_poisoned |-> read_poisoned_q
+                                     && (table_walker_command_done || table_walker_snoop_done));
+
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_retry && table_update_q);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_retry && !table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_failed && table_walker_command_done && table_update_q);
+      table_walker_read_poisoned && table_walker_command_done && table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_failed && table_walker_command_done && !table_update_q);
+      table_walker_read_poisoned && table_walker_command_done && !table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_failed && table_walker_snoop_done);
+      table_walker_read_poisoned && table_walker_snoop_done);
 
   logic unused_rsp_fields;
 

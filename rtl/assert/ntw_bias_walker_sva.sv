@@ -25,7 +25,7 @@ module ntw_bias_walker_sva
     input logic walker_table_command_update,
     input logic walker_table_snoop_req,
     input logic table_walker_command_done,
-    input logic table_walker_read_failed,
+    input logic table_walker_read_poisoned,
     input logic tracker_walker_snoop_checked,
     input logic tracker_walker_record_valid,
     input logic [PendingCountWidth-1:0] walker_tracker_pending_free,
@@ -81,25 +81,29 @@ module ntw_bias_walker_sva
       walker_command_to_device && walker_command_device |-> !command_aborted_q);
   assert property (@(posedge clk) disable iff (!rst_n) bias_ctrl_aborted |-> bias_ctrl_done);
 
-  // A flip to host bias aborts only on a failed probe or update read, and a failed read ends
-  // the flip aborted in the next cycle. The flag is clear during the update, so the page's bias
-  // checks then are unchanged.
-  logic read_failed_q;
+  // A flip to host bias never aborts. A poisoned read ends a flip to device bias aborted in the
+  // next cycle, a poisoned probe starts the walk of a flip to host bias, and a poisoned update
+  // read completes it. The flag is clear during the update, so the page's bias checks then are
+  // unchanged.
+  logic command_poisoned;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_failed_q <= 1'b0;
-    end else begin
-      read_failed_q <= table_walker_command_done && table_walker_read_failed;
-    end
-  end
+  assign command_poisoned = table_walker_command_done && table_walker_read_poisoned;
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      bias_ctrl_aborted && !walker_command_to_device |-> read_failed_q);
+      bias_ctrl_aborted |-> walker_command_to_device);
   assert property (@(posedge clk) disable iff (!rst_n)
       walker_table_command_update |-> !command_aborted_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      table_walker_command_done && table_walker_read_failed |=> bias_ctrl_aborted);
+      command_poisoned && walker_command_to_device |=> bias_ctrl_aborted);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_poisoned && !walker_command_to_device && !walker_table_command_update
+      |=> !bias_ctrl_done && walker_command_device);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_poisoned && !walker_command_to_device && walker_table_command_update
+      |=> bias_ctrl_done && !bias_ctrl_aborted);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      command_poisoned && !walker_command_to_device && !walker_table_command_update);
 
   // the page stays out of victim choice from before its commit until its tags are converted
   assert property (@(posedge clk) disable iff (!rst_n)

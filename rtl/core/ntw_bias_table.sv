@@ -38,7 +38,7 @@ module ntw_bias_table
     output logic table_walker_command_done,
     output logic table_walker_snoop_done,
     output logic table_walker_result_bit,
-    output logic table_walker_read_failed,
+    output logic table_walker_read_poisoned,
     input logic walker_command_flipping,
     input logic walker_command_to_device,
     input logic walker_command_device,
@@ -98,6 +98,7 @@ module ntw_bias_table
   logic table_bad_q;
   logic table_rsp_take;
   logic table_rsp_bad;
+  logic table_rsp_retry;
 
   // table coordinates of the request, found as it is taken
   logic [TableWordWidth-1:0] table_word_idx_q;
@@ -118,7 +119,7 @@ module ntw_bias_table
   assign table_entry.tag = table_word_idx[TableWordWidth-1:EntryIdxWidth];
   assign table_entry.word = table_word;
   assign table_install = (table_state_q == TU_FINISH) && !table_bad_q;
-  assign table_drop = (table_state_q == TU_FINISH) && table_bad_q && table_update_q;
+  assign table_drop = (table_state_q == TU_FINISH) && table_bad_q && (table_owner_q != TU_OWN_FILL);
 
   assign table_lookup_finish = (table_state_q == TU_FINISH);
   assign table_lookup_install = table_install;
@@ -423,7 +424,9 @@ module ntw_bias_table
           end
         end
         TU_READ_WAIT: begin
-          if (reads_table_rsp) begin
+          if (table_rsp_retry) begin
+            table_state_q <= TU_READ;
+          end else if (reads_table_rsp) begin
             table_bad_q   <= table_rsp_bad;
             table_state_q <= (table_update_q && !table_rsp_bad) ? TU_WRITE : TU_FINISH;
           end
@@ -448,10 +451,13 @@ module ntw_bias_table
     end
   end
 
-  // An update whose read returns an error or poison writes nothing and ends failed, because
-  // the other pages' bits of that line are not known. Its cached word is dropped.
-  assign table_rsp_take = (table_state_q == TU_READ_WAIT) && reads_table_rsp;
-  assign table_rsp_bad  = mem_bias_rd.poison || mem_bias_rd.error;
+  // A walker's read that returns an error is made again, because the page's bias is needed and
+  // an update must not write a line it has not read. A poisoned walker read ends the request
+  // with nothing written, since the other pages' bits of that line are not known, and drops the
+  // cached word so that later lookups take the line's answer.
+  assign table_rsp_take  = (table_state_q == TU_READ_WAIT) && reads_table_rsp;
+  assign table_rsp_bad   = mem_bias_rd.poison || mem_bias_rd.error;
+  assign table_rsp_retry = table_rsp_take && mem_bias_rd.error && (table_owner_q != TU_OWN_FILL);
 
   // page's word of the arriving line, through a one-hot select; its bit is chosen a cycle later
   logic [LineWords-1:0][TableWordBits-1:0] table_rsp_line;
@@ -520,8 +526,8 @@ module ntw_bias_table
   assign table_walker_command_done = (table_state_q == TU_ANSWER)
       && (table_owner_q == TU_OWN_COMMAND);
   assign table_walker_snoop_done = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
-  assign table_walker_read_failed = (table_state_q == TU_ANSWER) && (table_owner_q != TU_OWN_FILL)
-      && table_bad_q;
+  assign table_walker_read_poisoned = (table_state_q == TU_ANSWER)
+      && (table_owner_q != TU_OWN_FILL) && table_bad_q;
 
   always_comb begin
     table_lookup_miss_pop = '0;

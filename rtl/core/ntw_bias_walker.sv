@@ -55,7 +55,7 @@ module ntw_bias_walker
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
     input logic table_walker_result_bit,
-    input logic table_walker_read_failed
+    input logic table_walker_read_poisoned
 );
 
   localparam int unsigned Banks = Cfg.num_banks;
@@ -356,14 +356,16 @@ module ntw_bias_walker
             command_aborted_q <= 1'b0;
           end
         end
-        // A failed probe leaves the page's bias unknown, so the flip ends aborted in either
-        // direction and sends nothing.
+        // A poisoned probe leaves the page's bias unknown. A flip to device bias ends aborted
+        // and sends nothing, and a flip to host bias walks the page as for device bias.
         CMD_PROBE: begin
           if (table_walker_command_done) begin
             command_line_q <= '0;
-            if (table_walker_read_failed) begin
+            if (table_walker_read_poisoned && command_to_device_q) begin
               command_state_q   <= CMD_DONE;
               command_aborted_q <= 1'b1;
+            end else if (table_walker_read_poisoned) begin
+              command_state_q <= CMD_INVALIDATE;
             end else if (table_walker_result_bit == command_to_device_q) begin
               command_state_q   <= CMD_DONE;
               command_aborted_q <= 1'b0;
@@ -411,12 +413,13 @@ module ntw_bias_walker
             command_state_q <= CMD_DONE;
           end
         end
-        // A failed table update leaves the page's bias as it was, so the flip ends aborted. The
-        // flag is set only with the move to CMD_DONE, where it reaches no bias check.
+        // A poisoned update read writes nothing. The page then answers host bias, which
+        // completes a flip to host bias and aborts a flip to device bias. The flag is set only
+        // with the move to CMD_DONE, where it reaches no bias check.
         CMD_UPDATE: begin
           if (table_walker_command_done) begin
             command_state_q   <= CMD_DONE;
-            command_aborted_q <= table_walker_read_failed;
+            command_aborted_q <= table_walker_read_poisoned && command_to_device_q;
           end
         end
         default: begin
