@@ -405,12 +405,12 @@ the cycle the page enters the buffer is answered before the snooped line's
 pass reaches S2, at least five cycles later, and the pass then waits for the
 miss's MSHR. The context walks the oldest page with ``LOP_INVALIDATE`` through
 the line-operation slots, writes its table word and frees the entry when the
-write has completed. No entry is made for a page while a command flips it to
-host bias. An entry made for the command's page after the command started is
-walked after the command has ended, and the entries behind it wait with it
-(``snoop_head_held``). A command whose page has an entry made by its start
-waits for that flip before its table probe, so the flips of one page take
-place in the order they start.
+write has completed, or with the update's read when it returns poison. No
+entry is made for a page while a command flips it to host bias. An entry made
+for the command's page after the command started is walked after the command
+has ended, and the entries behind it wait with it (``snoop_head_held``). A
+command whose page has an entry made by its start waits for that flip before
+its table probe, so the flips of one page take place in the order they start.
 
 A walk's table write reads and writes the table line through the table unit.
 It is taken only when no snoop table read is in flight, so that no snoop read
@@ -418,15 +418,21 @@ returns the line from before the write, and snoop reads are not loaded while it
 runs. While a walker's write waits, the tracker counts the snoop reads it loads.
 At 48 it loads no more until the write is taken, so the reads in flight drain
 and a host whose checks keep missing the bias cache cannot hold a flip open.
-When the read of the line returns an error or poison, the table unit goes
-from ``TU_READ_WAIT`` straight to ``TU_FINISH``, drops the word from the bias
-cache and answers the walker with ``table_walker_read_failed``. The walker
-ends the snoop context's flip as usual, and sets ``command_aborted_q`` only as
-the command context moves to ``CMD_DONE``, so the page's bias checks during
-``CMD_UPDATE`` are unchanged and the flip ends with ``ABORTED``. The same flag
-answers a command's table probe whose read fails. The page's bias is then not
-known, so the command context goes from ``CMD_PROBE`` to ``CMD_DONE`` with
-``command_aborted_q`` set in either direction, and sends no line operation.
+When a walker's read of the line returns an error, the table unit goes from
+``TU_READ_WAIT`` back to ``TU_READ`` and reads the line again, for a probe and
+an update alike. The line address is held from the request's start, the
+repeat keeps the table unit's index on the shared read port, and an update
+keeps snoop reads from being loaded through it, so no snoop read returns the
+line from before the write. A walker's read that returns poison goes to
+``TU_FINISH`` with nothing written, drops the word from the bias cache and
+answers the walker with ``table_walker_read_poisoned``. The snoop context then
+frees its entry with no write. The command context sends a flip to host bias
+from ``CMD_PROBE`` to ``CMD_INVALIDATE``, to walk the page as for device bias,
+and ends it from ``CMD_UPDATE`` without ``command_aborted_q``. A flip to device
+bias goes to ``CMD_DONE`` with ``command_aborted_q`` set, at once from
+``CMD_PROBE`` with no line operation sent, and from ``CMD_UPDATE`` only as it
+moves to ``CMD_DONE``, so the page's bias checks during ``CMD_UPDATE`` are
+unchanged.
 
 A host-to-device command flip acquires the page's lines, freezes the page,
 commits and then converts the lines. An acquisition reports its line owned

@@ -1420,3 +1420,191 @@ or the order of a write against a marked MSHR, and recomputed the re-arm's
      - Low
      - Fixed. The rule names the entry's own WRITEBACK.
      - Not applicable.
+
+The handling of table read errors and the conversion walk's pass over an MSHR
+in its bias lookup changed the architecture and the interface specification.
+The changed text was read against the requirements, and rows M1 to M3 and M8
+to M13 are the cases found in the handling of table read errors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - M1
+     - Page P is device bias and line L of P is DD. (a) Software writes
+       ``FLIP_CMD`` for P with ``TO_DEVICE`` = 0. The host sends SNP_INV to L
+       while P flips, and the snoop is answered as a snoop to a device-bias
+       page (RSP_I with data, L dropped) and starts nothing else. The host CPU
+       takes L in M and writes it, and the host no longer records L as held
+       by the device. The walk flushes the other lines, and the read of the
+       table update returns SLVERR. The flip ends with ``ABORTED``, the table
+       still gives device bias and the word is dropped from the bias cache.
+       A cluster READ of L misses, its lookup reads the table line again (the
+       error was transient), and the page is device bias, as the changed text
+       says ("misses to the page then use device bias"). The READ is answered
+       from device memory, which is older than the host CPU's copy, and a
+       WRITE then makes L DD while the host CPU holds it in M. (b) The same
+       happens with a flip started by a snoop. The snoop that started it gave
+       L to the host, the update read fails, the record's place is freed and
+       the page "keeps the bias that the table gives it", device bias.
+     - High
+     - Fixed in another way. A walker's table read that returns SLVERR or
+       DECERR is made again until it returns without an error, so a flip to
+       host bias ends with its table write, or, when the line returns
+       ``user`` = 1, with the page answering host bias for as long as the
+       line stays poisoned. The flip times assume table reads without an
+       error, and a line that keeps returning one holds the flip
+       (``table_read_error_retry``).
+     - ``mem_bias_tracker_update_error`` answers update reads of a command
+       flip to host bias and of a snoop-started flip with SLVERR and garbage
+       data, then with ``user`` = 1 on lines of their own, and checks the
+       write of the flipped bit alone, or no write and host-bias answers read
+       from the table. It fails on the source before the fix. No test places
+       the host CPU's write of the snooped line.
+   * - M2
+     - Page P is device bias, its word is in the bias cache and line L is DD.
+       Software writes ``FLIP_CMD`` for P with ``TO_DEVICE`` = 0, which marks
+       P as flipping from the ``GO`` write. While the command waits for its
+       table probe (up to 811 cycles), the host sends SNP_INV to L. The check
+       answers device bias, L is given to the host (RSP_I with data) and,
+       because a command flips P to host bias, no entry is made for P. The
+       probe read returns ``user`` = 1, so the command goes from
+       ``CMD_PROBE`` to ``CMD_DONE`` with ``ABORTED``, walks nothing and
+       writes nothing. The changed text drops no cached word on a failed
+       probe, so P still answers device bias. The host CPU writes L in M, and a
+       cluster READ of L is answered from device memory with the old value.
+       No later snoop comes for L, because the host CPU holds it.
+     - High
+     - Fixed in another way. A probe that returns an error is read again. A
+       probe that returns ``user`` = 1 drops the cached word, and a flip to
+       host bias then walks the page as for device bias and ends without
+       ``ABORTED``. From then on every check of the page reads the poisoned
+       line and answers host bias, so the READ of L goes to the host.
+     - ``mem_bias_tracker_probe_error`` answers probes of flips in both
+       directions with SLVERR, and probes of poisoned lines, and checks the
+       walk, the table writes and a host-bias answer read from the table
+       after the flip. It fails on the source before the fix. No test places
+       a snoop during the probe.
+   * - M3
+     - Page P is host bias and line L is M. A command flip of P to device
+       bias acquires, commits and converts L to DD. The update read returns
+       SLVERR, so the flip ends with ``ABORTED``, the table still gives host
+       bias and L stays DD, while the host records L as held by the device.
+       Software sees ``ABORTED`` and writes ``GO`` again, and the probe now
+       succeeds.
+       The rule for acquisitions covers a line held in E or M, a line held in
+       S (UPGRADE) and a line not held (RD_OWN), but not a line held in DD.
+       Taken as not E or M, L gets RD_OWN, the host may grant GRANT_M without
+       data (allowed for a device memory line) and the fill reads device
+       memory, which overwrites the only copy of L's last write. Taken as
+       unowned, the pass aborts every retry until a reset. A SNP_SHARED to L
+       is checked as host bias and meets DD, for which the snoop table has no
+       row. The architecture sentence that answered DC and DD on a host-bias
+       page as E and M was deleted by this change.
+     - High
+     - Fixed for SLVERR and DECERR, whose update read is made again, so the
+       flip writes device bias. Not made for a table line that becomes
+       poisoned between the probe and the update read, where the flip ends
+       with ``ABORTED`` and the converted lines stay DC or DD on a page that
+       answers host bias (``table_update_device_lines``).
+     - ``mem_bias_tracker_update_error`` checks the write of a flip to device
+       bias after an update read with SLVERR, and no write and ``ABORTED``
+       after one with ``user`` = 1. No test places an acquisition, eviction
+       or snoop of a line left in DC or DD.
+   * - M8
+     - After a to-device update read fails, the page is host bias and its
+       lines are DC and DD, and the flip reads ``ABORTED``. Three unchanged
+       texts then give other outcomes. Bias flips and the host says an aborted
+       flip leaves "the lines already acquired ... in E or M under the host's
+       coherence". Meeting points (Flip against traffic) says "After one that
+       aborted, the page is host bias and its lines are held as the host
+       granted them", which is also false for a to-host flip that ends with
+       ``ABORTED`` and leaves the page device bias. The protocol model notes
+       check that "DC and DD appear only on device-bias lines" and do not say
+       that table read errors are left out of the model.
+     - Medium
+     - Fixed in the text. ``FLIP_STATUS.ABORTED``, Responses, Bias flips
+       and the host and Flip against traffic give each ending with
+       ``ABORTED``: an abort before the commit, and a probe or update read of
+       a flip to device bias that returns ``user`` = 1. A flip to host bias
+       never sets ``ABORTED``. The protocol model notes already leave table
+       reads and errors other than the tag loss out of the model.
+     - ``mem_bias_tracker_probe_error`` and ``mem_bias_tracker_update_error``
+       check ``ABORTED`` at the end of every flip they run.
+   * - M9
+     - A to-host flip of P ends because its update read returned ``user`` =
+       1, and the table line stays poisoned. The changed text says the page
+       stays device bias and misses then use device bias. The word was
+       dropped from the bias cache, so the next lookup reads the line again,
+       gets ``user`` = 1, and by the Responses rule ("their lookups take the
+       page as host bias") sends RD_SHARED to the host. A reference model
+       cannot choose between the two. The drop also moves the other 63 pages
+       of the word. A device-bias page Q of that word with a DD line is
+       snooped, the check reads the poisoned line and answers host bias, the
+       snoop meets DD on a host-bias page (no row), and no flip of Q is
+       recorded although the table gives device bias.
+     - Medium
+     - Fixed in the text for the flipped page. Responses states once that a
+       page answers host bias when a check reads its poisoned table line, and
+       the bias cache copies drop the word after every walker read that
+       returned ``user`` = 1, so the page's answer follows the line. A
+       device-bias page of the same line that holds DC or DD lines also
+       answers host bias once its line is read, which is not fixed
+       (``table_poison_device_lines``).
+     - ``mem_bias_tracker_update_error`` checks that the flipped page and
+       another device-bias page of a poisoned line answer host bias from a
+       table read. No test snoops a DC or DD line of a poisoned table line.
+   * - M10
+     - A snoop-started flip of page R ends because its update read returned
+       ``user`` = 1. ``FLIP_STATUS`` does not change. The log record is
+       ``POISON_IN`` with the fields of ``AXI_READ`` (bank zero, set holding
+       the tracker slot, way bit 0 set), which names no address and looks the
+       same as a failed check read of any snoop or miss. Software cannot find
+       the table line that the recovery asks it to rewrite. It cannot rebuild
+       the line's other 511 bits either, because flips started by snoops are
+       not reported by page, and after the reset the host has forgotten the
+       device's ownership (Reset), so a page written as device bias may have
+       lines that the host CPU holds.
+     - Medium
+     - Not made. Responses gives the fields of the record of a table read
+       (bank zero, the bias tracker's slot in the set field, way bit 0 set),
+       which name no line, and states that host bias is safe for every page
+       of a rewritten line after the reset (``table_read_log_line``).
+     - None.
+   * - M11
+     - ``FLIP_STATUS.ABORTED`` is described as set "when a flip's first table
+       read or the read of its table update fails". A flip started by a snoop
+       has no first table read of its own and never changes ``FLIP_STATUS``.
+     - Low
+     - Fixed in the text. ``ABORTED`` is set when a flip to device bias
+       aborts before its commit, or when a command flip to device bias reads
+       its table line with ``user`` = 1 at its table probe or table
+       update.
+     - Not applicable.
+   * - M12
+     - The architecture says the walker "ends the snoop context's flip as
+       usual" after a failed update read, but the snoop context frees its
+       entry "when the write has completed", and there is no write. The
+       interface frees the place with the failed read.
+     - Low
+     - Fixed in the text. The architecture and the interface free the entry
+       with an update read that returns ``user`` = 1. A read that returns an
+       error is made again and frees nothing.
+     - ``mem_bias_tracker_update_error`` checks the free places of the record
+       after each snoop-started flip.
+   * - M13
+     - The recovery resets the block, which discards every cached line. A DD
+       line of any device-bias page in the cache holds the only copy of its
+       data, so software that follows the text loses every such line, and
+       every host-bias line in M, although none of them depends on the failed
+       table line.
+     - Low
+     - Fixed in the text. Software stops its traffic and runs a range flush
+       over the whole address space before the reset, so that no dirty line
+       is lost.
+     - Not applicable.

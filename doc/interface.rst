@@ -728,17 +728,19 @@ Bias flips
    * - ``FLIP_STATUS.ABORTED``
      - [3]
      - 0
-     - Set with ``DONE`` when a flip to device bias aborts, or when a flip's
-       first table read or the read of its table update fails (see
-       `Responses`_). The page keeps its bias in the table. Cleared by the
-       next ``GO`` write.
+     - Set with ``DONE`` when a flip to device bias aborts before its commit,
+       or when a command flip to device bias reads its table line with
+       ``user`` = 1 at its table probe or at its table update (see
+       `Responses`_). The table is not written. Cleared by the next ``GO``
+       write.
 
 One page flips per command. A flip to the bias the page already has completes
 with no change. When a flip ends, ``BUSY`` falls, ``DONE`` is set and
 ``IRQ_STATUS.FLIP_DONE`` is set, whether it completed or aborted. ``REFUSED``
-and ``ABORTED`` are never set together. A flip to device bias aborts for the
-causes given in `Bias flips and the host`_, which also gives the time a flip
-takes.
+and ``ABORTED`` are never set together, and a flip to host bias never sets
+``ABORTED``. A flip to device bias aborts for the causes given in `Bias flips
+and the host`_, which also gives the time a flip takes, and for a poisoned
+table line as given in `Responses`_.
 
 Interrupt
 ---------
@@ -933,7 +935,7 @@ cycle the bank router takes it from its port.
        of words already poisoned
    * - 0x150
      - ``CNT_FLIP_ABORT``
-     - Command flips that ended with ``FLIP_STATUS.ABORTED``
+     - Command flips to device bias that ended with ``FLIP_STATUS.ABORTED``
 
 A queue entry that is cancelled and reissued (see `Flow control`_) is counted
 once, as a hit or a miss, when it completes its lookup. Replays of parked
@@ -1512,28 +1514,65 @@ OKAY and EXOKAY are both taken as success. SLVERR or DECERR on a read poisons
 every word of the fill and logs ``AXI_READ``. On a write, SLVERR or DECERR logs
 ``AXI_WRITE`` and has no other effect. A table read that returns an error logs
 ``AXI_READ``, and one that returns ``user`` = 1 without an error logs
-``POISON_IN`` with the fields of ``AXI_READ``. Neither is cached, and their
-lookups take the page as host bias.
+``POISON_IN`` with the fields of ``AXI_READ``, which give bank zero, the bias
+tracker's slot in the set field and way bit 0 set, and name no table line. A
+bias check whose table read fails in either way takes the page as host bias,
+and the table word is not cached.
 
-A command flip first reads the page's table line to find its bias. When that
-read returns an error or ``user`` = 1, the bias is not known, so the flip ends
-at once with ``DONE`` and ``ABORTED`` in either direction. It sends no line
-operation and writes nothing.
+A flip reads its page's table line for its table update, and a command flip
+also reads it first to find the page's bias (its table probe). When either
+read returns SLVERR or DECERR, the line is read again until a read returns
+without an error, and nothing is written from a failed read. The flip times in
+`Bias flips and the host`_ and the snoop bound assume that these reads return
+without an error. A table line that keeps returning an error holds the flip
+for as long as it does, and behind it the bias checks and flips that wait for
+the bias tracker's table reads.
 
-When the read of a flip's table update returns an error or ``user`` = 1, the
-flip writes nothing to device memory, because the other pages' bits of the line
-are not known. The bias cache copies drop the table word. The flip still ends.
-A command flip sets ``DONE`` and ``ABORTED``, and a flip started by a snoop
-frees its place in the record of snoop-started pages. The page keeps the bias
-that the table gives it, and lines that the flip's walk has already flushed or
-converted stay as the walk left them.
+A table line that returns ``user`` = 1 is poisoned and stays so, because the
+block never writes a line whose read returned ``user`` = 1 (the bits of the
+line's other pages are not known). After a flip's read returns ``user`` = 1,
+the bias cache copies drop the table word, so later checks of the page read
+the line and answer host bias. The flip then ends as in the table below. A
+command flip that ends with ``ABORTED`` counts in ``CNT_FLIP`` and
+``CNT_FLIP_ABORT``, and every other ending counts in ``CNT_FLIP`` only.
 
-Both reads are logged as above. A command flip that ends this way counts in
-``CNT_FLIP`` and ``CNT_FLIP_ABORT``, and a flip started by a snoop counts in
-``CNT_FLIP``. The block does not repair the table line. To rewrite it, software
-resets the block and writes the line before the first request to the window, as
-at initialization (see `Bias table`_). The reset also clears the registers and
-discards every cached line, dirty data included (see `Reset`_).
+.. list-table:: Flips that read a poisoned table line
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Read
+     - Flip
+     - Outcome
+   * - Table probe
+     - Command flip to host bias
+     - The flip goes on as for a device-bias page. Its walk flushes DD lines
+       to device memory and drops DC lines. If its update read also returns
+       ``user`` = 1, nothing is written and the flip ends with ``DONE``. If
+       the update read returns the line without poison, the table is written
+       as usual.
+   * - Table probe
+     - Command flip to device bias
+     - The flip ends at once with ``DONE`` and ``ABORTED``. It sends no line
+       operation and writes nothing.
+   * - Table update
+     - Flip to host bias, started by command or by a snoop
+     - Nothing is written and the flip completes. A command flip sets
+       ``DONE`` without ``ABORTED``, and a flip started by a snoop frees its
+       place in the record of snoop-started pages. The page answers host
+       bias, because its table line is poisoned.
+   * - Table update
+     - Command flip to device bias
+     - Nothing is written and the flip ends with ``DONE`` and ``ABORTED``.
+       The page answers host bias, and the lines that the walk converted stay
+       DC or DD.
+
+The block does not repair a poisoned table line. Software that rewrites it
+stops its traffic, runs a range flush over the whole address space so that no
+dirty line is lost, resets the block and writes the line before the first
+request to the window, as at initialization (see `Bias table`_). Host bias is
+safe for every page of the line, because the block then holds no line, and
+software can then flip by command the pages that it wants in device bias. The
+reset also clears the registers (see `Reset`_).
 
 Bias table and flips
 ====================
@@ -1547,8 +1586,9 @@ device bias and 0 for host bias. Page ``p``, counted from the window base
 little-endian word at byte address ``BIAS_TABLE_BASE + 8 * (p div 64)``. The
 table lives in device memory and the block only reads it and updates it during
 flips. Software writes the table only after a reset of the block and before the
-first request to the window, when the bias cache is empty. The table region
-must not be accessed through the request ports or by the host.
+first request to the window, when the bias cache is empty, and rewrites a
+poisoned table line in the same way (see `Responses`_). The table region must
+not be accessed through the request ports or by the host.
 
 Line states
 -----------
@@ -1599,7 +1639,11 @@ the flip is free. An aborted flip sends no further acquisition, sets ``DONE``
 and ``ABORTED`` and counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page
 stays host bias and the lines already acquired stay in E or M under the host's
 coherence, so a later snoop to them is answered as for any host-bias line. No
-line is acquired twice, so every flip to device bias ends.
+line is acquired twice, so every flip to device bias ends. A flip to device
+bias also ends with ``ABORTED`` when a read of its table line returns
+``user`` = 1. At its table probe it has acquired nothing, and at its table
+update the page answers host bias while the converted lines stay DC or DD (see
+`Responses`_).
 
 An acquisition whose own RD_OWN or UPGRADE was allocated in its bank before
 the abort reached it, at most two cycles after the abort, still sends it, and
@@ -1631,9 +1675,7 @@ device bias, or, when a snoop checked after the commit has started a flip of
 the page to host bias, waits for that flip and then uses host bias. No
 line of a device-bias page is ever written back to the host. The table word is
 then written in every bias cache copy and in device memory, and the flip
-completes with ``DONE``. If the read of that table update fails (see
-`Responses`_), the flip ends with ``DONE`` and ``ABORTED``, the page stays host
-bias in the table, and the converted lines stay DC or DD.
+completes with ``DONE``.
 
 A flip from device to host bias marks the page as flipping from its start (the
 ``GO`` write, or the bias check of the snoop that starts it). Misses to the
@@ -1645,9 +1687,9 @@ flip. An MSHR whose line is lost after its fill and that a parked request then
 re-arms starts again with a bias lookup, so it is passed over and waits for the
 flip in the same way. When every write has its B response, the table word is
 written in every bias cache copy and in device memory, and only then is the
-page host bias. If the read of that table update fails, the page stays device
-bias and the flip ends, with ``ABORTED`` when a command started it, and misses
-to the page then use device bias. The flip sends no host message. A snoop to
+page host bias. If the update's read returns ``user`` = 1, nothing is written,
+the flip completes and the page answers host bias, because its table line is
+poisoned (see `Responses`_). The flip sends no host message. A snoop to
 the page while it flips is answered as a snoop to a device-bias page and starts
 nothing else.
 
@@ -1657,8 +1699,8 @@ the order of their first snoops. The record holds 64 pages. A snoop to a device
 memory line holds a place in it from its transfer until its bias check has
 answered, and keeps the place when the check finds a device-bias page that is
 not yet recorded. The place is freed when that page's flip ends, with the B
-response of its table write, or with the read of its table update when that
-read fails. ``host_snp_ready`` is low while every place is held. The snoop
+response of its table write, or with a read of its table update that returns
+``user`` = 1. ``host_snp_ready`` is low while every place is held. The snoop
 bound counts from the transfer and the walks need nothing from the host, so
 the wait always ends. Snoops are answered without waiting for the
 walks. Flips started by snoops count in ``CNT_FLIP`` but do not change
@@ -2046,8 +2088,10 @@ the line's serial order.
        otherwise free. After a device-to-host flip no line of the page is held
        in a device-bias state and every dirty line is in device memory. After
        a host-to-device flip that completed, the host holds no line of the
-       page. After one that aborted, the page is host bias and its lines are
-       held as the host granted them.
+       page. After one that aborted before its commit or at its table probe,
+       the page is host bias and its lines are held as the host granted them.
+       After one whose table update read returned ``user`` = 1, the page
+       answers host bias and its converted lines stay DC or DD.
    * - Snoop against a host-to-device flip
      - A snoop to the page checked before the commit, or checked after the
        ``GO`` write and still unanswered when the flip starts, aborts the flip
