@@ -312,6 +312,7 @@ module tb_bias_tracker;
   // a table unit read answered with an error must be followed by a read of the same line
   bit retry_open;
   logic [LineAddrWidth-1:0] retry_line;
+  int unsigned repeats_beside_snoop_reads;
 
   mem_pending_t read_pending[$];
   longint write_rsp_due[$];
@@ -670,6 +671,12 @@ module tb_bias_tracker;
         check(bias_mem_rd.line_addr == retry_line, $sformatf(
               "table line %h read after an error of line %h", bias_mem_rd.line_addr, retry_line));
         retry_open = 0;
+        foreach (read_pending[index]) begin
+          if (read_pending[index].index != '0) begin
+            repeats_beside_snoop_reads++;
+            break;
+          end
+        end
       end
       // the probe of a command flip is the table unit's first read of its line after the
       // command, repeated while it returns an error
@@ -1248,19 +1255,22 @@ module tb_bias_tracker;
     repeat (20) tick();
   endtask
 
-  // Probe reads answered with SLVERR and garbage data are read again and the flips then complete
-  // and write their own bits. A poisoned probe of a flip to host bias walks the page and, with
-  // the line still poisoned at the update, completes with nothing written, or, with a clean
-  // update read, writes its bit. A poisoned probe of a flip to device bias ends it aborted with
-  // nothing sent or written.
+  // Probe reads answered with SLVERR and garbage data, with snoop table reads on the port, are
+  // read again and the flips then complete and write their own bits. A poisoned probe of a flip
+  // to host bias walks the page and, with the line still poisoned at the update, completes with
+  // nothing written, or, with a clean update read, writes its bit. A poisoned probe of a flip to
+  // device bias ends it aborted with nothing sent or written.
   task automatic probe_error();
     logic [PageAddrWidth-1:0] host_page;
     logic [PageAddrWidth-1:0] device_page;
     logic [LineAddrWidth-1:0] line_addr;
     logic [DataWidth-1:0] line_before;
+    logic [PageAddrWidth-1:0] saved_hosts[$];
+    logic [PageAddrWidth-1:0] check_pages[$];
     int unsigned aborts;
     int unsigned writes;
     int unsigned flips_before;
+    int unsigned reads_before;
     bit device;
 
     lookup_pct = 0;
@@ -1271,7 +1281,15 @@ module tb_bias_tracker;
     check(table_line(device_page) == line_addr, "pages not in one table line");
     line_before = table_mem[line_addr];
 
-    // probes answered with an error, twice for the flip to host and once for the flip to device
+    // probes answered with an error, twice for the flip to host and once for the flip to device,
+    // while the host's checks of host-bias pages elsewhere keep snoop table reads on the port
+    saved_hosts = host_pool;
+    check_pages.delete();
+    for (int unsigned offset = 20480; offset < 20480 + 512; offset++) begin
+      if (!ref_bias(DevPage0 + PageAddrWidth'(offset))) begin
+        check_pages.push_back(DevPage0 + PageAddrWidth'(offset));
+      end
+    end
     for (int unsigned round = 0; round < 2; round++) begin
       bit to_device;
       logic [PageAddrWidth-1:0] page;
@@ -1280,7 +1298,21 @@ module tb_bias_tracker;
       flips_before = flips_done;
       probe_fault = FAULT_ERROR;
       probe_fault_reads = to_device ? 1 : 2;
+      reads_before = snoop_reads;
+      host_pool = check_pages;
+      banks_quiet = 1;
+      lookup_pct = 100;
+      repeat (10) tick();
       run_command(page, to_device, aborts, writes);
+      lookup_pct = 0;
+      for (int unsigned waited = 0; waited < 2000
+           && (presented[Banks].presented || open_host_checks() > 0); waited++) begin
+        tick();
+      end
+      banks_quiet = 0;
+      host_pool = saved_hosts;
+      check(snoop_reads > reads_before + 10, $sformatf(
+            "%0d snoop table reads during the flip of page %h", snoop_reads - reads_before, page));
       check(command_flip.probe_errors == (to_device ? 1 : 2) && probe_fault_reads == 0,
             $sformatf("%0d probe reads of page %h answered with an error",
                       command_flip.probe_errors, page));
@@ -1344,7 +1376,10 @@ module tb_bias_tracker;
     lookup_poisoned(0, device_page);
 
     check(!retry_open && probe_fault_reads == 0, "armed probe faults not all used");
-    $display("probe reads answered bad: %0d, table writes: %0d", probe_faults, table_updates);
+    check(repeats_beside_snoop_reads > 0,
+          "no repeated probe read presented with a snoop table read in flight");
+    $display("probe reads answered bad: %0d, repeats beside snoop reads: %0d, table writes: %0d",
+             probe_faults, repeats_beside_snoop_reads, table_updates);
     repeat (20) tick();
   endtask
 
@@ -1390,6 +1425,7 @@ module tb_bias_tracker;
     probe_fault_reads = 0;
     probe_faults = 0;
     retry_open = 0;
+    repeats_beside_snoop_reads = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
     lookup_pct = 30;
