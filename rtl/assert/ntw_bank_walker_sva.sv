@@ -29,8 +29,10 @@ module ntw_bank_walker_sva
     input logic walk_range_s2,
     input line_op_e walk_op_s2,
     input logic hit_s2,
+    input line_state_e hit_state_s2,
     input logic mshr_live_s2,
     input logic mshr_bias_wait_s2,
+    input logic mshr_device_bias_s2,
     input logic evict_live_s2,
     input logic walk_retry_s2
 );
@@ -76,12 +78,24 @@ module ntw_bank_walker_sva
       walk_valid_s2 && !walk_range_s2 && (walk_op_s2 != LOP_ACQUIRE) && mshr_live_s2
       && mshr_bias_wait_s2 && !evict_live_s2 |-> !walk_retry_s2);
 
+  // An mshr whose lookup answered device bias fills its line in DC and writes make it DD, so a
+  // conversion that passes over it leaves no E or M line behind.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_s2 && !walk_range_s2 && mshr_live_s2 && mshr_device_bias_s2 && hit_s2
+      |-> !(hit_state_s2 inside {LS_E, LS_M}));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_s2 && !walk_range_s2 && (walk_op_s2 == LOP_TO_DEVICE) && mshr_live_s2
+      && mshr_device_bias_s2 && !evict_live_s2 |-> !walk_retry_s2);
+
   cover property (@(posedge clk) disable iff (!rst_n) (acquire_valid_q != '0) && line_op_valid_q);
   cover property (@(posedge clk) disable iff (!rst_n)
       $countones(acquire_valid_q & ~acquire_report_q) > 1);
   cover property (@(posedge clk) disable iff (!rst_n)
       walk_valid_s2 && !walk_range_s2 && (walk_op_s2 == LOP_TO_DEVICE) && mshr_live_s2
       && mshr_bias_wait_s2);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_s2 && !walk_range_s2 && (walk_op_s2 == LOP_TO_DEVICE) && mshr_live_s2
+      && mshr_device_bias_s2);
 
 endmodule
 

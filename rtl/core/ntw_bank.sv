@@ -210,6 +210,7 @@ module ntw_bank
   logic [Mshrs-1:0] mshr_valid;
   logic [Mshrs-1:0] mshr_granted;
   logic [Mshrs-1:0] mshr_bias_pending;
+  logic [Mshrs-1:0] mshr_device_bias;
   logic [MshrIndexWidth-1:0] mshr_alloc_index_s2;
   bank_entry_t replay_entry_s1;
   logic [DataWidth-1:0] fill_data_s1;
@@ -665,6 +666,7 @@ module ntw_bank
       .tag_lost_s2(tag_error_s2 && tag_error_ue_s2),
       .mshr_live_s2(mshr_live_s2),
       .mshr_bias_wait_s2(mshr_bias_pending[mshr_match_index_s2_q]),
+      .mshr_device_bias_s2(mshr_device_bias[mshr_match_index_s2_q]),
       .mshr_acquire_open_s2(mshr_acquire_open[mshr_match_index_s2_q]),
       .walk_room_s2(op_s2_q.walk_room),
       .evict_live_s2(evict_live_s2),
@@ -1228,6 +1230,7 @@ module ntw_bank
       .decide_mshr_alloc_host_bias_s2(walk_alloc_s2),
       .decide_mshr_alloc_reply_s2(alloc_reply_s2),
       .mshr_bias_pending(mshr_bias_pending),
+      .mshr_device_bias(mshr_device_bias),
       .mshr_alloc_index(mshr_alloc_index_s2),
       .mshr_free_count(mshr_free_count),
       .mshr_idle_count(mshr_idle_count),

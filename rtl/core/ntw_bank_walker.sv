@@ -62,6 +62,7 @@ module ntw_bank_walker
     input logic tag_lost_s2,
     input logic mshr_live_s2,
     input logic mshr_bias_wait_s2,
+    input logic mshr_device_bias_s2,
     input logic mshr_acquire_open_s2,
     input logic walk_room_s2,
     input logic evict_live_s2,
@@ -266,13 +267,16 @@ module ntw_bank_walker
       // makes bring ownership, and the acquisition then waits for it to free. An mshr in its
       // bias lookup has sent nothing and its line is not cached, and its lookup can wait for a
       // flip walked after this operation, so every operation but an acquisition passes over it.
+      // A conversion also passes over an mshr whose lookup answered device bias, because its
+      // fill brings the line in DC or DD, and waiting for that fill is not in the flip time.
       if ((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) begin
         walk_done_s2 = 1'b1;
       end else if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
                    && !acquire_allocated_q[acquire_slot_s2_q]) begin
         walk_mark_s2  = 1'b1;
         walk_retry_s2 = 1'b1;
-      end else if ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2))
+      end else if ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
+                    && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))
                    || evict_live_s2) begin
         walk_retry_s2 = 1'b1;
       end else begin

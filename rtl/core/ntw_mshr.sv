@@ -52,6 +52,7 @@ module ntw_mshr
     input logic decide_mshr_alloc_host_bias_s2,
     input logic decide_mshr_alloc_reply_s2,
     output logic [Mshrs-1:0] mshr_bias_pending,
+    output logic [Mshrs-1:0] mshr_device_bias,
     output logic [IndexWidth-1:0] mshr_alloc_index,
     output logic [CountWidth-1:0] mshr_free_count,
     output logic [CountWidth-1:0] mshr_idle_count,
@@ -177,6 +178,7 @@ module ntw_mshr
     logic [WayIdxWidth-1:0] way;
     logic devmem;
     line_class_e line_class;
+    logic device_bias;
     logic own;
     logic upgrade;
     logic copy;
@@ -238,6 +240,7 @@ module ntw_mshr
     assign mshr_granted[slot] = entry_q[slot].granted;
     assign entry_line[slot] = entry_q[slot].line_addr;
     assign mshr_bias_pending[slot] = entry_q[slot].state inside {MS_BIAS_REQ, MS_BIAS_WAIT};
+    assign mshr_device_bias[slot] = valid[slot] && entry_q[slot].device_bias;
     for (genvar port = 0; port < Ports; port++) begin : g_extra
       assign extra_ports[slot][port] = (entry_q[slot].extra_count[port] != '0);
     end
@@ -739,6 +742,7 @@ module ntw_mshr
             && (entry_q[slot].state == MS_BIAS_WAIT)) begin
           if (bias_bank_rsp.device_bias) begin
             entry.line_class = LC_DEV_BIAS;
+            entry.device_bias = 1'b1;
             entry.fill_state = LS_DC;
             entry.state = MS_MEM_REQ;
             entry.granted = 1'b1;
@@ -861,6 +865,7 @@ module ntw_mshr
             entry.state = (entry_q[slot].devmem && !decide_mshr_rearm_upgrade_s2) ? MS_BIAS_REQ
                                                                                 : MS_HOST_REQ;
             entry.hold = 1'b0;
+            entry.device_bias = 1'b0;
             entry.upgrade = decide_mshr_rearm_upgrade_s2;
             entry.copy = decide_mshr_rearm_upgrade_s2;
             entry.own = decide_mshr_rearm_own_s2;

@@ -182,6 +182,7 @@ BANK_ARGS_mark_abort := +requests=0 +bound_case=mark_abort +max_delay=60 +requir
 BANK_ARGS_rearm_flip := +requests=0 +bound_case=rearm_flip +max_delay=60 +require0=rearm
 BANK_ARGS_convert_bias_wait := +requests=0 +bound_case=convert_bias_wait +max_delay=60 \
   +require0=rearm
+BANK_ARGS_convert_device_bias := +requests=0 +bound_case=convert_device_bias +max_delay=60
 BANK_ARGS_mark_flush_hold := +requests=0 +bound_case=mark_flush_hold +max_delay=60 \
   +require0=hold_acquire_wait
 BANK_ARGS_mark_shared_order := +requests=0 +bound_case=mark_shared_order +max_delay=60 \

@@ -2533,6 +2533,8 @@ module tb_bank;
   localparam logic [3:0] MshrBiasWait = 4'd3;
   localparam logic [3:0] MshrHostReq = 4'd4;
   localparam logic [3:0] MshrHostWait = 4'd5;
+  localparam logic [3:0] MshrMemReq = 4'd6;
+  localparam logic [3:0] MshrMemWait = 4'd7;
   localparam int unsigned PageLineWidth = LineAddrWidth - PageAddrWidth;
   localparam int unsigned FlipBound = (Ports > 4 ? 6996 : 6012) + 4 * 60;
   // the conversion walk row of the flip to device bias, for one line with the bank otherwise idle
@@ -2726,6 +2728,18 @@ module tb_bank;
         && (dut.u_walker.walk_op_s2 == LOP_TO_DEVICE) && dut.mshr_live_s2
         && dut.mshr_bias_pending[dut.mshr_match_index_s2_q]) begin
       convert_bias_waits++;
+    end
+  end
+
+  // conversion walk passes that meet their line's mshr waiting for its device memory read
+  int unsigned convert_device_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_walker.walk_s2 && !dut.u_walker.walk_range_s2
+        && (dut.u_walker.walk_op_s2 == LOP_TO_DEVICE) && dut.mshr_live_s2
+        && (dut.u_mshr.entry_q[dut.mshr_match_index_s2_q].state inside {MshrMemReq, MshrMemWait}))
+    begin
+      convert_device_waits++;
     end
   end
 
@@ -3406,9 +3420,10 @@ module tb_bank;
       // A conversion walk meets its line's mshr waiting in its bias lookup, and the lookup's
       // answer is held until the walk has reported, as a snoop-started flip recorded after the
       // commit holds it. In the first round the miss takes its mshr behind the flip, and in the
-      // second requests parked behind a snoop re-arm the mshr after the fill, so the walk waits
-      // for that mshr until it enters its lookup. The walk must then pass over it, and the mshr
-      // asks the host once the answer is released.
+      // second requests parked behind a snoop re-arm the mshr after the fill. A walk sent
+      // before the re-arm passes over the mshr, whose lookup answered device bias, and a walk
+      // sent after it meets the mshr in its lookup. Each must pass over it, and the mshr asks
+      // the host once the answer is released.
       "convert_bias_wait": begin
         for (int unsigned round = 0; round < 2; round++) begin
           logic [PageAddrWidth-1:0] page;
@@ -3416,6 +3431,7 @@ module tb_bank;
           int unsigned met;
           longint unsigned start;
           longint unsigned waited;
+          longint unsigned handed;
           string outcome;
           line = chain_line(CHAIN_DEVICE);
           page = line[LineAddrWidth-1-:PageAddrWidth];
@@ -3438,11 +3454,22 @@ module tb_bank;
             inject_snoop(line, SNP_INV);
             while (!dut.u_mshr.entry_q[index].snoop_valid) @(negedge clk);
             send_convert(line);
+            handed = cycle;
+            while (!line_done_seen && (cycle - handed <= ConvertBound)) @(negedge clk);
+            checks++;
+            if (!line_done_seen) begin
+              fail($sformatf("conversion walk of %h open before the re-arm", line));
+            end
+            line_done_seen = 0;
             repeat (RearmParkDelay) @(negedge clk);
             void'(make_request(Ports - 1, line, OP_UMAX, 1));
             void'(make_request(Ports - 1, line, OP_LOAD, 1));
             while (cycle - start < RearmReadHold) @(negedge clk);
             mem_read_block = 0;
+            while (!dut.mshr_bias_pending[index] && (cycle - start <= StallLimit)) begin
+              @(negedge clk);
+            end
+            send_convert(line);
           end
 
           // counted in the cycles the mshr is in its lookup with the walk handed over
@@ -3477,6 +3504,52 @@ module tb_bank;
           while (!line_done_seen && (cycle - start <= StallLimit)) @(negedge clk);
           line_done_seen = 0;
           drain("convert bias wait");
+        end
+      end
+      // A miss of a device-bias line has its bias answer and its device memory read is held
+      // back when the conversion walk reaches the line, as for a miss after an uncorrectable
+      // tag error drops a line of a committed page. The fill brings the line in DC or DD, so
+      // the walk must pass over the mshr and report within the conversion walk row.
+      "convert_device_bias": begin
+        for (int unsigned round = 0; round < 2; round++) begin
+          int unsigned index;
+          int unsigned met;
+          longint unsigned start;
+          longint unsigned took;
+          string outcome;
+          line = chain_line(CHAIN_DEVICE);
+          met = convert_device_waits;
+          line_done_seen = 0;
+          mem_read_block = 1;
+          void'(make_request(0, line, (round == 0) ? OP_ADD : OP_READ, 1));
+          wait_mshr(line, index);
+          while (dut.u_mshr.entry_q[index].state != MshrMemReq) @(negedge clk);
+          send_convert(line);
+
+          start = cycle;
+          while (!line_done_seen && (cycle - start <= ConvertBound)) @(negedge clk);
+          took = cycle - start;
+          checks++;
+          outcome = line_done_seen ? "ended" : "still open";
+          $display("RESULT convert device bias round %0d: walk %s after %0d cycles", round,
+                   outcome, took);
+          if (!line_done_seen) begin
+            fail($sformatf("conversion walk of %h open %0d cycles after its handover", line,
+                           took));
+          end else if (!line_done_owned) begin
+            fail($sformatf("conversion walk of %h reported the line not owned", line));
+          end
+          checks++;
+          if (convert_device_waits == met) begin
+            fail($sformatf("conversion walk of %h never met its mshr at the device read", line));
+          end
+
+          // the read is released and the fill completes
+          mem_read_block = 0;
+          start = cycle;
+          while (!line_done_seen && (cycle - start <= StallLimit)) @(negedge clk);
+          line_done_seen = 0;
+          drain("convert device bias");
         end
       end
       default: fail($sformatf("unknown bound case %s", name));
