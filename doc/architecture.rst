@@ -397,20 +397,23 @@ bank answer in the same cycle, without sending it to the bank.
 
 The snoop context keeps the pages of these snoops in a 64-entry circular
 buffer, in the order of their first snoops. Every entry is compared with the
-page of each snoop handed over, with the command's page before its table
-probe, and with bank lookups, table fills and the host's lookup in the
-tracker. The tracker registers the compare for bank lookups and fills, so a
-bank lookup enters one cycle after its page was compared. A lookup taken in
-the cycle the page enters the buffer is answered before the snooped line's
-pass reaches S2, at least five cycles later, and the pass then waits for the
-miss's MSHR. The context walks the oldest page with ``LOP_INVALIDATE`` through
-the line-operation slots, writes its table word and frees the entry when the
-write has completed. No entry is made for a page while a command flips it to
-host bias. An entry made for the command's page after the command started is
-walked after the command has ended, and the entries behind it wait with it
-(``snoop_head_held``). A command whose page has an entry made by its start
-waits for that flip before its table probe, so the flips of one page take
-place in the order they start.
+page of each snoop handed over, with the page of a command in the cycle the
+walker takes it from the control unit, and with bank lookups, table fills and
+the host's lookup in the tracker. The tracker registers the compare for bank
+lookups and fills, so a bank lookup enters one cycle after its page was
+compared. A lookup taken in the cycle the page enters the buffer is answered
+before the snooped line's pass reaches S2, at least five cycles later, and the
+pass then waits for the miss's MSHR. The context walks the oldest page with
+``LOP_INVALIDATE`` through the line-operation slots, writes its table word and
+frees the entry when the write has completed. No entry is made for a page
+while a command flips it to host bias. The compare with a command's page
+(``command_start_pending``) covers the valid entries and the entry pushed in
+the same cycle. When it finds one, the command stays in ``CMD_PROBE`` without
+a table request until no entry of its page is left (``command_wait_q``). An
+entry of the command's page made after that cycle is walked after the command
+has returned to ``CMD_IDLE``, and the entries behind it wait with it
+(``snoop_head_held``). The bound for a recorded flip in the interface
+specification (Bias flips and the host) counts that wait.
 
 A walk's table write reads and writes the table line through the table unit.
 It is taken only when no snoop table read is in flight, so that no snoop read
@@ -435,18 +438,24 @@ line loss reported by a bank (``bank_bias_lost``), a snoop check of the page
 or an open host-bias snoop of it aborts the flip. Once every acquisition has
 reported, the walker enters ``CMD_FREEZE``, from which range walks skip the
 page's lines (``walker_command_frozen``). The commit is taken after five
-cycles in that state, one for the freeze to reach the banks and four for
-their loss reports, so a line taken just before the freeze reached its bank
-still aborts the flip. From the commit (``CMD_CONVERT``) every bias check of
-the page answers device bias without a table read (``walker_command_device``)
-until the new table word is installed, and the page's E and M lines answer
-snoops as DC and DD until the walk has converted them
-(``walker_command_committed``). A snoop checked after the commit therefore
-records the page for a device-to-host flip in the snoop context, which is
-walked after the command, so the page ends in host bias. The conversion walk
-sends ``LOP_TO_DEVICE`` for every line, which moves an E line to DC and an M
-line to DD at S2, and the walker writes the table word (``CMD_UPDATE``) once
-every line operation has reported.
+cycles in that state, one for the freeze to reach the banks and four for their
+loss reports, so a line taken just before the freeze reached its bank still
+aborts the flip. A bank registers a loss once (``lost_q``), so an
+uncorrectable tag error at S2 up to the cycle before the commit aborts the
+flip. A miss to a line dropped later allocates its MSHR at S2 no earlier than
+the commit's cycle, and its lookup is answered at least three cycles after
+that (the request, stage a and stage b of ``ntw_bias_lookup``), when
+``walker_command_device`` is already high, so no miss of the page asks the
+host for its line once the flip has committed. From the commit
+(``CMD_CONVERT``) every bias check of the page answers device bias without a
+table read (``walker_command_device``) until the new table word is installed,
+and the page's E and M lines answer snoops as DC and DD until the walk has
+converted them (``walker_command_committed``). A snoop checked after the
+commit therefore records the page for a device-to-host flip in the snoop
+context, which is walked after the command, so the page ends in host bias. The
+conversion walk sends ``LOP_TO_DEVICE`` for every line, which moves an E line
+to DC and an M line to DD at S2, and the walker writes the table word
+(``CMD_UPDATE``) once every line operation has reported.
 
 Bank lookups of a page wait while a command flips it to host bias
 (``page_flipping``) and while it has a recorded snoop-started flip
@@ -458,13 +467,22 @@ in its bias lookup (``mshr_bias_pending``, ``MS_BIAS_REQ`` or
 its line. Such an MSHR has sent nothing and its line is not cached, so there
 is nothing to flush or convert, and its lookup can be held by a flip that
 cannot end before the operation does, the operation's own flip to host bias
-or, for ``LOP_TO_DEVICE``, a snoop-started flip recorded after the commit. A
-line operation held on an MSHR is woken when the MSHR frees or enters its bias
-lookup, so the walk and a re-armed MSHR never wait for each other. A range
-walk waits only for an MSHR whose way holds a line of its range
-(``pending_ways_s2``), which an MSHR in its bias lookup never does, because
-its way was cleared at allocation or its line was lost, and an eviction entry
-waits only for the host or device memory.
+or, for ``LOP_TO_DEVICE``, a snoop-started flip recorded after the commit.
+``LOP_TO_DEVICE`` also passes over an MSHR whose lookup answered device bias
+(``mshr_device_bias``, the entry's ``device_bias`` bit, cleared by a re-arm),
+because its fill brings the line in DC, or DD after a write. At the commit no
+MSHR or eviction entry of a line of the page is open, because every
+acquisition reported its line owned from a pass that found neither, and a line
+can only gain one after that through a range pass, a snoop or a tag error on
+it, which the bank reports as a loss. After the commit the page's lines are
+kept from victim choice and range walks, and a new MSHR of one of them is a
+miss whose lookup answers device bias or is held as above, so the conversion
+walk never retries. A line operation held on an MSHR is woken when the MSHR
+frees or enters its bias lookup, so the walk and a re-armed MSHR never wait
+for each other. A range walk waits only for an MSHR whose way holds a line of
+its range (``pending_ways_s2``), which an MSHR in its bias lookup never does,
+because its way was cleared at allocation or its line was lost, and an
+eviction entry waits only for the host or device memory.
 
 A page flipping to device bias keeps its host bias for bank lookups until the
 commit, and a snoop to the page before the commit aborts the flip, so no flip
@@ -707,9 +725,9 @@ memory read, so each such snoop adds the request, device memory read, fill pass
 issue and fill pass rows again (817 cycles, small 533). On a device
 memory line the bias lookup row comes first as well (2,433 cycles, small
 2,149). A snoop that takes a device-bias line has started the flip of its page
-to host bias, and the lookup also waits for that flip, which ends within 64
-walk times of the snoop's transfer (see the interface specification, Bias
-flips and the host).
+to host bias, and the lookup also waits for that flip, which ends within the
+bound for a recorded flip, counted from the snoop's transfer (see the
+interface specification, Bias flips and the host).
 
 .. list-table:: MSHR lifetime in cycles, from allocation
    :header-rows: 1

@@ -1420,3 +1420,107 @@ or the order of a write against a marked MSHR, and recomputed the re-arm's
      - Low
      - Fixed. The rule names the entry's own WRITEBACK.
      - Not applicable.
+
+The text changed for the conversion walk's pass over an MSHR in its bias
+lookup and for failed table reads was reviewed in turn. Rows M4 to M7 are the
+cases found in the flip to device bias after its commit and in the record of
+snoop-started flips. M4, M6 and M7 are fixed, and M5 does not occur in the RTL.
+The reviewer's figure for the command's time after its commit, 225 + 939 =
+1,164 cycles (small 229 + 939 = 1,168), was recomputed from the flip time
+table and holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - M4
+     - A command flip of page P to device bias commits. An access to line L
+       of P then finds an uncorrectable tag error, which drops L and does not
+       abort. The access misses, its lookup answers device bias and its MSHR
+       reads device memory. The conversion walk's ``LOP_TO_DEVICE`` of L waits
+       at S2 until that MSHR frees, after the fill, the fill pass and the
+       parked requests (540 cycles, small 544), which no row of the flip time
+       table counts.
+     - High
+     - Fixed. ``LOP_TO_DEVICE`` passes over an MSHR whose lookup answered
+       device bias. The entry keeps a ``device_bias`` bit, set with the device
+       bias answer and cleared by a re-arm (``line_class`` could not serve,
+       because an allocation sets it to ``LC_DEV_BIAS`` for every device
+       memory line before its lookup, holds included), and ``ntw_mshr``
+       exports it per entry as ``mshr_device_bias``. Its fill brings L in DC,
+       or DD after a write, so nothing is left to convert. Read for the other
+       waits of the conversion walk: at the commit no MSHR or eviction entry
+       of the page's lines is open, and every MSHR made after it is in its
+       lookup or answered device bias, so the walk never retries and the
+       conversion walk row holds. The walker's checker asserts that such an
+       MSHR never holds its line in E or M and that ``LOP_TO_DEVICE`` never
+       retries on one.
+     - ``bank_convert_device_bias`` and ``bank_large_convert_device_bias``
+       hold back the device memory read of a device-bias miss (an ADD, then a
+       READ) and hand the line's ``LOP_TO_DEVICE`` to the bank, which must
+       report within the conversion walk row (225 cycles large, 229 small).
+       Before the fix both rounds were still open at the limit on both
+       builds, and after it they report 4 cycles after the handover.
+       ``bank_convert_bias_wait`` now hands its second round's walk over
+       before and after the re-arm.
+   * - M5
+     - A command flip of P to device bias is frozen. Two cycles after the
+       freeze reached the banks a WRITE to line L of P finds an uncorrectable
+       tag error at S2 and allocates an MSHR. The loss is taken to be reported
+       after the commit, and the lookup to be answered with host bias before
+       it, so the MSHR sends RD_OWN and the conversion walk waits for a host
+       grant after the commit.
+     - High
+     - Does not occur. The freeze starts in cycle F, reaches the banks at
+       F + 1, and the commit is taken at F + 5 unless an abort is seen in that
+       cycle. A bank registers a tag error at S2 once (``lost_q``), and the
+       walker aborts on it in the next cycle, so an error at S2 up to F + 4
+       aborts the flip, the case's error at F + 3 included. A miss allocated
+       at S2 in cycle t presents its lookup at t + 1, is compared and enters
+       stage a at t + 2 and is answered at stage b at t + 3, so an MSHR of a
+       line dropped at F + 5 or later is answered at F + 8 or later, and a
+       table fill later still. ``walker_command_device`` is high from F + 6,
+       and both answers take it, so that MSHR gets device bias. The
+       architecture (Page flips) states the margin.
+     - None. Found by reading ``ntw_bias_walker``, ``ntw_bias_lookup``,
+       ``ntw_bias_table``, ``ntw_bias_tracker``, ``ntw_mshr`` and the loss
+       report of ``ntw_bank_walker``.
+   * - M6
+     - A command flip of P to device bias commits, and a snoop to P checked in
+       the next cycle records P at the head of an empty record, where
+       ``snoop_head_held`` keeps it until the command ends, up to 1,164 cycles
+       later (small 1,168). The host then snoops 63 other device-bias pages,
+       which wait behind P, and the last of them ends up to 95,052 cycles
+       after its snoop (small 95,312) against the stated 93,888 (small
+       94,144).
+     - High
+     - Fixed in the text. The bound for a recorded flip adds the wait for one
+       command flip, the conversion walk and table write rows of the flip to
+       device bias table (95,052 cycles large, 95,312 small). No record of the
+       command's page is made before the commit of a flip to device bias, a
+       flip to host bias records none, and the probe of a page that is already
+       device bias is shorter. The MSHR lifetime text refers to that bound,
+       and ``rearm_flip_wait`` in ``dv/known_issues.txt`` gives the new
+       figures. The RTL is unchanged.
+     - ``top_*_flip_command_behind_record`` checks the recorded flip against
+       the stated figure (``RecordBound``), and its check of a snoop taken
+       behind a full record uses the same figure. Not run after the change.
+   * - M7
+     - The interface says that a command waits for any recorded flip of its
+       page, while the RTL waits only for those recorded by its start, and
+       the architecture compares the entries with the command's page "before
+       its table probe", which can be later than the ``GO`` write.
+     - Medium
+     - Fixed in the text. The interface states that a command starts in the
+       cycle after its ``GO`` write and waits for a flip of its page recorded
+       by that cycle, a record made in that cycle included, and that a flip
+       recorded later is walked after the command. The architecture names the
+       compare (``command_start_pending``) in the cycle the walker takes the
+       command, over the valid entries and the entry pushed in that cycle, and
+       the wait (``command_wait_q``).
+     - Not applicable.

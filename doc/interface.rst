@@ -1622,13 +1622,15 @@ commit every bias check of the page answers device bias, and a snoop checked
 after it is a snoop to a device-bias page. A line of the page in E then
 answers as DC and a line in M as DD (see `Snoops`_). A walk converts the
 page's lines from E to DC and from M to DD, and until it has finished no line
-of the page is chosen as a victim or handled by a range operation. A line
-whose MSHR has a fill or chain in progress is converted after them. An MSHR
-that is still waiting for its bias lookup has sent nothing and the line is
-not cached, so the walk passes over it, whether it is a new miss or was
-re-armed by a parked request after its line was lost. Its lookup answers
-device bias, or, when a snoop checked after the commit has started a flip of
-the page to host bias, waits for that flip and then uses host bias. No
+of the page is chosen as a victim or handled by a range operation. The walk
+passes over a line's MSHR that is still waiting for its bias lookup or whose
+lookup has answered device bias, such as the MSHR of a miss to a line that an
+uncorrectable tag error dropped after the commit. The first has sent nothing
+and the line is not cached, whether it is a new miss or was re-armed by a
+parked request after its line was lost. Its lookup answers device bias, or,
+when a snoop checked after the commit has started a flip of the page to host
+bias, waits for that flip and then uses host bias. The second brings the line
+in DC, or in DD after a write, with its fill. No
 line of a device-bias page is ever written back to the host. The table word is
 then written in every bias cache copy and in device memory, and the flip
 completes with ``DONE``. If the read of that table update fails (see
@@ -1664,13 +1666,25 @@ the wait always ends. Snoops are answered without waiting for the
 walks. Flips started by snoops count in ``CNT_FLIP`` but do not change
 ``FLIP_STATUS``.
 
-A command flip of a page with a recorded snoop-started flip waits until that
-flip has ended, so flips of one page take place in the order they start. A
-recorded flip waits for at most the 63 walks recorded ahead of it, and one walk
-ends within the time in the table below, so a recorded flip ends within 64
-walk times of its snoop's transfer (94,144 cycles on the small build and
-93,888 on the large). The walk time assumes, as the snoop bound does, that
-device memory returns every response within 64 cycles.
+A command flip starts in the cycle after its ``GO`` write. Before its table
+probe it waits until the snoop-started flip of its page has ended if that flip
+was recorded by the cycle the command starts, a record made in that cycle
+included. A flip of the page recorded after that cycle is walked after the
+command has ended, and the flips recorded behind it wait with it. Flips of one
+page therefore take place in the order they start.
+
+A recorded flip waits for at most the 63 walks recorded ahead of it and for
+the end of one command flip, and one walk ends within the time in the table
+below. A command flip keeps a flip of its page recorded after its start
+waiting for at most the conversion walk and table write rows of the flip to
+device bias table, 1,164 cycles on the large build and 1,168 on the small. A
+flip to host bias records no snoop to its page, and a snoop checked before the
+commit of a flip to device bias aborts it, so such a record is made only after
+the commit or while the table probe of a page that is already device bias is
+in progress, which is shorter. A recorded flip therefore ends within 64 walk
+times and that wait, counted from its snoop's transfer (95,052 cycles on the
+large build and 95,312 on the small). The walk time assumes, as the snoop
+bound does, that device memory returns every response within 64 cycles.
 
 A walk's table write is a read and a write of the table line, and it starts
 only when no snoop table read is in flight. Once 48 snoop table reads have been

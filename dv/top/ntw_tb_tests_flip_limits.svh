@@ -6,9 +6,14 @@
   localparam int unsigned AcceptToLookup = 24;
 `ifdef NTW_SMALL
   localparam int unsigned WalkTime = 1471;
+  localparam int unsigned CommandHold = 1168;
 `else
   localparam int unsigned WalkTime = 1467;
+  localparam int unsigned CommandHold = 1164;
 `endif
+  // a recorded flip waits for the 63 walks ahead of it, its own, and one command flip's
+  // conversion walk and table write after its commit
+  localparam int unsigned RecordBound = 64 * WalkTime + CommandHold;
 
   function automatic bit is_table_line(logic [AddrWidth-1:0] addr);
     /*verilator no_inline_task*/
@@ -504,17 +509,17 @@
     apb_write(RegFlipCmd, 32'h3);
     go_cycle = cycle;
     reset_answer_time();
-    flip_poll(64 * WalkTime + FlipLimit, status);
+    flip_poll(RecordBound + FlipLimit, status);
     done_cycle = cycle;
     u_host.snoop_window = 60;
     check(status[3:0] == 4'b0010, $sformatf("command flip behind 63 recorded flips: status %b", status[3:0]));
     check(end_watch_cycle != '1 && end_watch_cycle != 0, "no table write ended the recorded flip of the last page");
     $display("recorded flip of the last page ended %0d cycles after its snoop, command flip %0d cycles after that (%0d after GO), stated %0d and %0d",
-             end_watch_cycle - snooped, done_cycle - end_watch_cycle, done_cycle - go_cycle, 64 * WalkTime,
+             end_watch_cycle - snooped, done_cycle - end_watch_cycle, done_cycle - go_cycle, RecordBound,
              flip_time_limit());
-    check(end_watch_cycle - snooped <= 64 * WalkTime,
+    check(end_watch_cycle - snooped <= RecordBound,
           $sformatf("recorded flip ended %0d cycles after its snoop, stated %0d", end_watch_cycle - snooped,
-                    64 * WalkTime));
+                    RecordBound));
     check(done_cycle - end_watch_cycle <= flip_time_limit() + FlipPollSlack,
           $sformatf("command flip ended %0d cycles after the recorded flip of its page, stated %0d",
                     done_cycle - end_watch_cycle, flip_time_limit()));
@@ -899,7 +904,7 @@
 
     // A command flip to device bias waits for a grant that the host sends only once its next
     // snoop is taken. The walks of a full record need nothing from the host, so that snoop must
-    // be taken within 64 walk times.
+    // be taken within the bound for a recorded flip.
     flip_stage = "grant held for a snoop behind a full record";
     flip_page = class_addr(CLASS_HOST_BIAS, 64 * 60);
     held = page_line(flip_page, 17);
@@ -920,7 +925,7 @@
     end
     last = class_addr(CLASS_HOST, 64 * 3200);
     u_host.snoop(last >> LineOffsetWidth, SNP_INV, 0);
-    give_up = first_sent + 64 * WalkTime;
+    give_up = first_sent + RecordBound;
     while (!snoop_transfer_at.exists(last >> LineOffsetWidth) && cycle < give_up) @(posedge clk);
     taken = snoop_transfer_at.exists(last >> LineOffsetWidth);
     $display("snoop behind %0d snoops to new pages %s %0d cycles after the first of them",
@@ -928,7 +933,7 @@
     check(taken, $sformatf("snoop not taken %0d cycles after 64 snoops to new pages while a command flip waits for a grant held for it",
                            cycle - first_sent));
     u_host.hold_line.delete(held >> LineOffsetWidth);
-    flip_poll(64 * WalkTime + FlipLimit, status);
+    flip_poll(RecordBound + FlipLimit, status);
     check(status[3:0] == 4'b0010, $sformatf("command flip after the held grant: status %b", status[3:0]));
     wait_snoops();
     expect_counters(flips + RecordPages + 1, aborts, "command flip and the 64 snoop-started flips");
