@@ -440,8 +440,8 @@ reported, the walker enters ``CMD_FREEZE``, from which range walks skip the
 page's lines (``walker_command_frozen``). The commit is taken after five
 cycles in that state, one for the freeze to reach the banks and four for their
 loss reports, so a line taken just before the freeze reached its bank still
-aborts the flip. A bank registers a loss once (``lost_q``), so an
-uncorrectable tag error at S2 up to the cycle before the commit aborts the
+aborts the flip. A bank reports a loss through one register (``lost_q``), so
+an uncorrectable tag error at S2 up to the cycle before the commit aborts the
 flip. A miss to a line dropped later allocates its MSHR at S2 no earlier than
 the commit's cycle, and its lookup is answered at least three cycles after
 that (the request, stage a and stage b of ``ntw_bias_lookup``), when

@@ -1478,15 +1478,16 @@ table and holds.
      - High
      - Does not occur. The freeze starts in cycle F, reaches the banks at
        F + 1, and the commit is taken at F + 5 unless an abort is seen in that
-       cycle. A bank registers a tag error at S2 once (``lost_q``), and the
-       walker aborts on it in the next cycle, so an error at S2 up to F + 4
-       aborts the flip, the case's error at F + 3 included. A miss allocated
-       at S2 in cycle t presents its lookup at t + 1, is compared and enters
-       stage a at t + 2 and is answered at stage b at t + 3, so an MSHR of a
-       line dropped at F + 5 or later is answered at F + 8 or later, and a
-       table fill later still. ``walker_command_device`` is high from F + 6,
-       and both answers take it, so that MSHR gets device bias. The
-       architecture (Page flips) states the margin.
+       cycle. A bank reports a tag error at S2 through one register
+       (``lost_q``), and the walker aborts on it in the next cycle, so an
+       error at S2 up to F + 4 aborts the flip, the case's error at F + 3
+       included. A miss allocated at S2 in cycle t presents its lookup at
+       t + 1, is compared and enters stage a at t + 2 and is answered at stage
+       b at t + 3, so an MSHR of a line dropped at F + 5 or later is answered
+       at F + 8 or later, and a table fill later still.
+       ``walker_command_device`` is high from F + 6, and both answers take it,
+       so that MSHR gets device bias. The architecture (Page flips) states the
+       margin.
      - None. Found by reading ``ntw_bias_walker``, ``ntw_bias_lookup``,
        ``ntw_bias_table``, ``ntw_bias_tracker``, ``ntw_mshr`` and the loss
        report of ``ntw_bank_walker``.
