@@ -1459,7 +1459,8 @@ table and holds.
        lookup or answered device bias, so the walk never retries and the
        conversion walk row holds. The walker's checker asserts that such an
        MSHR never holds its line in E or M and that ``LOP_TO_DEVICE`` never
-       retries on one.
+       retries on one. The second assertion fires in
+       ``bank_convert_device_bias`` on a scratch copy with the pass taken out.
      - ``bank_convert_device_bias`` and ``bank_large_convert_device_bias``
        hold back the device memory read of a device-bias miss (an ADD, then a
        READ) and hand the line's ``LOP_TO_DEVICE`` to the bank, which must
@@ -1509,8 +1510,11 @@ table and holds.
        and ``rearm_flip_wait`` in ``dv/known_issues.txt`` gives the new
        figures. The RTL is unchanged.
      - ``top_*_flip_command_behind_record`` checks the recorded flip against
-       the stated figure (``RecordBound``), and its check of a snoop taken
-       behind a full record uses the same figure. Not run after the change.
+       the stated figure (``RecordBound``), and
+       ``top_*_flip_pending_pages_full`` uses the same figure for a snoop
+       taken behind a full record. Both pass on both builds, where the
+       recorded flip ends 9,281 cycles (large) and 9,289 (small) after its
+       snoop.
    * - M7
      - The interface says that a command waits for any recorded flip of its
        page, while the RTL waits only for those recorded by its start, and
