@@ -884,6 +884,7 @@ module ntw_tb;
   `include "ntw_tb_tests_flip_time.svh"
   `include "ntw_tb_tests_marks.svh"
   `include "ntw_tb_tests_faults.svh"
+  `include "ntw_tb_tests_update.svh"
 
   // test selection
 

@@ -27,6 +27,7 @@ module ntw_tb_axi_mem
     axi_id_t id;
     line_addr_t line_addr;
     longint unsigned due;
+    bit faulty;
   } pending_t;
 
   // knobs set by the tests
@@ -38,6 +39,20 @@ module ntw_tb_axi_mem
   bit read_hold = 1'b0;
   bit read_error_line[line_addr_t];
   bit write_error_line[line_addr_t];
+
+  // one chosen read of a line, answered with the test's response, user bit and data; the
+  // reads of that line before it are counted from the moment it is armed
+  bit fault_read_armed = 1'b0;
+  line_addr_t fault_read_line;
+  int unsigned fault_read_skip;
+  axi_resp_e fault_read_resp;
+  bit fault_read_user;
+  line_t fault_read_data;
+  int unsigned fault_reads_seen;
+  bit fault_read_taken;
+  axi_id_t fault_read_id;
+  longint unsigned fault_read_cycle;
+  longint unsigned fault_read_answered;
 
   // measurements
   longint unsigned read_beats;
@@ -91,6 +106,19 @@ module ntw_tb_axi_mem
         entry.id = ar.id;
         entry.line_addr = ar.addr[AddrWidth-1:LineOffsetWidth];
         entry.due = cycle + latency;
+        entry.faulty = 1'b0;
+        if (fault_read_armed && entry.line_addr == fault_read_line) begin
+          fault_reads_seen++;
+          if (fault_read_skip == 0) begin
+            entry.faulty = 1'b1;
+            fault_read_armed = 1'b0;
+            fault_read_taken = 1'b1;
+            fault_read_id = ar.id;
+            fault_read_cycle = cycle;
+          end else begin
+            fault_read_skip--;
+          end
+        end
         check(!read_id_busy.exists(ar.id), $sformatf("axi%0d read id %h reused while outstanding",
                                                      Index, ar.id));
         check(!write_busy.exists(entry.line_addr),
@@ -139,6 +167,12 @@ module ntw_tb_axi_mem
             read_error_line.delete(line_addr);
             device_store.set_poison(line_addr, 1'b1);
           end
+          if (read_list[pick].faulty) begin
+            beat.data = fault_read_data;
+            beat.resp = fault_read_resp;
+            beat.user = fault_read_user;
+            fault_read_answered = cycle;
+          end
           r <= beat;
           r_valid <= 1'b1;
           read_list.delete(pick);
@@ -154,6 +188,7 @@ module ntw_tb_axi_mem
         entry.id = aw.id;
         entry.line_addr = aw.addr[AddrWidth-1:LineOffsetWidth];
         entry.due = 0;
+        entry.faulty = 1'b0;
         check(!write_busy.exists(entry.line_addr),
               $sformatf("axi%0d two outstanding writes to line %h", Index, entry.line_addr));
         check(!write_id_busy.exists(aw.id), $sformatf("axi%0d write id %h reused while outstanding",
@@ -216,6 +251,18 @@ module ntw_tb_axi_mem
       ar_ready <= chance(ar_ready_pct);
     end
   end
+
+  function automatic void arm_fault_read(line_addr_t line_addr, int unsigned skip, axi_resp_e resp,
+                                         bit user, line_t data);
+    fault_read_line = line_addr;
+    fault_read_skip = skip;
+    fault_read_resp = resp;
+    fault_read_user = user;
+    fault_read_data = data;
+    fault_reads_seen = 0;
+    fault_read_taken = 1'b0;
+    fault_read_armed = 1'b1;
+  endfunction
 
   function automatic int unsigned outstanding();
     return read_list.size() + write_addr_list.size() + write_data_list.size()
