@@ -41,8 +41,10 @@ module ntw_tb_axi_mem
   bit write_error_line[line_addr_t];
 
   // one chosen read of a line, answered with the test's response, user bit and data; the
-  // reads of that line before it are counted from the moment it is armed
+  // reads of that line before it are counted from the moment it is armed, and the stored line
+  // may be left poisoned from that read on
   bit fault_read_armed = 1'b0;
+  bit fault_read_keep;
   line_addr_t fault_read_line;
   int unsigned fault_read_skip;
   axi_resp_e fault_read_resp;
@@ -172,6 +174,7 @@ module ntw_tb_axi_mem
             beat.resp = fault_read_resp;
             beat.user = fault_read_user;
             fault_read_answered = cycle;
+            if (fault_read_keep) device_store.set_poison(line_addr, 1'b1);
           end
           r <= beat;
           r_valid <= 1'b1;
@@ -253,12 +256,13 @@ module ntw_tb_axi_mem
   end
 
   function automatic void arm_fault_read(line_addr_t line_addr, int unsigned skip, axi_resp_e resp,
-                                         bit user, line_t data);
+                                         bit user, line_t data, bit keep_poison);
     fault_read_line = line_addr;
     fault_read_skip = skip;
     fault_read_resp = resp;
     fault_read_user = user;
     fault_read_data = data;
+    fault_read_keep = keep_poison;
     fault_reads_seen = 0;
     fault_read_taken = 1'b0;
     fault_read_armed = 1'b1;

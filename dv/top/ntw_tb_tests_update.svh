@@ -149,7 +149,7 @@
         expect_counters(flips + 1, aborts + 1, what);
       end else begin
         reached++;
-        recorded_limit = 64 * WalkTime;
+        recorded_limit = RecordBound;
         give_up = snooped + recorded_limit + 64;
         while ((commit_host_done == '1 || commit_add_answered == '1) && cycle < give_up) @(posedge clk);
         if (commit_host_done == '1 || commit_add_answered == '1) begin
@@ -210,10 +210,9 @@
   bit update_watch_on;
   line_addr_t update_line;
   line_t update_before;
-  bit update_poison_before;
+  line_t update_expected;
   longint unsigned update_changed_at;
   line_t update_changed_to;
-  bit update_poison_to;
   longint unsigned update_reads[$];
   longint unsigned update_writes[$];
 
@@ -225,11 +224,10 @@
       if (axi_aw_valid[0] && axi_aw_ready[0] && axi_aw[0].addr[AddrWidth-1:LineOffsetWidth] == update_line) begin
         update_writes.push_back(cycle);
       end
-      if (update_changed_at == '1 && (device_store.read(update_line) !== update_before
-                                      || device_store.is_poisoned(update_line) != update_poison_before)) begin
+      if (update_changed_at == '1 && device_store.read(update_line) !== update_before
+          && device_store.read(update_line) !== update_expected) begin
         update_changed_at = cycle;
         update_changed_to = device_store.read(update_line);
-        update_poison_to = device_store.is_poisoned(update_line);
       end
     end
   end
@@ -297,6 +295,8 @@
       longint unsigned took;
       longint unsigned flips;
       longint unsigned aborts;
+      line_t expected_line;
+      int unsigned later_reads;
       int unsigned lookup_pages[$];
       bit lookup_device[$];
       err_expect_t record;
@@ -306,6 +306,9 @@
       flip_addr = window_page(flip_page);
       resp = round == 0 ? AXI_SLVERR : AXI_OKAY;
       user = round == 0 ? 1'b0 : 1'b1;
+      // an error is read again, and a poisoned line stays poisoned in device memory
+      expected_line = device_store.read((BiasBase + 48'(TableWordBytes * (first_page / 64))) >> LineOffsetWidth);
+      if (!user) expected_line[(flip_page - first_page) % UpdateLinePages] = 1'b0;
       what = $sformatf("table line of pages %0d to %0d, update read answered %s with user %0d", first_page,
                        first_page + UpdateLinePages - 1, resp.name(), user);
       flip_stage = what;
@@ -326,14 +329,14 @@
 
       // the update's read, the second read of the line after GO, answered with garbage
       update_before = device_store.read(update_line);
-      update_poison_before = device_store.is_poisoned(update_line);
+      update_expected = expected_line;
       garbage = random_line();
       update_changed_at = '1;
       update_reads.delete();
       update_writes.delete();
       update_watch_on = 1'b1;
       flip_counters(flips, aborts);
-      g_mem[0].u_mem.arm_fault_read(update_line, 1, resp, user, garbage);
+      g_mem[0].u_mem.arm_fault_read(update_line, 1, resp, user, garbage, user);
       flip_go(flip_addr, 1'b0);
       go_cycle = cycle;
       flip_poll(FlipLimit, status);
@@ -352,24 +355,55 @@
         continue;
       end
 
-      // no page of the line changes bias, and the flip ends aborted
-      check(status[3:0] == 4'b1010,
-            $sformatf("case: %s: FLIP_CMD GO of page %0d to host bias at cycle %0d: expected FLIP_STATUS DONE and ABORTED, seen %b after %0d cycles",
+      // an error is read again and only the flipped page's bit is written; a poisoned line is
+      // not written and every page of it answers host bias
+      check(status[3:0] == 4'b0010,
+            $sformatf("case: %s: FLIP_CMD GO of page %0d to host bias at cycle %0d: expected FLIP_STATUS DONE without ABORTED, seen %b after %0d cycles",
                       what, flip_page, go_cycle, status[3:0], took));
       check(update_changed_at == '1,
-            $sformatf("case: %s: FLIP_CMD GO of page %0d to host bias at cycle %0d, update read at %0d answered %s user %0d with garbage at %0d: expected no table write to change the line, seen the line changed at cycle %0d in %s, written with poison %0d",
+            $sformatf("case: %s: FLIP_CMD GO of page %0d to host bias at cycle %0d, update read at %0d answered %s user %0d with garbage at %0d: expected %s, seen the line changed at cycle %0d in %s",
                       what, flip_page, go_cycle, g_mem[0].u_mem.fault_read_cycle, resp.name(), user,
-                      g_mem[0].u_mem.fault_read_answered, update_changed_at,
-                      changed_pages(first_page, update_before, update_changed_to), update_poison_to));
-      check(device_store.read(update_line) === update_before
-            && device_store.is_poisoned(update_line) == update_poison_before,
-            $sformatf("%s: table line after the flip differs from before in %s, poison %0d", what,
-                      changed_pages(first_page, update_before, device_store.read(update_line)),
-                      device_store.is_poisoned(update_line)));
+                      g_mem[0].u_mem.fault_read_answered,
+                      user ? "no write to the line" : "only the flipped page's bit written",
+                      update_changed_at, changed_pages(first_page, update_expected, update_changed_to)));
+      check(device_store.read(update_line) === update_expected,
+            $sformatf("case: %s: table line after the flip differs from the expected line in %s", what,
+                      changed_pages(first_page, update_expected, device_store.read(update_line))));
+      expect_counters(flips + 1, aborts, what);
 
-      expect_counters(flips + 1, aborts + 1, what);
+      // lookups of the line's pages
+      foreach (UpdateDeviceOffsets[i]) begin
+        lookup_pages.push_back(first_page + UpdateDeviceOffsets[i]);
+        lookup_device.push_back(!user && UpdateDeviceOffsets[i] != UpdateFlipOffset);
+      end
+      lookup_pages.push_back(first_page);
+      lookup_device.push_back(1'b0);
+      for (int bit_index = 1; bit_index < UpdateLinePages && lookup_pages.size() < UpdateDeviceCount + 1 + UpdateHostChecks;
+           bit_index++) begin
+        if (garbage[bit_index] && !update_before[bit_index]) begin
+          lookup_pages.push_back(first_page + bit_index);
+          lookup_device.push_back(1'b0);
+        end
+      end
+      update_watch_on = 1'b1;
+      host_log.delete();
+      foreach (lookup_pages[i]) send(i % Ports, make_read(page_line(window_page(lookup_pages[i]), UpdateLookupLine)));
+      drain();
+      update_watch_on = 1'b0;
+      later_reads = 0;
+      foreach (update_reads[i]) if (update_reads[i] > g_mem[0].u_mem.fault_read_cycle) later_reads++;
+      foreach (lookup_pages[i]) begin
+        logic [AddrWidth-1:0] addr;
+        addr = page_line(window_page(lookup_pages[i]), UpdateLookupLine);
+        check(host_requests(addr) == (lookup_device[i] ? 0 : 1),
+              $sformatf("case: %s: after the flip, READ of line %h of page %0d: expected %s, seen %0d host requests",
+                        what, addr, lookup_pages[i],
+                        lookup_device[i] ? "device bias, a fill without a host request" : "host bias, one host request",
+                        host_requests(addr)));
+      end
 
-      // the read's record, as for any table read
+      // the faulty read's record, as for any table read, then one POISON_IN for each later read of
+      // the poisoned line
       record.kind = user ? ERR_POISON_IN : ERR_AXI_READ;
       record.bank = 0;
       record.set = int'(g_mem[0].u_mem.fault_read_id.index);
@@ -382,34 +416,11 @@
       record.word_known = 1'b1;
       record.syndrome_known = 1'b1;
       error_log.push(record);
+      if (user) begin
+        record.set_known = 1'b0;
+        for (int i = 0; i < later_reads; i++) error_log.push(record);
+      end
       check_log(what, last0, last1);
-
-      // lookups of the line's pages follow the bias they had
-      foreach (UpdateDeviceOffsets[i]) begin
-        lookup_pages.push_back(first_page + UpdateDeviceOffsets[i]);
-        lookup_device.push_back(1'b1);
-      end
-      lookup_pages.push_back(first_page);
-      lookup_device.push_back(1'b0);
-      for (int bit_index = 1; bit_index < UpdateLinePages && lookup_pages.size() < UpdateDeviceCount + 1 + UpdateHostChecks;
-           bit_index++) begin
-        if (garbage[bit_index] && !update_before[bit_index]) begin
-          lookup_pages.push_back(first_page + bit_index);
-          lookup_device.push_back(1'b0);
-        end
-      end
-      host_log.delete();
-      foreach (lookup_pages[i]) send(i % Ports, make_read(page_line(window_page(lookup_pages[i]), UpdateLookupLine)));
-      drain();
-      foreach (lookup_pages[i]) begin
-        logic [AddrWidth-1:0] addr;
-        addr = page_line(window_page(lookup_pages[i]), UpdateLookupLine);
-        check(host_requests(addr) == (lookup_device[i] ? 0 : 1),
-              $sformatf("case: %s: after the flip, READ of line %h of %s page %0d: expected %s, seen %0d host requests",
-                        what, addr, lookup_device[i] ? "device-bias" : "host-bias", lookup_pages[i],
-                        lookup_device[i] ? "a fill from device memory without a host request" : "one host request",
-                        host_requests(addr)));
-      end
       host_log_on = 1'b0;
       wait_quiet();
     end
