@@ -165,9 +165,9 @@ the test named in its row, on both builds.
 | Slowest snoop with a host-to-device flip in progress (`make test`, `top_*_flip_snoop`, `_flip_snoop_starve`, `_flip_abort_traffic`) | 2,574 cycles (large), 2,582 (small) | 14 | 14 |
 | 64 snoops to 64 device-bias pages with a cold bias cache (`make test`, `top_*_flip_snoop_table_reads`) | 2,574 cycles (large), 2,582 (small) | 155 cycles, 64 table reads ahead | 156 cycles, 64 table reads ahead |
 | Flip to device bias while the host keeps a snoop to the page (`make test`, `top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
-| Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, 09de65f) | 90% of lines and of branches, every cover point hit | 99.0% of lines (851/860) and 99.3% of branches (1,390/1,400) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
-| Mutants (`make mutants`) | every row killed, at most two waived | 35 rows: 33 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on cbc0a97) | |
-| Seed sweep (`make seeds`) | every run passes | 70 of 80 on bbf7523: maint_traffic, random and backpressure 60 of 60, hot_range_race 10 of 20 (the other 10 seeds not finished when the sweep was stopped) | 80 of 80 on bbf7523 |
+| Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, 14b5b4e) | 90% of lines and of branches, every cover point hit | 98.9% of lines (934/944) and 99.5% of branches (1,463/1,470) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
+| Mutants (`make mutants`) | every row killed, at most two waived | 35 rows: 33 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on 14b5b4e) | |
+| Seed sweep (`make seeds`) | every run passes | 60 of 60 on 2f6b989: maint_traffic, random and backpressure 20 of 20 each; hot_range_race not run to the end | 80 of 80 on 2f6b989 |
 | Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) |
 | Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 6,996 cycles (large), 6,012 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
