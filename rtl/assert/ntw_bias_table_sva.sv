@@ -25,7 +25,7 @@ module ntw_bias_table_sva
     input logic bias_mem_wr_valid,
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
-    input logic table_walker_read_poisoned,
+    input logic table_walker_read_failed,
     input logic [EntryIdxWidth-1:0] table_lookup_entry_idx,
     input logic [Entries-1:0] table_lookup_entry_valid
 );
@@ -46,12 +46,13 @@ module ntw_bias_table_sva
   // only an update writes the table
   assert property (@(posedge clk) disable iff (!rst_n) bias_mem_wr_valid |-> table_update_q);
 
-  // a walker read that returned an error is made again, of the same line, before any answer,
-  // write or new request
+  // a walker read that returned an error is made once more, of the same line, before any
+  // answer, write or new request; a walker request makes at most two reads
   logic walker_request_q;
   logic rsp_retry;
   logic retry_wait_q;
   logic table_read_taken;
+  logic [1:0] walker_reads_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,8 +64,20 @@ module ntw_bias_table_sva
     end
   end
 
-  assign rsp_retry = reads_table_rsp && walker_request_q && mem_bias_rd.error;
   assign table_read_taken = table_reads_reading && reads_table_present && mem_bias_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_reads_q <= '0;
+    end else if (table_take_snoop || table_take_command || table_take_fill) begin
+      walker_reads_q <= '0;
+    end else if (table_read_taken && (walker_reads_q != 2'd3)) begin
+      walker_reads_q <= walker_reads_q + 1'b1;
+    end
+  end
+
+  assign rsp_retry = reads_table_rsp && walker_request_q && mem_bias_rd.error
+      && (walker_reads_q == 2'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,6 +94,10 @@ module ntw_bias_table_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       retry_wait_q |-> !bias_mem_wr_valid && !table_walker_command_done && !table_walker_snoop_done
                        && !table_take_snoop && !table_take_command && !table_take_fill);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_request_q |-> walker_reads_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_request_q && (walker_reads_q == 2'd2) |-> !table_reads_reading);
 
   // no write follows a read that returned an error or poison, so no write carries its data
   logic rsp_bad_q;
@@ -95,37 +112,44 @@ module ntw_bias_table_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) bias_mem_wr_valid |-> !rsp_bad_q);
 
-  // a walker answer is poisoned exactly when its last read returned user = 1 with no error, and
-  // the cached word is gone by then
-  logic read_poisoned_q;
+  // a walker answer is failed exactly when its last read returned user = 1 or an error, and the
+  // cached word is gone by then
+  logic read_failed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_poisoned_q <= 1'b0;
+      read_failed_q <= 1'b0;
     end else if (table_take_snoop || table_take_command || table_take_fill) begin
-      read_poisoned_q <= 1'b0;
+      read_failed_q <= 1'b0;
     end else if (reads_table_rsp) begin
-      read_poisoned_q <= mem_bias_rd.poison && !mem_bias_rd.error;
+      read_failed_q <= mem_bias_rd.poison || mem_bias_rd.error;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_poisoned_q && table_update_q |-> !bias_mem_wr_valid);
+      read_failed_q && table_update_q |-> !bias_mem_wr_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_poisoned_q && (table_walker_command_done || table_walker_snoop_done)
-      |-> table_walker_read_poisoned && !table_lookup_entry_valid[table_lookup_entry_idx]);
+      read_failed_q && (table_walker_command_done || table_walker_snoop_done)
+      |-> table_walker_read_failed && !table_lookup_entry_valid[table_lookup_entry_idx]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_poisoned |-> read_poisoned_q
-                                     && (table_walker_command_done || table_walker_snoop_done));
+      table_walker_read_failed |-> read_failed_q
+                                   && (table_walker_command_done || table_walker_snoop_done));
 
+  // a walker request that ends after a second error
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reads_table_rsp && walker_request_q && mem_bias_rd.error && (walker_reads_q == 2'd2)
+      && table_update_q);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reads_table_rsp && walker_request_q && mem_bias_rd.error && (walker_reads_q == 2'd2)
+      && !table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n) rsp_retry && table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n) rsp_retry && !table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_poisoned && table_walker_command_done && table_update_q);
+      table_walker_read_failed && table_walker_command_done && table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_poisoned && table_walker_command_done && !table_update_q);
+      table_walker_read_failed && table_walker_command_done && !table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
-      table_walker_read_poisoned && table_walker_snoop_done);
+      table_walker_read_failed && table_walker_snoop_done);
 
   logic unused_rsp_fields;
 

@@ -25,7 +25,7 @@ module ntw_bias_walker_sva
     input logic walker_table_command_update,
     input logic walker_table_snoop_req,
     input logic table_walker_command_done,
-    input logic table_walker_read_poisoned,
+    input logic table_walker_read_failed,
     input logic tracker_walker_snoop_checked,
     input logic tracker_walker_record_valid,
     input logic [PendingCountWidth-1:0] walker_tracker_pending_free,
@@ -81,29 +81,29 @@ module ntw_bias_walker_sva
       walker_command_to_device && walker_command_device |-> !command_aborted_q);
   assert property (@(posedge clk) disable iff (!rst_n) bias_ctrl_aborted |-> bias_ctrl_done);
 
-  // A flip to host bias never aborts. A poisoned read ends a flip to device bias aborted in the
-  // next cycle, a poisoned probe starts the walk of a flip to host bias, and a poisoned update
+  // A flip to host bias never aborts. A failed read ends a flip to device bias aborted in the
+  // next cycle, a failed probe starts the walk of a flip to host bias, and a failed update
   // read completes it. The flag is clear during the update, so the page's bias checks then are
   // unchanged.
-  logic command_poisoned;
+  logic command_read_failed;
 
-  assign command_poisoned = table_walker_command_done && table_walker_read_poisoned;
+  assign command_read_failed = table_walker_command_done && table_walker_read_failed;
 
   assert property (@(posedge clk) disable iff (!rst_n)
       bias_ctrl_aborted |-> walker_command_to_device);
   assert property (@(posedge clk) disable iff (!rst_n)
       walker_table_command_update |-> !command_aborted_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_poisoned && walker_command_to_device |=> bias_ctrl_aborted);
+      command_read_failed && walker_command_to_device |=> bias_ctrl_aborted);
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_poisoned && !walker_command_to_device && !walker_table_command_update
+      command_read_failed && !walker_command_to_device && !walker_table_command_update
       |=> !bias_ctrl_done && walker_command_device);
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_poisoned && !walker_command_to_device && walker_table_command_update
+      command_read_failed && !walker_command_to_device && walker_table_command_update
       |=> bias_ctrl_done && !bias_ctrl_aborted);
 
   cover property (@(posedge clk) disable iff (!rst_n)
-      command_poisoned && !walker_command_to_device && !walker_table_command_update);
+      command_read_failed && !walker_command_to_device && !walker_table_command_update);
 
   // the page stays out of victim choice from before its commit until its tags are converted
   assert property (@(posedge clk) disable iff (!rst_n)

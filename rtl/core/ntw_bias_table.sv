@@ -38,7 +38,7 @@ module ntw_bias_table
     output logic table_walker_command_done,
     output logic table_walker_snoop_done,
     output logic table_walker_result_bit,
-    output logic table_walker_read_poisoned,
+    output logic table_walker_read_failed,
     input logic walker_command_flipping,
     input logic walker_command_to_device,
     input logic walker_command_device,
@@ -96,6 +96,7 @@ module ntw_bias_table
   lookup_t table_lookup_q;
   logic [LineWords-1:0][TableWordBits-1:0] table_line_q;
   logic table_bad_q;
+  logic table_repeated_q;
   logic table_rsp_take;
   logic table_rsp_bad;
   logic table_rsp_retry;
@@ -397,6 +398,7 @@ module ntw_bias_table
       table_new_bit_q <= 1'b0;
       table_copy_q <= '0;
       table_bad_q <= 1'b0;
+      table_repeated_q <= 1'b0;
     end else begin
       unique case (table_state_q)
         TU_IDLE: begin
@@ -405,11 +407,13 @@ module ntw_bias_table
             table_owner_q   <= TU_OWN_SNOOP;
             table_update_q  <= 1'b1;
             table_new_bit_q <= 1'b0;
+            table_repeated_q <= 1'b0;
           end else if (table_take_command) begin
             table_state_q   <= TU_READ;
             table_owner_q   <= TU_OWN_COMMAND;
             table_update_q  <= walker_table_command_update;
             table_new_bit_q <= walker_command_to_device;
+            table_repeated_q <= 1'b0;
           end else if (table_take_fill) begin
             table_state_q  <= take_recent ? TU_FINISH : TU_READ;
             table_owner_q  <= TU_OWN_FILL;
@@ -426,6 +430,7 @@ module ntw_bias_table
         TU_READ_WAIT: begin
           if (table_rsp_retry) begin
             table_state_q <= TU_READ;
+            table_repeated_q <= 1'b1;
           end else if (reads_table_rsp) begin
             table_bad_q   <= table_rsp_bad;
             table_state_q <= (table_update_q && !table_rsp_bad) ? TU_WRITE : TU_FINISH;
@@ -451,13 +456,16 @@ module ntw_bias_table
     end
   end
 
-  // A walker's read that returns an error is made again, because the page's bias is needed and
-  // an update must not write a line it has not read. A poisoned walker read ends the request
-  // with nothing written, since the other pages' bits of that line are not known, and drops the
-  // cached word so that later lookups take the line's answer.
+  // A walker's read that returns an error is made once more, because the page's bias is needed
+  // and an update must not write a line it has not read. A walker read that fails for good (a
+  // second error, or user = 1) ends the request with nothing written, since the other pages'
+  // bits of that line are not known, and drops the cached word so that later lookups take the
+  // line's answer. With at most two reads per request, a line that keeps failing holds the table
+  // unit, and the snoop reads and fills behind it, for two reads only.
   assign table_rsp_take  = (table_state_q == TU_READ_WAIT) && reads_table_rsp;
   assign table_rsp_bad   = mem_bias_rd.poison || mem_bias_rd.error;
-  assign table_rsp_retry = table_rsp_take && mem_bias_rd.error && (table_owner_q != TU_OWN_FILL);
+  assign table_rsp_retry = table_rsp_take && mem_bias_rd.error && (table_owner_q != TU_OWN_FILL)
+      && !table_repeated_q;
 
   // page's word of the arriving line, through a one-hot select; its bit is chosen a cycle later
   logic [LineWords-1:0][TableWordBits-1:0] table_rsp_line;
@@ -526,7 +534,7 @@ module ntw_bias_table
   assign table_walker_command_done = (table_state_q == TU_ANSWER)
       && (table_owner_q == TU_OWN_COMMAND);
   assign table_walker_snoop_done = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
-  assign table_walker_read_poisoned = (table_state_q == TU_ANSWER)
+  assign table_walker_read_failed = (table_state_q == TU_ANSWER)
       && (table_owner_q != TU_OWN_FILL) && table_bad_q;
 
   always_comb begin

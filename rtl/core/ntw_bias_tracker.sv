@@ -128,7 +128,7 @@ module ntw_bias_tracker
   logic table_done_command;
   logic table_done_snoop;
   logic table_result_bit;
-  logic table_read_poisoned;
+  logic table_read_failed;
 
   // table unit state seen by the lookups and the snoop table reads
   logic table_finish;
@@ -300,7 +300,7 @@ module ntw_bias_tracker
       .table_walker_command_done(table_done_command),
       .table_walker_snoop_done(table_done_snoop),
       .table_walker_result_bit(table_result_bit),
-      .table_walker_read_poisoned(table_read_poisoned),
+      .table_walker_read_failed(table_read_failed),
       .walker_command_flipping(command_flipping),
       .walker_command_to_device(command_to_device),
       .walker_command_device(command_device),
@@ -448,7 +448,7 @@ module ntw_bias_tracker
       .table_walker_command_done(table_done_command),
       .table_walker_snoop_done(table_done_snoop),
       .table_walker_result_bit(table_result_bit),
-      .table_walker_read_poisoned(table_read_poisoned)
+      .table_walker_read_failed(table_read_failed)
   );
 
   // the flip page reaches the banks through a register

@@ -55,7 +55,7 @@ module ntw_bias_walker
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
     input logic table_walker_result_bit,
-    input logic table_walker_read_poisoned
+    input logic table_walker_read_failed
 );
 
   localparam int unsigned Banks = Cfg.num_banks;
@@ -356,15 +356,16 @@ module ntw_bias_walker
             command_aborted_q <= 1'b0;
           end
         end
-        // A poisoned probe leaves the page's bias unknown. A flip to device bias ends aborted
-        // and sends nothing, and a flip to host bias walks the page as for device bias.
+        // A failed probe (user = 1, or an error on both reads) leaves the page's bias unknown.
+        // A flip to device bias ends aborted and sends nothing, and a flip to host bias walks the
+        // page as for device bias.
         CMD_PROBE: begin
           if (table_walker_command_done) begin
             command_line_q <= '0;
-            if (table_walker_read_poisoned && command_to_device_q) begin
+            if (table_walker_read_failed && command_to_device_q) begin
               command_state_q   <= CMD_DONE;
               command_aborted_q <= 1'b1;
-            end else if (table_walker_read_poisoned) begin
+            end else if (table_walker_read_failed) begin
               command_state_q <= CMD_INVALIDATE;
             end else if (table_walker_result_bit == command_to_device_q) begin
               command_state_q   <= CMD_DONE;
@@ -413,13 +414,13 @@ module ntw_bias_walker
             command_state_q <= CMD_DONE;
           end
         end
-        // A poisoned update read writes nothing. The page then answers host bias, which
+        // A failed update read writes nothing. The page then answers host bias, which
         // completes a flip to host bias and aborts a flip to device bias. The flag is set only
         // with the move to CMD_DONE, where it reaches no bias check.
         CMD_UPDATE: begin
           if (table_walker_command_done) begin
             command_state_q   <= CMD_DONE;
-            command_aborted_q <= table_walker_read_poisoned && command_to_device_q;
+            command_aborted_q <= table_walker_read_failed && command_to_device_q;
           end
         end
         default: begin

@@ -142,6 +142,11 @@ module tb_bias_tracker;
   // reference table in device memory
   logic [DataWidth-1:0] table_mem[logic [LineAddrWidth-1:0]];
   bit bad_line[logic [LineAddrWidth-1:0]];
+  // lines that answer every read with SLVERR until the entry is deleted
+  bit error_line[logic [LineAddrWidth-1:0]];
+
+  // a walker's table read is made at most this many times while it returns an error
+  localparam int unsigned TableReadTries = 2;
 
   function automatic logic [LineAddrWidth-1:0] table_line(input logic [PageAddrWidth-1:0] page);
     logic [PageAddrWidth-1:0] offset;
@@ -199,8 +204,8 @@ module tb_bias_tracker;
     int unsigned late_ops;
     bit was_done;
     bit probed;
-    bit probe_poisoned;
-    bit update_poisoned;
+    bit probe_failed;
+    bit update_failed;
     int unsigned probe_errors;
     int unsigned update_errors;
   } flip_t;
@@ -284,8 +289,9 @@ module tb_bias_tracker;
   int unsigned loss_pulse;
 
   // table memory responder, which can answer the probe or update reads of a flip's table line
-  // with an error or poison and garbage data, for a given number of reads; an update read
-  // answered with poison leaves its line poisoned
+  // with an error or poison and garbage data, for a given number of reads, and every read of a
+  // line in error_line with an error; an update read answered with poison leaves its line
+  // poisoned
   typedef enum int unsigned {
     FAULT_NONE,
     FAULT_ERROR,
@@ -299,6 +305,8 @@ module tb_bias_tracker;
     logic [MshrIdWidth-1:0] index;
     longint due;
     read_fault_e fault;
+    bit walker_read;
+    bit final_error;
   } mem_pending_t;
 
   read_fault_e update_fault;
@@ -484,8 +492,10 @@ module tb_bias_tracker;
       if (pick >= 0) begin
         logic [LineAddrWidth-1:0] line_addr;
         read_fault_e fault;
+        bit read_pending_final;
         line_addr = read_pending[pick].line_addr;
         fault = read_pending[pick].fault;
+        read_pending_final = read_pending[pick].final_error || !read_pending[pick].walker_read;
         mem_bias_rd.index = read_pending[pick].index;
         read_pending.delete(pick);
         if (!table_mem.exists(line_addr)) begin
@@ -502,7 +512,7 @@ module tb_bias_tracker;
           mem_bias_rd.poison = (fault == FAULT_POISON);
           mem_bias_rd.error = (fault == FAULT_ERROR);
         end
-        if (mem_bias_rd.index == '0 && mem_bias_rd.error) begin
+        if (mem_bias_rd.index == '0 && mem_bias_rd.error && !read_pending_final) begin
           retry_open = 1;
           retry_line = line_addr;
         end
@@ -563,7 +573,8 @@ module tb_bias_tracker;
           logic [PageAddrWidth-1:0] page;
           bit expected;
           page = slots[requester][slot].page;
-          expected = bad_line.exists(table_line(page)) ? 1'b0 : ref_bias(page);
+          expected = (bad_line.exists(table_line(page)) || error_line.exists(table_line(page)))
+              ? 1'b0 : ref_bias(page);
           // a table write between acceptance and answer leaves either value; a page under a
           // snoop-started flip answers the host device bias
           if (requester == Banks && in_snoop_flip(page)
@@ -626,7 +637,7 @@ module tb_bias_tracker;
         check(in_command(page) || in_snoop_flip(page), $sformatf(
               "line operation for page %h, not flipping", page));
         if (in_command(page)) begin
-          check(!(command_flip.probe_poisoned && command_flip.to_device), $sformatf(
+          check(!(command_flip.probe_failed && command_flip.to_device), $sformatf(
                 "line operation for page %h to device after its probe read was poisoned", page));
           command_flip.ops++;
           if (command_flip.to_device) begin
@@ -664,8 +675,10 @@ module tb_bias_tracker;
     if (bias_mem_rd_valid && mem_bias_rd_ready) begin
       read_fault_e fault;
       bit handled;
-      fault = FAULT_NONE;
+      bit final_error;
+      fault = error_line.exists(bias_mem_rd.line_addr) ? FAULT_ERROR : FAULT_NONE;
       handled = 0;
+      final_error = 0;
       // a read after an error repeats it
       if (bias_mem_rd.index == '0 && retry_open) begin
         check(bias_mem_rd.line_addr == retry_line, $sformatf(
@@ -679,7 +692,7 @@ module tb_bias_tracker;
         end
       end
       // the probe of a command flip is the table unit's first read of its line after the
-      // command, repeated while it returns an error
+      // command, made once more after an error; a second error fails it
       if (bias_mem_rd.index == '0 && command_flip.active && !command_flip.probed
           && bias_mem_rd.line_addr == table_line(command_flip.page)) begin
         handled = 1;
@@ -690,14 +703,16 @@ module tb_bias_tracker;
         end
         if (fault == FAULT_ERROR) begin
           command_flip.probe_errors++;
-        end else begin
+          final_error = (command_flip.probe_errors == TableReadTries);
+        end
+        if (fault != FAULT_ERROR || final_error) begin
           command_flip.probed = 1;
-          command_flip.probe_poisoned = (fault == FAULT_POISON)
+          command_flip.probe_failed = (fault != FAULT_NONE)
               || bad_line.exists(bias_mem_rd.line_addr);
         end
       end
       // the update read is the table unit's first read of the line after a walk of a page in
-      // that line has finished, repeated while it returns an error
+      // that line has finished, made once more after an error; a second error fails it
       if (!handled && bias_mem_rd.index == '0) begin
         bit command_update;
         logic [PageAddrWidth-1:0] snoop_page;
@@ -725,12 +740,16 @@ module tb_bias_tracker;
         if (handled) begin
           if (command_update && fault == FAULT_ERROR) begin
             command_flip.update_errors++;
+            final_error = (command_flip.update_errors == TableReadTries);
+            command_flip.update_failed = final_error;
           end else if (command_update) begin
-            command_flip.update_poisoned = bad_line.exists(bias_mem_rd.line_addr);
+            command_flip.update_failed = bad_line.exists(bias_mem_rd.line_addr);
           end else if (fault == FAULT_ERROR) begin
             snoop_flips[snoop_page].update_errors++;
+            final_error = (snoop_flips[snoop_page].update_errors == TableReadTries);
+            snoop_flips[snoop_page].update_failed = final_error;
           end else begin
-            snoop_flips[snoop_page].update_poisoned = bad_line.exists(bias_mem_rd.line_addr);
+            snoop_flips[snoop_page].update_failed = bad_line.exists(bias_mem_rd.line_addr);
           end
         end
       end
@@ -739,7 +758,9 @@ module tb_bias_tracker;
           index: bias_mem_rd.index,
           due: cycle_count + ((fault != FAULT_NONE) ? longint'(FaultLatency)
               : longint'($urandom_range(read_latency_max, read_latency_min))),
-          fault: fault
+          fault: fault,
+          walker_read: handled,
+          final_error: final_error
       });
       table_reads++;
       if (bias_mem_rd.index != '0) begin
@@ -756,12 +777,12 @@ module tb_bias_tracker;
       // read, or by a flip to device whose probe was poisoned
       check(!retry_open, $sformatf("table line %h written before a failed read was repeated",
                                    line_addr));
-      check(!(command_flip.active && (command_flip.update_poisoned
-                                      || (command_flip.to_device && command_flip.probe_poisoned))),
+      check(!(command_flip.active && (command_flip.update_failed
+                                      || (command_flip.to_device && command_flip.probe_failed))),
             $sformatf("table line %h written after a poisoned read of page %h", line_addr,
                       command_flip.page));
       foreach (snoop_flips[page]) begin
-        check(!(snoop_flips[page].active && snoop_flips[page].update_poisoned), $sformatf(
+        check(!(snoop_flips[page].active && snoop_flips[page].update_failed), $sformatf(
               "table line %h written after the poisoned update read of page %h", line_addr, page));
       end
       // no snoop read may be in flight across a table write
@@ -813,13 +834,13 @@ module tb_bias_tracker;
       check(command_flip.active, "command done without a command");
       check(bias_ctrl_aborted == (command_flip.to_device
                                   && ((command_flip.abort_cause && !command_flip.was_done)
-                                      || command_flip.probe_poisoned
-                                      || command_flip.update_poisoned)), $sformatf(
+                                      || command_flip.probe_failed
+                                      || command_flip.update_failed)), $sformatf(
             "flip to %0s ended with aborted %0b, abort cause %0b, poisoned probe %0b, update %0b",
             command_flip.to_device ? "device" : "host", bias_ctrl_aborted,
-            command_flip.abort_cause, command_flip.probe_poisoned, command_flip.update_poisoned));
+            command_flip.abort_cause, command_flip.probe_failed, command_flip.update_failed));
       check(bias_ctrl_aborted || command_flip.table_written || command_flip.ops == 0
-            || command_flip.update_poisoned, "command done before the table write");
+            || command_flip.update_failed, "command done before the table write");
       check(!retry_open, "command done before a failed read was repeated");
       check(!bias_ctrl_aborted || !command_flip.table_written, "aborted flip wrote the table");
       check(bias_ctrl_event_flip_abort == bias_ctrl_aborted, "abort event differs from status");
@@ -834,7 +855,7 @@ module tb_bias_tracker;
     end
     foreach (snoop_flips[page]) begin
       if (snoop_flips[page].active
-          && (snoop_flips[page].table_written || snoop_flips[page].update_poisoned)
+          && (snoop_flips[page].table_written || snoop_flips[page].update_failed)
           && bias_ctrl_event_flip && !bias_ctrl_done) begin
         check(!retry_open, "snoop-started flip done before a failed read was repeated");
         snoop_flips[page].active = 0;
@@ -1067,16 +1088,16 @@ module tb_bias_tracker;
     device = answer_device[requester][slot];
   endtask
 
-  // a lookup of a page of a poisoned table line reads the line and answers host bias
-  task automatic lookup_poisoned(input int unsigned requester,
-                                 input logic [PageAddrWidth-1:0] page);
+  // a lookup of a page of a poisoned or failing table line reads the line and answers host bias
+  task automatic lookup_failed(input int unsigned requester,
+                               input logic [PageAddrWidth-1:0] page);
     int unsigned reads_before;
     bit device;
     reads_before = table_reads;
     lookup_page(requester, page, device);
-    check(!device, $sformatf("page %h of a poisoned table line answered device bias", page));
+    check(!device, $sformatf("page %h of a failed table line answered device bias", page));
     check(table_reads == reads_before + 1, $sformatf(
-          "%0d table reads for a lookup of page %h of a poisoned line, its word still cached",
+          "%0d table reads for a lookup of page %h of a failed line, its word still cached",
           table_reads - reads_before, page));
   endtask
 
@@ -1109,8 +1130,8 @@ module tb_bias_tracker;
           bias_host_record_free, page));
   endtask
 
-  // Update reads answered with SLVERR and garbage data, for a command flip of each direction
-  // and a snoop-started flip of pages in one table line, are read again and the flips then
+  // An update read answered with SLVERR and garbage data, for a command flip of each direction
+  // and a snoop-started flip of pages in one table line, is read once more and the flips then
   // complete, each writing only its own bit. Update reads answered with user = 1 leave the line
   // poisoned: nothing is written, a flip to host bias (command or snoop-started) completes, a
   // flip to device bias ends aborted, and every page of the line then answers host bias.
@@ -1139,13 +1160,13 @@ module tb_bias_tracker;
     line_before = table_mem[line_addr];
     update_fault_line = line_addr;
 
-    // command flip to host bias, two update reads answered with an error
+    // command flip to host bias, its first update read answered with an error
     faults_before = update_faults;
     update_fault = FAULT_ERROR;
-    update_fault_reads = 2;
+    update_fault_reads = 1;
     run_command(host_page, 1'b0, aborts, writes);
-    check(update_faults == faults_before + 2 && command_flip.update_errors == 2, $sformatf(
-          "%0d update reads of the flip to host answered with an error, 2 armed",
+    check(update_faults == faults_before + 1 && command_flip.update_errors == 1, $sformatf(
+          "%0d update reads of the flip to host answered with an error, 1 armed",
           command_flip.update_errors));
     check(aborts == 0, "flip to host with a repeated update read aborted");
     check(writes == 1, $sformatf("%0d table writes for the flip to host", writes));
@@ -1168,13 +1189,13 @@ module tb_bias_tracker;
     lookup_page(0, device_page, device);
     check(device, "page of the flip to device not device bias after it");
 
-    // snoop-started flip, three update reads answered with an error
+    // snoop-started flip, its first update read answered with an error
     faults_before = update_faults;
     update_fault = FAULT_ERROR;
-    update_fault_reads = 3;
+    update_fault_reads = 1;
     run_snoop_flip(snoop_page, writes);
-    check(update_faults == faults_before + 3 && snoop_flips[snoop_page].update_errors == 3,
-          "update reads of the snoop-started flip not answered with an error three times");
+    check(update_faults == faults_before + 1 && snoop_flips[snoop_page].update_errors == 1,
+          "first update read of the snoop-started flip not answered with an error");
     check(writes == 1, $sformatf("%0d table writes for the snoop-started flip", writes));
     line_before[table_bit(snoop_page)] = 1'b0;
     check(table_mem[line_addr] == line_before,
@@ -1193,12 +1214,12 @@ module tb_bias_tracker;
     update_fault = FAULT_POISON;
     update_fault_reads = 1;
     run_command(host_page, 1'b0, aborts, writes);
-    check(command_flip.update_poisoned, "update read of the flip to host not poisoned");
+    check(command_flip.update_failed, "update read of the flip to host not poisoned");
     check(aborts == 0, "flip to host with a poisoned update read aborted");
     check(writes == 0, $sformatf("%0d table writes after a poisoned update read", writes));
     check(table_mem[line_addr] == line_before, "table line changed by a poisoned update");
-    lookup_poisoned(0, host_page);
-    lookup_poisoned(1, other_page);
+    lookup_failed(0, host_page);
+    lookup_failed(1, other_page);
 
     // command flip to device bias whose update read is poisoned: aborted and nothing written; a
     // host check taken while the read is out answers device bias and records a flip to host
@@ -1226,7 +1247,7 @@ module tb_bias_tracker;
           "flip to device with a poisoned update read not aborted");
     check(snoop_flips.exists(device_page), "host check of the committed page started no flip");
     wait_snoop_flips(20000);
-    check(snoop_flips[device_page].update_poisoned,
+    check(snoop_flips[device_page].update_failed,
           "update read of the snoop-started flip on a poisoned line not poisoned");
     check(table_updates == updates_before, $sformatf(
           "%0d table writes after poisoned update reads", table_updates - updates_before));
@@ -1234,7 +1255,7 @@ module tb_bias_tracker;
     repeat (5) tick();
     check(int'(bias_host_record_free) == RecordPlaces,
           "record place of the snoop-started flip not freed");
-    lookup_poisoned(0, device_page);
+    lookup_failed(0, device_page);
 
     // snoop-started flip whose own update read is poisoned
     snoop_page = page_with_bias(1'b1, 512 * 13);
@@ -1244,19 +1265,19 @@ module tb_bias_tracker;
     update_fault = FAULT_POISON;
     update_fault_reads = 1;
     run_snoop_flip(snoop_page, writes);
-    check(snoop_flips[snoop_page].update_poisoned,
+    check(snoop_flips[snoop_page].update_failed,
           "update read of the snoop-started flip not poisoned");
     check(writes == 0, $sformatf("%0d table writes after a poisoned update read", writes));
     check(table_mem[line_addr] == line_before, "table line changed by a poisoned update");
-    lookup_poisoned(Banks, snoop_page);
+    lookup_failed(Banks, snoop_page);
     check(!snoop_flips[snoop_page].active, "host check of a poisoned line started a flip");
 
     $display("update reads answered bad: %0d, table writes: %0d", update_faults, table_updates);
     repeat (20) tick();
   endtask
 
-  // Probe reads answered with SLVERR and garbage data, with snoop table reads on the port, are
-  // read again and the flips then complete and write their own bits. A poisoned probe of a flip
+  // A probe read answered with SLVERR and garbage data, with snoop table reads on the port, is
+  // read once more and the flips then complete and write their own bits. A poisoned probe of a flip
   // to host bias walks the page and, with the line still poisoned at the update, completes with
   // nothing written, or, with a clean update read, writes its bit. A poisoned probe of a flip to
   // device bias ends it aborted with nothing sent or written.
@@ -1281,7 +1302,7 @@ module tb_bias_tracker;
     check(table_line(device_page) == line_addr, "pages not in one table line");
     line_before = table_mem[line_addr];
 
-    // probes answered with an error, twice for the flip to host and once for the flip to device,
+    // the first probe read answered with an error, for a flip to host and a flip to device,
     // while the host's checks of host-bias pages elsewhere keep snoop table reads on the port
     saved_hosts = host_pool;
     check_pages.delete();
@@ -1297,7 +1318,7 @@ module tb_bias_tracker;
       page = to_device ? device_page : host_page;
       flips_before = flips_done;
       probe_fault = FAULT_ERROR;
-      probe_fault_reads = to_device ? 1 : 2;
+      probe_fault_reads = 1;
       reads_before = snoop_reads;
       host_pool = check_pages;
       banks_quiet = 1;
@@ -1313,7 +1334,7 @@ module tb_bias_tracker;
       host_pool = saved_hosts;
       check(snoop_reads > reads_before + 10, $sformatf(
             "%0d snoop table reads during the flip of page %h", snoop_reads - reads_before, page));
-      check(command_flip.probe_errors == (to_device ? 1 : 2) && probe_fault_reads == 0,
+      check(command_flip.probe_errors == 1 && probe_fault_reads == 0,
             $sformatf("%0d probe reads of page %h answered with an error",
                       command_flip.probe_errors, page));
       check(aborts == 0, $sformatf("flip of page %h with a repeated probe aborted", page));
@@ -1335,13 +1356,13 @@ module tb_bias_tracker;
     lookup_page(0, host_page, device);
     bad_line[line_addr] = 1;
     run_command(host_page, 1'b0, aborts, writes);
-    check(command_flip.probe_poisoned && command_flip.update_poisoned,
+    check(command_flip.probe_failed && command_flip.update_failed,
           "probe and update reads of a poisoned line not both poisoned");
     check(aborts == 0, "flip to host of a poisoned line aborted");
     check(command_flip.invalidated == '1, "flip to host with a poisoned probe did not walk");
     check(writes == 0, $sformatf("%0d table writes for a flip of a poisoned line", writes));
     check(table_mem[line_addr] == line_before, "table line changed by a flip of a poisoned line");
-    lookup_poisoned(0, host_page);
+    lookup_failed(0, host_page);
 
     // flip to host bias whose probe alone is poisoned: walked and its bit written
     host_page = page_with_bias(1'b1, 512 * 17);
@@ -1350,7 +1371,7 @@ module tb_bias_tracker;
     probe_fault = FAULT_POISON;
     probe_fault_reads = 1;
     run_command(host_page, 1'b0, aborts, writes);
-    check(command_flip.probe_poisoned && !command_flip.update_poisoned,
+    check(command_flip.probe_failed && !command_flip.update_failed,
           "flip to host not poisoned at its probe alone");
     check(aborts == 0, "flip to host with a poisoned probe aborted");
     check(command_flip.invalidated == '1, "flip to host with a poisoned probe did not walk");
@@ -1366,20 +1387,169 @@ module tb_bias_tracker;
     bad_line[line_addr] = 1;
     flips_before = flips_done;
     run_command(device_page, 1'b1, aborts, writes);
-    check(command_flip.probe_poisoned, "probe of a poisoned line not poisoned");
+    check(command_flip.probe_failed, "probe of a poisoned line not poisoned");
     check(aborts == 1, "flip to device with a poisoned probe not aborted");
     check(flips_done == flips_before + 1, "flip with a poisoned probe not counted");
     check(command_flip.ops == 0, $sformatf("%0d line operations after a poisoned probe",
                                            command_flip.ops));
     check(writes == 0, $sformatf("%0d table writes after a poisoned probe", writes));
     check(table_mem[line_addr] == line_before, "table line changed by a poisoned probe");
-    lookup_poisoned(0, device_page);
+    lookup_failed(0, device_page);
 
     check(!retry_open && probe_fault_reads == 0, "armed probe faults not all used");
     check(repeats_beside_snoop_reads > 0,
           "no repeated probe read presented with a snoop table read in flight");
     $display("probe reads answered bad: %0d, repeats beside snoop reads: %0d, table writes: %0d",
              probe_faults, repeats_beside_snoop_reads, table_updates);
+    repeat (20) tick();
+  endtask
+
+  // Host checks of host-bias pages in table line 40, which never fails, and which the bias
+  // cache does not hold, so that every check is a snoop table read; the bank lookups stop.
+  task automatic start_other_checks(ref logic [PageAddrWidth-1:0] saved_hosts[$]);
+    logic [PageAddrWidth-1:0] check_pages[$];
+    for (int unsigned offset = 20480; offset < 20480 + 512; offset++) begin
+      if (!ref_bias(DevPage0 + PageAddrWidth'(offset))) begin
+        check_pages.push_back(DevPage0 + PageAddrWidth'(offset));
+      end
+    end
+    saved_hosts = host_pool;
+    host_pool = check_pages;
+    banks_quiet = 1;
+    lookup_pct = 100;
+  endtask
+
+  task automatic stop_other_checks(ref logic [PageAddrWidth-1:0] saved_hosts[$]);
+    lookup_pct = 0;
+    for (int unsigned waited = 0; waited < 2000
+         && (presented[Banks].presented || open_host_checks() > 0); waited++) begin
+      tick();
+    end
+    banks_quiet = 0;
+    host_pool = saved_hosts;
+  endtask
+
+  // A table line that answers every read with SLVERR fails a walker's read at its second error,
+  // and the flip ends with nothing written: a command flip to host bias whose update reads fail
+  // completes, one to device bias ends aborted after its walk, one to device bias whose probe
+  // reads fail ends aborted with nothing sent, one to host bias whose probe and update reads
+  // fail walks the page and completes, and a snoop-started flip whose update reads fail
+  // completes and frees its place in the record. Host checks of pages in another line go on
+  // while the line fails, and the pages of the failing line answer host bias, uncached.
+  task automatic error_line_flips();
+    logic [PageAddrWidth-1:0] page;
+    logic [LineAddrWidth-1:0] line_addr;
+    logic [DataWidth-1:0] line_before;
+    logic [PageAddrWidth-1:0] saved_hosts[$];
+    int unsigned aborts_before;
+    int unsigned updates_before;
+    int unsigned checks_before;
+    int unsigned aborts;
+    int unsigned writes;
+    longint started;
+    bit device;
+
+    lookup_pct = 0;
+    repeat (100) tick();
+
+    // command flips whose line starts to fail after their probe read, in each direction
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit to_device;
+      to_device = (round == 1);
+      page = page_with_bias(!to_device, 512 * (21 + 2 * round));
+      line_addr = table_line(page);
+      line_before = table_mem[line_addr];
+      aborts_before = aborts_seen;
+      updates_before = table_updates;
+      start_other_checks(saved_hosts);
+      repeat (10) tick();
+      start_command(page, to_device);
+      started = cycle_count;
+      for (int unsigned waited = 0; waited < 5000 && !command_flip.probed; waited++) begin
+        tick();
+      end
+      check(command_flip.probed && !command_flip.probe_failed, $sformatf(
+            "probe of page %h not read cleanly", page));
+      error_line[line_addr] = 1;
+      checks_before = host_lookups;
+      wait_command(20000);
+      check(host_lookups > checks_before + 10, $sformatf(
+            "%0d host checks of another line answered while the line of page %h failed",
+            host_lookups - checks_before, page));
+      stop_other_checks(saved_hosts);
+      aborts = aborts_seen - aborts_before;
+      writes = table_updates - updates_before;
+      $display("flip to %0s bias of page %h on a failing line ended after %0d cycles",
+               to_device ? "device" : "host", page, cycle_count - started);
+      check(command_flip.update_errors == TableReadTries && command_flip.update_failed,
+            $sformatf("%0d update reads of the flip of page %h answered with an error",
+                      command_flip.update_errors, page));
+      check(aborts == (to_device ? 1 : 0), $sformatf(
+            "flip to %0s bias with failed update reads ended with %0d aborts",
+            to_device ? "device" : "host", aborts));
+      check(command_flip.ops == LinesPerPage * (to_device ? 2 : 1), $sformatf(
+            "%0d line operations for the flip of page %h", command_flip.ops, page));
+      check(writes == 0, $sformatf("%0d table writes after failed update reads", writes));
+      check(table_mem[line_addr] == line_before, "table line changed by a failed update");
+      lookup_failed(0, page);
+    end
+
+    // command flip to device bias whose probe reads fail: aborted, nothing sent or written
+    page = page_with_bias(1'b0, 512 * 25);
+    line_addr = table_line(page);
+    line_before = table_mem[line_addr];
+    error_line[line_addr] = 1;
+    run_command(page, 1'b1, aborts, writes);
+    check(command_flip.probe_errors == TableReadTries && command_flip.probe_failed,
+          "probe of a failing line not failed after two errors");
+    check(aborts == 1, "flip to device with failed probe reads not aborted");
+    check(command_flip.ops == 0, $sformatf("%0d line operations after failed probe reads",
+                                           command_flip.ops));
+    check(writes == 0, $sformatf("%0d table writes after failed probe reads", writes));
+    check(table_mem[line_addr] == line_before, "table line changed by failed probe reads");
+    lookup_failed(0, page);
+
+    // command flip to host bias whose probe and update reads fail: walked and completed
+    page = page_with_bias(1'b1, 512 * 27);
+    line_addr = table_line(page);
+    line_before = table_mem[line_addr];
+    error_line[line_addr] = 1;
+    run_command(page, 1'b0, aborts, writes);
+    check(command_flip.probe_failed && command_flip.update_failed
+          && command_flip.probe_errors == TableReadTries
+          && command_flip.update_errors == TableReadTries,
+          "probe and update reads of a failing line not both failed after two errors");
+    check(aborts == 0, "flip to host of a failing line aborted");
+    check(command_flip.invalidated == '1, "flip to host with failed probe reads did not walk");
+    check(writes == 0, $sformatf("%0d table writes for a flip of a failing line", writes));
+    check(table_mem[line_addr] == line_before, "table line changed by a flip of a failing line");
+    lookup_failed(0, page);
+
+    // snoop-started flip whose line starts to fail after the host check that started it
+    page = page_with_bias(1'b1, 512 * 29);
+    line_addr = table_line(page);
+    line_before = table_mem[line_addr];
+    lookup_page(0, page, device);
+    check(device, $sformatf("device-bias page %h answered host bias", page));
+    updates_before = table_updates;
+    lookup_page(Banks, page, device);
+    check(device && snoop_flips.exists(page), $sformatf(
+          "host check of device-bias page %h started no flip", page));
+    error_line[line_addr] = 1;
+    wait_snoop_flips(20000);
+    check(snoop_flips[page].update_errors == TableReadTries && snoop_flips[page].update_failed,
+          "update reads of the snoop-started flip on a failing line not failed after two errors");
+    check(table_updates == updates_before, $sformatf(
+          "%0d table writes after failed update reads", table_updates - updates_before));
+    check(table_mem[line_addr] == line_before, "table line changed by a failed update");
+    repeat (5) tick();
+    check(int'(bias_host_record_free) == RecordPlaces,
+          "record place of the snoop-started flip on a failing line not freed");
+    lookup_failed(Banks, page);
+    check(!snoop_flips[page].active, "host check of a failing line started a flip");
+
+    error_line.delete();
+    check(!retry_open, "a failed read not repeated");
     repeat (20) tick();
   endtask
 
@@ -1455,6 +1625,10 @@ module tb_bias_tracker;
     end
     if ($test$plusargs("probe_error")) begin
       probe_error();
+      finish_test();
+    end
+    if ($test$plusargs("error_line")) begin
+      error_line_flips();
       finish_test();
     end
 
