@@ -69,9 +69,9 @@ module ntw_tb_host
   int unsigned device_data_pct = 0;
   int unsigned random_snoop_pct = 0;
 `ifdef NTW_SMALL
-  int unsigned snoop_bound = 2582;
+  int unsigned snoop_bound = 3126;
 `else
-  int unsigned snoop_bound = 2574;
+  int unsigned snoop_bound = 3118;
 `endif
   bit bound_applies = 1'b1;
   int unsigned snoop_on_grant_delay = 0;

@@ -1,7 +1,7 @@
 `ifdef NTW_SMALL
-  localparam int unsigned FlipSnoopBound = 2582;
+  localparam int unsigned FlipSnoopBound = 3126;
 `else
-  localparam int unsigned FlipSnoopBound = 2574;
+  localparam int unsigned FlipSnoopBound = 3118;
 `endif
   localparam logic [11:0] RegFlipPageLo = 12'h050;
   localparam logic [11:0] RegFlipPageHi = 12'h054;

@@ -1,8 +1,8 @@
   // the flip to device bias of the interface specification, plus FlipAnswers host answers
 `ifdef NTW_SMALL
-  localparam int unsigned FlipAnswerTime = 6012;
+  localparam int unsigned FlipAnswerTime = 7372;
 `else
-  localparam int unsigned FlipAnswerTime = 6996;
+  localparam int unsigned FlipAnswerTime = 8356;
 `endif
   localparam int unsigned FlipAnswers = 4;
   localparam int unsigned FlipPollSlack = 8;

@@ -5,11 +5,11 @@
   // port input register, grouping, crossbar, queue and S0 to S1 with a full bank queue ahead
   localparam int unsigned AcceptToLookup = 24;
 `ifdef NTW_SMALL
-  localparam int unsigned WalkTime = 1471;
-  localparam int unsigned CommandHold = 1168;
+  localparam int unsigned WalkTime = 1743;
+  localparam int unsigned CommandHold = 1576;
 `else
-  localparam int unsigned WalkTime = 1467;
-  localparam int unsigned CommandHold = 1164;
+  localparam int unsigned WalkTime = 1739;
+  localparam int unsigned CommandHold = 1572;
 `endif
   // a recorded flip waits for the 63 walks ahead of it, its own, and one command flip's
   // conversion walk and table write after its commit

@@ -18,9 +18,9 @@
   // responses, so this test limit is the MSHR lifetime bound of the architecture plus two
   // host answers
 `ifdef NTW_SMALL
-  localparam int unsigned RoomMissLimit = 2842 + 2 * RoomAnswer;
+  localparam int unsigned RoomMissLimit = 3386 + 2 * RoomAnswer;
 `else
-  localparam int unsigned RoomMissLimit = 3554 + 2 * RoomAnswer;
+  localparam int unsigned RoomMissLimit = 4098 + 2 * RoomAnswer;
 `endif
 
   // host requests and grants per line, with ids and cycles

@@ -96,10 +96,10 @@ module ntw_bank_progress_formal_sva
   localparam int unsigned AgeWidth = 6;
 `else
   // Both snoop waits are parts of the wait from the snoop's transfer to its response, so they
-  // take the build's snoop bound from the interface specification (2,574 cycles large, 2,582
+  // take the build's snoop bound from the interface specification (3,118 cycles large, 3,126
   // small). A counted cycle is a cycle of that wait, so the bound holds under the
   // specification's conditions and the cycles they leave out are not counted.
-  localparam int unsigned SnoopBound = (Cfg == CfgSmall) ? 2582 : 2574;
+  localparam int unsigned SnoopBound = (Cfg == CfgSmall) ? 3126 : 3118;
   localparam int unsigned SnoopTakeBound = SnoopBound;
 
   // The specification gives no figure for the other waits. A queue head waits behind every

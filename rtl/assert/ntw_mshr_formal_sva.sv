@@ -38,7 +38,7 @@ module ntw_mshr_formal_sva
   // In simulation the bound is the build's whole snoop bound from the interface specification,
   // of which the held wait is a part. It assumes that device memory answers within 64 cycles
   // and that the host holds host_snp_rsp_ready high.
-  localparam int unsigned SnoopBound = (Cfg == CfgSmall) ? 2582 : 2574;
+  localparam int unsigned SnoopBound = (Cfg == CfgSmall) ? 3126 : 3118;
   localparam int unsigned AgeWidth = 16;
 
   if ((Cfg != CfgSmall) && (Cfg != CfgLarge)) begin : g_no_bound

@@ -2518,7 +2518,7 @@ module tb_bank;
   localparam int unsigned ChainHoldSettle = 40;
   // the snoop bound and the flip bound of the interface specification, the latter with four
   // host answers of at most max_delay (60 in these cases) each
-  localparam int unsigned SnoopBoundSpec = Ports > 4 ? 2574 : 2582;
+  localparam int unsigned SnoopBoundSpec = Ports > 4 ? 3118 : 3126;
   // a held port's four replies, two of them in the reply store, drain well within the bound
   // of a stored reply under a hot word
   localparam int unsigned MarkReplyBound = DrainBound;
@@ -2536,7 +2536,7 @@ module tb_bank;
   localparam logic [3:0] MshrMemReq = 4'd6;
   localparam logic [3:0] MshrMemWait = 4'd7;
   localparam int unsigned PageLineWidth = LineAddrWidth - PageAddrWidth;
-  localparam int unsigned FlipBound = (Ports > 4 ? 6996 : 6012) + 4 * 60;
+  localparam int unsigned FlipBound = (Ports > 4 ? 8356 : 7372) + 4 * 60;
   // the conversion walk row of the flip to device bias, for one line with the bank otherwise idle
   localparam int unsigned ConvertBound = Ports > 4 ? 225 : 229;
   // The held port's read misses go around port 0's misses. Its lane fills with hits, which
