@@ -405,8 +405,8 @@ compared. A lookup taken in the cycle the page enters the buffer is answered
 before the snooped line's pass reaches S2, at least five cycles later, and the
 pass then waits for the miss's MSHR. The context walks the oldest page with
 ``LOP_INVALIDATE`` through the line-operation slots, writes its table word and
-frees the entry when the write has completed, or with the update's read when it
-returns poison. No entry is made for a page
+frees the entry when the write has completed, or when the update's read has
+failed. No entry is made for a page
 while a command flips it to host bias. The compare with a command's page
 (``command_start_pending``) covers the valid entries and the entry pushed in
 the same cycle. When it finds one, the command stays in ``CMD_PROBE`` without
@@ -422,14 +422,17 @@ returns the line from before the write, and snoop reads are not loaded while it
 runs. While a walker's write waits, the tracker counts the snoop reads it loads.
 At 48 it loads no more until the write is taken, so the reads in flight drain
 and a host whose checks keep missing the bias cache cannot hold a flip open.
-When a walker's read of the line returns an error, the table unit goes from
-``TU_READ_WAIT`` back to ``TU_READ`` and reads the line again, for a probe and
-an update alike. The line address is held from the request's start, the
-repeat keeps the table unit's index on the shared read port, and an update
-keeps snoop reads from being loaded through it, so no snoop read returns the
-line from before the write. A walker's read that returns poison goes to
-``TU_FINISH`` with nothing written, drops the word from the bias cache and
-answers the walker with ``table_walker_read_poisoned``. The snoop context then
+When a walker's first read of the line returns an error, the table unit goes
+from ``TU_READ_WAIT`` back to ``TU_READ`` (``table_repeated_q`` set) and reads
+the line once more, for a probe and an update alike. The line address is held
+from the request's start, the repeat keeps the table unit's index on the shared
+read port, and an update keeps snoop reads from being loaded through it, so no
+snoop read returns the line from before the write. A walker's read that
+returns poison, or a second error, has failed: it goes to ``TU_FINISH`` with
+nothing written, drops the word from the bias cache and answers the walker
+with ``table_walker_read_failed``. So a table line that keeps failing holds
+the table unit, and the snoop reads and fills behind it, for two reads of the
+flip only. The snoop context then
 frees its entry with no write. The command context sends a flip to host bias
 from ``CMD_PROBE`` to ``CMD_INVALIDATE``, to walk the page as for device bias,
 and ends it from ``CMD_UPDATE`` without ``command_aborted_q``. A flip to device
@@ -730,8 +733,8 @@ or a flip's mark. Each snoop that takes the line from it can add one more
 request, which may be a RD_OWN answered without data and followed by a device
 memory read, so each such snoop adds the request, device memory read, fill pass
 issue and fill pass rows again (817 cycles, small 533). On a device
-memory line the bias lookup row comes first as well (2,433 cycles, small
-2,149). A snoop that takes a device-bias line has started the flip of its page
+memory line the bias lookup row comes first as well (2,977 cycles, small
+2,693). A snoop that takes a device-bias line has started the flip of its page
 to host bias, and the lookup also waits for that flip, which ends within the
 bound for a recorded flip, counted from the snoop's transfer (see the
 interface specification, Bias flips and the host).
@@ -745,9 +748,9 @@ interface specification, Bias flips and the host).
      - Small
      - Basis
    * - Bias lookup of a device memory line
-     - 1,616
-     - 1,616
-     - The bias lookup (4) and table read (1,612) rows of the snoop bound
+     - 2,160
+     - 2,160
+     - The bias lookup (4) and table read (2,156) rows of the snoop bound
    * - Device memory write of the line
      - 128
      - 128
@@ -787,10 +790,10 @@ interface specification, Bias flips and the host).
      - 261
      - The UPGRADE: the request, fill pass issue and fill pass rows again
    * - Bound
-     - 3,554
-     - 2,842
+     - 4,098
+     - 3,386
      - Plus the host's answers, and for each snoop that takes the line 817
-       (small: 533) on a host memory line or 2,433 (small: 2,149) and the
+       (small: 533) on a host memory line or 2,977 (small: 2,693) and the
        wait for a flip on a device memory line
 
 Combining unit and atomic ALU

@@ -863,11 +863,11 @@ build's total in the snoop bound table of the interface specification:
      - 7
      - 15
    * - Held snoop taken (MSHR file)
-     - 2,574 cycles
-     - 2,582 cycles
+     - 3,118 cycles
+     - 3,126 cycles
    * - Snoop intake and snoop answer (bank progress)
-     - 2,574 counted cycles
-     - 2,582 counted cycles
+     - 3,118 counted cycles
+     - 3,126 counted cycles
    * - Queue head, MSHR, chain and chain reply (bank progress)
      - 5,000 counted cycles
      - 5,000 counted cycles

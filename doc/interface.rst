@@ -729,9 +729,9 @@ Bias flips
      - [3]
      - 0
      - Set with ``DONE`` when a flip to device bias aborts before its commit,
-       or when a command flip to device bias reads its table line with
-       ``user`` = 1 at its table probe or at its table update (see
-       `Responses`_). The table is not written. Cleared by the next ``GO``
+       or when a read of a command flip to device bias fails at its table
+       probe or at its table update (``user`` = 1, or an error on both reads
+       of the line, see `Responses`_). The table is not written. Cleared by the next ``GO``
        write.
 
 One page flips per command. A flip to the bias the page already has completes
@@ -739,8 +739,8 @@ with no change. When a flip ends, ``BUSY`` falls, ``DONE`` is set and
 ``IRQ_STATUS.FLIP_DONE`` is set, whether it completed or aborted. ``REFUSED``
 and ``ABORTED`` are never set together, and a flip to host bias never sets
 ``ABORTED``. A flip to device bias aborts for the causes given in `Bias flips
-and the host`_, which also gives the time a flip takes, and for a poisoned
-table line as given in `Responses`_.
+and the host`_, which also gives the time a flip takes, and for a failed
+table read as given in `Responses`_.
 
 Interrupt
 ---------
@@ -1521,22 +1521,28 @@ and the table word is not cached.
 
 A flip reads its page's table line for its table update, and a command flip
 also reads it first to find the page's bias (its table probe). When either
-read returns SLVERR or DECERR, the line is read again until a read returns
-without an error, and nothing is written from a failed read. The flip times in
-`Bias flips and the host`_ and the snoop bound assume that these reads return
-without an error. A table line that keeps returning an error holds the flip
-for as long as it does, and behind it the bias checks and flips that wait for
-the bias tracker's table reads.
+read returns SLVERR or DECERR, the line is read once more. The read has failed
+when it returns ``user`` = 1, or when the second read also returns SLVERR or
+DECERR. Nothing is written from a failed read, and the bias cache copies drop
+the table word, so later checks of the page read the line and answer host bias
+for as long as it is poisoned or returns an error. The flip then ends as in the
+table below, so a table line that keeps returning an error holds the bias
+tracker for two reads of each flip. The flip times in `Bias flips and the
+host`_ and the snoop bound count the second read. A command flip that ends with
+``ABORTED`` counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``, and every other
+ending counts in ``CNT_FLIP`` only.
 
 A table line that returns ``user`` = 1 is poisoned and stays so, because the
 block never writes a line whose read returned ``user`` = 1 (the bits of the
-line's other pages are not known). After a flip's read returns ``user`` = 1,
-the bias cache copies drop the table word, so later checks of the page read
-the line and answer host bias. The flip then ends as in the table below. A
-command flip that ends with ``ABORTED`` counts in ``CNT_FLIP`` and
-``CNT_FLIP_ABORT``, and every other ending counts in ``CNT_FLIP`` only.
+line's other pages are not known). The block relies on device memory to go on
+answering SLVERR or DECERR for a table line that has failed a flip's read in
+that way, until software recovers the line as below. If the error ends by
+itself, the line's pages take their table bits again, and after a failed
+update read the page's bit is the one from before the flip: a page whose flip
+to host bias failed then answers device bias while the host may hold its
+lines, which the block does not detect.
 
-.. list-table:: Flips that read a poisoned table line
+.. list-table:: Flips whose table read fails
    :header-rows: 1
    :widths: 16 24 60
 
@@ -1546,10 +1552,10 @@ command flip that ends with ``ABORTED`` counts in ``CNT_FLIP`` and
    * - Table probe
      - Command flip to host bias
      - The flip goes on as for a device-bias page. Its walk flushes DD lines
-       to device memory and drops DC lines. If its update read also returns
-       ``user`` = 1, nothing is written and the flip ends with ``DONE``. If
-       the update read returns the line without poison, the table is written
-       as usual.
+       to device memory and drops DC lines. If its update read also fails,
+       nothing is written and the flip ends with ``DONE``. If the update read
+       returns the line without poison or an error, the table is written as
+       usual.
    * - Table probe
      - Command flip to device bias
      - The flip ends at once with ``DONE`` and ``ABORTED``. It sends no line
@@ -1559,20 +1565,22 @@ command flip that ends with ``ABORTED`` counts in ``CNT_FLIP`` and
      - Nothing is written and the flip completes. A command flip sets
        ``DONE`` without ``ABORTED``, and a flip started by a snoop frees its
        place in the record of snoop-started pages. The page answers host
-       bias, because its table line is poisoned.
+       bias while its table line is poisoned or returns an error.
    * - Table update
      - Command flip to device bias
      - Nothing is written and the flip ends with ``DONE`` and ``ABORTED``.
        The page answers host bias, and the lines that the walk converted stay
        DC or DD.
 
-The block does not repair a poisoned table line. Software that rewrites it
-stops its traffic, runs a range flush over the whole address space so that no
-dirty line is lost, resets the block and writes the line before the first
-request to the window, as at initialization (see `Bias table`_). Host bias is
-safe for every page of the line, because the block then holds no line, and
-software can then flip by command the pages that it wants in device bias. The
-reset also clears the registers (see `Reset`_).
+The block does not repair a table line whose read failed. Software learns of
+the failure from the ``AXI_READ`` and ``POISON_IN`` records of the bias
+tracker. Software that rewrites or remaps the line stops its traffic, runs a
+range flush over the whole address space so that no dirty line is lost, resets
+the block and writes the line before the first request to the window, as at
+initialization (see `Bias table`_). Host bias is safe for every page of the
+line, because the block then holds no line, and software can then flip by
+command the pages that it wants in device bias. The reset also clears the
+registers (see `Reset`_).
 
 Bias table and flips
 ====================
@@ -1587,7 +1595,7 @@ little-endian word at byte address ``BIAS_TABLE_BASE + 8 * (p div 64)``. The
 table lives in device memory and the block only reads it and updates it during
 flips. Software writes the table only after a reset of the block and before the
 first request to the window, when the bias cache is empty, and rewrites a
-poisoned table line in the same way (see `Responses`_). The table region must
+table line whose read failed in the same way (see `Responses`_). The table region must
 not be accessed through the request ports or by the host.
 
 Line states
@@ -1640,8 +1648,8 @@ and ``ABORTED`` and counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page
 stays host bias and the lines already acquired stay in E or M under the host's
 coherence, so a later snoop to them is answered as for any host-bias line. No
 line is acquired twice, so every flip to device bias ends. A flip to device
-bias also ends with ``ABORTED`` when a read of its table line returns
-``user`` = 1. At its table probe it has acquired nothing, and at its table
+bias also ends with ``ABORTED`` when a read of its table line fails (see
+`Responses`_). At its table probe it has acquired nothing, and at its table
 update the page answers host bias while the converted lines stay DC or DD (see
 `Responses`_).
 
@@ -1689,9 +1697,9 @@ flip. An MSHR whose line is lost after its fill and that a parked request then
 re-arms starts again with a bias lookup, so it is passed over and waits for the
 flip in the same way. When every write has its B response, the table word is
 written in every bias cache copy and in device memory, and only then is the
-page host bias. If the update's read returns ``user`` = 1, nothing is written,
-the flip completes and the page answers host bias, because its table line is
-poisoned (see `Responses`_). The flip sends no host message. A snoop to
+page host bias. If the update's read fails, nothing is written, the flip
+completes and the page answers host bias while its table line is poisoned or
+returns an error (see `Responses`_). The flip sends no host message. A snoop to
 the page while it flips is answered as a snoop to a device-bias page and starts
 nothing else.
 
@@ -1701,8 +1709,7 @@ the order of their first snoops. The record holds 64 pages. A snoop to a device
 memory line holds a place in it from its transfer until its bias check has
 answered, and keeps the place when the check finds a device-bias page that is
 not yet recorded. The place is freed when that page's flip ends, with the B
-response of its table write, or with a read of its table update that returns
-``user`` = 1. ``host_snp_ready`` is low while every place is held. The snoop
+response of its table write, or with a failed read of its table update. ``host_snp_ready`` is low while every place is held. The snoop
 bound counts from the transfer and the walks need nothing from the host, so
 the wait always ends. Snoops are answered without waiting for the
 walks. Flips started by snoops count in ``CNT_FLIP`` but do not change
@@ -1719,13 +1726,13 @@ A recorded flip waits for at most the 63 walks recorded ahead of it and for
 the end of one command flip, and one walk ends within the time in the table
 below. A command flip keeps a flip of its page recorded after its start
 waiting for at most the conversion walk and table write rows of the flip to
-device bias table, 1,164 cycles on the large build and 1,168 on the small. A
+device bias table, 1,572 cycles on the large build and 1,576 on the small. A
 flip to host bias records no snoop to its page, and a snoop checked before the
 commit of a flip to device bias aborts it, so such a record is made only after
 the commit or while the table probe of a page that is already device bias is
 in progress, which is shorter. A recorded flip therefore ends within 64 walk
-times and that wait, counted from its snoop's transfer (95,052 cycles on the
-large build and 95,312 on the small). The walk time assumes, as the snoop
+times and that wait, counted from its snoop's transfer (112,868 cycles on the
+large build and 113,128 on the small). The walk time assumes, as the snoop
 bound does, that device memory returns every response within 64 cycles.
 
 A walk's table write is a read and a write of the table line, and it starts
@@ -1759,20 +1766,31 @@ checks miss the bias cache.
      - 64 writes behind 59 of the manager group, presented one per cycle,
        then 64 in memory and 4 in the loop
    * - Table read
-     - 544
-     - 544
+     - 816
+     - 816
      - At most 65 table reads ahead of its own, as in the table-read row of the
        snoop bound: 16 snoop reads in flight when the walk asks for the table,
        48 loaded after that, and the read of the table unit's request in
-       progress
+       progress (544). The request in progress and the walk's own read each
+       read the line once more after an error, each presented in the
+       tracker's next slot and returned in the following round (136 each).
    * - Table write
      - 128
      - 128
      - As the device memory write row of the snoop bound
    * - Walk
-     - 1,467
-     - 1,471
+     - 1,739
+     - 1,743
      -
+
+A command flip to host bias ends within 3,361 cycles on the large build and
+3,365 on the small, counted from the ``GO`` write, or from the end of a
+recorded flip of the same page when the command waited for one, provided
+device memory returns every response within 64 cycles. Its table probe and
+its update's read each take the table read of the command in the flip to
+device bias table below (1,219), and the other rows of the walk take 923
+cycles (small 927). It needs nothing from the host, and a failed probe or
+update read ends it within the same time (see `Responses`_).
 
 Requests that hit lines of a flipping page before the flip reaches them
 complete normally, and otherwise the order between a request and a flip is
@@ -1802,11 +1820,11 @@ the host.
      - Small
      - Basis
    * - Table read of the command
-     - 811
-     - 811
-     - The walk's table-read row (544) and one table write of the snoop
+     - 1,219
+     - 1,219
+     - The walk's table-read row (816) and one table write of the snoop
        context, which the table unit takes first, as in the table-read row of
-       the snoop bound (267)
+       the snoop bound (403)
    * - Acquisitions issued
      - 64
      - 64
@@ -1817,8 +1835,8 @@ the host.
      - The row of the snoop bound for the other work of the bank at S0 (153,
        small 157), and S0 to S7
    * - Wait for the line's MSHR or for an MSHR
-     - 3,554
-     - 2,842
+     - 4,098
+     - 3,386
      - One MSHR lifetime, with three host answers (WB_ACK, request and
        UPGRADE). A line whose MSHR has its fill still to come is acquired
        through it. A line whose MSHR is past its fill, or keeps the line after
@@ -1848,13 +1866,13 @@ the host.
      - 64 lines, one per cycle, then the other work of the bank at S0 and S0
        to S7 as for an acquisition pass
    * - Table write
-     - 939
-     - 939
-     - The read of the table line as for the command's table read (811) and
+     - 1,347
+     - 1,347
+     - The read of the table line as for the command's table read (1,219) and
        the write, as the device memory write row of the snoop bound (128)
    * - Flip
-     - 6,996
-     - 6,012
+     - 8,356
+     - 7,372
      - Plus four host answers
 
 A reset ends a flip in progress. ``FLIP_STATUS`` reads zero afterwards, and
@@ -1955,8 +1973,8 @@ resources, and the rows are added although no single snoop meets all of them.
      - 4
      -
    * - Table read on a bias cache miss
-     - 1,612
-     - 1,612
+     - 2,156
+     - 2,156
      - At most 65 table reads ahead of its own (63 of other snoops and two
        of misses, one already presented and one passed by 64 snoop reads).
        Manager 0 takes at least 48 reads per 68-cycle round and gives the
@@ -1966,10 +1984,10 @@ resources, and the rows are added although no single snoop meets all of them.
        table unit ahead of it. No snoop read is loaded while one runs, the
        other context's write can start as it ends, and a waiting write stops
        the loads once 48 snoop reads have been loaded, so at most two come
-       before the first load and two after the 48th (1,068). Each is a read
+       before the first load and two after the 48th (1,612). Each is a read
        presented in the tracker's next slot and returned in the following
-       round (136), a write as in the device memory write row (128), and 3
-       cycles to finish and answer.
+       round (136), the read again after an error (136), a write as in the
+       device memory write row (128), and 3 cycles to finish and answer.
    * - Device memory write of the line already in the eviction buffer
      - 128
      - 128
@@ -2007,11 +2025,11 @@ resources, and the rows are added although no single snoop meets all of them.
      - 1
      -
    * - Bound
-     - 2,574
-     - 2,582
-     - 8.04 us and 8.07 us at 320 MHz
+     - 3,118
+     - 3,126
+     - 9.74 us and 9.77 us at 320 MHz
 
-The rows add up to 2,574 cycles on the large build and 2,582 on the small
+The rows add up to 3,118 cycles on the large build and 3,126 on the small
 build. A snoop to a host-bias line skips the table read when the bias cache
 holds its word, and a snoop to a host memory line takes no bias check. A snoop
 to a device-bias line never meets a fill of its line with an ownership grant,
@@ -2023,7 +2041,7 @@ snoop's page. The wait for a free place in the record of snoop-started pages
 comes before the transfer and is not counted.
 
 A miss's table read is presented after at most 64 snoop table reads that pass
-it and returns within the 1,612 cycles of the table-read row, counted from its
+it and returns within the 2,156 cycles of the table-read row, counted from its
 bias lookup.
 
 Meeting points
@@ -2104,8 +2122,8 @@ the line's serial order.
        a host-to-device flip that completed, the host holds no line of the
        page. After one that aborted before its commit or at its table probe,
        the page is host bias and its lines are held as the host granted them.
-       After one whose table update read returned ``user`` = 1, the page
-       answers host bias and its converted lines stay DC or DD.
+       After one whose table update read failed, the page answers host bias
+       and its converted lines stay DC or DD.
    * - Snoop against a host-to-device flip
      - A snoop to the page checked before the commit, or checked after the
        ``GO`` write and still unanswered when the flip starts, aborts the flip

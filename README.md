@@ -162,14 +162,14 @@ the test named in its row, on both builds.
 | Device reads over a dirty cache (`make test`, `top_*_perf_dirty_device`) | at least 90% | 96.6% | 100% |
 | Host reads over a dirty cache (`make test`, `top_*_perf_dirty_host`) | at least 85% of 16 GB/s | 100% | 35.8% of 16 GB/s at the 8 GB/s link (no target) |
 | Device memory port alone (`make test`, `mem_devmem_port`) | 0.90 read beats per cycle | 1.00 | |
-| Slowest snoop with a host-to-device flip in progress (`make test`, `top_*_flip_snoop`, `_flip_snoop_starve`, `_flip_abort_traffic`) | 2,574 cycles (large), 2,582 (small) | 14 | 14 |
-| 64 snoops to 64 device-bias pages with a cold bias cache (`make test`, `top_*_flip_snoop_table_reads`) | 2,574 cycles (large), 2,582 (small) | 155 cycles, 64 table reads ahead | 156 cycles, 64 table reads ahead |
+| Slowest snoop with a host-to-device flip in progress (`make test`, `top_*_flip_snoop`, `_flip_snoop_starve`, `_flip_abort_traffic`) | 3,118 cycles (large), 3,126 (small) | 14 | 14 |
+| 64 snoops to 64 device-bias pages with a cold bias cache (`make test`, `top_*_flip_snoop_table_reads`) | 3,118 cycles (large), 3,126 (small) | 155 cycles, 64 table reads ahead | 156 cycles, 64 table reads ahead |
 | Flip to device bias while the host keeps a snoop to the page (`make test`, `top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, 14b5b4e) | 90% of lines and of branches, every cover point hit | 98.9% of lines (934/944) and 99.5% of branches (1,463/1,470) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
 | Mutants (`make mutants`) | every row killed, at most two waived | 35 rows: 33 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on 14b5b4e) | |
 | Seed sweep (`make seeds`) | every run passes | 60 of 60 on 2f6b989: maint_traffic, random and backpressure 20 of 20 each; hot_range_race not run to the end | 80 of 80 on 2f6b989 |
 | Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) |
-| Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 6,996 cycles (large), 6,012 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
+| Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 8,356 cycles (large), 7,372 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
 | Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); its parts ntw_bank_walker (+20.6 ps) and ntw_mshr (+343.1 ps) and the bias tracker (+153.8 ps) meet it on 2f6b989 (`make syn-part-ntw_large@<part>`, `make syn-unit-ntw_large@ntw_bias_tracker`), the glue not run with those parts; every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its part ntw_tag_pipe meets it on 52eba85 and its parts ntw_mshr (+339.0 ps) and ntw_bank_walker (+43.2 ps) on 2f6b989 (`make syn-part-ntw_small@<part>`), the glue not run; the bias tracker meets it on 2f6b989 (+285.5 ps, `make syn-unit-ntw_small@ntw_bias_tracker`); every other unit meets it |
 | Whole block timed (`make synth`) | 320 MHz at the slow corner | not run | not run |
