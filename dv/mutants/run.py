@@ -135,7 +135,8 @@ def main():
                    for row in sorted(rows, key=lambda row: -len(row[7].split("+")))}
         for ident, verdict, what in (started[id(row)].result() for row in rows):
             counts[verdict] = counts.get(verdict, 0) + 1
-            if verdict in ("SURVIVED", "TIMEOUT", "UNDECIDED"):
+            # a row that does not build checks nothing, so it fails the run like a survivor
+            if verdict in ("SURVIVED", "TIMEOUT", "UNDECIDED", "NO BUILD"):
                 if ident in known:
                     print(f"KNOWN {verdict} {ident} {what}")
                 else:
