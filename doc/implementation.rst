@@ -745,13 +745,13 @@ parts of a split bank carry the instance parameters of that build's bank.
      - b283a57
    * - ``ntw_bias_tracker``
      - large
-     - 192,436
-     - 12,794
+     - 191,751
+     - 12,795
      - 128
-     - 153.8
-     - 9.4
+     - 234.1
+     - 8.1
      - ``make syn-unit-ntw_large@ntw_bias_tracker``
-     - 2f6b989
+     - ad88695
    * - ``ntw_ctrl``
      - large
      - 41,598
@@ -826,13 +826,13 @@ parts of a split bank carry the instance parameters of that build's bank.
      - 6c21801
    * - ``ntw_bias_tracker``
      - small
-     - 102,796
-     - 10,742
+     - 102,999
+     - 10,743
      - 32
-     - 285.5
+     - 184.2
      - 6.5
      - ``make syn-unit-ntw_small@ntw_bias_tracker``
-     - 2f6b989
+     - ad88695
    * - ``ntw_ctrl``
      - small
      - 20,340
