@@ -403,16 +403,16 @@ module ntw_bias_table
       unique case (table_state_q)
         TU_IDLE: begin
           if (table_take_snoop) begin
-            table_state_q   <= TU_READ;
-            table_owner_q   <= TU_OWN_SNOOP;
-            table_update_q  <= 1'b1;
-            table_new_bit_q <= 1'b0;
+            table_state_q    <= TU_READ;
+            table_owner_q    <= TU_OWN_SNOOP;
+            table_update_q   <= 1'b1;
+            table_new_bit_q  <= 1'b0;
             table_repeated_q <= 1'b0;
           end else if (table_take_command) begin
-            table_state_q   <= TU_READ;
-            table_owner_q   <= TU_OWN_COMMAND;
-            table_update_q  <= walker_table_command_update;
-            table_new_bit_q <= walker_command_to_device;
+            table_state_q    <= TU_READ;
+            table_owner_q    <= TU_OWN_COMMAND;
+            table_update_q   <= walker_table_command_update;
+            table_new_bit_q  <= walker_command_to_device;
             table_repeated_q <= 1'b0;
           end else if (table_take_fill) begin
             table_state_q  <= take_recent ? TU_FINISH : TU_READ;
@@ -429,7 +429,7 @@ module ntw_bias_table
         end
         TU_READ_WAIT: begin
           if (table_rsp_retry) begin
-            table_state_q <= TU_READ;
+            table_state_q    <= TU_READ;
             table_repeated_q <= 1'b1;
           end else if (reads_table_rsp) begin
             table_bad_q   <= table_rsp_bad;
