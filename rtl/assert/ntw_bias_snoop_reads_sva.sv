@@ -12,12 +12,20 @@ module ntw_bias_snoop_reads_sva
     input logic table_reads_take_snoop,
     input logic table_reads_take_command,
     input logic issue_load,
+    input logic issue_valid_q,
+    input logic bias_mem_rd_valid,
+    input mem_rd_req_t bias_mem_rd,
     input logic lookup_reads_miss_valid,
     input logic unused_host_room,
     input logic read_rsp,
     input logic unused_answer_room,
     input logic [SnoopReads-1:0] read_busy_q,
-    input logic [SnoopReadIdxWidth-1:0] read_rsp_slot
+    input logic [SnoopReadIdxWidth-1:0] read_rsp_slot,
+    input logic table_reads_reading,
+    input logic table_reads_repeat,
+    input logic table_reads_updating,
+    input logic engine_present,
+    input logic engine_hold_q
 );
 
   // a walker's table update waits for at most 48 snoop read loads
@@ -46,6 +54,16 @@ module ntw_bias_snoop_reads_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_reads_miss_valid |-> unused_host_room);
   assert property (@(posedge clk) disable iff (!rst_n) read_rsp |-> unused_answer_room);
+
+  // the repeat of a walker read after an error goes to the port ahead of every snoop read but
+  // one already presented, and no snoop read is loaded from an update's start to its answer
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_reads_reading && table_reads_repeat |-> !engine_present || engine_hold_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_hold_q |-> engine_present && bias_mem_rd_valid && $stable(bias_mem_rd));
+  assert property (@(posedge clk) disable iff (!rst_n) table_reads_updating |-> !issue_load);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      table_reads_reading && table_reads_repeat && issue_valid_q);
 
   // every read answer returns to a slot in flight
   assert property (@(posedge clk) disable iff (!rst_n) read_rsp |-> read_busy_q[read_rsp_slot]);

@@ -19,6 +19,7 @@ module ntw_bias_snoop_reads
     input logic table_reads_take_command,
     input logic table_reads_reading,
     input logic table_reads_updating,
+    input logic table_reads_repeat,
     input logic [LineAddrWidth-1:0] table_reads_line_addr,
     output logic reads_table_empty,
     output logic reads_table_present,
@@ -113,6 +114,7 @@ module ntw_bias_snoop_reads
   logic engine_present;
   logic table_present;
   logic table_hold_q;
+  logic engine_hold_q;
   logic [SnoopPassWidth-1:0] table_passed_q;
   logic table_due;
   logic update_waiting;
@@ -160,7 +162,8 @@ module ntw_bias_snoop_reads
     end
   end
 
-  assign engine_present = issue_valid_q && !table_hold_q && !table_due;
+  // a snoop read already presented stays until it is taken, even once a table unit read is due
+  assign engine_present = issue_valid_q && !table_hold_q && (!table_due || engine_hold_q);
   assign table_present = table_reads_reading && !engine_present;
   assign issue_fire = engine_present && mem_bias_rd_ready;
   assign host_miss_pop = issue_load;
@@ -171,8 +174,10 @@ module ntw_bias_snoop_reads
   assign reads_table_empty = (read_busy_q == '0) && !issue_valid_q;
   assign reads_table_present = table_present;
 
-  // a table unit read passed by the limit of snoop reads is presented next
-  assign table_due = table_reads_reading && (table_passed_q == SnoopPassWidth'(SnoopPassLimit));
+  // a table unit read passed by the limit of snoop reads, or the repeat of a walker read after an
+  // error, is presented next
+  assign table_due = table_reads_reading
+      && ((table_passed_q == SnoopPassWidth'(SnoopPassLimit)) || table_reads_repeat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,6 +193,7 @@ module ntw_bias_snoop_reads
     if (!rst_n) begin
       issue_valid_q <= 1'b0;
       table_hold_q  <= 1'b0;
+      engine_hold_q <= 1'b0;
       read_busy_q   <= '0;
     end else begin
       if (issue_load) begin
@@ -196,6 +202,7 @@ module ntw_bias_snoop_reads
         issue_valid_q <= 1'b0;
       end
       table_hold_q <= table_present && !mem_bias_rd_ready;
+      engine_hold_q <= engine_present && !mem_bias_rd_ready;
       if (read_rsp) begin
         read_busy_q[read_rsp_slot] <= 1'b0;
       end

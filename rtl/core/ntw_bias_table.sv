@@ -56,6 +56,7 @@ module ntw_bias_table
     output logic table_reads_take_command,
     output logic table_reads_reading,
     output logic table_reads_updating,
+    output logic table_reads_repeat,
     output logic [LineAddrWidth-1:0] table_reads_line_addr,
     input logic mem_bias_rd_ready,
     input mem_rd_rsp_t mem_bias_rd,
@@ -515,8 +516,11 @@ module ntw_bias_table
   assign table_reads_take_snoop = table_take_snoop;
   assign table_reads_take_command = table_take_command;
   assign table_reads_reading = (table_state_q == TU_READ);
-  assign table_reads_updating = table_update_q
-      && (table_state_q inside {TU_READ, TU_READ_WAIT, TU_WRITE, TU_WRITE_WAIT});
+  // an update holds the snoop loads to its answer, so that a waiting update of the other flip
+  // context finds no snoop read in flight and starts in the next cycle
+  assign table_reads_updating = table_update_q && (table_state_q inside {
+      TU_READ, TU_READ_WAIT, TU_WRITE, TU_WRITE_WAIT, TU_FINISH, TU_ANSWER});
+  assign table_reads_repeat = table_repeated_q;
   assign table_reads_line_addr = table_line_addr;
 
   // results; a bad table read answers host bias and is not cached

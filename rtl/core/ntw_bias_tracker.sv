@@ -140,6 +140,7 @@ module ntw_bias_tracker
   logic table_take_command;
   logic table_reading;
   logic table_updating;
+  logic table_repeat;
   logic [LineAddrWidth-1:0] table_line_addr;
   logic engine_empty;
   logic table_present;
@@ -316,6 +317,7 @@ module ntw_bias_tracker
       .table_reads_take_command(table_take_command),
       .table_reads_reading(table_reading),
       .table_reads_updating(table_updating),
+      .table_reads_repeat(table_repeat),
       .table_reads_line_addr(table_line_addr),
       .mem_bias_rd_ready(mem_bias_rd_ready),
       .mem_bias_rd(mem_bias_rd),
@@ -340,6 +342,7 @@ module ntw_bias_tracker
       .table_reads_take_command(table_take_command),
       .table_reads_reading(table_reading),
       .table_reads_updating(table_updating),
+      .table_reads_repeat(table_repeat),
       .table_reads_line_addr(table_line_addr),
       .reads_table_empty(engine_empty),
       .reads_table_present(table_present),

@@ -289,8 +289,8 @@ module tb_bias_tracker;
   int unsigned loss_pulse;
 
   // table memory responder, which can answer the probe or update reads of a flip's table line
-  // with an error or poison and garbage data, for a given number of reads, and every read of a
-  // line in error_line with an error; an update read answered with poison leaves its line
+  // with an error or poison and garbage data, for a given number of reads after FaultLatency, and
+  // every read of a line in error_line with an error in the usual time; an update read answered with poison leaves its line
   // poisoned
   typedef enum int unsigned {
     FAULT_NONE,
@@ -321,6 +321,14 @@ module tb_bias_tracker;
   bit retry_open;
   logic [LineAddrWidth-1:0] retry_line;
   int unsigned repeats_beside_snoop_reads;
+  // snoop table reads presented between a walker read's error and its repeat: the repeat goes to
+  // the port ahead of them, so at most the one presented in the cycle of the error
+  int unsigned reads_before_repeat;
+  // an update that ends while the other flip context's update waits: that update's read comes
+  // before any snoop read
+  bit pair_open;
+  int unsigned pairs_seen;
+  localparam int unsigned ReadsBeforeRepeat = 1;
 
   mem_pending_t read_pending[$];
   longint write_rsp_due[$];
@@ -343,6 +351,8 @@ module tb_bias_tracker;
     end
     command_flip.active = 0;
     retry_open = 0;
+    reads_before_repeat = 0;
+    pair_open = 0;
   endtask
 
   function automatic logic [PageAddrWidth-1:0] random_page(input bit host);
@@ -523,6 +533,10 @@ module tb_bias_tracker;
     if (write_rsp_due.size() > 0 && write_rsp_due[0] <= cycle_count) begin
       void'(write_rsp_due.pop_front());
       mem_bias_wr_rsp_valid = 1;
+      if (dut.snoop_table_req && dut.command_table_req && dut.command_table_update) begin
+        pair_open = 1;
+        pairs_seen++;
+      end
     end
     #1;
 
@@ -680,9 +694,21 @@ module tb_bias_tracker;
       handled = 0;
       final_error = 0;
       // a read after an error repeats it
+      if (bias_mem_rd.index != '0 && retry_open) begin
+        reads_before_repeat++;
+      end
+      check(!(pair_open && bias_mem_rd.index != '0),
+            "snoop table read presented between one flip context's update and the other's");
+      if (bias_mem_rd.index == '0) begin
+        pair_open = 0;
+      end
       if (bias_mem_rd.index == '0 && retry_open) begin
         check(bias_mem_rd.line_addr == retry_line, $sformatf(
               "table line %h read after an error of line %h", bias_mem_rd.line_addr, retry_line));
+        check(reads_before_repeat <= ReadsBeforeRepeat, $sformatf(
+              "%0d snoop table reads presented between an error of line %h and its repeat",
+              reads_before_repeat, retry_line));
+        reads_before_repeat = 0;
         retry_open = 0;
         foreach (read_pending[index]) begin
           if (read_pending[index].index != '0) begin
@@ -756,7 +782,8 @@ module tb_bias_tracker;
       read_pending.push_back('{
           line_addr: bias_mem_rd.line_addr,
           index: bias_mem_rd.index,
-          due: cycle_count + ((fault != FAULT_NONE) ? longint'(FaultLatency)
+          due: cycle_count + ((fault != FAULT_NONE && !error_line.exists(bias_mem_rd.line_addr))
+              ? longint'(FaultLatency)
               : longint'($urandom_range(read_latency_max, read_latency_min))),
           fault: fault,
           walker_read: handled,
@@ -1323,8 +1350,11 @@ module tb_bias_tracker;
       host_pool = check_pages;
       banks_quiet = 1;
       lookup_pct = 100;
+      // the port takes a read in one cycle of five, so the host's snoop reads queue behind it
+      mem_ready_pct = 20;
       repeat (10) tick();
       run_command(page, to_device, aborts, writes);
+      mem_ready_pct = 80;
       lookup_pct = 0;
       for (int unsigned waited = 0; waited < 2000
            && (presented[Banks].presented || open_host_checks() > 0); waited++) begin
@@ -1553,6 +1583,42 @@ module tb_bias_tracker;
     repeat (20) tick();
   endtask
 
+  // A snoop-started flip and a command flip to host bias walk at once while the host's checks of
+  // another line keep snoop table reads loading and the port takes one read in two cycles. When
+  // one context's update ends with the other's waiting, the waiting one's read goes first.
+  task automatic update_pair();
+    logic [PageAddrWidth-1:0] command_page;
+    logic [PageAddrWidth-1:0] snoop_page;
+    logic [PageAddrWidth-1:0] saved_hosts[$];
+    bit device;
+
+    lookup_pct = 0;
+    repeat (100) tick();
+    for (int unsigned round = 0; round < 8; round++) begin
+      command_page = page_with_bias(1'b1, 512 * (31 + 2 * round));
+      snoop_page = page_with_bias(1'b1, 512 * (32 + 2 * round));
+      lookup_page(0, snoop_page, device);
+      check(device, $sformatf("device-bias page %h answered host bias", snoop_page));
+      mem_ready_pct = 50;
+      lookup_page(Banks, snoop_page, device);
+      check(device && snoop_flips.exists(snoop_page), $sformatf(
+            "host check of device-bias page %h started no flip", snoop_page));
+      repeat (8 * round) tick();
+      start_command(command_page, 1'b0);
+      start_other_checks(saved_hosts);
+      wait_command(20000);
+      wait_snoop_flips(20000);
+      stop_other_checks(saved_hosts);
+      mem_ready_pct = 80;
+      check(snoop_flips[snoop_page].table_written && !ref_bias(snoop_page)
+            && !ref_bias(command_page), $sformatf(
+            "flips of pages %h and %h not both written", command_page, snoop_page));
+    end
+    $display("updates that ended with the other context's update waiting: %0d", pairs_seen);
+    check(pairs_seen > 0, "no update ended with the other context's update waiting");
+    repeat (20) tick();
+  endtask
+
   initial begin
     logic [PageAddrWidth-1:0] flip_page;
     logic [PageAddrWidth-1:0] snoop_page;
@@ -1596,6 +1662,9 @@ module tb_bias_tracker;
     probe_faults = 0;
     retry_open = 0;
     repeats_beside_snoop_reads = 0;
+    reads_before_repeat = 0;
+    pair_open = 0;
+    pairs_seen = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
     lookup_pct = 30;
@@ -1629,6 +1698,10 @@ module tb_bias_tracker;
     end
     if ($test$plusargs("error_line")) begin
       error_line_flips();
+      finish_test();
+    end
+    if ($test$plusargs("update_pair")) begin
+      update_pair();
       finish_test();
     end
 
