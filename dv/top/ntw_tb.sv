@@ -885,6 +885,7 @@ module ntw_tb;
   `include "ntw_tb_tests_marks.svh"
   `include "ntw_tb_tests_faults.svh"
   `include "ntw_tb_tests_update.svh"
+  `include "ntw_tb_tests_table_fail.svh"
 
   // test selection
 

@@ -28,7 +28,15 @@ module ntw_tb_axi_mem
     line_addr_t line_addr;
     longint unsigned due;
     bit faulty;
+    int failing;
   } pending_t;
+
+  typedef struct {
+    line_addr_t line_addr;
+    axi_id_t id;
+    longint unsigned taken;
+    longint unsigned answered;
+  } failed_read_t;
 
   // knobs set by the tests
   int unsigned latency = 32;
@@ -55,6 +63,13 @@ module ntw_tb_axi_mem
   axi_id_t fault_read_id;
   longint unsigned fault_read_cycle;
   longint unsigned fault_read_answered;
+
+  // lines that answer every read with SLVERR and the test's data once the reads let through
+  // are used up; each failed read is listed with its id and cycles
+  int unsigned failing_pass[line_addr_t];
+  line_t failing_data[line_addr_t];
+  int unsigned failing_reads_seen[line_addr_t];
+  failed_read_t failed_reads[$];
 
   // measurements
   longint unsigned read_beats;
@@ -109,6 +124,21 @@ module ntw_tb_axi_mem
         entry.line_addr = ar.addr[AddrWidth-1:LineOffsetWidth];
         entry.due = cycle + latency;
         entry.faulty = 1'b0;
+        entry.failing = -1;
+        if (failing_pass.exists(entry.line_addr)) begin
+          failing_reads_seen[entry.line_addr]++;
+          if (failing_pass[entry.line_addr] == 0) begin
+            failed_read_t failed;
+            failed.line_addr = entry.line_addr;
+            failed.id = ar.id;
+            failed.taken = cycle;
+            failed.answered = '1;
+            entry.failing = failed_reads.size();
+            failed_reads.push_back(failed);
+          end else begin
+            failing_pass[entry.line_addr]--;
+          end
+        end
         if (fault_read_armed && entry.line_addr == fault_read_line) begin
           fault_reads_seen++;
           if (fault_read_skip == 0) begin
@@ -176,6 +206,12 @@ module ntw_tb_axi_mem
             fault_read_answered = cycle;
             if (fault_read_keep) device_store.set_poison(line_addr, 1'b1);
           end
+          if (read_list[pick].failing >= 0) begin
+            beat.data = failing_data[line_addr];
+            beat.resp = AXI_SLVERR;
+            beat.user = 1'b0;
+            failed_reads[read_list[pick].failing].answered = cycle;
+          end
           r <= beat;
           r_valid <= 1'b1;
           read_list.delete(pick);
@@ -192,6 +228,7 @@ module ntw_tb_axi_mem
         entry.line_addr = aw.addr[AddrWidth-1:LineOffsetWidth];
         entry.due = 0;
         entry.faulty = 1'b0;
+        entry.failing = -1;
         check(!write_busy.exists(entry.line_addr),
               $sformatf("axi%0d two outstanding writes to line %h", Index, entry.line_addr));
         check(!write_id_busy.exists(aw.id), $sformatf("axi%0d write id %h reused while outstanding",
@@ -266,6 +303,20 @@ module ntw_tb_axi_mem
     fault_reads_seen = 0;
     fault_read_taken = 1'b0;
     fault_read_armed = 1'b1;
+  endfunction
+
+  // every read of the line after the next pass reads answers SLVERR with the data given
+  function automatic void fail_line_reads(line_addr_t line_addr, int unsigned pass, line_t data);
+    failing_pass[line_addr] = pass;
+    failing_data[line_addr] = data;
+    failing_reads_seen[line_addr] = 0;
+  endfunction
+
+  function automatic int unsigned failed_answers(line_addr_t line_addr);
+    int unsigned count;
+    count = 0;
+    foreach (failed_reads[i]) if (failed_reads[i].line_addr == line_addr && failed_reads[i].answered != '1) count++;
+    return count;
   endfunction
 
   function automatic int unsigned outstanding();
