@@ -16,8 +16,11 @@
   localparam int unsigned FailHostExtra = 10;
   localparam int FailSlotBase = 1700;
   localparam int unsigned FailTakeLimit = 100;
-  // a command flip to host bias: the command's table read and one walk
-  localparam int unsigned FailToHostTime = 1219 + WalkTime;
+  // a command flip to host bias (interface specification, Bias flips and the host): its probe
+  // and its update's read each as the command's table read, and the walk's other rows
+  localparam int unsigned FailCommandRead = 1219;
+  localparam int unsigned FailWalkTableRead = 816;
+  localparam int unsigned FailToHostTime = 2 * FailCommandRead + WalkTime - FailWalkTableRead;
 `ifdef NTW_SMALL
   localparam int unsigned FailMshrLifetime = 3386;
 `else
