@@ -418,20 +418,22 @@ specification (Bias flips and the host) counts that wait.
 
 A walk's table write reads and writes the table line through the table unit.
 It is taken only when no snoop table read is in flight, so that no snoop read
-returns the line from before the write, and snoop reads are not loaded while it
-runs. While a walker's write waits, the tracker counts the snoop reads it loads.
-At 48 it loads no more until the write is taken, so the reads in flight drain
-and a host whose checks keep missing the bias cache cannot hold a flip open.
-When a walker's first read of the line returns an error, the table unit goes
+returns the line from before the write, and no snoop read is loaded from its
+start to its answer (``TU_FINISH`` and ``TU_ANSWER`` included), so a waiting
+update of the other flip context finds none in flight and is taken in the next
+cycle. While a walker's write waits, the tracker counts the snoop reads it
+loads. At 48 it loads no more until the write is taken, so the reads in flight
+drain and a host whose checks keep missing the bias cache cannot hold a flip
+open. When a walker's first read of the line returns an error, the table unit goes
 from ``TU_READ_WAIT`` back to ``TU_READ`` (``table_repeated_q`` set) and reads
 the line once more, for a probe and an update alike. The line address is held
-from the request's start, the repeat keeps the table unit's index on the shared
-read port, and an update keeps snoop reads from being loaded through it, so no
-snoop read returns the line from before the write. A walker's read that
-returns poison, or a second error, has failed: it goes to ``TU_FINISH`` with
-nothing written, drops the word from the bias cache and answers the walker
-with ``table_walker_read_failed``. So a table line that keeps failing holds
-the table unit, and the snoop reads and fills behind it, for two reads of the
+from the request's start, and the repeat is due at once
+(``table_reads_repeat``): it goes to the read port ahead of the snoop reads,
+after a snoop read already presented, which stays until taken. A walker's read
+that returns poison, or a second error, has failed: it goes to ``TU_FINISH``
+with nothing written, drops the word from the bias cache and answers the
+walker with ``table_walker_read_failed``. So a table line that keeps failing
+holds the table unit, and the fills and flips behind it, for two reads of the
 flip only. The snoop context then
 frees its entry with no write. The command context sends a flip to host bias
 from ``CMD_PROBE`` to ``CMD_INVALIDATE``, to walk the page as for device bias,

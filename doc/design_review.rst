@@ -1701,3 +1701,123 @@ flip time table and holds.
        over the whole address space before the reset, so that no dirty line
        is lost.
      - Not applicable.
+
+A bounded repeat of a failed table read replaced the repeat without limit of
+rows M1 to M3, and changed the architecture and the interface specification
+(Responses, the flip times and the snoop bound). The changed text was read
+against the requirements and against the bias tracker's RTL, and rows N1 to N8
+are the cases found. Every changed figure was recomputed from its basis, and
+the sums hold: the snoop bound's table-read row 544 + 4 x (136 + 136 + 128 + 3)
+= 2,156 and the bound 3,118 cycles large and 3,126 small (9.74 and 9.77 us),
+the MSHR lifetime 4,098 and 3,386, the walk 1,739 and 1,743, the flip to device
+bias 8,356 and 7,372, the recorded flip 112,868 and 113,128, and the command
+flip to host bias 2 x 1,219 + 923 = 3,361 (small 3,365). Rows N2 and N3 showed
+two of those bases false in the RTL, and both were mended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - N1
+     - Small build, host and device memory answering within 40 cycles. Page
+       1029 is device bias, pages 2055 and 2595 have their table words in
+       other table lines. ``FLIP_CMD`` flips 1029 to host bias, its probe
+       returns OKAY, and from then on every read of its table line returns
+       SLVERR. A SNP_INV to a line of page 2055 and port 1's READ of a line of
+       page 2595 arrive while the update read repeats. 2,583 cycles after
+       the snoop (bound 2,582) the snoop is unanswered, no table read was
+       sent for either page, the READ has sent nothing and the update read
+       is still repeated: the table unit went back to ``TU_READ`` on every
+       error, and while it did, no snoop table read was loaded and no fill or
+       other flip was taken.
+     - High
+     - Fixed. A walker's read is made at most twice. A second error fails it
+       as ``user`` = 1 does: nothing is written, the cached word is dropped
+       and the flip ends as the Responses table gives. The snoop bound and
+       the flip times count the second read.
+     - ``mem_bias_tracker_error_line`` (every ending, on a line that keeps
+       failing) and ``top_small_table_read_fails`` fail on the source before
+       the fix (the flip never ends; the snoop is unanswered 3,127 cycles
+       after its transfer) and pass, as does
+       ``top_large_table_read_fails``.
+   * - N2
+     - The snoop reads' count of the reads that pass a waiting table unit
+       read restarts whenever the table unit leaves ``TU_READ``, and a probe
+       does not stop snoop loads. A command probe whose first read returns
+       SLVERR, with the host's checks missing the bias cache, has its second
+       read passed by 64 more snoop reads, so the command's table read takes
+       about 403 + 544 + 544 = 1,491 cycles, not the 1,219 of its row, and
+       the command flip to host bias 3,633.
+     - High
+     - Fixed. The second read is due at once and goes to the port ahead of
+       the snoop reads, after one already presented.
+     - ``mem_bias_tracker_probe_error``, with the port taking one read in
+       five, saw 8 and 6 snoop reads between an error and its repeat on the
+       source before the fix, and passes.
+   * - N3
+     - Older than this change. The snoop bound and the walk rows say the
+       other flip context's update can start as one ends, but snoop reads
+       could be loaded in ``TU_FINISH`` and ``TU_ANSWER`` of an update, and
+       the waiting update then needed no read in flight: it waited for up to
+       48 more loads and their drain, about 408 cycles, so a walk's table
+       read took about 1,083 cycles against 816.
+     - High
+     - Fixed. No snoop read is loaded from an update's start to its answer.
+     - ``mem_bias_tracker_update_pair`` runs both contexts' updates together
+       with the host's checks missing; it saw snoop reads between the two
+       updates on the source before the fix, and passes.
+   * - N4
+     - Older than this change. A bank miss's fill waits in the table unit
+       behind the walkers' requests, the other copies' fills and the older
+       misses of its own copy, and each of those reads can be passed by 64
+       snoop reads. Three older misses and a probe ahead take 4 x 544 =
+       2,176 cycles before the miss's own read, past the 2,156 cycles given
+       for a miss's table read and the MSHR lifetime row built on it.
+     - High
+     - Not fixed in this change: the row needs the table unit's queue
+       counted. Listed as ``miss_table_read_row``.
+     - No test measures it.
+   * - N5
+     - A flip to host bias whose update reads both return SLVERR ends
+       without a write, and the host then takes a line of the page in M.
+       The line's error then ends (a transient error, or a reset of device
+       memory with the block), and the page answers device bias again: a
+       cluster READ of the line returns the older device memory copy.
+     - High
+     - Not fixed. Responses states that the block relies on device memory to
+       keep answering such a line with an error until software recovers it.
+       A mend needs a record of such pages in the block. Listed as
+       ``table_error_recovers``.
+     - No test places a line whose error ends.
+   * - N6
+     - A device-bias page Q of a table line whose reads fail: a snoop check
+       of Q reads the line, answers host bias and records no flip, and the
+       host takes Q's line in M. When the error ends, Q answers device bias.
+     - High
+     - Not fixed, as N5 (``table_error_recovers``; the DC and DD lines of
+       such a page are ``table_poison_device_lines``).
+     - Not applicable.
+   * - N7
+     - The text said software learns of the failure from the ``AXI_READ``
+       records, but a flip to host bias that fails at its update ends as a
+       successful one, a snoop-started flip reports nothing, the records do
+       not tell a flip's read from a check's, and a line that keeps failing
+       logs a record at every check, so the log can overflow.
+     - Medium
+     - Fixed in the text, which now says what the records give. Reporting
+       the failure is left as ``table_read_log_line``.
+     - Not applicable.
+   * - N8
+     - Figures of the known issues still gave the former snoop bound, MSHR
+       lifetime and flip times; a known issue cited a review row that did
+       not exist; the page's host-bias answer and the flip counters were
+       stated in several places.
+     - Low
+     - Fixed. The figures are current, the rows exist, and each rule is
+       stated once where it belongs.
+     - Not applicable.

@@ -1528,9 +1528,8 @@ the table word, so later checks of the page read the line and answer host bias
 for as long as it is poisoned or returns an error. The flip then ends as in the
 table below, so a table line that keeps returning an error holds the bias
 tracker for two reads of each flip. The flip times in `Bias flips and the
-host`_ and the snoop bound count the second read. A command flip that ends with
-``ABORTED`` counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``, and every other
-ending counts in ``CNT_FLIP`` only.
+host`_ and the snoop bound count the second read, which goes to the port ahead
+of the snoop table reads.
 
 A table line that returns ``user`` = 1 is poisoned and stays so, because the
 block never writes a line whose read returned ``user`` = 1 (the bits of the
@@ -1565,16 +1564,16 @@ lines, which the block does not detect.
      - Nothing is written and the flip completes. A command flip sets
        ``DONE`` without ``ABORTED``, and a flip started by a snoop frees its
        place in the record of snoop-started pages. The page answers host
-       bias while its table line is poisoned or returns an error.
+       bias as above.
    * - Table update
      - Command flip to device bias
      - Nothing is written and the flip ends with ``DONE`` and ``ABORTED``.
        The page answers host bias, and the lines that the walk converted stay
        DC or DD.
 
-The block does not repair a table line whose read failed. Software learns of
-the failure from the ``AXI_READ`` and ``POISON_IN`` records of the bias
-tracker. Software that rewrites or remaps the line stops its traffic, runs a
+The block does not repair a table line whose read failed, and it reports the
+failure only through the ``AXI_READ`` and ``POISON_IN`` records above, which
+do not tell a flip's read from a bias check's. Software that rewrites or remaps the line stops its traffic, runs a
 range flush over the whole address space so that no dirty line is lost, resets
 the block and writes the line before the first request to the window, as at
 initialization (see `Bias table`_). Host bias is safe for every page of the
@@ -1697,9 +1696,8 @@ flip. An MSHR whose line is lost after its fill and that a parked request then
 re-arms starts again with a bias lookup, so it is passed over and waits for the
 flip in the same way. When every write has its B response, the table word is
 written in every bias cache copy and in device memory, and only then is the
-page host bias. If the update's read fails, nothing is written, the flip
-completes and the page answers host bias while its table line is poisoned or
-returns an error (see `Responses`_). The flip sends no host message. A snoop to
+page host bias. If the update's read fails, nothing is written and the flip
+completes, with the page answering host bias as `Responses`_ gives. The flip sends no host message. A snoop to
 the page while it flips is answered as a snoop to a device-bias page and starts
 nothing else.
 
@@ -1975,12 +1973,13 @@ resources, and the rows are added although no single snoop meets all of them.
    * - Table read on a bias cache miss
      - 2,156
      - 2,156
-     - At most 65 table reads ahead of its own (63 of other snoops and two
-       of misses, one already presented and one passed by 64 snoop reads).
-       Manager 0 takes at least 48 reads per 68-cycle round and gives the
-       tracker one in every five of them, 67 slots in 7 rounds, so the 66
-       reads are presented within 7 rounds and the last returns in the
-       eighth (544). Table writes of the two flip contexts also take the
+     - At most 66 table reads ahead of its own: 63 of other snoops and three
+       of the table unit, one already presented, its second read after an
+       error, which goes to the port ahead of snoop reads, and one passed by
+       64 snoop reads. Manager 0 takes at least 48 reads per 68-cycle round
+       and gives the tracker one in every five of them, 67 slots in 7
+       rounds, so the 67 reads are presented within 7 rounds and the last
+       returns in the eighth (544). Table writes of the two flip contexts also take the
        table unit ahead of it. No snoop read is loaded while one runs, the
        other context's write can start as it ends, and a waiting write stops
        the loads once 48 snoop reads have been loaded, so at most two come
