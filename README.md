@@ -89,7 +89,9 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   on any loss or snoop before a one-cycle commit, and then converts the
   page's tags in a walk. A device-to-host flip is started by command or by a
   snoop to a device-bias page, which is answered from the line's own state.
-  Up to 64 snoop-started pages are recorded and walked in turn.
+  Up to 64 snoop-started pages are recorded and walked in turn. A flip's
+  table read that returns an error is made once more; one that fails (user
+  = 1, or a second error) ends the flip without a table write.
 * Device memory ports (`ntw_devmem_port`), four 512-bit AXI4 managers in the
   large build and one in the small build, each with 48 reads in flight.
 * Control (`ntw_ctrl`, `ntw_ctrl_log`, `ntw_ctrl_counters`) with APB4
