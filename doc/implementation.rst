@@ -826,13 +826,13 @@ parts of a split bank carry the instance parameters of that build's bank.
      - 6c21801
    * - ``ntw_bias_tracker``
      - small
-     - 102,999
-     - 10,743
+     - 102,398
+     - 10,744
      - 32
-     - 184.2
-     - 6.5
+     - 439.6
+     - 0.7
      - ``make syn-unit-ntw_small@ntw_bias_tracker``
-     - ad88695
+     - 1cade96
    * - ``ntw_ctrl``
      - small
      - 20,340
