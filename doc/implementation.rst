@@ -745,13 +745,13 @@ parts of a split bank carry the instance parameters of that build's bank.
      - b283a57
    * - ``ntw_bias_tracker``
      - large
-     - 191,751
-     - 12,795
+     - 192,545
+     - 12,796
      - 128
-     - 234.1
-     - 8.1
+     - 109.2
+     - 9.7
      - ``make syn-unit-ntw_large@ntw_bias_tracker``
-     - ad88695
+     - 1cade96
    * - ``ntw_ctrl``
      - large
      - 41,598

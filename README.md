@@ -168,13 +168,13 @@ the test named in its row, on both builds.
 | 64 snoops to 64 device-bias pages with a cold bias cache (`make test`, `top_*_flip_snoop_table_reads`) | 3,118 cycles (large), 3,126 (small) | 155 cycles, 64 table reads ahead | 156 cycles, 64 table reads ahead |
 | Flip to device bias while the host keeps a snoop to the page (`make test`, `top_*_flip_abort_traffic`) | ends ABORTED | ABORTED after 42 cycles | ABORTED after 42 cycles |
 | A flip's table line that answers every read with SLVERR, with a snoop and a READ that need other table lines (`make test`, `top_*_table_read_fails`, 1cade96) | snoop within 3,118 cycles (large), 3,126 (small); flip to host bias within 3,361 / 3,365; a later snoop-started flip's table write within 112,868 / 113,128 | snoop 89, READ 166, flip DONE after 188, later flip written 220 cycles after its snoop | 89, 158, 188, 220 |
-| Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, 14b5b4e) | 90% of lines and of branches, every cover point hit | 98.9% of lines (934/944) and 99.5% of branches (1,463/1,470) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
-| Mutants (`make mutants`) | every row killed, at most two waived | 35 rows: 33 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on 14b5b4e) | |
+| Line and branch coverage of `rtl/` and the cover points (`make test COVERAGE=1` and `make coverage` in `.ci/run`, fa99801) | 90% of lines and of branches, every cover point hit | 98.9% of lines (934/944) and 99.5% of branches (1,463/1,470) over both builds and the unit tests, every cover point hit, every unit at 95.0% or more | counted with the large build |
+| Mutants (`make mutants`) | every row killed, at most two waived | 37 rows: 35 killed, M36 and M37 waived in `dv/known_issues.txt` (`.ci/run` on fa99801) | |
 | Seed sweep (`make seeds`) | every run passes | 60 of 60 on 2f6b989: maint_traffic, random and backpressure 20 of 20 each; hot_range_race not run to the end | 80 of 80 on 2f6b989 |
 | Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) |
 | Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 8,356 cycles (large), 7,372 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
-| Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); its parts ntw_bank_walker (+20.6 ps) and ntw_mshr (+343.1 ps) meet it on 2f6b989 (`make syn-part-ntw_large@<part>`), the glue not run with those parts; the bias tracker meets it on ad88695 (+234.1 ps, +8.1 ps BC hold, `make syn-unit-ntw_large@ntw_bias_tracker`); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its part ntw_tag_pipe meets it on 52eba85 and its parts ntw_mshr (+339.0 ps) and ntw_bank_walker (+43.2 ps) on 2f6b989 (`make syn-part-ntw_small@<part>`), the glue not run; the bias tracker meets it on 1cade96 (+439.6 ps, +0.7 ps BC hold, `make syn-unit-ntw_small@ntw_bias_tracker`); every other unit meets it |
+| Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); its parts ntw_bank_walker (+20.6 ps) and ntw_mshr (+343.1 ps) meet it on 2f6b989 (`make syn-part-ntw_large@<part>`), the glue not run with those parts; the bias tracker meets it on 1cade96 (+109.2 ps, +9.7 ps BC hold, `make syn-unit-ntw_large@ntw_bias_tracker`); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its part ntw_tag_pipe meets it on 52eba85 and its parts ntw_mshr (+339.0 ps) and ntw_bank_walker (+43.2 ps) on 2f6b989 (`make syn-part-ntw_small@<part>`), the glue not run; the bias tracker meets it on 1cade96 (+439.6 ps, +0.7 ps BC hold, `make syn-unit-ntw_small@ntw_bias_tracker`); every other unit meets it |
 | Whole block timed (`make synth`) | 320 MHz at the slow corner | not run | not run |
 | Gate-level reset from X in Icarus (`make netlist-reset`, netlist of 4b5d754) | every control output known after reset | passes, ports open 7 cycles after release | |
 | Gate-level reads and writes replayed on the netlist (`make netlist-test`, netlist of 4b5d754) | equal to the RTL run and the reference model | 12,411 of 12,411 cycles and 109 of 109 responses equal | |
