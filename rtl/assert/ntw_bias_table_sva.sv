@@ -50,6 +50,7 @@ module ntw_bias_table_sva
   // answer, write or new request; a walker request makes at most two reads
   logic walker_request_q;
   logic rsp_retry;
+  logic rsp_second_error;
   logic retry_wait_q;
   logic table_read_taken;
   logic [1:0] walker_reads_q;
@@ -78,6 +79,8 @@ module ntw_bias_table_sva
 
   assign rsp_retry = reads_table_rsp && walker_request_q && mem_bias_rd.error
       && (walker_reads_q == 2'd1);
+  assign rsp_second_error = reads_table_rsp && walker_request_q && mem_bias_rd.error
+      && (walker_reads_q == 2'd2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,12 +139,8 @@ module ntw_bias_table_sva
                                    && (table_walker_command_done || table_walker_snoop_done));
 
   // a walker request that ends after a second error
-  cover property (@(posedge clk) disable iff (!rst_n)
-      reads_table_rsp && walker_request_q && mem_bias_rd.error && (walker_reads_q == 2'd2)
-      && table_update_q);
-  cover property (@(posedge clk) disable iff (!rst_n)
-      reads_table_rsp && walker_request_q && mem_bias_rd.error && (walker_reads_q == 2'd2)
-      && !table_update_q);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_second_error && table_update_q);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_second_error && !table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n) rsp_retry && table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n) rsp_retry && !table_update_q);
   cover property (@(posedge clk) disable iff (!rst_n)
