@@ -2,7 +2,7 @@
 # instance and a glue design with every instance as a black box.
 #
 # The elaborated design has one module per instance, named
-# module$top.instance, so each part keeps the parameters its parent gives it,
+# module$top.path, so each part keeps the parameters its parent gives it,
 # type parameters included. A part is named after its module, or after its
 # module and instance where the parent has more than one instance of the
 # module (ntw_fifo_snoop_defer). The parts found must be exactly those of
@@ -15,10 +15,30 @@ read_rtlil $::env(NTW_SPLIT_INPUT)
 design -save elaborated
 
 # instances of the top
-set children {}
+#
+# Every instance below the top is named module$top.path. An instance inside a
+# generate block of the top has a path of more than one name too, so a child
+# is told from a grandchild by whether some leading part of its path is itself
+# an instance.
+set paths {}
 foreach module [tee -q -s result.string select -list-mod =*] {
-  if {[regexp "^(\\w+)\\\$$top\\.(\\w+)\$" $module -> source instance]} {
-    lappend children [list $module $source $instance]
+  if {[regexp "^(\\w+)\\\$$top\\.(\[\\w.\\\[\\\]\]+)\$" $module -> source path]} {
+    lappend paths [list $module $source $path]
+    set is_instance($path) 1
+  }
+}
+set children {}
+foreach entry $paths {
+  lassign $entry module source path
+  set scopes [split $path .]
+  set nested 0
+  for {set depth 1} {$depth < [llength $scopes]} {incr depth} {
+    if {[info exists is_instance([join [lrange $scopes 0 [expr {$depth - 1}]] .])]} {
+      set nested 1
+    }
+  }
+  if {!$nested} {
+    lappend children [list $module $source [lindex $scopes end]]
   }
 }
 foreach child $children {

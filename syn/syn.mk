@@ -1,7 +1,7 @@
 NTW_SYNTH_TOP ?= ntw_large
 NTW_PNR_UNITS ?= ntw_atomic_alu ntw_combine ntw_small@ntw_ctrl ntw_large@ntw_devmem_port \
-  ntw_small@ntw_req_port ntw_large@ntw_req_port ntw_small@ntw_tag_pipe ntw_data_array \
-  ntw_mshr ntw_bank_router ntw_host_agent ntw_bias_tracker
+  ntw_small@ntw_req_port ntw_large@ntw_req_port ntw_small@ntw_tag_pipe ntw_bank_router \
+  ntw_host_agent
 
 # reduced sizes for layout, as parameter name value pairs
 #
@@ -14,28 +14,48 @@ NTW_PNR_UNITS ?= ntw_atomic_alu ntw_combine ntw_small@ntw_ctrl ntw_large@ntw_dev
 # The control block and the tag pipe take the small build, where they are
 # under 40,000 cells.
 #
-# The ALU and ntw_combine are laid out at their full widths. The router takes
-# 2 queue entries per bank as well, the least its queue supports, which brings
-# it from 46,067 to 29,689 cells at synthesis.
+# The ALU is laid out at its full width. The combining unit takes 4 inputs in
+# place of 8, which keeps its prefix network and every map kind at 41,223
+# cells, since at 8 inputs (94,829 cells) detailed routing outgrew 20 GB. The
+# router takes 2 queue entries per bank as well, the least its queue supports.
 NTW_PNR_CFG_REDUCED = ntw_pnr_pkg::CfgReduced
-NTW_PNR_PARAMS_ntw_data_array ?= Cfg $(NTW_PNR_CFG_REDUCED)
-NTW_PNR_PARAMS_ntw_mshr ?= Cfg $(NTW_PNR_CFG_REDUCED)
+NTW_PNR_PARAMS_ntw_combine ?= Inputs 4
 NTW_PNR_PARAMS_ntw_bank_router ?= Cfg ntw_pnr_pkg::CfgReducedQueue
 NTW_PNR_PARAMS_ntw_host_agent ?= Cfg $(NTW_PNR_CFG_REDUCED)
-NTW_PNR_PARAMS_ntw_bias_tracker ?= Cfg $(NTW_PNR_CFG_REDUCED)
 
 # Units whose pins outnumber the places on the edge of a 40% die get a lower
 # utilization, so that every pin fits at the default pin spacing of the
-# placer. The figure is the pin count over about ten pins per micron of edge,
-# with a tenth to spare.
-NTW_PNR_FLOW_ARGS_ntw_large@ntw_req_port ?= CORE_UTILIZATION=3
+# placer. Their pins go on two horizontal and two vertical layers, which
+# halves the edge they need, and the figure is the pin count over about
+# twenty pins per micron of edge, with a tenth to spare. A wider die than the
+# pins need costs the router memory for empty area.
+NTW_PNR_PIN_LAYERS = IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+NTW_PNR_FLOW_ARGS_ntw_large@ntw_req_port ?= CORE_UTILIZATION=8 $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_ntw_small@ntw_req_port ?= CORE_UTILIZATION=10
-NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=3
+NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=8 $(NTW_PNR_PIN_LAYERS)
 
 # The combining unit's reset removal paths met hold by a few picoseconds after
 # repair and missed it by 0.3 ps at BC once routed, so its hold is repaired to
 # a 20 ps margin to leave room for the routed wires.
 NTW_PNR_FLOW_ARGS_ntw_combine ?= HOLD_SLACK_MARGIN=20
+
+# units laid out part by part
+#
+# The bank and the bias tracker are past 40,000 cells even at the reduced
+# configuration, so each is elaborated once at it and cut at its instances as
+# in the bank's synthesis split, and every part is laid out alone as a run
+# named split@part. The bank's tag pipe, combining unit and ALU are laid out
+# alone above, at their own sizes. The glue logic of each split, outside its
+# parts, is not laid out.
+NTW_PNR_SPLITS ?= bank tracker
+NTW_PNR_SPLIT_TOP_bank = ntw_bank
+NTW_PNR_SPLIT_PARTS_bank = $(NTW_BANK_PARTS)
+NTW_PNR_SPLIT_RUNS_bank = $(filter-out ntw_tag_pipe ntw_combine ntw_atomic_alu,$(NTW_BANK_PARTS))
+NTW_PNR_SPLIT_TOP_tracker = ntw_bias_tracker
+NTW_PNR_SPLIT_PARTS_tracker = ntw_bias_lookup ntw_bias_table ntw_bias_snoop_reads ntw_bias_walker
+NTW_PNR_SPLIT_RUNS_tracker = $(NTW_PNR_SPLIT_PARTS_tracker)
+NTW_PNR_RUNS = $(NTW_PNR_UNITS) \
+  $(foreach split,$(NTW_PNR_SPLITS),$(addprefix $(split)@,$(NTW_PNR_SPLIT_RUNS_$(split))))
 
 # full-size builds, synthesized unit by unit
 #
@@ -57,7 +77,7 @@ NTW_CFG_ntw_small = CfgSmall
 # The limit is raised for the bank so that the array maps to flops.
 NTW_SYNTH_FLOW_ARGS_ntw_bank = SYNTH_MEMORY_MAX_BITS=8192
 
-NTW_NUM_CORES ?= 2
+NTW_NUM_CORES ?= $(shell nproc)
 # resident memory limit of every flow step, in KiB, applied by syn/mem_cap.sh
 # as a memory cgroup; a cap on address space (ulimit -v) stopped threaded
 # detailed routing long before its resident memory reached the limit
@@ -370,36 +390,64 @@ synth-%:
 	@$(call ntw_check,$*,,synth)
 	@echo "synth $*: timing met at 3.125 ns"
 
-pnr: $(addprefix pnr-,$(NTW_PNR_UNITS))
+pnr:
+	$(MAKE) --no-print-directory $(addprefix pnr-split-,$(NTW_PNR_SPLITS))
+	$(MAKE) --no-print-directory $(addprefix pnr-,$(NTW_PNR_RUNS))
 
 # A layout run is named like a unit run (build@unit) and takes the build's
-# Cfg, or names a bare top. NTW_PNR_PARAMS_<run> adds or overrides parameters
-# for a reduced size. Each run has a variant named after it, so that it never
-# cleans a synthesis run of the same unit.
-ntw_pnr_top = $(if $(findstring @,$(1)),$(call ntw_stem_top,$(1)),$(1))
-ntw_pnr_params = $(strip $(if $(findstring @,$(1)),$(call ntw_stem_params,$(1))) $(NTW_PNR_PARAMS_$(1)))
+# Cfg, names a part of a split (split@part), or names a bare top.
+# NTW_PNR_PARAMS_<run> adds or overrides parameters for a reduced size. Each
+# run has a variant named after it, so that it never cleans a synthesis run of
+# the same unit.
+ntw_pnr_split = $(if $(findstring @,$(1)),$(filter $(call ntw_stem_build,$(1)),$(NTW_PNR_SPLITS)))
+ntw_pnr_top = $(if $(call ntw_pnr_split,$(1)),$(call ntw_stem_run,$(1)),$(if $(findstring @,$(1)),$(call ntw_stem_top,$(1)),$(1)))
+ntw_pnr_params = $(if $(call ntw_pnr_split,$(1)),,$(strip $(if $(findstring @,$(1)),$(call ntw_stem_params,$(1))) $(NTW_PNR_PARAMS_$(1))))
 ntw_pnr_variant = pnr_$(subst .,_,$(subst @,_,$(1)))
 # NTW_LAUNCH_LATENCY=1 starts the input delays behind the clock tree (see the
 # constraint file), in layout only
-ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(1)),NTW_LAUNCH_LATENCY=1 $(2),$(call ntw_pnr_variant,$(1)))
+ntw_pnr_flow = $(call ntw_flow,$(call ntw_pnr_top,$(1)),$(call ntw_pnr_params,$(1)),NTW_LAUNCH_LATENCY=1 $(if $(call ntw_pnr_split,$(1)),NTW_PART=1) $(2),$(call ntw_pnr_variant,$(1)))
 ntw_pnr_reports = $(call ntw_reports,$(call ntw_pnr_top,$(1)),,$(call ntw_pnr_variant,$(1)))
+ntw_pnr_results = $(call ntw_results,$(call ntw_pnr_top,$(1)),,$(call ntw_pnr_variant,$(1)))
 ntw_pnr_logs = $(NTW_SYN_BUILD)/$(call ntw_pnr_top,$(1))/logs/asap7/$(call ntw_pnr_top,$(1))/$(call ntw_pnr_variant,$(1))
+ntw_pnr_split_dir = $(NTW_SYN_BUILD)/$(NTW_PNR_SPLIT_TOP_$(1))/split/pnr
+
+# synthesis of a run: a part starts from its netlist in the split
+define ntw_pnr_part_synth
+test -f $(call ntw_pnr_split_dir,$(call ntw_pnr_split,$(1)))/$(call ntw_pnr_top,$(1)).rtlil \
+  || { echo "missing: split netlist of $(1), run make pnr-split-$(call ntw_pnr_split,$(1))"; exit 1; }
+mkdir -p $(call ntw_pnr_results,$(1))
+cp $(call ntw_pnr_split_dir,$(call ntw_pnr_split,$(1)))/$(call ntw_pnr_top,$(1)).rtlil \
+  $(call ntw_pnr_results,$(1))/1_1_yosys_canonicalize.rtlil
+$(call ntw_pnr_flow,$(1),$(NTW_SYNTH_FLOW_ARGS_$(call ntw_pnr_top,$(1))) do-yosys do-1_synth)
+endef
+ntw_pnr_synth = $(if $(call ntw_pnr_split,$(1)),$(call ntw_pnr_part_synth,$(1)),$(call ntw_pnr_flow,$(1),synth))
 
 # NTW_PNR_RESUME=1 keeps the steps a run has finished, for a change that
 # touches only later steps
 pnr-%:
 	rm -f $(call ntw_pnr_reports,$*)/ntw_route.rpt
 	$(if $(filter 1,$(NTW_PNR_RESUME)),,$(call ntw_pnr_flow,$*,clean_all))
+	$(if $(filter 1,$(NTW_PNR_RESUME)),,$(call ntw_pnr_synth,$*))
 	$(call ntw_pnr_flow,$*,$(NTW_PNR_FLOW_ARGS_$*) route)
 	$(call ntw_pnr_flow,$*,run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=ntw_route NTW_STAGE=route)
 	$(MAKE) --no-print-directory pnr-check-$*
+
+# elaboration of a split at the reduced configuration, cut into its parts
+pnr-split-%:
+	$(call ntw_flow,$(NTW_PNR_SPLIT_TOP_$*),Cfg $(NTW_PNR_CFG_REDUCED),clean_synth do-yosys-canonicalize,pnr_elab)
+	rm -rf $(call ntw_pnr_split_dir,$*)
+	mkdir -p $(call ntw_pnr_split_dir,$*)
+	$(NTW_MEM_CAP) NTW_SPLIT_TOP=$(NTW_PNR_SPLIT_TOP_$*) NTW_SPLIT_DIR=$(call ntw_pnr_split_dir,$*) \
+	  NTW_SPLIT_INPUT=$(call ntw_results,$(NTW_PNR_SPLIT_TOP_$*),,pnr_elab)/1_1_yosys_canonicalize.rtlil \
+	  NTW_SPLIT_PARTS="$(NTW_PNR_SPLIT_PARTS_$*)" \
+	  $(YOSYS) -q -l $(call ntw_pnr_split_dir,$*)/split.log -c $(abspath syn/split.tcl)
 
 # synthesis alone of a layout run, in the run's own variant, for its cell
 # count before a layout is started; pnr-<run> with NTW_PNR_RESUME=1 goes on
 # from it
 pnr-synth-%:
 	$(call ntw_pnr_flow,$*,clean_synth)
-	$(call ntw_pnr_flow,$*,synth)
+	$(call ntw_pnr_synth,$*)
 	@cells=$$(awk '/^=== / { top = ($$2 == "$(call ntw_pnr_top,$*)") } \
 	  top && $$NF == "cells" { print $$1; exit }' $(call ntw_pnr_reports,$*)/synth_stat.txt); \
 	  echo "$$cells" | grep -Eq '^[0-9]+$$' \
