@@ -412,7 +412,12 @@ ntw_pnr_logs = $(NTW_SYN_BUILD)/$(call ntw_pnr_top,$(1))/logs/asap7/$(call ntw_p
 ntw_pnr_split_dir = $(NTW_SYN_BUILD)/$(NTW_PNR_SPLIT_TOP_$(1))/split/pnr
 
 # synthesis of a run: a part starts from its netlist in the split
+#
+# The flow's inputs of synthesis (the clock period file among them) are made
+# before the part's netlist is put in place, so that the layout steps find the
+# netlist newer than them and do not elaborate the part again from source.
 define ntw_pnr_part_synth
+$(call ntw_pnr_flow,$(1),yosys-dependencies)
 test -f $(call ntw_pnr_split_dir,$(call ntw_pnr_split,$(1)))/$(call ntw_pnr_top,$(1)).rtlil \
   || { echo "missing: split netlist of $(1), run make pnr-split-$(call ntw_pnr_split,$(1))"; exit 1; }
 mkdir -p $(call ntw_pnr_results,$(1))
