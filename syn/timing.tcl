@@ -359,9 +359,10 @@ if {$write_model} {
     }
     puts $script "link_design $::env(DESIGN_NAME)"
     puts $script "read_sdc $model_sdc"
-    if {$sta_only} {
-      puts $script "set sta_recovery_removal_checks_enabled 0"
-    }
+    # A unit's reset net is not buffered before layout, so its model, like
+    # the unit run, times only data pins. With recovery checks on, rst_n took
+    # the unbuffered net's delay to every clear as a setup time of 3.7 ns.
+    puts $script "set sta_recovery_removal_checks_enabled 0"
     puts $script "write_timing_model -library_name ${model_cell}_$corner\
       -cell_name $model_cell $::env(RESULTS_DIR)/ntw_model_$corner.lib"
     close $script
