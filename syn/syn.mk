@@ -33,6 +33,8 @@ NTW_PNR_PIN_LAYERS = IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
 NTW_PNR_FLOW_ARGS_ntw_large@ntw_req_port ?= CORE_UTILIZATION=8 $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_ntw_small@ntw_req_port ?= CORE_UTILIZATION=10
 NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=8 $(NTW_PNR_PIN_LAYERS)
+NTW_PNR_FLOW_ARGS_bank@ntw_bank_lookup ?= CORE_UTILIZATION=30 $(NTW_PNR_PIN_LAYERS)
+NTW_PNR_FLOW_ARGS_bank@ntw_bank_data ?= $(NTW_PNR_PIN_LAYERS)
 
 # The combining unit's reset removal paths met hold by a few picoseconds after
 # repair and missed it by 0.3 ps at BC once routed, so its hold is repaired to
