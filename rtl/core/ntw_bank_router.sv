@@ -49,75 +49,102 @@ module ntw_bank_router
   logic [Banks-1:0][PortWidth-1:0] pointer_q;
   logic [Banks-1:0][CreditWidth-1:0] credit_q;
   logic [Banks-1:0][1:0] allowed;
+  logic [Banks-1:0][Ports-1:0][Ports-1:0] bank_ahead;
 
-  // credits allow up to two new entries per bank
+  // credits allow up to two new entries per bank, as a thermometer code
+  //
+  // The order of the ports behind every bank's pointer is taken from the flops
+  // and selected by a port's bank id afterwards, to keep the pointer off the
+  // ready path.
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (credit_q[bank] >= CreditWidth'(Slots)) begin
-        allowed[bank] = 2'd2;
-      end else begin
-        allowed[bank] = 2'(credit_q[bank]);
+      allowed[bank][0] = (credit_q[bank] != '0);
+      allowed[bank][1] = (credit_q[bank] >= CreditWidth'(Slots));
+      for (int unsigned port = 0; port < Ports; port++) begin
+        for (int unsigned other = 0; other < Ports; other++) begin
+          bank_ahead[bank][port][other] = (rank_of(PortWidth'(other), pointer_q[bank]) <
+                                           rank_of(PortWidth'(port), pointer_q[bank]));
+        end
       end
     end
   end
 
   // grouping: combinable atomics to one word form one entry
   logic [Ports-1:0] in_combinable;
+  logic [Ports-1:0][Ports-1:0] word_equal;
   logic [Ports-1:0][Ports-1:0] same_word;
   logic [Ports-1:0][Ports-1:0] same_bank;
   logic [Ports-1:0][Ports-1:0] ahead;
+  logic [Ports-1:0][1:0] in_allowed;
   logic [Ports-1:0] in_head;
-  logic [Ports-1:0][1:0] heads_ahead;
+  logic [Ports-1:0][Ports-1:0] head_ahead;
+  logic [Ports-1:0] none_ahead;
+  logic [Ports-1:0] one_ahead;
+  logic [Ports-1:0] at_most_one_ahead;
   logic [Ports-1:0] in_select;
   logic [Ports-1:0] in_last;
   logic [Ports-1:0] in_grant;
 
+  // word compares, once per pair of ports
+  always_comb begin
+    word_equal = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned other = port + 1; other < Ports; other++) begin
+        word_equal[port][other] = (port_router_req[port].addr[AddrWidth-1:3] ==
+                                   port_router_req[other].addr[AddrWidth-1:3]);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       in_combinable[port] = port_router_valid[port] && is_combinable(port_router_req[port].op);
+      ahead[port] = bank_ahead[port_router_bank[port]][port];
+      in_allowed[port] = allowed[port_router_bank[port]];
     end
 
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned other = 0; other < Ports; other++) begin
         same_bank[port][other] = port_router_valid[port] && port_router_valid[other] &&
                                  (port_router_bank[port] == port_router_bank[other]);
-        same_word[port][other] = in_combinable[port] && in_combinable[other] &&
-                                 (port_router_req[port].addr[AddrWidth-1:3] ==
-                                  port_router_req[other].addr[AddrWidth-1:3]);
-        ahead[port][other] = (rank_of(PortWidth'(other), pointer_q[port_router_bank[port]]) <
-                              rank_of(PortWidth'(port), pointer_q[port_router_bank[port]]));
+        if (other == port) begin
+          same_word[port][other] = in_combinable[port];
+        end else begin
+          same_word[port][other] = in_combinable[port] && in_combinable[other] &&
+                                   ((other > port) ? word_equal[port][other] :
+                                                     word_equal[other][port]);
+        end
       end
     end
 
     // the member nearest the pointer heads its group
     for (int unsigned port = 0; port < Ports; port++) begin
-      in_head[port] = port_router_valid[port];
-      for (int unsigned other = 0; other < Ports; other++) begin
-        if (same_word[port][other] && ahead[port][other]) begin
-          in_head[port] = 1'b0;
-        end
-      end
+      in_head[port] = port_router_valid[port] && !(|(same_word[port] & ahead[port]));
     end
 
-    // the first two heads of each bank are taken, as far as credits go
+    // The first two heads of each bank are taken, as far as credits go. Whether
+    // none or at most one head is ahead is an OR over ports and pairs of ports,
+    // not a running count, to keep the ready path short.
     for (int unsigned port = 0; port < Ports; port++) begin
-      heads_ahead[port] = 2'd0;
-      for (int unsigned other = 0; other < Ports; other++) begin
-        if (in_head[other] && same_bank[port][other] && ahead[port][other] &&
-            (heads_ahead[port] != 2'd2)) begin
-          heads_ahead[port] = heads_ahead[port] + 2'd1;
+      head_ahead[port] = in_head & same_bank[port] & ahead[port];
+      none_ahead[port] = !(|head_ahead[port]);
+      at_most_one_ahead[port] = 1'b1;
+      for (int unsigned first = 0; first < Ports; first++) begin
+        for (int unsigned second = first + 1; second < Ports; second++) begin
+          if (head_ahead[port][first] && head_ahead[port][second]) begin
+            at_most_one_ahead[port] = 1'b0;
+          end
         end
       end
-      in_select[port] = in_head[port] && (heads_ahead[port] < allowed[port_router_bank[port]]);
+      one_ahead[port] = !none_ahead[port] && at_most_one_ahead[port];
+      in_select[port] = in_head[port] && ((in_allowed[port][0] && none_ahead[port]) ||
+                                          (in_allowed[port][1] && at_most_one_ahead[port]));
     end
 
     for (int unsigned port = 0; port < Ports; port++) begin
-      in_grant[port] = in_select[port];
+      in_grant[port] = |(same_word[port] & in_select) || in_select[port];
       in_last[port]  = in_select[port];
       for (int unsigned other = 0; other < Ports; other++) begin
-        if (same_word[port][other] && in_select[other]) begin
-          in_grant[port] = 1'b1;
-        end
         if (in_select[other] && same_bank[port][other] && ahead[other][port]) begin
           in_last[port] = 1'b0;
         end
@@ -189,7 +216,7 @@ module ntw_bank_router
       for (int unsigned bank = 0; bank < Banks; bank++) begin
         for (int unsigned slot = 0; slot < Slots; slot++) begin
           if (in_select[port] && (port_router_bank[port] == BankIdWidth'(bank)) &&
-              (heads_ahead[port] == 2'(slot))) begin
+              ((slot == 0) ? none_ahead[port] : one_ahead[port])) begin
             slot_valid[bank][slot] = 1'b1;
             slot_group[bank][slot] = in_combinable[port];
             slot_head[bank][slot]  = PortWidth'(port);
