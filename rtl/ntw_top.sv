@@ -177,6 +177,7 @@ module ntw_top
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
   logic [SnoopIdWidth:0] bias_host_record_free;
+  logic [SnoopIdWidth:0] host_bias_record_claim;
 
   // device memory
   logic [Banks-1:0] bank_mem_rd_valid;
@@ -519,6 +520,7 @@ module ntw_top
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
       .bias_host_record_free(bias_host_record_free),
+      .host_bias_record_claim(host_bias_record_claim),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
@@ -559,6 +561,7 @@ module ntw_top
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
       .bias_host_record_free(bias_host_record_free),
+      .host_bias_record_claim(host_bias_record_claim),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),

@@ -670,6 +670,7 @@ module ntw_bank
       .mshr_acquire_open_s2(mshr_acquire_open[mshr_match_index_s2_q]),
       .walk_room_s2(op_s2_q.walk_room),
       .evict_live_s2(evict_live_s2),
+      .evict_host_s2(evict_match_dirty_s2_q),
       .evict_free_s2(evict_free_count != '0),
       .victim_valid_s2(victim_valid_s2),
       .victim_dirty_s2(victim_dirty_s2),

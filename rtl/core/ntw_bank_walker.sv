@@ -66,6 +66,7 @@ module ntw_bank_walker
     input logic mshr_acquire_open_s2,
     input logic walk_room_s2,
     input logic evict_live_s2,
+    input logic evict_host_s2,
     input logic evict_free_s2,
     input logic victim_valid_s2,
     input logic victim_dirty_s2,
@@ -225,9 +226,9 @@ module ntw_bank_walker
   assign walk_line_s2 = line_of(
       top_bank_id, set_s2, MaxLineTagWidth'(walk_tag_s2), BankBits, SetBits
   );
-  // A line operation flushes only lines of a page that is device bias in the table, so its dirty
-  // lines go to device memory without a writeback. The window compare is made per way ahead of
-  // the range walk's way select to keep it off the select path.
+  // A line operation flushes only device-bias lines, so its dirty lines go to device memory
+  // without a writeback. The window compare is made per way ahead of the range walk's way select
+  // to keep it off the select path.
   assign walk_class_s2 = (!walk_range_s2 || (walk_state_s2 == LS_DD)) ? LC_DEV_BIAS
       : (way_devmem_s2[WayBits'(walk_way_s2)] ? LC_HOST_BIAS : LC_HOST_MEM);
 
@@ -248,7 +249,8 @@ module ntw_bank_walker
     walk_alloc_s2 = 1'b0;
     walk_alloc_upgrade_s2 = 1'b0;
     dirty = walk_state_s2 inside {LS_M, LS_DD};
-    present = walk_range_s2 ? (range_ready_s2 != '0) : hit_s2;
+    present = walk_range_s2 ? (range_ready_s2 != '0)
+        : (hit_s2 && ((walk_op_s2 != LOP_INVALIDATE) || (hit_state_s2 inside {LS_DC, LS_DD})));
 
     if (walk_s2 && walk_range_s2) begin
       if (range_ready_s2 == '0) begin
@@ -269,15 +271,20 @@ module ntw_bank_walker
       // flip walked after this operation, so every operation but an acquisition passes over it.
       // A conversion also passes over an mshr whose lookup answered device bias, because its
       // fill brings the line in DC or DD, and waiting for that fill is not in the flip time.
+      // An invalidate gives up only DC and DD lines, since the page's bias may not be known: it
+      // waits for device-bias mshrs and device memory writes, and leaves lines under a host grant,
+      // their mshrs and their writebacks to the host.
       if ((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) begin
         walk_done_s2 = 1'b1;
       end else if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
                    && !acquire_allocated_q[acquire_slot_s2_q]) begin
         walk_mark_s2  = 1'b1;
         walk_retry_s2 = 1'b1;
-      end else if ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
-                    && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))
-                   || evict_live_s2) begin
+      end else if ((walk_op_s2 == LOP_INVALIDATE)
+                   ? ((mshr_live_s2 && mshr_device_bias_s2) || (evict_live_s2 && !evict_host_s2))
+                   : ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
+                       && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))
+                      || evict_live_s2)) begin
         walk_retry_s2 = 1'b1;
       end else begin
         unique case (walk_op_s2)

@@ -8,6 +8,12 @@ package ntw_bias_pkg;
   localparam int unsigned LineWords = DataWidth / TableWordBits;
   localparam int unsigned LineWordBits = $clog2(LineWords);
 
+  // table lines with pages owed host bias, each with one bit per page of the line
+  localparam int unsigned OwedLines = 4;
+  localparam int unsigned LinePages = LineWords * TableWordBits;
+  localparam int unsigned LinePageBits = LineWordBits + PageBitWidth;
+  localparam int unsigned LineKeyWidth = TableWordWidth - LineWordBits;
+
   // pages under snoop-started flips
   localparam int unsigned PendingPages = 2 ** SnoopIdWidth;
   localparam int unsigned PendingCountWidth = $clog2(PendingPages + 1);
@@ -26,6 +32,16 @@ package ntw_bias_pkg;
   function automatic logic [PageBitWidth-1:0] bit_of(input logic [PageAddrWidth-1:0] page,
                                                      input logic [PageAddrWidth-1:0] devmem_page);
     return window_page(page, devmem_page) [PageBitWidth-1:0];
+  endfunction
+
+  function automatic logic [LineKeyWidth-1:0] line_key_of(
+      input logic [PageAddrWidth-1:0] page, input logic [PageAddrWidth-1:0] devmem_page);
+    return window_page(page, devmem_page) [PageAddrWidth-1:LinePageBits];
+  endfunction
+
+  function automatic logic [LinePageBits-1:0] line_page_of(
+      input logic [PageAddrWidth-1:0] page, input logic [PageAddrWidth-1:0] devmem_page);
+    return window_page(page, devmem_page) [LinePageBits-1:0];
   endfunction
 
   function automatic logic page_pending(

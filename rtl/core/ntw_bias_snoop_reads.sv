@@ -24,6 +24,14 @@ module ntw_bias_snoop_reads
     output logic reads_table_empty,
     output logic reads_table_present,
     output logic reads_table_rsp,
+    output logic reads_table_waiting,
+    output logic reads_table_loaded,
+
+    // pages owed host bias, by table line
+    input logic [OwedLines-1:0] table_reads_owed_valid,
+    input logic [OwedLines-1:0][LineKeyWidth-1:0] table_reads_owed_key,
+    input logic [OwedLines-1:0][LinePages-1:0] table_reads_owed_mask,
+    output logic [OwedLines-1:0] reads_table_owed_due,
 
     // walker table requests and flip state
     input logic walker_table_command_req,
@@ -44,6 +52,7 @@ module ntw_bias_snoop_reads
     output logic [PageAddrWidth-1:0] reads_tracker_answer_page,
     output logic reads_tracker_answer_pending,
     output logic reads_tracker_answer_command,
+    output logic reads_tracker_answer_unknown,
 
     // bias table reads through manager 0
     output logic bias_mem_rd_valid,
@@ -77,6 +86,7 @@ module ntw_bias_snoop_reads
   typedef struct packed {
     lookup_t lookup;
     logic device;
+    logic failed;
   } snoop_answer_t;
 
   // snoop checks that missed, each fetched ahead of every bank miss
@@ -173,6 +183,8 @@ module ntw_bias_snoop_reads
   assign bias_mem_rd.line_addr = engine_present ? issue_line_q : table_reads_line_addr;
   assign reads_table_empty = (read_busy_q == '0) && !issue_valid_q;
   assign reads_table_present = table_present;
+  assign reads_table_waiting = host_miss_valid;
+  assign reads_table_loaded = issue_load;
 
   // a table unit read passed by the limit of snoop reads, or the repeat of a walker read after an
   // error, is presented next
@@ -226,7 +238,7 @@ module ntw_bias_snoop_reads
     end
   end
 
-  // a bad read answers host bias, as for the table unit
+  // a bad read answers host bias, and records the page for a walk unless it is owed host bias
   assign read_rsp = mem_bias_rd_valid && (mem_bias_rd.index >= MshrIdWidth'(SnoopReads));
   assign read_rsp_slot = SnoopReadIdxWidth'(mem_bias_rd.index - MshrIdWidth'(SnoopReads));
   assign read_rsp_entry = read_slot_q[read_rsp_slot];
@@ -251,6 +263,7 @@ module ntw_bias_snoop_reads
 
   assign answer_in.lookup = read_rsp_entry.lookup;
   assign answer_in.device = read_rsp_device;
+  assign answer_in.failed = mem_bias_rd.poison || mem_bias_rd.error;
 
   ntw_fifo #(
       .T(snoop_answer_t),
@@ -285,6 +298,39 @@ module ntw_bias_snoop_reads
     answer_page_q <= answer_head_entry.lookup.page;
   end
 
+  // the head's page is looked up among the owed pages a cycle ahead too; a good read of an owed
+  // line makes the line due for a write of its owed bits
+  logic [LineKeyWidth-1:0] answer_key;
+  logic [LinePageBits-1:0] answer_pos;
+  logic [OwedLines-1:0] answer_line_match;
+  logic answer_owed;
+  logic [OwedLines-1:0] answer_line_match_q;
+  logic answer_owed_q;
+
+  assign answer_key = line_key_of(answer_head_entry.lookup.page, ctrl_bias_devmem_page);
+  assign answer_pos = line_page_of(answer_head_entry.lookup.page, ctrl_bias_devmem_page);
+
+  always_comb begin
+    answer_owed = 1'b0;
+    for (int unsigned entry = 0; entry < OwedLines; entry++) begin
+      answer_line_match[entry] = table_reads_owed_valid[entry]
+          && (table_reads_owed_key[entry] == answer_key);
+      answer_owed |= answer_line_match[entry] && table_reads_owed_mask[entry][answer_pos];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_line_match_q <= '0;
+      answer_owed_q <= 1'b0;
+    end else begin
+      answer_line_match_q <= answer_line_match;
+      answer_owed_q <= answer_owed;
+    end
+  end
+
+  assign reads_table_owed_due = (answer_take && !answer_head_entry.failed) ? answer_line_match_q : '0;
+
   assign answer_checked = (answer_page_q == answer_head_entry.lookup.page);
   assign answer_take = answer_valid && answer_checked && !lookup_reads_hit_valid && !answer_taken_q;
 
@@ -299,8 +345,9 @@ module ntw_bias_snoop_reads
 
   assign reads_tracker_answer_queued = answer_valid;
   assign reads_tracker_answer_valid = answer_take;
-  assign reads_tracker_answer_device = answer_head_entry.device || answer_pending_q
-      || (answer_command_q && walker_command_device);
+  assign reads_tracker_answer_device = (answer_head_entry.device && !answer_owed_q)
+      || answer_pending_q || (answer_command_q && walker_command_device);
+  assign reads_tracker_answer_unknown = answer_head_entry.failed && !answer_owed_q;
   assign reads_tracker_answer_id = answer_head_entry.lookup.index[SnoopIdWidth-1:0];
   assign reads_tracker_answer_page = answer_head_entry.lookup.page;
   assign reads_tracker_answer_pending = answer_pending_q;

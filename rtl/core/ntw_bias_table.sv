@@ -39,6 +39,7 @@ module ntw_bias_table
     output logic table_walker_snoop_done,
     output logic table_walker_result_bit,
     output logic table_walker_read_failed,
+    output logic table_walker_held,
     input logic walker_command_flipping,
     input logic walker_command_to_device,
     input logic walker_command_device,
@@ -48,10 +49,24 @@ module ntw_bias_table
     input logic tracker_table_record_valid,
     input logic [PageAddrWidth-1:0] tracker_table_record_page,
 
+    // a bank miss whose table read failed records its page for a walk
+    output logic table_tracker_record_valid,
+    output logic [PageAddrWidth-1:0] table_tracker_record_page,
+    input logic tracker_table_record_taken,
+    output logic table_tracker_place_wait,
+
+    // pages owed host bias, by table line
+    output logic [OwedLines-1:0] table_reads_owed_valid,
+    output logic [OwedLines-1:0][LineKeyWidth-1:0] table_reads_owed_key,
+    output logic [OwedLines-1:0][LinePages-1:0] table_reads_owed_mask,
+    input logic [OwedLines-1:0] reads_table_owed_due,
+
     // read port, shared with the snoop table reads
     input logic reads_table_empty,
     input logic reads_table_present,
     input logic reads_table_rsp,
+    input logic reads_table_waiting,
+    input logic reads_table_loaded,
     output logic table_reads_take_snoop,
     output logic table_reads_take_command,
     output logic table_reads_reading,
@@ -65,7 +80,8 @@ module ntw_bias_table
     output logic bias_mem_wr_valid,
     input logic mem_bias_wr_ready,
     output mem_wr_req_t bias_mem_wr,
-    input logic mem_bias_wr_rsp_valid
+    input logic mem_bias_wr_rsp_valid,
+    input logic mem_bias_wr_error
 );
 
   localparam int unsigned GroupBanks = Cfg.num_banks / Cfg.bias_copies;
@@ -86,12 +102,15 @@ module ntw_bias_table
   typedef enum logic [2:0] {
     TU_OWN_FILL,
     TU_OWN_COMMAND,
-    TU_OWN_SNOOP
+    TU_OWN_SNOOP,
+    TU_OWN_OWED
   } table_owner_e;
 
   table_state_e table_state_q;
   table_owner_e table_owner_q;
   logic table_update_q;
+  logic table_write_bit_q;
+  logic table_write_bad_q;
   logic table_new_bit_q;
   logic [CopyWidth-1:0] table_copy_q;
   lookup_t table_lookup_q;
@@ -120,8 +139,10 @@ module ntw_bias_table
   assign table_entry_idx = table_word_idx[EntryIdxWidth-1:0];
   assign table_entry.tag = table_word_idx[TableWordWidth-1:EntryIdxWidth];
   assign table_entry.word = table_word;
-  assign table_install = (table_state_q == TU_FINISH) && !table_bad_q;
-  assign table_drop = (table_state_q == TU_FINISH) && table_bad_q && (table_owner_q != TU_OWN_FILL);
+  assign table_install = (table_state_q == TU_FINISH) && !table_bad_q
+      && (table_owner_q != TU_OWN_OWED);
+  assign table_drop = (table_state_q == TU_FINISH) && table_bad_q
+      && (table_owner_q inside {TU_OWN_COMMAND, TU_OWN_SNOOP});
 
   assign table_lookup_finish = (table_state_q == TU_FINISH);
   assign table_lookup_install = table_install;
@@ -144,6 +165,110 @@ module ntw_bias_table
   end
 
   assign table_lookup_entry_valid = entry_valid_q;
+
+  // Pages owed host bias, by table line. A flip to host bias whose table line cannot be read or
+  // written keeps its page here, and every read of the line answers the page as host bias until a
+  // write of the line succeeds, because the line's own bit may still say device bias once it reads
+  // again. A good read of such a line marks it due for a write of its owed bits.
+  logic [OwedLines-1:0] owed_valid_q;
+  logic [OwedLines-1:0] owed_due_q;
+  logic [OwedLines-1:0][LineKeyWidth-1:0] owed_key_q;
+  logic [OwedLines-1:0][LinePages-1:0] owed_mask_q;
+  logic [LineKeyWidth-1:0] table_key;
+  logic [LinePageBits-1:0] table_page_pos;
+  logic [OwedLines-1:0] owed_match;
+  logic [LinePages-1:0] owed_line_bits;
+  logic [LineWords-1:0][TableWordBits-1:0] owed_line_mask;
+  logic [TableWordBits-1:0] owed_word_mask;
+  logic owed_hit;
+  logic [OwedLines-1:0] owed_free;
+  logic [OwedLines-1:0] owed_alloc;
+  logic [OwedLines-1:0] owed_ready;
+  logic [OwedLines-1:0] owed_pick;
+  logic [OwedLines-1:0] owed_valid_next;
+  logic [OwedLines-1:0] owed_due_set;
+  logic [OwedLines-1:0] owed_due_clear;
+  logic table_take_owed;
+  logic table_promise;
+  logic table_wrote;
+  logic table_room;
+
+  assign table_key = table_word_idx_q[TableWordWidth-1:LineWordBits];
+  assign table_page_pos = {table_word_idx_q[LineWordBits-1:0], table_bit_q};
+
+  always_comb begin
+    owed_line_bits = '0;
+    for (int unsigned entry = 0; entry < OwedLines; entry++) begin
+      owed_match[entry] = owed_valid_q[entry] && (owed_key_q[entry] == table_key);
+      if (owed_match[entry]) begin
+        owed_line_bits |= owed_mask_q[entry];
+      end
+    end
+    owed_line_mask = owed_line_bits;
+    owed_word_mask = '0;
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      owed_word_mask |= owed_line_mask[word] & {TableWordBits{table_word_select_q[word]}};
+    end
+  end
+
+  assign owed_hit = owed_line_bits[table_page_pos];
+  assign owed_free = ~owed_valid_q;
+  assign owed_alloc = owed_free & (~owed_free + 1'b1);
+  assign owed_ready = owed_valid_q & owed_due_q;
+  assign owed_pick = owed_ready & (~owed_ready + 1'b1);
+
+  // a failed read or write of a flip to host bias keeps the page owed; a write frees its line
+  assign table_promise = (table_state_q == TU_FINISH) && (table_bad_q || table_write_bad_q)
+      && table_write_bit_q && !table_new_bit_q;
+  assign table_wrote = (table_state_q == TU_FINISH) && table_update_q && !table_bad_q
+      && !table_write_bad_q;
+  assign table_room = (owed_match != '0) || (owed_free != '0);
+
+  always_comb begin
+    owed_valid_next = owed_valid_q;
+    if (table_wrote) begin
+      owed_valid_next = owed_valid_q & ~owed_match;
+    end else if (table_promise && (owed_match == '0)) begin
+      owed_valid_next = owed_valid_q | owed_alloc;
+    end
+  end
+
+  // a held flip makes every owed line due, so that lines which read again are written and free
+  // their entries
+  assign owed_due_set = reads_table_owed_due
+      | (((table_state_q == TU_FINISH) && !table_bad_q && !table_update_q) ? owed_match : '0)
+      | ((table_promise && !table_room) ? owed_valid_q : '0);
+  assign owed_due_clear = table_take_owed ? owed_pick : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_valid_q <= '0;
+      owed_due_q   <= '0;
+    end else begin
+      if (table_wrote || table_promise) begin
+        owed_valid_q <= owed_valid_next;
+      end
+      if ((owed_due_set != '0) || (owed_due_clear != '0) || table_wrote || table_promise) begin
+        owed_due_q <= ((owed_due_q & ~owed_due_clear) | owed_due_set) & owed_valid_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < OwedLines; entry++) begin
+      if (table_promise && (owed_match[entry] || ((owed_match == '0) && owed_alloc[entry]))) begin
+        owed_mask_q[entry] <= (owed_match[entry] ? owed_mask_q[entry] : '0)
+            | (LinePages'(1) << table_page_pos);
+      end
+      if (table_promise && (owed_match == '0) && owed_alloc[entry]) begin
+        owed_key_q[entry] <= table_key;
+      end
+    end
+  end
+
+  assign table_reads_owed_valid = owed_valid_q;
+  assign table_reads_owed_key = owed_key_q;
+  assign table_reads_owed_mask = owed_mask_q;
 
   // last table words installed, so that misses queued behind a fetch of their
   // word are answered without reading device memory again
@@ -235,6 +360,7 @@ module ntw_bias_table
   logic table_pending;
   logic table_pending_q;
   logic table_command_q;
+  logic fill_unknown;
 
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
@@ -319,15 +445,34 @@ module ntw_bias_table
     end
   end
 
-  // the walkers' table words first, then bank misses; a read-modify-write starts only with no
-  // snoop read in flight, so that no snoop read returns a line from before a write of it
+  // The walkers' table words first, then bank misses, then a write of owed bits. A
+  // read-modify-write starts only with no snoop read in flight, so that no snoop read returns a
+  // line from before a write of it. A write of owed bits starts only with no snoop check waiting,
+  // and once it has ended the walkers' writes wait for one snoop read to be loaded, so that a
+  // waiting snoop read meets it and at most one write of each flip context before its load.
+  logic owed_gate_q;
+
   assign table_take_snoop = (table_state_q == TU_IDLE) && walker_table_snoop_req
-      && reads_table_empty;
+      && reads_table_empty && !owed_gate_q;
   assign table_take_command = (table_state_q == TU_IDLE) && !walker_table_snoop_req
-      && walker_table_command_req && (!walker_table_command_update || reads_table_empty);
+      && walker_table_command_req
+      && (!walker_table_command_update || (reads_table_empty && !owed_gate_q));
   assign table_take_fill = (table_state_q == TU_IDLE) && !walker_table_snoop_req
       && !walker_table_command_req
       && (fill_ready != '0);
+  assign table_take_owed = (table_state_q == TU_IDLE) && !walker_table_snoop_req
+      && !walker_table_command_req && (fill_ready == '0) && (owed_ready != '0)
+      && reads_table_empty && !reads_table_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_gate_q <= 1'b0;
+    end else if ((table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_OWED)) begin
+      owed_gate_q <= reads_table_waiting && !reads_table_loaded;
+    end else if (!reads_table_waiting || reads_table_loaded) begin
+      owed_gate_q <= 1'b0;
+    end
+  end
 
   // a bank fetch that a flip of its page overtook is dropped and made again after the flip, so
   // a lookup passed over by the walker never gets the old bias
@@ -338,7 +483,7 @@ module ntw_bias_table
       walker_command_flipping, walker_command_to_device, walker_command_page, table_lookup_q.page
   );
   assign fill_page_open = (table_owner_q != TU_OWN_FILL) || (!table_flipping && !table_pending_q);
-  assign fill_answer = (table_state_q == TU_ANSWER) && fill_page_open;
+  assign fill_answer = (table_state_q == TU_ANSWER) && fill_page_open && !fill_unknown;
 
   if (Copies > 1) begin : g_fill_arb
     ntw_rr_arb #(
@@ -370,13 +515,24 @@ module ntw_bias_table
 
   // the table line is found when a request is taken, so the base registers
   // reach no device memory port in the same cycle
+  logic [LineKeyWidth-1:0] owed_pick_key;
+
   always_comb begin
+    owed_pick_key = '0;
+    for (int unsigned entry = 0; entry < OwedLines; entry++) begin
+      if (owed_pick[entry]) begin
+        owed_pick_key |= owed_key_q[entry];
+      end
+    end
     if (table_take_snoop || table_take_command) begin
       take_page = table_request_page;
     end else begin
       take_page = lookup_table_miss[fill_copy].page;
     end
     take_word = word_of(take_page, ctrl_bias_devmem_page);
+    if (!walker_table_snoop_req && !walker_table_command_req && (fill_ready == '0)) begin
+      take_word = {owed_pick_key, LineWordBits'(0)};
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -396,6 +552,8 @@ module ntw_bias_table
       table_state_q <= TU_IDLE;
       table_owner_q <= TU_OWN_FILL;
       table_update_q <= 1'b0;
+      table_write_bit_q <= 1'b0;
+      table_write_bad_q <= 1'b0;
       table_new_bit_q <= 1'b0;
       table_copy_q <= '0;
       table_bad_q <= 1'b0;
@@ -404,23 +562,36 @@ module ntw_bias_table
       unique case (table_state_q)
         TU_IDLE: begin
           if (table_take_snoop) begin
-            table_state_q    <= TU_READ;
-            table_owner_q    <= TU_OWN_SNOOP;
-            table_update_q   <= 1'b1;
-            table_new_bit_q  <= 1'b0;
-            table_repeated_q <= 1'b0;
+            table_state_q     <= TU_READ;
+            table_owner_q     <= TU_OWN_SNOOP;
+            table_update_q    <= 1'b1;
+            table_write_bit_q <= 1'b1;
+            table_write_bad_q <= 1'b0;
+            table_new_bit_q   <= 1'b0;
+            table_repeated_q  <= 1'b0;
           end else if (table_take_command) begin
-            table_state_q    <= TU_READ;
-            table_owner_q    <= TU_OWN_COMMAND;
-            table_update_q   <= walker_table_command_update;
-            table_new_bit_q  <= walker_command_to_device;
-            table_repeated_q <= 1'b0;
+            table_state_q     <= TU_READ;
+            table_owner_q     <= TU_OWN_COMMAND;
+            table_update_q    <= walker_table_command_update;
+            table_write_bit_q <= walker_table_command_update;
+            table_write_bad_q <= 1'b0;
+            table_new_bit_q   <= walker_command_to_device;
+            table_repeated_q  <= 1'b0;
           end else if (table_take_fill) begin
-            table_state_q  <= take_recent ? TU_FINISH : TU_READ;
-            table_owner_q  <= TU_OWN_FILL;
-            table_update_q <= 1'b0;
-            table_copy_q   <= fill_copy;
-            table_bad_q    <= 1'b0;
+            table_state_q     <= take_recent ? TU_FINISH : TU_READ;
+            table_owner_q     <= TU_OWN_FILL;
+            table_update_q    <= 1'b0;
+            table_write_bit_q <= 1'b0;
+            table_write_bad_q <= 1'b0;
+            table_copy_q      <= fill_copy;
+            table_bad_q       <= 1'b0;
+          end else if (table_take_owed) begin
+            table_state_q     <= TU_READ;
+            table_owner_q     <= TU_OWN_OWED;
+            table_update_q    <= 1'b1;
+            table_write_bit_q <= 1'b0;
+            table_write_bad_q <= 1'b0;
+            table_repeated_q  <= 1'b0;
           end
         end
         TU_READ: begin
@@ -444,7 +615,8 @@ module ntw_bias_table
         end
         TU_WRITE_WAIT: begin
           if (mem_bias_wr_rsp_valid) begin
-            table_state_q <= TU_FINISH;
+            table_state_q     <= TU_FINISH;
+            table_write_bad_q <= mem_bias_wr_error;
           end
         end
         TU_FINISH: begin
@@ -462,11 +634,12 @@ module ntw_bias_table
   // second error, or user = 1) ends the request with nothing written, since the other pages'
   // bits of that line are not known, and drops the cached word so that later lookups take the
   // line's answer. With at most two reads per request, a line that keeps failing holds the table
-  // unit, and the snoop reads and fills behind it, for two reads only.
+  // unit, and the snoop reads and fills behind it, for two reads only. A write of owed bits
+  // reads once and is made again when the line next reads well.
   assign table_rsp_take  = (table_state_q == TU_READ_WAIT) && reads_table_rsp;
   assign table_rsp_bad   = mem_bias_rd.poison || mem_bias_rd.error;
-  assign table_rsp_retry = table_rsp_take && mem_bias_rd.error && (table_owner_q != TU_OWN_FILL)
-      && !table_repeated_q;
+  assign table_rsp_retry = table_rsp_take && mem_bias_rd.error
+      && (table_owner_q inside {TU_OWN_COMMAND, TU_OWN_SNOOP}) && !table_repeated_q;
 
   // page's word of the arriving line, through a one-hot select; its bit is chosen a cycle later
   logic [LineWords-1:0][TableWordBits-1:0] table_rsp_line;
@@ -481,7 +654,8 @@ module ntw_bias_table
     end
   end
 
-  // request page, table line and word; the flipped bit is replaced as the line arrives
+  // request page, table line and word; owed bits are cleared and the flipped bit is replaced as
+  // the line arrives
   always_ff @(posedge clk) begin
     if (table_take_snoop || table_take_command) begin
       table_lookup_q.requester <= '0;
@@ -493,14 +667,14 @@ module ntw_bias_table
     if (take_recent) begin
       table_word_q <= take_recent_bits;
     end else if (table_rsp_take) begin
-      table_word_q <= table_rsp_word;
-      if (table_update_q) begin
+      table_word_q <= table_rsp_word & ~owed_word_mask;
+      if (table_write_bit_q) begin
         table_word_q[table_bit_q] <= table_new_bit_q;
       end
     end
     if (table_rsp_take) begin
-      table_line_q <= mem_bias_rd.data;
-      if (table_update_q) begin
+      table_line_q <= mem_bias_rd.data & ~owed_line_mask;
+      if (table_write_bit_q) begin
         table_line_q[table_word_idx_q[LineWordBits-1:0]][table_bit_q] <= table_new_bit_q;
       end
     end
@@ -523,15 +697,49 @@ module ntw_bias_table
   assign table_reads_repeat = table_repeated_q;
   assign table_reads_line_addr = table_line_addr;
 
-  // results; a bad table read answers host bias and is not cached
+  // Results. A bad table read is not cached. It answers host bias for a page owed host bias, and
+  // otherwise the bank miss records its page for a walk of its device-bias lines and is fetched
+  // again after it, when the page is host bias in the table or owed.
   logic table_result_q;
+  logic table_owed_q;
+  logic table_held_q;
   logic table_device;
 
   always_ff @(posedge clk) begin
     if (table_state_q == TU_FINISH) begin
       table_result_q <= !table_bad_q && table_word[table_bit_q];
+      table_owed_q   <= owed_hit;
+      table_held_q   <= table_promise && !table_room;
     end
   end
+
+  assign fill_unknown = (table_owner_q == TU_OWN_FILL) && table_bad_q && !table_owed_q;
+  assign table_tracker_record_valid = (table_state_q == TU_ANSWER) && fill_page_open && fill_unknown;
+  assign table_tracker_record_page = table_lookup_q.page;
+
+  // a miss that found no place in the record holds one back from the snoops until it records its
+  // page or is answered
+  logic place_wait_q;
+  logic [PageAddrWidth-1:0] place_wait_page_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_wait_q <= 1'b0;
+    end else if (table_tracker_record_valid) begin
+      place_wait_q <= !tracker_table_record_taken;
+    end else if (fill_answer && (table_owner_q == TU_OWN_FILL)
+                 && (table_lookup_q.page == place_wait_page_q)) begin
+      place_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_tracker_record_valid) begin
+      place_wait_page_q <= table_lookup_q.page;
+    end
+  end
+
+  assign table_tracker_place_wait = place_wait_q;
 
   assign table_device = table_result_q || (table_command_q && walker_command_device);
   assign table_walker_result_bit = table_result_q;
@@ -539,7 +747,9 @@ module ntw_bias_table
       && (table_owner_q == TU_OWN_COMMAND);
   assign table_walker_snoop_done = (table_state_q == TU_ANSWER) && (table_owner_q == TU_OWN_SNOOP);
   assign table_walker_read_failed = (table_state_q == TU_ANSWER)
-      && (table_owner_q != TU_OWN_FILL) && table_bad_q;
+      && (table_owner_q inside {TU_OWN_COMMAND, TU_OWN_SNOOP}) && table_bad_q;
+  // a flip to host bias whose page found no owed entry is not ended and walks again
+  assign table_walker_held = (table_state_q == TU_ANSWER) && table_held_q;
 
   always_comb begin
     table_lookup_miss_pop = '0;

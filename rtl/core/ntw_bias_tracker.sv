@@ -43,6 +43,7 @@ module ntw_bias_tracker
     output logic [PageAddrWidth-1:0] bias_host_hold_page,
     input logic host_bias_page_busy,
     output logic [SnoopIdWidth:0] bias_host_record_free,
+    input logic [SnoopIdWidth:0] host_bias_record_claim,
 
     // flip commands from control
     input logic ctrl_bias_cmd_valid,
@@ -129,6 +130,7 @@ module ntw_bias_tracker
   logic table_done_snoop;
   logic table_result_bit;
   logic table_read_failed;
+  logic table_held;
 
   // table unit state seen by the lookups and the snoop table reads
   logic table_finish;
@@ -145,6 +147,16 @@ module ntw_bias_tracker
   logic engine_empty;
   logic table_present;
   logic table_rsp;
+  logic table_waiting;
+  logic table_loaded;
+  logic [OwedLines-1:0] owed_valid;
+  logic [OwedLines-1:0][LineKeyWidth-1:0] owed_key;
+  logic [OwedLines-1:0][LinePages-1:0] owed_mask;
+  logic [OwedLines-1:0] owed_due;
+  logic miss_record_valid;
+  logic [PageAddrWidth-1:0] miss_record_page;
+  logic miss_record_taken;
+  logic miss_place_wait;
 
   // bank misses and fills
   logic [Copies-1:0] miss_pending;
@@ -176,6 +188,7 @@ module ntw_bias_tracker
   logic [PageAddrWidth-1:0] answer_page;
   logic answer_pending;
   logic answer_command;
+  logic answer_unknown;
 
   // a host check is taken only while the pending-page list has room for every open check, so a
   // device-bias answer is always recorded; the host agent holds snoops off the channel to keep
@@ -302,6 +315,7 @@ module ntw_bias_tracker
       .table_walker_snoop_done(table_done_snoop),
       .table_walker_result_bit(table_result_bit),
       .table_walker_read_failed(table_read_failed),
+      .table_walker_held(table_held),
       .walker_command_flipping(command_flipping),
       .walker_command_to_device(command_to_device),
       .walker_command_device(command_device),
@@ -310,9 +324,19 @@ module ntw_bias_tracker
       .walker_pending_page(pending_page),
       .tracker_table_record_valid(record_valid),
       .tracker_table_record_page(record_page),
+      .table_tracker_record_valid(miss_record_valid),
+      .table_tracker_record_page(miss_record_page),
+      .tracker_table_record_taken(miss_record_taken),
+      .table_tracker_place_wait(miss_place_wait),
+      .table_reads_owed_valid(owed_valid),
+      .table_reads_owed_key(owed_key),
+      .table_reads_owed_mask(owed_mask),
+      .reads_table_owed_due(owed_due),
       .reads_table_empty(engine_empty),
       .reads_table_present(table_present),
       .reads_table_rsp(table_rsp),
+      .reads_table_waiting(table_waiting),
+      .reads_table_loaded(table_loaded),
       .table_reads_take_snoop(table_take_snoop),
       .table_reads_take_command(table_take_command),
       .table_reads_reading(table_reading),
@@ -324,7 +348,8 @@ module ntw_bias_tracker
       .bias_mem_wr_valid(bias_mem_wr_valid),
       .mem_bias_wr_ready(mem_bias_wr_ready),
       .bias_mem_wr(bias_mem_wr),
-      .mem_bias_wr_rsp_valid(mem_bias_wr_rsp_valid)
+      .mem_bias_wr_rsp_valid(mem_bias_wr_rsp_valid),
+      .mem_bias_wr_error(mem_bias_wr_rsp.error)
   );
 
   // snoop table reads, several in flight, sharing the read port with the table unit
@@ -347,6 +372,12 @@ module ntw_bias_tracker
       .reads_table_empty(engine_empty),
       .reads_table_present(table_present),
       .reads_table_rsp(table_rsp),
+      .reads_table_waiting(table_waiting),
+      .reads_table_loaded(table_loaded),
+      .table_reads_owed_valid(owed_valid),
+      .table_reads_owed_key(owed_key),
+      .table_reads_owed_mask(owed_mask),
+      .reads_table_owed_due(owed_due),
       .walker_table_command_req(command_table_req),
       .walker_table_command_update(command_table_update),
       .walker_table_snoop_req(snoop_table_req),
@@ -363,6 +394,7 @@ module ntw_bias_tracker
       .reads_tracker_answer_page(answer_page),
       .reads_tracker_answer_pending(answer_pending),
       .reads_tracker_answer_command(answer_command),
+      .reads_tracker_answer_unknown(answer_unknown),
       .bias_mem_rd_valid(bias_mem_rd_valid),
       .mem_bias_rd_ready(mem_bias_rd_ready),
       .bias_mem_rd(bias_mem_rd),
@@ -388,26 +420,43 @@ module ntw_bias_tracker
 
   assign host_answer = bias_host_rsp_valid;
 
-  // a device-bias answer records its page for a flip to host bias, once, unless a command is
+  // A device-bias answer records its page for a flip to host bias, once, unless a command is
   // flipping the page to host bias, from its probe on; a host-bias answer for the page of a
-  // flip to device bias aborts that flip
+  // flip to device bias aborts that flip. A check whose table read failed answers host bias and
+  // records its page in the same way, because the page may be device bias.
   logic command_to_host;
+  logic check_record;
 
   assign command_to_host = command_flipping && !command_to_device;
 
   always_comb begin
-    record_valid  = 1'b0;
+    check_record  = 1'b0;
     record_page   = host_hit_page;
     snoop_checked = 1'b0;
     if (host_hit_valid) begin
-      record_valid  = host_hit_record && !(host_hit_command && command_to_host);
+      check_record  = host_hit_record && !(host_hit_command && command_to_host);
       snoop_checked = host_hit_command;
     end else if (answer_take) begin
-      record_valid  = answer_device && !answer_pending && !(answer_command && command_to_host);
+      check_record  = (answer_device || answer_unknown) && !answer_pending
+          && !(answer_command && command_to_host);
       record_page   = answer_page;
       snoop_checked = answer_command;
     end
+    if (!check_record) begin
+      record_page = miss_record_page;
+    end
   end
+
+  // A bank miss whose table read failed records its page in a place that no snoop can claim: the
+  // host agent's claims stay below the free places, counting a transfer in this cycle unless a
+  // place is already held back for the miss.
+  logic [PendingCountWidth:0] claim_room;
+
+  assign claim_room = (PendingCountWidth + 1)'(host_bias_record_claim)
+      + (PendingCountWidth + 1)'(!miss_place_wait);
+  assign miss_record_taken = miss_record_valid && !check_record
+      && ((PendingCountWidth + 1)'(pending_free) > claim_room);
+  assign record_valid = check_record || miss_record_taken;
 
   // flip walkers
   ntw_bias_walker #(
@@ -451,7 +500,8 @@ module ntw_bias_tracker
       .table_walker_command_done(table_done_command),
       .table_walker_snoop_done(table_done_snoop),
       .table_walker_result_bit(table_result_bit),
-      .table_walker_read_failed(table_read_failed)
+      .table_walker_read_failed(table_read_failed),
+      .table_walker_held(table_held)
   );
 
   // the flip page reaches the banks through a register
@@ -485,16 +535,17 @@ module ntw_bias_tracker
   assign bias_bank_flip_abort = flip_abort_q;
   assign bias_bank_flip_page = flip_page_q;
   assign bias_host_hold_page = command_page;
-  assign bias_host_record_free = pending_free;
+  // a place held back for a bank miss is taken from the snoops
+  assign bias_host_record_free = (miss_place_wait && (pending_free != '0))
+      ? (pending_free - 1'b1) : pending_free;
 
-  assign bias_ctrl_event_flip = bias_ctrl_done || table_done_snoop;
+  assign bias_ctrl_event_flip = bias_ctrl_done || (table_done_snoop && !table_held);
   assign bias_ctrl_event_flip_abort = bias_ctrl_aborted;
 
-  // fields this unit has no use for: line offsets of the base registers and
-  // write errors (logged by the device memory port)
+  // fields this unit has no use for: line offsets of the base registers and the write index
   logic unused_inputs;
 
-  assign unused_inputs = ^{ctrl_bias_table_base[LineOffsetWidth-1:0], mem_bias_wr_rsp,
+  assign unused_inputs = ^{ctrl_bias_table_base[LineOffsetWidth-1:0], mem_bias_wr_rsp.index,
       ctrl_bias_devmem_base[PageOffsetWidth-LineOffsetWidth-1:0]};
 
 endmodule

@@ -55,7 +55,8 @@ module ntw_bias_walker
     input logic table_walker_command_done,
     input logic table_walker_snoop_done,
     input logic table_walker_result_bit,
-    input logic table_walker_read_failed
+    input logic table_walker_read_failed,
+    input logic table_walker_held
 );
 
   localparam int unsigned Banks = Cfg.num_banks;
@@ -358,7 +359,7 @@ module ntw_bias_walker
         end
         // A failed probe (user = 1, or an error on both reads) leaves the page's bias unknown.
         // A flip to device bias ends aborted and sends nothing, and a flip to host bias walks the
-        // page as for device bias.
+        // page, whose walk gives up only device-bias lines.
         CMD_PROBE: begin
           if (table_walker_command_done) begin
             command_line_q <= '0;
@@ -414,11 +415,15 @@ module ntw_bias_walker
             command_state_q <= CMD_DONE;
           end
         end
-        // A failed update read writes nothing. The page then answers host bias, which
-        // completes a flip to host bias and aborts a flip to device bias. The flag is set only
-        // with the move to CMD_DONE, where it reaches no bias check.
+        // A failed update read writes nothing. A flip to host bias then completes with its page
+        // owed host bias by the table unit, or, with no owed entry for its line, walks and asks
+        // again. A flip to device bias ends aborted. The flag is set only with the move to
+        // CMD_DONE, where it reaches no bias check.
         CMD_UPDATE: begin
-          if (table_walker_command_done) begin
+          if (table_walker_command_done && table_walker_held) begin
+            command_state_q <= CMD_INVALIDATE;
+            command_line_q  <= '0;
+          end else if (table_walker_command_done) begin
             command_state_q   <= CMD_DONE;
             command_aborted_q <= table_walker_read_failed && command_to_device_q;
           end
@@ -513,7 +518,9 @@ module ntw_bias_walker
   assign snoop_op_bank = bank_of(snoop_op.line_addr, BankBits);
   assign walker_table_snoop_req = (snoop_state_q == SNP_UPDATE);
   assign walker_snoop_page = snoop_page_q;
-  assign pending_pop = (snoop_state_q == SNP_UPDATE) && table_walker_snoop_done;
+  // a flip held for want of an owed entry keeps its place and walks its page again
+  assign pending_pop = (snoop_state_q == SNP_UPDATE) && table_walker_snoop_done
+      && !table_walker_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -58,6 +58,7 @@ module ntw_host_agent
     input logic [PageAddrWidth-1:0] bias_host_hold_page,
     output logic host_bias_page_busy,
     input logic [SnoopIdWidth:0] bias_host_record_free,
+    output logic [SnoopIdWidth:0] host_bias_record_claim,
 
     // errors and counters
     output logic host_ctrl_err_valid,
@@ -331,6 +332,7 @@ module ntw_host_agent
 
   assign record_claim = record_claim_q + (SnoopIdWidth + 1)'(snp_valid_q);
   assign record_full = (record_claim >= bias_host_record_free);
+  assign host_bias_record_claim = record_claim;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
