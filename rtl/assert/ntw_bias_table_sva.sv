@@ -1,5 +1,6 @@
 module ntw_bias_table_sva
   import ntw_pkg::*;
+  import ntw_bias_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
     localparam int unsigned Copies = Cfg.bias_copies,
@@ -13,6 +14,24 @@ module ntw_bias_table_sva
     input logic table_take_snoop,
     input logic table_take_command,
     input logic table_take_fill,
+    input logic table_take_owed,
+    input logic owed_gate_q,
+    input logic reads_table_waiting,
+    input logic table_write_bit_q,
+    input logic table_new_bit_q,
+    input mem_wr_req_t bias_mem_wr,
+    input logic [LineWords-1:0][TableWordBits-1:0] owed_line_mask,
+    input logic [OwedLines-1:0] owed_valid_q,
+    input logic [OwedLines-1:0] owed_match,
+    input logic table_promise,
+    input logic table_room,
+    input logic table_walker_held,
+    input logic table_tracker_record_valid,
+    input logic [Cfg.num_banks-1:0] table_bank_fill_valid,
+    input logic [LinePageBits-1:0] table_page_pos,
+    input logic fill_unknown,
+    input logic table_owed_q,
+    input logic table_bad_q,
     input logic reads_table_empty,
     input logic walker_table_command_update,
     input logic table_update_q,
@@ -32,11 +51,50 @@ module ntw_bias_table_sva
 
   // one request taken at a time, and a read-modify-write only with no snoop read in flight
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {table_take_snoop, table_take_command, table_take_fill}
+      {table_take_snoop, table_take_command, table_take_fill, table_take_owed}
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      table_take_snoop || (table_take_command && walker_table_command_update)
+      table_take_snoop || (table_take_command && walker_table_command_update) || table_take_owed
       |-> reads_table_empty);
+
+  // a write of owed bits starts with no snoop check waiting, and the walkers' writes after it
+  // wait for a snoop read load
+  assert property (@(posedge clk) disable iff (!rst_n) table_take_owed |-> !reads_table_waiting);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed_gate_q |-> !table_take_snoop && !(table_take_command && walker_table_command_update));
+
+  // every write clears the owed bits of its line, and a flip's write sets its page's bit
+  logic [LinePages-1:0] set_bit;
+
+  assign set_bit = (table_write_bit_q && table_new_bit_q) ? (LinePages'(1) << table_page_pos) : '0;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_mem_wr_valid |-> ((bias_mem_wr.data & owed_line_mask & ~set_bit) == '0));
+
+  // a flip to host bias that cannot keep its page owed is held, and only then
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_promise |-> table_write_bit_q && !table_new_bit_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_promise && !table_room |=> table_walker_held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_promise && table_room |=> !table_walker_held);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owed_match));
+
+  // a bank miss whose read failed is answered host bias when its page is owed, and otherwise
+  // records its page and is not answered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_unknown |-> table_bank_fill_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_tracker_record_valid |-> fill_unknown);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (table_bank_fill_valid != '0) && table_bad_q |-> table_owed_q);
+
+  cover property (@(posedge clk) disable iff (!rst_n) table_take_owed);
+  cover property (@(posedge clk) disable iff (!rst_n) table_promise && (owed_match == '0));
+  cover property (@(posedge clk) disable iff (!rst_n) table_promise && (owed_match != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) table_tracker_record_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) (table_bank_fill_valid != '0) && table_bad_q);
+  cover property (@(posedge clk) disable iff (!rst_n) owed_valid_q == '1);
 
   // a fill answers the miss at the head of its own copy
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -60,7 +118,7 @@ module ntw_bias_table_sva
       walker_request_q <= 1'b0;
     end else if (table_take_snoop || table_take_command) begin
       walker_request_q <= 1'b1;
-    end else if (table_take_fill) begin
+    end else if (table_take_fill || table_take_owed) begin
       walker_request_q <= 1'b0;
     end
   end
@@ -70,7 +128,7 @@ module ntw_bias_table_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walker_reads_q <= '0;
-    end else if (table_take_snoop || table_take_command || table_take_fill) begin
+    end else if (table_take_snoop || table_take_command || table_take_fill || table_take_owed) begin
       walker_reads_q <= '0;
     end else if (table_read_taken && (walker_reads_q != 2'd3)) begin
       walker_reads_q <= walker_reads_q + 1'b1;
@@ -96,7 +154,8 @@ module ntw_bias_table_sva
       rsp_retry |=> table_reads_reading && $stable(table_reads_line_addr));
   assert property (@(posedge clk) disable iff (!rst_n)
       retry_wait_q |-> !bias_mem_wr_valid && !table_walker_command_done && !table_walker_snoop_done
-                       && !table_take_snoop && !table_take_command && !table_take_fill);
+                       && !table_take_snoop && !table_take_command && !table_take_fill
+                       && !table_take_owed);
   assert property (@(posedge clk) disable iff (!rst_n)
       walker_request_q |-> walker_reads_q <= 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,7 +181,7 @@ module ntw_bias_table_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_failed_q <= 1'b0;
-    end else if (table_take_snoop || table_take_command || table_take_fill) begin
+    end else if (table_take_snoop || table_take_command || table_take_fill || table_take_owed) begin
       read_failed_q <= 1'b0;
     end else if (reads_table_rsp) begin
       read_failed_q <= mem_bias_rd.poison || mem_bias_rd.error;
@@ -152,7 +211,8 @@ module ntw_bias_table_sva
 
   logic unused_rsp_fields;
 
-  assign unused_rsp_fields = ^{mem_bias_rd.index, mem_bias_rd.data};
+  assign unused_rsp_fields = ^{mem_bias_rd.index, mem_bias_rd.data, bias_mem_wr.index,
+      bias_mem_wr.line_addr, bias_mem_wr.poison};
 
 endmodule
 

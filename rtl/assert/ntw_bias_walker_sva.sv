@@ -26,6 +26,7 @@ module ntw_bias_walker_sva
     input logic walker_table_snoop_req,
     input logic table_walker_command_done,
     input logic table_walker_read_failed,
+    input logic table_walker_held,
     input logic tracker_walker_snoop_checked,
     input logic tracker_walker_record_valid,
     input logic [PendingCountWidth-1:0] walker_tracker_pending_free,
@@ -83,8 +84,9 @@ module ntw_bias_walker_sva
 
   // A flip to host bias never aborts. A failed read ends a flip to device bias aborted in the
   // next cycle, a failed probe starts the walk of a flip to host bias, and a failed update
-  // read completes it. The flag is clear during the update, so the page's bias checks then are
-  // unchanged.
+  // read completes it with the page owed host bias, or walks the page again when the table unit
+  // has no owed entry for it. The flag is clear during the update, so the page's bias checks
+  // then are unchanged.
   logic command_read_failed;
 
   assign command_read_failed = table_walker_command_done && table_walker_read_failed;
@@ -100,10 +102,16 @@ module ntw_bias_walker_sva
       |=> !bias_ctrl_done && walker_command_device);
   assert property (@(posedge clk) disable iff (!rst_n)
       command_read_failed && !walker_command_to_device && walker_table_command_update
-      |=> bias_ctrl_done && !bias_ctrl_aborted);
+      && !table_walker_held |=> bias_ctrl_done && !bias_ctrl_aborted);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_walker_command_done && table_walker_held
+      |-> !walker_command_to_device && walker_table_command_update);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_walker_command_done && table_walker_held |=> !bias_ctrl_done && walker_command_device);
 
   cover property (@(posedge clk) disable iff (!rst_n)
       command_read_failed && !walker_command_to_device && !walker_table_command_update);
+  cover property (@(posedge clk) disable iff (!rst_n) table_walker_command_done && table_walker_held);
 
   // the page stays out of victim choice from before its commit until its tags are converted
   assert property (@(posedge clk) disable iff (!rst_n)
