@@ -46,6 +46,7 @@ module tb_bias_tracker;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
   logic [SnoopIdWidth:0] bias_host_record_free;
+  logic [SnoopIdWidth:0] host_bias_record_claim;
   logic ctrl_bias_cmd_valid;
   logic bias_ctrl_cmd_ready;
   logic [PageAddrWidth-1:0] ctrl_bias_cmd_page;
@@ -100,6 +101,7 @@ module tb_bias_tracker;
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
       .bias_host_record_free(bias_host_record_free),
+      .host_bias_record_claim(host_bias_record_claim),
       .ctrl_bias_cmd_valid(ctrl_bias_cmd_valid),
       .bias_ctrl_cmd_ready(bias_ctrl_cmd_ready),
       .ctrl_bias_cmd_page(ctrl_bias_cmd_page),
@@ -166,6 +168,33 @@ module tb_bias_tracker;
       value[word*32+:32] = 32'(line_addr) * 32'h9E37_79B9 ^ 32'(word * 32'h85EB_CA6B);
     end
     return value;
+  endfunction
+
+  // pages owed host bias: a flip to host bias whose update read failed leaves its page host bias
+  // until a write of its table line, which clears every owed bit of the line
+  bit owed_page[logic [PageAddrWidth-1:0]];
+  int unsigned owed_writes;
+  int unsigned line_reads[logic [LineAddrWidth-1:0]];
+
+  function automatic bit line_failing(input logic [LineAddrWidth-1:0] line_addr);
+    return bad_line.exists(line_addr) || error_line.exists(line_addr);
+  endfunction
+
+  function automatic logic [DataWidth-1:0] owed_bits(input logic [LineAddrWidth-1:0] line_addr);
+    logic [DataWidth-1:0] bits;
+    bits = '0;
+    foreach (owed_page[page]) begin
+      if (table_line(page) == line_addr) bits[table_bit(page)] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  function automatic void clear_owed(input logic [LineAddrWidth-1:0] line_addr);
+    logic [PageAddrWidth-1:0] pages[$];
+    foreach (owed_page[page]) begin
+      if (table_line(page) == line_addr) pages.push_back(page);
+    end
+    foreach (pages[index]) owed_page.delete(pages[index]);
   endfunction
 
   function automatic bit ref_bias(input logic [PageAddrWidth-1:0] page);
@@ -350,6 +379,7 @@ module tb_bias_tracker;
       end
     end
     command_flip.active = 0;
+    owed_page.delete();
     retry_open = 0;
     reads_before_repeat = 0;
     pair_open = 0;
@@ -405,6 +435,7 @@ module tb_bias_tracker;
         bank_bias_req[requester].page  = presented[requester].page;
       end
     end
+    host_bias_record_claim = (SnoopIdWidth + 1)'(host_open + (presented[Banks].presented ? 1 : 0));
     host_bias_page_busy = host_page_busy_drive;
     bank_bias_flip_lost = '0;
     if (loss_pulse > 0) begin
@@ -587,7 +618,7 @@ module tb_bias_tracker;
           logic [PageAddrWidth-1:0] page;
           bit expected;
           page = slots[requester][slot].page;
-          expected = (bad_line.exists(table_line(page)) || error_line.exists(table_line(page)))
+          expected = (line_failing(table_line(page)) || owed_page.exists(page))
               ? 1'b0 : ref_bias(page);
           // a table write between acceptance and answer leaves either value; a page under a
           // snoop-started flip answers the host device bias
@@ -648,6 +679,12 @@ module tb_bias_tracker;
         line = int'(bias_bank_op[bank].line_addr[5:0]);
         check(int'(bank_of(bias_bank_op[bank].line_addr, BankBits)) == int'(bank),
               "line operation sent to the wrong bank");
+        // a check whose table read failed starts a flip of its page to host bias
+        if (!in_command(page) && !in_snoop_flip(page) && line_failing(table_line(page))
+            && !owed_page.exists(page)) begin
+          snoop_flips[page] = '{active: 1'b1, page: page, to_device: 1'b0, start: cycle_count,
+                                abort_kind: ABORT_NONE, default: '0};
+        end
         check(in_command(page) || in_snoop_flip(page), $sformatf(
               "line operation for page %h, not flipping", page));
         if (in_command(page)) begin
@@ -766,13 +803,13 @@ module tb_bias_tracker;
         if (handled) begin
           if (command_update && fault == FAULT_ERROR) begin
             command_flip.update_errors++;
-            final_error = (command_flip.update_errors == TableReadTries);
+            final_error = (command_flip.update_errors % TableReadTries == 0);
             command_flip.update_failed = final_error;
           end else if (command_update) begin
             command_flip.update_failed = bad_line.exists(bias_mem_rd.line_addr);
           end else if (fault == FAULT_ERROR) begin
             snoop_flips[snoop_page].update_errors++;
-            final_error = (snoop_flips[snoop_page].update_errors == TableReadTries);
+            final_error = (snoop_flips[snoop_page].update_errors % TableReadTries == 0);
             snoop_flips[snoop_page].update_failed = final_error;
           end else begin
             snoop_flips[snoop_page].update_failed = bad_line.exists(bias_mem_rd.line_addr);
@@ -790,6 +827,8 @@ module tb_bias_tracker;
           final_error: final_error
       });
       table_reads++;
+      line_reads[bias_mem_rd.line_addr] = line_reads.exists(bias_mem_rd.line_addr)
+          ? line_reads[bias_mem_rd.line_addr] + 1 : 1;
       if (bias_mem_rd.index != '0) begin
         snoop_reads++;
       end
@@ -809,7 +848,8 @@ module tb_bias_tracker;
             $sformatf("table line %h written after a poisoned read of page %h", line_addr,
                       command_flip.page));
       foreach (snoop_flips[page]) begin
-        check(!(snoop_flips[page].active && snoop_flips[page].update_failed), $sformatf(
+        check(!(snoop_flips[page].active && snoop_flips[page].update_failed
+                && table_line(page) == line_addr), $sformatf(
               "table line %h written after the poisoned update read of page %h", line_addr, page));
       end
       // no snoop read may be in flight across a table write
@@ -817,10 +857,17 @@ module tb_bias_tracker;
         check(read_pending[index].index == '0, "table write with a snoop table read in flight");
       end
       old_line = table_mem.exists(line_addr) ? table_mem[line_addr] : initial_line(line_addr);
-      changed = old_line ^ bias_mem_wr.data;
+      // owed bits are written host bias by every write of their line, and by a write of their
+      // own
+      check((bias_mem_wr.data & owed_bits(line_addr)
+             & ~((command_flip.active && command_flip.to_device
+                  && table_line(command_flip.page) == line_addr)
+                 ? (DataWidth'(1) << table_bit(command_flip.page)) : '0)) == '0, $sformatf(
+            "table line %h written with a bit owed host bias set", line_addr));
+      changed = (old_line ^ bias_mem_wr.data) & ~owed_bits(line_addr);
       found = 0;
       if (command_flip.active && table_line(command_flip.page) == line_addr
-          && changed == (DataWidth'(1) << table_bit(command_flip.page))) begin
+          && (changed == (DataWidth'(1) << table_bit(command_flip.page)) || changed == '0)) begin
         found = 1;
         check(bias_mem_wr.data[table_bit(command_flip.page)] == command_flip.to_device,
               "command table write sets the wrong bias");
@@ -849,8 +896,14 @@ module tb_bias_tracker;
           last_written_page = page;
         end
       end
+      // a write of owed bits alone
+      if (!found && changed == '0 && owed_bits(line_addr) != '0) begin
+        found = 1;
+        owed_writes++;
+      end
       check(found, "table write outside a flip, or of more than the flipped page's bit");
       table_mem[line_addr] = bias_mem_wr.data;
+      clear_owed(line_addr);
       last_table_write = cycle_count;
       table_updates++;
       write_rsp_due.push_back(cycle_count + longint'($urandom_range(40, 8)));
@@ -872,6 +925,9 @@ module tb_bias_tracker;
       check(!bias_ctrl_aborted || !command_flip.table_written, "aborted flip wrote the table");
       check(bias_ctrl_event_flip_abort == bias_ctrl_aborted, "abort event differs from status");
       aborts_seen += bias_ctrl_aborted ? 1 : 0;
+      if (!command_flip.to_device && command_flip.update_failed) begin
+        owed_page[command_flip.page] = 1;
+      end
       command_flip.active = 0;
       commands_done++;
     end else begin
@@ -885,6 +941,9 @@ module tb_bias_tracker;
           && (snoop_flips[page].table_written || snoop_flips[page].update_failed)
           && bias_ctrl_event_flip && !bias_ctrl_done) begin
         check(!retry_open, "snoop-started flip done before a failed read was repeated");
+        if (snoop_flips[page].update_failed) begin
+          owed_page[page] = 1;
+        end
         snoop_flips[page].active = 0;
         snoop_flips_done++;
         break;
@@ -1106,7 +1165,7 @@ module tb_bias_tracker;
     check(!presented[requester].presented && slot < Lookups, $sformatf(
           "no lookup slot of requester %0d free", requester));
     presented[requester] = '{presented: 1'b1, page: page, index: SnoopIdWidth'(slot)};
-    for (int unsigned waited = 0; waited < 2000
+    for (int unsigned waited = 0; waited < 20000
          && (presented[requester].presented || slots[requester][slot].busy); waited++) begin
       tick();
     end
@@ -1115,17 +1174,32 @@ module tb_bias_tracker;
     device = answer_device[requester][slot];
   endtask
 
-  // a lookup of a page of a poisoned or failing table line reads the line and answers host bias
+  // A lookup of a page of a poisoned or failing table line answers host bias. For a page owed
+  // host bias it reads the line once; any other page is first walked, as a flip to host bias
+  // that the failed read starts, and is owed host bias after it.
   task automatic lookup_failed(input int unsigned requester,
                                input logic [PageAddrWidth-1:0] page);
     int unsigned reads_before;
+    bit owed_before;
     bit device;
-    reads_before = table_reads;
+    reads_before = line_reads.exists(table_line(page)) ? line_reads[table_line(page)] : 0;
+    owed_before = owed_page.exists(page);
     lookup_page(requester, page, device);
     check(!device, $sformatf("page %h of a failed table line answered device bias", page));
-    check(table_reads == reads_before + 1, $sformatf(
-          "%0d table reads for a lookup of page %h of a failed line, its word still cached",
-          table_reads - reads_before, page));
+    if (owed_before) begin
+      check(line_reads[table_line(page)] == reads_before + 1, $sformatf(
+            "%0d table reads for a lookup of page %h owed host bias, its word still cached",
+            line_reads[table_line(page)] - reads_before, page));
+    end else begin
+      for (int unsigned waited = 0; waited < 2000 && !snoop_flips.exists(page); waited++) begin
+        tick();
+      end
+      check(snoop_flips.exists(page), $sformatf(
+            "failed lookup of page %h started no flip to host bias", page));
+      wait_snoop_flips(20000);
+      check(owed_page.exists(page), $sformatf(
+            "page %h of a failed table line not owed host bias after its walk", page));
+    end
   endtask
 
   // one command flip, waited for, with the number of aborts and table writes it added
@@ -1461,19 +1535,24 @@ module tb_bias_tracker;
 
   // A table line that answers every read with SLVERR fails a walker's read at its second error,
   // and the flip ends with nothing written: a command flip to host bias whose update reads fail
-  // completes, one to device bias ends aborted after its walk, one to device bias whose probe
-  // reads fail ends aborted with nothing sent, one to host bias whose probe and update reads
-  // fail walks the page and completes, and a snoop-started flip whose update reads fail
-  // completes and frees its place in the record. Host checks of pages in another line go on
-  // while the line fails, and the pages of the failing line answer host bias, uncached.
+  // completes with its page owed host bias, one to device bias ends aborted after its walk, one
+  // to device bias whose probe reads fail ends aborted with nothing sent, and one to host bias
+  // whose probe and update reads fail walks the page and completes. Host checks of pages in
+  // another line go on while the line fails, and the pages of the failing lines answer host
+  // bias, uncached, each walked once before it is owed. With the four owed lines taken, a
+  // snoop-started flip of a fifth failing line keeps its place and walks its page again until
+  // one of the four reads again, is written and frees its entry; the flip then completes and
+  // frees its place.
   task automatic error_line_flips();
     logic [PageAddrWidth-1:0] page;
     logic [LineAddrWidth-1:0] line_addr;
     logic [DataWidth-1:0] line_before;
     logic [PageAddrWidth-1:0] saved_hosts[$];
+    logic [PageAddrWidth-1:0] first_page;
     int unsigned aborts_before;
     int unsigned updates_before;
     int unsigned checks_before;
+    int unsigned owed_writes_before;
     int unsigned aborts;
     int unsigned writes;
     longint started;
@@ -1481,6 +1560,7 @@ module tb_bias_tracker;
 
     lookup_pct = 0;
     repeat (100) tick();
+    first_page = page_with_bias(1'b1, 512 * 21);
 
     // command flips whose line starts to fail after their probe read, in each direction
     for (int unsigned round = 0; round < 2; round++) begin
@@ -1555,7 +1635,8 @@ module tb_bias_tracker;
     check(table_mem[line_addr] == line_before, "table line changed by a flip of a failing line");
     lookup_failed(0, page);
 
-    // snoop-started flip whose line starts to fail after the host check that started it
+    // snoop-started flip whose line starts to fail after the host check that started it, with
+    // four failing lines owed
     page = page_with_bias(1'b1, 512 * 29);
     line_addr = table_line(page);
     line_before = table_mem[line_addr];
@@ -1566,10 +1647,30 @@ module tb_bias_tracker;
     check(device && snoop_flips.exists(page), $sformatf(
           "host check of device-bias page %h started no flip", page));
     error_line[line_addr] = 1;
+    for (int unsigned waited = 0; waited < 20000
+         && snoop_flips[page].update_errors < 2 * TableReadTries; waited++) begin
+      tick();
+    end
+    check(snoop_flips[page].active && snoop_flips[page].update_errors >= 2 * TableReadTries,
+          $sformatf("snoop-started flip of a fifth failing line ended after %0d update reads",
+                    snoop_flips[page].update_errors));
+    check(int'(bias_host_record_free) == RecordPlaces - 1,
+          "snoop-started flip held for an owed entry did not keep its place");
+
+    // the first owed line reads again: a check of its page reads it, answers host bias and the
+    // line is written, which frees the entry that the held flip takes
+    error_line.delete(table_line(first_page));
+    owed_writes_before = owed_writes;
+    lookup_page(0, first_page, device);
+    check(!device, $sformatf("page %h owed host bias answered device bias once its line read again",
+                             first_page));
     wait_snoop_flips(20000);
-    check(snoop_flips[page].update_errors == TableReadTries && snoop_flips[page].update_failed,
-          "update reads of the snoop-started flip on a failing line not failed after two errors");
-    check(table_updates == updates_before, $sformatf(
+    check(owed_writes > owed_writes_before && !owed_page.exists(first_page)
+          && !ref_bias(first_page), $sformatf(
+          "owed bit of page %h not written once its line read again", first_page));
+    check(snoop_flips[page].update_failed && owed_page.exists(page),
+          "update reads of the snoop-started flip on a failing line not failed");
+    check(table_updates == updates_before + owed_writes - owed_writes_before, $sformatf(
           "%0d table writes after failed update reads", table_updates - updates_before));
     check(table_mem[line_addr] == line_before, "table line changed by a failed update");
     repeat (5) tick();
@@ -1657,6 +1758,7 @@ module tb_bias_tracker;
     update_fault = FAULT_NONE;
     update_fault_reads = 0;
     update_faults = 0;
+    owed_writes = 0;
     probe_fault = FAULT_NONE;
     probe_fault_reads = 0;
     probe_faults = 0;
@@ -1888,15 +1990,16 @@ module tb_bias_tracker;
     withhold_grants = 0;
     answer_on_abort = 0;
 
-    // a poisoned table line: host bias, not cached
+    // a poisoned table line: host bias, not cached; the first lookup walks the page, which is
+    // owed host bias after it, and each later lookup reads the line once
     flip_page = DevPage0 + PageAddrWidth'(512 * 3);
     bad_line[table_line(flip_page)] = 1;
     lookup_pct = 0;
     repeat (1500) tick();
+    lookup_failed(0, flip_page);
     reads_before = table_reads;
     for (int unsigned round = 0; round < 3; round++) begin
-      presented[0] = '{presented: 1'b1, page: flip_page, index: '0};
-      repeat (120) tick();
+      lookup_failed(0, flip_page);
     end
     check(table_reads - reads_before == 3, $sformatf(
           "poisoned table word cached (%0d reads for 3 lookups)", table_reads - reads_before));

@@ -58,6 +58,7 @@ module tb_host_agent;
   logic [PageAddrWidth-1:0] bias_host_hold_page;
   logic host_bias_page_busy;
   logic [SnoopIdWidth:0] bias_host_record_free;
+  logic [SnoopIdWidth:0] host_bias_record_claim;
   logic host_ctrl_err_valid;
   err_rec_t host_ctrl_err;
   logic host_ctrl_event_message;
@@ -115,6 +116,7 @@ module tb_host_agent;
       .bias_host_hold_page(bias_host_hold_page),
       .host_bias_page_busy(host_bias_page_busy),
       .bias_host_record_free(bias_host_record_free),
+      .host_bias_record_claim(host_bias_record_claim),
       .host_ctrl_err_valid(host_ctrl_err_valid),
       .host_ctrl_err(host_ctrl_err),
       .host_ctrl_event_message(host_ctrl_event_message),
