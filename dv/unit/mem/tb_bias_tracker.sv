@@ -1679,6 +1679,13 @@ module tb_bias_tracker;
     lookup_failed(Banks, page);
     check(!snoop_flips[page].active, "host check of a failing line started a flip");
 
+    // a host check of another page of a failing line answers host bias and walks the page,
+    // which its line's entry then owes host bias
+    page = page_with_bias(1'b1, int'(page - DevPage0) + 1);
+    check(table_line(page) == line_addr && !owed_page.exists(page),
+          "second page not in the failing line");
+    lookup_failed(Banks, page);
+
     error_line.delete();
     check(!retry_open, "a failed read not repeated");
     repeat (20) tick();
