@@ -339,8 +339,8 @@ install enables are driven from flops.
 
 The bias tracker is made of the units below. ``ntw_bias_tracker`` itself
 counts the open snoop checks, merges the answers to the banks and the host
-agent, records device-bias snoop pages for the walker and registers the flip
-page for the banks.
+agent, records for the walker the pages of device-bias snoops and of checks
+whose table read failed, and registers the flip page for the banks.
 
 .. list-table::
    :header-rows: 1
@@ -354,8 +354,8 @@ page for the banks.
        bank miss queue
    * - ``ntw_bias_table``
      - The table unit: choice of the next fill, the four recent words, the
-       entry valid bits shared by the copies, and the table line read,
-       read-modify-write and result
+       entry valid bits shared by the copies, the table line read,
+       read-modify-write and result, and the pages owed host bias
    * - ``ntw_bias_snoop_reads``
      - The snoop miss queue, the 16 snoop table reads in flight, the counters
        that bound how often they pass the table unit, the read port shared with
@@ -434,14 +434,49 @@ that returns poison, or a second error, has failed: it goes to ``TU_FINISH``
 with nothing written, drops the word from the bias cache and answers the
 walker with ``table_walker_read_failed``. So a table line that keeps failing
 holds the table unit, and the fills and flips behind it, for two reads of the
-flip only. The snoop context then
-frees its entry with no write. The command context sends a flip to host bias
-from ``CMD_PROBE`` to ``CMD_INVALIDATE``, to walk the page as for device bias,
-and ends it from ``CMD_UPDATE`` without ``command_aborted_q``. A flip to device
-bias goes to ``CMD_DONE`` with ``command_aborted_q`` set, at once from
-``CMD_PROBE`` with no line operation sent, and from ``CMD_UPDATE`` only as it
-moves to ``CMD_DONE``, so the page's bias checks during ``CMD_UPDATE`` are
-unchanged.
+flip only. The command context sends a flip to host bias whose probe failed
+from ``CMD_PROBE`` to ``CMD_INVALIDATE``, whose walk gives up only DC and DD
+lines. A flip to device bias goes to ``CMD_DONE`` with ``command_aborted_q``
+set, at once from ``CMD_PROBE`` with no line operation sent, and from
+``CMD_UPDATE`` only as it moves to ``CMD_DONE``, so the page's bias checks
+during ``CMD_UPDATE`` are unchanged.
+
+A flip to host bias whose update read fails, or whose write's B response
+carries an error, leaves its page owed host bias in the table unit. The unit
+holds four table lines, each with a key (the line within the table) and a
+512-bit mask of owed pages, in flops beside the recent words. At
+``TU_FINISH`` the failed update sets the page's bit in its line's entry, or
+takes a free entry, and the context ends as after a write: the snoop context
+frees its place, and the command context ends from ``CMD_UPDATE`` without
+``command_aborted_q``. With no entry free, the table unit answers
+``table_walker_held``, the context walks the page again, the snoop context
+without freeing its place, and every entry becomes due. Every table unit read
+clears its line's owed bits as the line arrives, before the word is compared,
+installed or written back, so a write of the line ends its owed bits and
+frees the entry. The snoop table reads compare the page at the head of their
+answer queue with the entries a cycle ahead, as they compare it with the
+pending pages, and a good answer of an owed line, like a good fill or probe
+read, makes the entry due. A due entry is written (``TU_OWN_OWED``, a read and
+a write, with no second read after an error) when the table unit has no
+walker request and no fill, no snoop read is in flight and no snoop check
+waits. The write holds the snoop loads as an update does, and after it
+``owed_gate_q`` keeps the walkers' updates waiting until one snoop read has
+been loaded, so that a waiting snoop read meets the write and at most one
+update of each flip context before its load.
+
+A bias check whose table read fails answers host bias. For a page that is not
+owed, the snoop read's answer carries the failure
+(``reads_tracker_answer_unknown``), and the tracker records the page as for a
+device-bias answer. A failed fill for a page that is not owed is not
+answered. The table unit offers its page to the tracker
+(``table_tracker_record_valid``) and returns to ``TU_IDLE`` without popping
+the miss, which is taken again once the page's flip has ended. The tracker
+records the page only when no check records one in that cycle and the host
+agent's claims on the record (``host_bias_record_claim``) leave a place free,
+counting a snoop transfer in the same cycle unless a place is already held
+back. When none is free, ``place_wait_q`` holds one place back from the host
+agent (``bias_host_record_free``) until the page is recorded or its miss is
+answered, so the claims drain and the place frees for the miss.
 
 A host-to-device command flip acquires the page's lines, freezes the page,
 commits and then converts the lines. An acquisition reports its line owned
@@ -473,7 +508,11 @@ Bank lookups of a page wait while a command flips it to host bias
 (``page_flipping``) and while it has a recorded snoop-started flip
 (``walker_pending_page``), both in ``ntw_bias_lookup``. A line operation waits
 at S2 for its line's MSHR to free and for its line's eviction entry to be
-released. Every line operation other than an acquisition passes over an MSHR
+released. ``LOP_INVALIDATE`` acts only on a line in DC or DD, and waits only
+for an MSHR whose lookup answered device bias and for an eviction entry with a
+device memory write (``evict_host_s2`` low), because its page's bias may not
+be known. A line that the host granted, its MSHR and its WRITEBACK are left to
+go on as usual. Every line operation other than an acquisition passes over an MSHR
 in its bias lookup (``mshr_bias_pending``, ``MS_BIAS_REQ`` or
 ``MS_BIAS_WAIT``), whether the MSHR is a new miss or was re-armed after losing
 its line. Such an MSHR has sent nothing and its line is not cached, so there

@@ -1512,74 +1512,78 @@ Responses
 
 OKAY and EXOKAY are both taken as success. SLVERR or DECERR on a read poisons
 every word of the fill and logs ``AXI_READ``. On a write, SLVERR or DECERR logs
-``AXI_WRITE`` and has no other effect. A table read that returns an error logs
-``AXI_READ``, and one that returns ``user`` = 1 without an error logs
-``POISON_IN`` with the fields of ``AXI_READ``, which give bank zero, the bias
-tracker's slot in the set field and way bit 0 set, and name no table line. A
-bias check whose table read fails in either way takes the page as host bias,
-and the table word is not cached.
+``AXI_WRITE`` and has no other effect on a bank's write. A table read that
+returns an error logs ``AXI_READ``, and one that returns ``user`` = 1 without an
+error logs ``POISON_IN`` with the fields of ``AXI_READ``, which give bank zero,
+the bias tracker's slot in the set field and way bit 0 set, and name no table
+line.
 
 A flip reads its page's table line for its table update, and a command flip
 also reads it first to find the page's bias (its table probe). When either
 read returns SLVERR or DECERR, the line is read once more. The read has failed
 when it returns ``user`` = 1, or when the second read also returns SLVERR or
-DECERR. Nothing is written from a failed read, and the bias cache copies drop
-the table word, so later checks of the page read the line and answer host bias
-for as long as it is poisoned or returns an error. The flip then ends as in the
-table below, so a table line that keeps returning an error holds the bias
-tracker for two reads of each flip. The flip times in `Bias flips and the
-host`_ and the snoop bound count the second read, which goes to the port ahead
-of the snoop table reads.
+DECERR. A bias check's table read fails at its first SLVERR, DECERR or
+``user`` = 1. Nothing is written from a failed read, the table word is not
+cached, and the bias cache copies drop the word of a flip's page. The flip
+times in `Bias flips and the host`_ and the snoop bound count the second read,
+which goes to the port ahead of the snoop table reads.
+
+A table line may fail for a while and then read correctly again, so the block
+keeps what it has given the host on the strength of a failed read. A page
+given to the host that way is owed host bias. The block holds the owed pages
+of up to four table lines. Every later read of such a line takes an owed
+page's bit as host bias before the word is used or cached, and every write of
+the line writes the line's owed bits as host bias and ends them. A read of an
+owed line that succeeds makes the block write the line, as soon as the table
+unit has no other request and no snoop check waits. That write takes the
+place of a table unit request in progress in the bounds of this
+specification, which it does not lengthen. A reset of the block ends every
+owed page.
+
+The outcome of a failed read is as follows.
+
+* A bias check of a page that is owed host bias answers host bias.
+* A snoop check of any other page that no flip holds answers host bias, and
+  the page is recorded for a flip to host bias as for a snoop to a device-bias
+  page.
+* A bank miss to any other page records its page in the same way and is
+  looked up again once that flip has ended. It takes a place of the record
+  that no open snoop can claim. While it waits for one, the block holds one
+  place back from new snoops. Its lookup then ends at most 122,716 cycles
+  (large build) or 122,984 (small) after the answer of its failed read. These
+  are the check part of the snoop bound (2,225), the end of the walk at the
+  head of the record with a command flip's hold (3,311, small 3,319), one
+  table read to record the page (2,156), the recorded flip (112,868, small
+  113,128) and the table read after it (2,156).
+* A command flip to device bias ends at once with ``DONE`` and ``ABORTED``
+  when its probe fails, with no line operation sent and nothing written. When
+  its update read fails, it ends with ``DONE`` and ``ABORTED``, nothing is
+  written, the page keeps its bias, and the lines that its walk converted stay
+  DC or DD.
+* A command flip to host bias whose probe fails walks the page as every flip
+  to host bias does (see `Bias flips and the host`_), which leaves a
+  host-bias page unchanged, and then makes its update as usual.
+* A flip to host bias, started by command or by a snoop, whose update read
+  fails, or whose table write returns SLVERR or DECERR, completes with its
+  page owed host bias. A command flip ends with ``DONE`` without ``ABORTED``,
+  and a snoop-started flip frees its place in the record. When the owed pages
+  of four other table lines are held, the flip walks its page again and
+  repeats its update, until one of those lines has been written or its own
+  update succeeds. A command flip stays busy meanwhile, and a snoop-started
+  flip keeps its place in the record, and the flips recorded after it wait.
 
 A table line that returns ``user`` = 1 is poisoned and stays so, because the
 block never writes a line whose read returned ``user`` = 1 (the bits of the
-line's other pages are not known). The block relies on device memory to go on
-answering SLVERR or DECERR for a table line that has failed a flip's read in
-that way, until software recovers the line as below. If the error ends by
-itself, the line's pages take their table bits again, and after a failed
-update read the page's bit is the one from before the flip: a page whose flip
-to host bias failed then answers device bias while the host may hold its
-lines, which the block does not detect.
-
-.. list-table:: Flips whose table read fails
-   :header-rows: 1
-   :widths: 16 24 60
-
-   * - Read
-     - Flip
-     - Outcome
-   * - Table probe
-     - Command flip to host bias
-     - The flip goes on as for a device-bias page. Its walk flushes DD lines
-       to device memory and drops DC lines. If its update read also fails,
-       nothing is written and the flip ends with ``DONE``. If the update read
-       returns the line without poison or an error, the table is written as
-       usual.
-   * - Table probe
-     - Command flip to device bias
-     - The flip ends at once with ``DONE`` and ``ABORTED``. It sends no line
-       operation and writes nothing.
-   * - Table update
-     - Flip to host bias, started by command or by a snoop
-     - Nothing is written and the flip completes. A command flip sets
-       ``DONE`` without ``ABORTED``, and a flip started by a snoop frees its
-       place in the record of snoop-started pages. The page answers host
-       bias as above.
-   * - Table update
-     - Command flip to device bias
-     - Nothing is written and the flip ends with ``DONE`` and ``ABORTED``.
-       The page answers host bias, and the lines that the walk converted stay
-       DC or DD.
-
+line's other pages are not known), and its owed pages are held until a reset.
 The block does not repair a table line whose read failed, and it reports the
 failure only through the ``AXI_READ`` and ``POISON_IN`` records above, which
-do not tell a flip's read from a bias check's. Software that rewrites or remaps the line stops its traffic, runs a
-range flush over the whole address space so that no dirty line is lost, resets
-the block and writes the line before the first request to the window, as at
-initialization (see `Bias table`_). Host bias is safe for every page of the
-line, because the block then holds no line, and software can then flip by
-command the pages that it wants in device bias. The reset also clears the
-registers (see `Reset`_).
+do not tell a flip's read from a bias check's. Software that rewrites or
+remaps the line stops its traffic, runs a range flush over the whole address
+space so that no dirty line is lost, resets the block and writes the line
+before the first request to the window, as at initialization (see `Bias
+table`_). Host bias is safe for every page of the line, because the block then
+holds no line, and software can then flip by command the pages that it wants
+in device bias. The reset also clears the registers (see `Reset`_).
 
 Bias table and flips
 ====================
@@ -1649,8 +1653,7 @@ coherence, so a later snoop to them is answered as for any host-bias line. No
 line is acquired twice, so every flip to device bias ends. A flip to device
 bias also ends with ``ABORTED`` when a read of its table line fails (see
 `Responses`_). At its table probe it has acquired nothing, and at its table
-update the page answers host bias while the converted lines stay DC or DD (see
-`Responses`_).
+update the page keeps its bias while the converted lines stay DC or DD.
 
 An acquisition whose own RD_OWN or UPGRADE was allocated in its bank before
 the abort reached it, at most two cycles after the abort, still sends it, and
@@ -1688,17 +1691,22 @@ completes with ``DONE``.
 
 A flip from device to host bias marks the page as flipping from its start (the
 ``GO`` write, or the bias check of the snoop that starts it). Misses to the
-page wait until the flip ends and then use host bias. A walk flushes every line
-of the page, writing DD lines to device memory and dropping DC lines. A line
-whose MSHR has a fill or chain in progress is flushed after them, and an MSHR
-that has sent nothing yet is passed over and resolves with host bias after the
-flip. An MSHR whose line is lost after its fill and that a parked request then
+page wait until the flip ends and then use host bias. A walk flushes every
+DC and DD line of the page, writing DD lines to device memory and dropping DC
+lines, and leaves lines in S, E or M, which the host granted, as they are. A
+DC or DD line whose MSHR has a fill or chain in progress is flushed after
+them. An MSHR that has sent nothing yet is passed over and resolves with host
+bias after the flip. An MSHR that asks the host for its line, and a line whose
+WRITEBACK to the host waits in the eviction buffer, are passed over as well.
+An MSHR whose line is lost after its fill and that a parked request then
 re-arms starts again with a bias lookup, so it is passed over and waits for the
 flip in the same way. When every write has its B response, the table word is
 written in every bias cache copy and in device memory, and only then is the
-page host bias. If the update's read fails, nothing is written and the flip
-completes, with the page answering host bias as `Responses`_ gives. The flip sends no host message. A snoop to
-the page while it flips is answered as a snoop to a device-bias page and starts
+page host bias. If the update's read or write fails, the flip completes with
+the page owed host bias (see `Responses`_). A flip to host bias that has
+ended with ``DONE`` has completed in either case: every later bias check of
+the page answers host bias until a flip to device bias. The flip sends no host
+message. A snoop to the page while it flips is answered as a snoop to a device-bias page and starts
 nothing else.
 
 Every page that a snoop starts flipping is recorded, whether or not the host
@@ -1706,9 +1714,12 @@ reuses the snoop IDs, and the recorded pages are walked one after another in
 the order of their first snoops. The record holds 64 pages. A snoop to a device
 memory line holds a place in it from its transfer until its bias check has
 answered, and keeps the place when the check finds a device-bias page that is
-not yet recorded. The place is freed when that page's flip ends, with the B
-response of its table write, or with a failed read of its table update. ``host_snp_ready`` is low while every place is held. The snoop
-bound counts from the transfer and the walks need nothing from the host, so
+not yet recorded. A bank miss whose table read failed can record a page too
+(see `Responses`_). The place is freed when that page's flip ends, with the B
+response of its table write, or when its update read or write fails and the
+page is owed host bias. ``host_snp_ready`` is low while every place is held,
+and while every place but one is held and such a bank miss waits for one. The
+snoop bound counts from the transfer and the walks need nothing from the host, so
 the wait always ends. Snoops are answered without waiting for the
 walks. Flips started by snoops count in ``CNT_FLIP`` but do not change
 ``FLIP_STATUS``.
@@ -1788,7 +1799,8 @@ device memory returns every response within 64 cycles. Its table probe and
 its update's read each take the table read of the command in the flip to
 device bias table below (1,219), and the other rows of the walk take 923
 cycles (small 927). It needs nothing from the host, and a failed probe or
-update read ends it within the same time (see `Responses`_).
+update read ends it within the same time while the block has an owed entry
+for its table line (see `Responses`_).
 
 Requests that hit lines of a flipping page before the flip reaches them
 complete normally, and otherwise the order between a request and a flip is
@@ -2090,7 +2102,8 @@ the line's serial order.
      - Answered from the line's own state, RSP_I with data from DD and without
        data from DC or an absent line, and the line is dropped. The snoop
        starts a device-to-host flip unless one is already recorded for the
-       page, and never waits for its walk.
+       page, and never waits for its walk. A snoop whose check's table read
+       fails starts such a flip as `Responses`_ gives.
    * - Snoops to several device-bias pages
      - Each snoop is answered from its own line, and its bias check and table
        read do not wait for those of other snoops. Every page is recorded,
@@ -2117,12 +2130,13 @@ the line's serial order.
        commit and use device bias from it. Hits before the flip reaches their
        line complete normally, and the order between a request and the flip is
        otherwise free. After a device-to-host flip no line of the page is held
-       in a device-bias state and every dirty line is in device memory. After
-       a host-to-device flip that completed, the host holds no line of the
-       page. After one that aborted before its commit or at its table probe,
+       in a device-bias state and the data of every line that was DD is in
+       device memory. After a host-to-device flip that completed, the host
+       holds no line of the page. After one that aborted before its commit,
        the page is host bias and its lines are held as the host granted them.
-       After one whose table update read failed, the page answers host bias
-       and its converted lines stay DC or DD.
+       After one whose table probe failed, nothing has changed. After one
+       whose table update read failed, the page keeps its bias and its
+       converted lines stay DC or DD.
    * - Snoop against a host-to-device flip
      - A snoop to the page checked before the commit, or checked after the
        ``GO`` write and still unanswered when the flip starts, aborts the flip

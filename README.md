@@ -91,7 +91,10 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   snoop to a device-bias page, which is answered from the line's own state.
   Up to 64 snoop-started pages are recorded and walked in turn. A flip's
   table read that returns an error is made once more; one that fails (user
-  = 1, or a second error) ends the flip without a table write.
+  = 1, or a second error) ends the flip without a table write, and a flip to
+  host bias then leaves its page owed host bias (four table lines of owed
+  pages) until a write of its line succeeds. A bias check whose table read
+  fails records its page for a walk that gives up only DC and DD lines.
 * Device memory ports (`ntw_devmem_port`), four 512-bit AXI4 managers in the
   large build and one in the small build, each with 48 reads in flight.
 * Control (`ntw_ctrl`, `ntw_ctrl_log`, `ntw_ctrl_counters`) with APB4
