@@ -1647,8 +1647,9 @@ flip time table and holds.
        the bias cache copies drop the word after every walker read that
        returned ``user`` = 1, so the page's answer follows the line. A
        device-bias page of the same line that holds DC or DD lines also
-       answers host bias once its line is read, which is not fixed
-       (``table_poison_device_lines``).
+       answers host bias once its line is read, which was not fixed here. A
+       later change records such a page for a walk of its DC and DD lines
+       (interface specification, Responses).
      - ``mem_bias_tracker_update_error`` checks that the flipped page and
        another device-bias page of a poisoned line answer host bias from a
        table read. No test snoops a DC or DD line of a poisoned table line.
@@ -1791,16 +1792,16 @@ two of those bases false in the RTL, and both were mended.
      - High
      - Not fixed. Responses states that the block relies on device memory to
        keep answering such a line with an error until software recovers it.
-       A mend needs a record of such pages in the block. Listed as
-       ``table_error_recovers``.
+       A mend needs a record of such pages in the block. A later change keeps
+       such pages owed host bias (interface specification, Responses).
      - No test places a line whose error ends.
    * - N6
      - A device-bias page Q of a table line whose reads fail: a snoop check
        of Q reads the line, answers host bias and records no flip, and the
        host takes Q's line in M. When the error ends, Q answers device bias.
      - High
-     - Not fixed, as N5 (``table_error_recovers``; the DC and DD lines of
-       such a page are ``table_poison_device_lines``).
+     - Not fixed, as N5. A later change records such a page for a walk and
+       keeps it owed host bias (interface specification, Responses).
      - Not applicable.
    * - N7
      - The text said software learns of the failure from the ``AXI_READ``
