@@ -196,17 +196,19 @@ module ntw_bank_walker
   logic [Ways-1:0] range_match_s2;
   logic [Ways-1:0] range_ready_s2;
   logic [Ways-1:0] way_devmem_s2;
+  logic [Ways-1:0][LineAddrWidth-1:0] way_line_s2;
 
   assign walk_s2 = walk_valid_s2;
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      logic [LineAddrWidth-1:0] way_line;
-      way_line = line_of(top_bank_id, set_s2, MaxLineTagWidth'(way_tag_s2[way]), BankBits, SetBits);
-      range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
-          && (way_line < range_q.end_line)
+      way_line_s2[way] = line_of(top_bank_id, set_s2, MaxLineTagWidth'(way_tag_s2[way]), BankBits,
+                                 SetBits);
+      range_match_s2[way] = (way_state_s2[way] != LS_I)
+          && (way_line_s2[way] >= range_q.start_line) && (way_line_s2[way] < range_q.end_line)
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
-      way_devmem_s2[way] = in_devmem(way_line, ctrl_bank_devmem_base, ctrl_bank_devmem_limit);
+      way_devmem_s2[way] = in_devmem(way_line_s2[way], ctrl_bank_devmem_base,
+                                     ctrl_bank_devmem_limit);
     end
     range_ready_s2 = range_match_s2 & ~pending_ways_s2
         & ~(bias_bank_flip_frozen ? tag_walk_protect_ways_s2 : '0);
@@ -223,9 +225,10 @@ module ntw_bank_walker
 
   assign walk_tag_s2 = walk_range_s2 ? way_tag_s2[walk_way_s2] : tag_s2;
   assign walk_state_s2 = walk_range_s2 ? way_state_s2[walk_way_s2] : hit_state_s2;
-  assign walk_line_s2 = line_of(
-      top_bank_id, set_s2, MaxLineTagWidth'(walk_tag_s2), BankBits, SetBits
-  );
+  // a range pass takes its way's line as the range compare found it, so the line's hash is not
+  // made again after the way select
+  assign walk_line_s2 = walk_range_s2 ? way_line_s2[WayBits'(walk_way_s2)]
+      : line_of(top_bank_id, set_s2, MaxLineTagWidth'(tag_s2), BankBits, SetBits);
   // A line operation flushes only device-bias lines, so its dirty lines go to device memory
   // without a writeback. The window compare is made per way ahead of the range walk's way select
   // to keep it off the select path.
@@ -235,6 +238,7 @@ module ntw_bank_walker
   always_comb begin
     logic dirty;
     logic present;
+    logic held_device;
     walk_done_s2 = 1'b0;
     walk_owned_s2 = 1'b0;
     walk_retry_s2 = 1'b0;
@@ -249,8 +253,8 @@ module ntw_bank_walker
     walk_alloc_s2 = 1'b0;
     walk_alloc_upgrade_s2 = 1'b0;
     dirty = walk_state_s2 inside {LS_M, LS_DD};
-    present = walk_range_s2 ? (range_ready_s2 != '0)
-        : (hit_s2 && ((walk_op_s2 != LOP_INVALIDATE) || (hit_state_s2 inside {LS_DC, LS_DD})));
+    present = walk_range_s2 ? (range_ready_s2 != '0) : hit_s2;
+    held_device = hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD});
 
     if (walk_s2 && walk_range_s2) begin
       if (range_ready_s2 == '0) begin
@@ -289,7 +293,9 @@ module ntw_bank_walker
       end else begin
         unique case (walk_op_s2)
           LOP_INVALIDATE, LOP_FLUSH: begin
-            if (present && dirty && !evict_free_s2) begin
+            if ((walk_op_s2 == LOP_INVALIDATE) && !held_device) begin
+              walk_done_s2 = 1'b1;
+            end else if (present && dirty && !evict_free_s2) begin
               walk_retry_s2 = 1'b1;
             end else if (present) begin
               walk_tag_write_s2 = 1'b1;
