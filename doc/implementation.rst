@@ -600,13 +600,13 @@ parts of a split bank carry the instance parameters of that build's bank.
      - f398d3e
    * - ``ntw_bank_walker``
      - large
-     - 10,717
+     - 10,831
      - 370
      - 0
-     - 20.6
+     - 21.1
      - 1.8
      - ``make syn-part-ntw_large@ntw_bank_walker``
-     - 2f6b989
+     - c685d4f
    * - ``ntw_fifo_snoop_defer``
      - large
      - 1,102
@@ -745,13 +745,13 @@ parts of a split bank carry the instance parameters of that build's bank.
      - b283a57
    * - ``ntw_bias_tracker``
      - large
-     - 192,545
-     - 12,796
+     - 208,133
+     - 15,023
      - 128
-     - 109.2
-     - 9.7
+     - 282.3
+     - 5.2
      - ``make syn-unit-ntw_large@ntw_bias_tracker``
-     - 1cade96
+     - 74e4b76
    * - ``ntw_ctrl``
      - large
      - 41,598
@@ -826,13 +826,13 @@ parts of a split bank carry the instance parameters of that build's bank.
      - 6c21801
    * - ``ntw_bias_tracker``
      - small
-     - 102,398
-     - 10,744
+     - 120,034
+     - 12,971
      - 32
-     - 439.6
-     - 0.7
+     - 269.1
+     - 5.2
      - ``make syn-unit-ntw_small@ntw_bias_tracker``
-     - 1cade96
+     - 74e4b76
    * - ``ntw_ctrl``
      - small
      - 20,340
@@ -863,8 +863,8 @@ same. The twelve parts of f398d3e were timed before the hold section of the
 path report and the hold repair were added, and each met hold without the
 repair. ``make syn-bank-ntw_large`` has not been run in one piece on this
 source. The BC hold slack of 1.4 ps is the tag pipe's own, before any clock
-tree. The parts ``ntw_bank_walker`` and ``ntw_mshr`` were run again on
-2f6b989 (rows above), and the glue has not been timed with them.
+tree. The parts ``ntw_mshr`` and ``ntw_bank_walker`` were run again on
+2f6b989 and c685d4f (rows above), and the glue has not been timed with them.
 
 The small bank from its parts fails 3.125 ns at WC. Its worst path runs from
 the input ``host_bank_ack_entry[2]`` to ``u_mshr/entry_q[3204]``, with a BC
@@ -874,14 +874,14 @@ write mask pins of the reply store's ``fakeregfile_64x64`` macros, because one
 flop drives the mask of every macro column of the store. The large build's
 part meets the clock on the same path. The other thirteen parts of that run
 met 3.125 ns, and their figures were not recorded.
-On 2f6b989 the small parts ``ntw_bank_walker`` (9,293 cells, +43.2 ps WC
-setup, +3.8 ps BC hold) and ``ntw_mshr`` (89,711 cells, +339.0 ps, +1.3 ps)
-meet 3.125 ns (``make syn-part-ntw_small@<part>``), and the glue was not run
-with them.
+The small parts ``ntw_mshr`` (89,711 cells, +339.0 ps WC setup, +1.3 ps BC
+hold, 2f6b989) and ``ntw_bank_walker`` (9,447 cells, +94.5 ps, +2.1 ps,
+c685d4f) meet 3.125 ns (``make syn-part-ntw_small@<part>``), and the glue was
+not run with them.
 
 The MSHR's read tag RAM and the walkers' acquisition slots came after ac70bc1
 and 041d980. They are synthesized in the parts ``ntw_mshr`` and
-``ntw_bank_walker`` of 2f6b989, and no whole bank has been timed with them or
+``ntw_bank_walker`` of 2f6b989 and c685d4f, and no whole bank has been timed with them or
 with the wider tag below 256 sets. Neither whole block has been timed (``make
 syn-block-<build>``), and the large router has not been run on a recent
 source. Both stand as the known issue ``synth_full``.

@@ -177,7 +177,7 @@ the test named in its row, on both builds.
 | Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) |
 | Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 8,356 cycles (large), 7,372 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
-| Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); its parts ntw_bank_walker (+20.6 ps) and ntw_mshr (+343.1 ps) meet it on 2f6b989 (`make syn-part-ntw_large@<part>`), the glue not run with those parts; the bias tracker meets it on 1cade96 (+109.2 ps, +9.7 ps BC hold, `make syn-unit-ntw_large@ntw_bias_tracker`); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its part ntw_tag_pipe meets it on 52eba85 and its parts ntw_mshr (+339.0 ps) and ntw_bank_walker (+43.2 ps) on 2f6b989 (`make syn-part-ntw_small@<part>`), the glue not run; the bias tracker meets it on 1cade96 (+439.6 ps, +0.7 ps BC hold, `make syn-unit-ntw_small@ntw_bias_tracker`); every other unit meets it |
+| Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); its parts ntw_bank_walker (+21.1 ps, c685d4f) and ntw_mshr (+343.1 ps, 2f6b989) meet it (`make syn-part-ntw_large@<part>`), the glue not run with those parts; the bias tracker meets it on 74e4b76 (+282.3 ps, +5.2 ps BC hold, `make syn-unit-ntw_large@ntw_bias_tracker`); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its part ntw_tag_pipe meets it on 52eba85 and its parts ntw_mshr (+339.0 ps, 2f6b989) and ntw_bank_walker (+94.5 ps, c685d4f) (`make syn-part-ntw_small@<part>`), the glue not run; the bias tracker meets it on 74e4b76 (+269.1 ps, +5.2 ps BC hold, `make syn-unit-ntw_small@ntw_bias_tracker`); every other unit meets it |
 | Whole block timed (`make synth`) | 320 MHz at the slow corner | not run | not run |
 | Gate-level reset from X in Icarus (`make netlist-reset`, netlist of 4b5d754) | every control output known after reset | passes, ports open 7 cycles after release | |
 | Gate-level reads and writes replayed on the netlist (`make netlist-test`, netlist of 4b5d754) | equal to the RTL run and the reference model | 12,411 of 12,411 cycles and 109 of 109 responses equal | |
