@@ -145,9 +145,11 @@ module ntw_bank_walker
   logic acquire_load;
 
   assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
+  // An abort gates only the choice of an acquisition pass, after the slot arbitration, so
+  // that the abort input reaches the issue stage through two gates.
   assign acquire_ready = acquire_valid_q & ~acquire_busy_q & ~acquire_hold_q & ~acquire_report_q
-      & ~(issue_walk_room ? '0 : acquire_room_wait_q) & ~{Slots{bias_bank_flip_abort}};
-  assign walk_acquire_ready = (acquire_ready != '0);
+      & ~(issue_walk_room ? '0 : acquire_room_wait_q);
+  assign walk_acquire_ready = (acquire_ready != '0) && !bias_bank_flip_abort;
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
 
