@@ -34,6 +34,7 @@ module ntw_evict_wb_sva
     input logic [EvictIdWidth-1:0] host_evict_ack_entry,
     input logic evict_bank_release_valid,
     input logic [EvictIdWidth-1:0] evict_bank_release_entry,
+    input logic [Entries-1:0] evict_bank_release_mask,
     input logic [Entries-1:0] valid_q,
     input logic [Entries-1:0] write_todo_q,
     input logic [Entries-1:0] write_wait_q,
@@ -167,6 +168,9 @@ module ntw_evict_wb_sva
                              && data_seen_q[EvictIdWidth'(evict_mem_wr.index)]);
   assert property (@(posedge clk) disable iff (!rst_n)
       evict_bank_release_valid |-> valid_q[evict_bank_release_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_bank_release_mask == (evict_bank_release_valid
+          ? (Entries'(1) << evict_bank_release_entry) : '0));
 
   // never two writes of one line outstanding to device memory
   assert property (@(posedge clk) disable iff (!rst_n) !same_line_writes);

@@ -262,6 +262,7 @@ module ntw_bank
   logic [EvictIdWidth-1:0] evict_alloc_entry_s2;
   logic evict_release_valid;
   logic [EvictIdWidth-1:0] evict_release_entry;
+  logic [Cfg.evict_entries-1:0] evict_release_mask;
 
   // walkers
   logic [Ways-1:0] protect_ways_s2;
@@ -530,8 +531,7 @@ module ntw_bank
       .mshr_mark_shared(mshr_mark_shared),
       .walk_acquire_block(walk_acquire_block),
       .walk_acquire_line(walk_acquire_line),
-      .evict_release_valid(evict_release_valid),
-      .evict_release_entry(evict_release_entry),
+      .evict_release_mask(evict_release_mask),
       .evict_free_count(evict_free_count),
       .evict_alloc_entry_s2(evict_alloc_entry_s2),
       .hit_s2(hit_s2),
@@ -1357,6 +1357,7 @@ module ntw_bank
       .host_evict_ack_entry(host_bank_ack_entry),
       .evict_bank_release_valid(evict_release_valid),
       .evict_bank_release_entry(evict_release_entry),
+      .evict_bank_release_mask(evict_release_mask),
       .evict_bank_release_line(evict_release_line)
   );
 

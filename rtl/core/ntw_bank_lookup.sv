@@ -67,8 +67,7 @@ module ntw_bank_lookup
     input logic [Cfg.num_mshrs-1:0] mshr_mark_shared,
     input logic [Slots-1:0] walk_acquire_block,
     input logic [Slots-1:0][LineAddrWidth-1:0] walk_acquire_line,
-    input logic evict_release_valid,
-    input logic [EvictIdWidth-1:0] evict_release_entry,
+    input logic [Cfg.evict_entries-1:0] evict_release_mask,
     input logic [EvictCountWidth-1:0] evict_free_count,
     input logic [EvictIdWidth-1:0] evict_alloc_entry_s2,
 
@@ -143,6 +142,16 @@ module ntw_bank_lookup
 
   localparam int unsigned BankBits = $clog2(Cfg.num_banks);
   localparam int unsigned SetBits = line_set_bits(Cfg);
+
+  typedef logic [Cfg.evict_entries-1:0] evict_mask_t;
+
+  function automatic evict_mask_t evict_mask_of(input logic [EvictIdWidth-1:0] entry);
+    evict_mask_t onehot;
+    for (int unsigned index = 0; index < Cfg.evict_entries; index++) begin
+      onehot[index] = (entry == EvictIdWidth'(index));
+    end
+    return onehot;
+  endfunction
 
   function automatic logic needs_own(input opcode_e op);
     return op != OP_READ;
@@ -246,7 +255,7 @@ module ntw_bank_lookup
       mshr_match_index_s2_q <= mshr_match_index_s1;
       pending_ways_s2_q <= pending_ways_s1;
       evict_match_s2_q <= evict_match_s1
-          && !(evict_release_valid && (evict_release_entry == evict_match_entry_s1));
+          && ((evict_release_mask & evict_mask_of(evict_match_entry_s1)) == '0);
       evict_match_entry_s2_q <= evict_match_entry_s1;
       evict_match_data_valid_s2_q <= evict_match_data_valid_s1;
       evict_match_dirty_s2_q <= (evict_match_class_s1 != LC_DEV_BIAS);
@@ -282,7 +291,7 @@ module ntw_bank_lookup
 
   // an eviction entry released while the operation moved to s2 no longer holds the line
   assign evict_live_s2 = evict_match_s2_q
-      && !(evict_release_valid && (evict_release_entry == evict_match_entry_s2_q));
+      && ((evict_release_mask & evict_mask_of(evict_match_entry_s2_q)) == '0);
   assign state_ok_s2 = hit_s2 && state_allows(hit_state_s2, own_s2);
 
   // an entry whose data a snoop took holds the line for requests only

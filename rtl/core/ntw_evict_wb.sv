@@ -61,6 +61,7 @@ module ntw_evict_wb
     // entry freed, wakes misses held on the line
     output logic evict_bank_release_valid,
     output logic [EvictIdWidth-1:0] evict_bank_release_entry,
+    output logic [Cfg.evict_entries-1:0] evict_bank_release_mask,
     output logic [LineAddrWidth-1:0] evict_bank_release_line
 );
 
@@ -334,6 +335,10 @@ module ntw_evict_wb
   assign release_entry = EvictIdWidth'(onehot_index(OnehotWidth'(release_grant)));
   assign evict_bank_release_valid = (finished != '0);
   assign evict_bank_release_entry = release_entry;
+  // The grant is also given as a mask, so that a unit holding an entry number tests it with an
+  // and-or select instead of a compare behind the encoder. A write response reaches the lookup's
+  // s2 decision this way.
+  assign evict_bank_release_mask = release_grant;
   assign evict_bank_release_line = info_q[slot(release_entry)].line_addr;
 
   // events into the entries

@@ -44,6 +44,7 @@ module tb_evict_wb;
   logic [EvictIdWidth-1:0] host_evict_ack_entry;
   logic evict_bank_release_valid;
   logic [EvictIdWidth-1:0] evict_bank_release_entry;
+  logic [Entries-1:0] evict_bank_release_mask;
   logic [LineAddrWidth-1:0] evict_bank_release_line;
 
   ntw_evict_wb #(
@@ -86,6 +87,7 @@ module tb_evict_wb;
       .host_evict_ack_entry(host_evict_ack_entry),
       .evict_bank_release_valid(evict_bank_release_valid),
       .evict_bank_release_entry(evict_bank_release_entry),
+      .evict_bank_release_mask(evict_bank_release_mask),
       .evict_bank_release_line(evict_bank_release_line)
   );
 
