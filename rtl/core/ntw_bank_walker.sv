@@ -194,6 +194,8 @@ module ntw_bank_walker
   logic walk_room_retry_s2;
   logic walk_wait_s2;
   logic walk_next_set_s2;
+  logic walk_mark_case_s2;
+  logic walk_evict_hold_s2;
   logic [Ways-1:0] range_match_s2;
   logic [Ways-1:0] range_ready_s2;
   logic [Ways-1:0] way_devmem_s2;
@@ -232,6 +234,14 @@ module ntw_bank_walker
   // the range walk's way select to keep it off the select path.
   assign walk_class_s2 = (!walk_range_s2 || (walk_state_s2 == LS_DD)) ? LC_DEV_BIAS
       : (way_devmem_s2[WayBits'(walk_way_s2)] ? LC_HOST_BIAS : LC_HOST_MEM);
+
+  // A live eviction entry of the line holds every line pass that is neither aborted nor marks an
+  // mshr. The hold is applied after the decision, because evict_live_s2 follows a device memory
+  // write response in the same cycle and goes on to the mshr allocation.
+  assign walk_mark_case_s2 = (walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
+      && !acquire_allocated_q[acquire_slot_s2_q];
+  assign walk_evict_hold_s2 = walk_s2 && !walk_range_s2 && evict_live_s2
+      && !((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) && !walk_mark_case_s2;
 
   always_comb begin
     logic dirty;
@@ -273,13 +283,11 @@ module ntw_bank_walker
       // fill brings the line in DC or DD, and waiting for that fill is not in the flip time.
       if ((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) begin
         walk_done_s2 = 1'b1;
-      end else if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
-                   && !acquire_allocated_q[acquire_slot_s2_q]) begin
+      end else if (walk_mark_case_s2) begin
         walk_mark_s2  = 1'b1;
         walk_retry_s2 = 1'b1;
-      end else if ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
-                    && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))
-                   || evict_live_s2) begin
+      end else if (mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
+                   && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2)) begin
         walk_retry_s2 = 1'b1;
       end else begin
         unique case (walk_op_s2)
@@ -331,6 +339,20 @@ module ntw_bank_walker
           end
         endcase
       end
+    end
+
+    if (walk_evict_hold_s2) begin
+      walk_done_s2 = 1'b0;
+      walk_owned_s2 = 1'b0;
+      walk_retry_s2 = 1'b1;
+      walk_room_retry_s2 = 1'b0;
+      walk_wait_s2 = 1'b0;
+      walk_evict_s2 = 1'b0;
+      walk_flush_s2 = 1'b0;
+      walk_tag_write_s2 = 1'b0;
+      walk_tag_state_s2 = LS_I;
+      walk_alloc_s2 = 1'b0;
+      walk_alloc_upgrade_s2 = 1'b0;
     end
   end
 
