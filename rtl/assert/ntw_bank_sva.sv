@@ -66,6 +66,10 @@ module ntw_bank_sva
   // a line with an mshr never gets a second one
   assert property (@(posedge clk) disable iff (!rst_n) do_alloc_s2 |-> !mshr_live_s2);
 
+  // the replay list of a park or merge is picked by the match alone
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_park_s2 || do_merge_s2 |-> (do_alloc_s2 == !mshr_live_s2));
+
   // eviction entries, deferred snoops and snoop responses never overflow
   assert property (@(posedge clk) disable iff (!rst_n)
     do_evict_alloc_s2 |-> (evict_free_count != '0));

@@ -1193,6 +1193,13 @@ module ntw_bank
   // every allocation but an acquisition may leave its fill's replies in the store slot
   assign alloc_reply_s2 = (op_s2_q.kind != OPK_WALK);
 
+  // A request parks or merges on the live mshr of its line, and otherwise on the one it
+  // allocates, so the list is picked by the match. The allocation itself waits for the eviction
+  // buffer's release and for the walker, and would put both ahead of the replay stores.
+  logic [MshrIndexWidth-1:0] park_index_s2;
+
+  assign park_index_s2 = mshr_live_s2 ? mshr_match_index_s2_q : mshr_alloc_index_s2;
+
   ntw_mshr #(
       .Cfg(Cfg)
   ) u_mshr (
@@ -1214,7 +1221,7 @@ module ntw_bank
       .mshr_read_ports(mshr_read_ports),
       .mshr_read_full(mshr_read_full),
       .decide_mshr_merge_s2(do_merge_s2),
-      .decide_mshr_merge_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
+      .decide_mshr_merge_index_s2(park_index_s2),
       .decide_mshr_merge_ports_s2(op_s2_q.ports),
       .decide_mshr_merge_tag_s2(op_s2_q.entry.member[op_s2_q.entry.port].tag),
       .decide_mshr_alloc_s2(do_alloc_s2),
@@ -1236,7 +1243,7 @@ module ntw_bank
       .mshr_idle_count(mshr_idle_count),
       .mshr_read_share_count(mshr_read_share_count),
       .decide_mshr_park_s2(do_park_s2),
-      .decide_mshr_park_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
+      .decide_mshr_park_index_s2(park_index_s2),
       .decide_mshr_park_entry_s2(op_s2_q.entry),
       .decide_mshr_park_ports_s2(op_s2_q.ports),
       .decide_mshr_park_fadd_s2(fadd_s2),
