@@ -21,6 +21,8 @@ module ntw_bank_sva
     input logic cancel_s2,
     input logic mshr_live_s2,
     input logic do_evict_alloc_s2,
+    input logic walk_evict_alloc_s2,
+    input logic evict_walk_line_s2,
     input logic [$clog2(Cfg.evict_entries + 1)-1:0] evict_free_count,
     input logic do_snoop_defer_s2,
     input logic defer_push_ready,
@@ -73,6 +75,10 @@ module ntw_bank_sva
   // eviction entries, deferred snoops and snoop responses never overflow
   assert property (@(posedge clk) disable iff (!rst_n)
     do_evict_alloc_s2 |-> (evict_free_count != '0));
+
+  // a new eviction entry's line is picked by the pass kind
+  assert property (@(posedge clk) disable iff (!rst_n) walk_evict_alloc_s2 |-> evict_walk_line_s2);
+  assert property (@(posedge clk) disable iff (!rst_n) do_evict_alloc_s2 |-> !evict_walk_line_s2);
   assert property (@(posedge clk) disable iff (!rst_n) do_snoop_defer_s2 |-> defer_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) snoop_push_s7 |-> snoop_rsp_push_ready);
 
@@ -149,6 +155,8 @@ bind ntw_bank ntw_bank_sva #(
     .cancel_s2(cancel_s2),
     .mshr_live_s2(mshr_live_s2),
     .do_evict_alloc_s2(do_evict_alloc_s2),
+    .walk_evict_alloc_s2(walk_evict_s2 || walk_flush_s2),
+    .evict_walk_line_s2(evict_walk_line_s2),
     .evict_free_count(evict_free_count),
     .do_snoop_defer_s2(do_snoop_defer_s2),
     .defer_push_ready(defer_push_ready),

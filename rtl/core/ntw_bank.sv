@@ -1324,6 +1324,16 @@ module ntw_bank
   );
 
   // eviction buffer
+  //
+  // A new entry takes the walker's line in a range pass or a line operation other than an
+  // acquisition, and the victim in any other pass. The pass kind picks the line, so that the
+  // walker's late evict and flush decisions gate only the allocation and not the line compares
+  // behind it.
+  logic evict_walk_line_s2;
+
+  assign evict_walk_line_s2 = (op_s2_q.kind == OPK_WALK)
+      && (op_s2_q.walk_range || (op_s2_q.walk_op != LOP_ACQUIRE));
+
   ntw_evict_wb #(
       .Cfg(Cfg)
   ) u_evict (
@@ -1332,9 +1342,9 @@ module ntw_bank
       .top_bank_id(top_bank_id),
       .bank_evict_alloc_valid_s2(do_evict_alloc_s2 || walk_evict_s2),
       .bank_evict_flush_valid_s2(walk_flush_s2),
-      .bank_evict_line_s2((walk_evict_s2 || walk_flush_s2) ? walk_line_s2 : victim_line_s2),
-      .bank_evict_state_s2((walk_evict_s2 || walk_flush_s2) ? walk_state_s2 : victim_state_s2),
-      .bank_evict_class_s2((walk_evict_s2 || walk_flush_s2) ? walk_class_s2 : victim_class_s2),
+      .bank_evict_line_s2(evict_walk_line_s2 ? walk_line_s2 : victim_line_s2),
+      .bank_evict_state_s2(evict_walk_line_s2 ? walk_state_s2 : victim_state_s2),
+      .bank_evict_class_s2(evict_walk_line_s2 ? walk_class_s2 : victim_class_s2),
       .evict_bank_entry_s2(evict_alloc_entry_s2),
       .evict_bank_free_count(evict_free_count),
       .bank_evict_data_valid_s6(evict_data_valid_s6),
