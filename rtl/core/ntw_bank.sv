@@ -262,6 +262,7 @@ module ntw_bank
   logic [EvictIdWidth-1:0] evict_alloc_entry_s2;
   logic evict_release_valid;
   logic [EvictIdWidth-1:0] evict_release_entry;
+  logic [Cfg.evict_entries-1:0] evict_release_mask;
 
   // walkers
   logic [Ways-1:0] protect_ways_s2;
@@ -530,8 +531,7 @@ module ntw_bank
       .mshr_mark_shared(mshr_mark_shared),
       .walk_acquire_block(walk_acquire_block),
       .walk_acquire_line(walk_acquire_line),
-      .evict_release_valid(evict_release_valid),
-      .evict_release_entry(evict_release_entry),
+      .evict_release_mask(evict_release_mask),
       .evict_free_count(evict_free_count),
       .evict_alloc_entry_s2(evict_alloc_entry_s2),
       .hit_s2(hit_s2),
@@ -1194,6 +1194,13 @@ module ntw_bank
   // every allocation but an acquisition may leave its fill's replies in the store slot
   assign alloc_reply_s2 = (op_s2_q.kind != OPK_WALK);
 
+  // A request parks or merges on the live mshr of its line, and otherwise on the one it
+  // allocates, so the list is picked by the match. The allocation itself waits for the eviction
+  // buffer's release and for the walker, and would put both ahead of the replay stores.
+  logic [MshrIndexWidth-1:0] park_index_s2;
+
+  assign park_index_s2 = mshr_live_s2 ? mshr_match_index_s2_q : mshr_alloc_index_s2;
+
   ntw_mshr #(
       .Cfg(Cfg)
   ) u_mshr (
@@ -1215,7 +1222,7 @@ module ntw_bank
       .mshr_read_ports(mshr_read_ports),
       .mshr_read_full(mshr_read_full),
       .decide_mshr_merge_s2(do_merge_s2),
-      .decide_mshr_merge_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
+      .decide_mshr_merge_index_s2(park_index_s2),
       .decide_mshr_merge_ports_s2(op_s2_q.ports),
       .decide_mshr_merge_tag_s2(op_s2_q.entry.member[op_s2_q.entry.port].tag),
       .decide_mshr_alloc_s2(do_alloc_s2),
@@ -1237,7 +1244,7 @@ module ntw_bank
       .mshr_idle_count(mshr_idle_count),
       .mshr_read_share_count(mshr_read_share_count),
       .decide_mshr_park_s2(do_park_s2),
-      .decide_mshr_park_index_s2(do_alloc_s2 ? mshr_alloc_index_s2 : mshr_match_index_s2_q),
+      .decide_mshr_park_index_s2(park_index_s2),
       .decide_mshr_park_entry_s2(op_s2_q.entry),
       .decide_mshr_park_ports_s2(op_s2_q.ports),
       .decide_mshr_park_fadd_s2(fadd_s2),
@@ -1318,6 +1325,16 @@ module ntw_bank
   );
 
   // eviction buffer
+  //
+  // A new entry takes the walker's line in a range pass or a line operation other than an
+  // acquisition, and the victim in any other pass. The pass kind picks the line, so that the
+  // walker's late evict and flush decisions gate only the allocation and not the line compares
+  // behind it.
+  logic evict_walk_line_s2;
+
+  assign evict_walk_line_s2 = (op_s2_q.kind == OPK_WALK)
+      && (op_s2_q.walk_range || (op_s2_q.walk_op != LOP_ACQUIRE));
+
   ntw_evict_wb #(
       .Cfg(Cfg)
   ) u_evict (
@@ -1326,9 +1343,9 @@ module ntw_bank
       .top_bank_id(top_bank_id),
       .bank_evict_alloc_valid_s2(do_evict_alloc_s2 || walk_evict_s2),
       .bank_evict_flush_valid_s2(walk_flush_s2),
-      .bank_evict_line_s2((walk_evict_s2 || walk_flush_s2) ? walk_line_s2 : victim_line_s2),
-      .bank_evict_state_s2((walk_evict_s2 || walk_flush_s2) ? walk_state_s2 : victim_state_s2),
-      .bank_evict_class_s2((walk_evict_s2 || walk_flush_s2) ? walk_class_s2 : victim_class_s2),
+      .bank_evict_line_s2(evict_walk_line_s2 ? walk_line_s2 : victim_line_s2),
+      .bank_evict_state_s2(evict_walk_line_s2 ? walk_state_s2 : victim_state_s2),
+      .bank_evict_class_s2(evict_walk_line_s2 ? walk_class_s2 : victim_class_s2),
       .evict_bank_entry_s2(evict_alloc_entry_s2),
       .evict_bank_free_count(evict_free_count),
       .bank_evict_data_valid_s6(evict_data_valid_s6),
@@ -1358,6 +1375,7 @@ module ntw_bank
       .host_evict_ack_entry(host_bank_ack_entry),
       .evict_bank_release_valid(evict_release_valid),
       .evict_bank_release_entry(evict_release_entry),
+      .evict_bank_release_mask(evict_release_mask),
       .evict_bank_release_line(evict_release_line)
   );
 

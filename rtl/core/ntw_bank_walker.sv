@@ -146,9 +146,11 @@ module ntw_bank_walker
   logic acquire_load;
 
   assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
+  // An abort gates only the choice of an acquisition pass, after the slot arbitration, so
+  // that the abort input reaches the issue stage through two gates.
   assign acquire_ready = acquire_valid_q & ~acquire_busy_q & ~acquire_hold_q & ~acquire_report_q
-      & ~(issue_walk_room ? '0 : acquire_room_wait_q) & ~{Slots{bias_bank_flip_abort}};
-  assign walk_acquire_ready = (acquire_ready != '0);
+      & ~(issue_walk_room ? '0 : acquire_room_wait_q);
+  assign walk_acquire_ready = (acquire_ready != '0) && !bias_bank_flip_abort;
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
 
@@ -193,6 +195,8 @@ module ntw_bank_walker
   logic walk_room_retry_s2;
   logic walk_wait_s2;
   logic walk_next_set_s2;
+  logic walk_mark_case_s2;
+  logic walk_evict_hold_s2;
   logic [Ways-1:0] range_match_s2;
   logic [Ways-1:0] range_ready_s2;
   logic [Ways-1:0] way_devmem_s2;
@@ -234,6 +238,15 @@ module ntw_bank_walker
   // to keep it off the select path.
   assign walk_class_s2 = (!walk_range_s2 || (walk_state_s2 == LS_DD)) ? LC_DEV_BIAS
       : (way_devmem_s2[WayBits'(walk_way_s2)] ? LC_HOST_BIAS : LC_HOST_MEM);
+
+  // A live eviction entry of the line holds every line pass that is neither aborted nor marks an
+  // mshr, and an invalidate only for a device-bias entry. The hold is applied after the decision, because evict_live_s2 follows a device memory
+  // write response in the same cycle and goes on to the mshr allocation.
+  assign walk_mark_case_s2 = (walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
+      && !acquire_allocated_q[acquire_slot_s2_q];
+  assign walk_evict_hold_s2 = walk_s2 && !walk_range_s2 && evict_live_s2
+      && ((walk_op_s2 != LOP_INVALIDATE) || !evict_host_s2)
+      && !((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) && !walk_mark_case_s2;
 
   always_comb begin
     logic dirty;
@@ -280,15 +293,12 @@ module ntw_bank_walker
       // their mshrs and their writebacks to the host.
       if ((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) begin
         walk_done_s2 = 1'b1;
-      end else if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
-                   && !acquire_allocated_q[acquire_slot_s2_q]) begin
+      end else if (walk_mark_case_s2) begin
         walk_mark_s2  = 1'b1;
         walk_retry_s2 = 1'b1;
-      end else if ((walk_op_s2 == LOP_INVALIDATE)
-                   ? ((mshr_live_s2 && mshr_device_bias_s2) || (evict_live_s2 && !evict_host_s2))
-                   : ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
-                       && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))
-                      || evict_live_s2)) begin
+      end else if ((walk_op_s2 == LOP_INVALIDATE) ? (mshr_live_s2 && mshr_device_bias_s2)
+                   : (mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
+                      && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))) begin
         walk_retry_s2 = 1'b1;
       end else begin
         unique case (walk_op_s2)
@@ -342,6 +352,20 @@ module ntw_bank_walker
           end
         endcase
       end
+    end
+
+    if (walk_evict_hold_s2) begin
+      walk_done_s2 = 1'b0;
+      walk_owned_s2 = 1'b0;
+      walk_retry_s2 = 1'b1;
+      walk_room_retry_s2 = 1'b0;
+      walk_wait_s2 = 1'b0;
+      walk_evict_s2 = 1'b0;
+      walk_flush_s2 = 1'b0;
+      walk_tag_write_s2 = 1'b0;
+      walk_tag_state_s2 = LS_I;
+      walk_alloc_s2 = 1'b0;
+      walk_alloc_upgrade_s2 = 1'b0;
     end
   end
 
