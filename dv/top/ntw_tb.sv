@@ -886,6 +886,7 @@ module ntw_tb;
   `include "ntw_tb_tests_faults.svh"
   `include "ntw_tb_tests_update.svh"
   `include "ntw_tb_tests_table_fail.svh"
+  `include "ntw_tb_tests_table_recover.svh"
 
   // test selection
 

@@ -67,6 +67,8 @@ module ntw_tb_axi_mem
   // lines that answer every read with SLVERR and the test's data once the reads let through
   // are used up; each failed read is listed with its id and cycles
   int unsigned failing_pass[line_addr_t];
+  // failed reads left before a line with a limit answers OKAY again
+  int unsigned failing_left[line_addr_t];
   line_t failing_data[line_addr_t];
   int unsigned failing_reads_seen[line_addr_t];
   failed_read_t failed_reads[$];
@@ -135,6 +137,13 @@ module ntw_tb_axi_mem
             failed.answered = '1;
             entry.failing = failed_reads.size();
             failed_reads.push_back(failed);
+            if (failing_left.exists(entry.line_addr)) begin
+              failing_left[entry.line_addr]--;
+              if (failing_left[entry.line_addr] == 0) begin
+                failing_left.delete(entry.line_addr);
+                failing_pass.delete(entry.line_addr);
+              end
+            end
           end else begin
             failing_pass[entry.line_addr]--;
           end
@@ -310,6 +319,21 @@ module ntw_tb_axi_mem
     failing_pass[line_addr] = pass;
     failing_data[line_addr] = data;
     failing_reads_seen[line_addr] = 0;
+    failing_left.delete(line_addr);
+  endfunction
+
+  // an error that ends: after the next pass reads, count reads answer SLVERR, and the line then
+  // reads from the store again
+  function automatic void fail_line_reads_for(line_addr_t line_addr, int unsigned pass, int unsigned count,
+                                              line_t data);
+    check(count != 0, $sformatf("axi%0d: an error of line %h that ends needs at least one failed read", Index,
+                                line_addr));
+    fail_line_reads(line_addr, pass, data);
+    failing_left[line_addr] = count;
+  endfunction
+
+  function automatic bit line_failing(line_addr_t line_addr);
+    return failing_pass.exists(line_addr);
   endfunction
 
   function automatic int unsigned failed_answers(line_addr_t line_addr);

@@ -98,6 +98,9 @@ module ntw_tb_host
   // a line-serial host: no grant to a line while a snoop to it is queued or outstanding
   bit serial_lines = 1'b0;
   snoop_op_e snoop_on_request[line_addr_t];
+  // device memory lines that a host CPU has written in its cache, newer than device memory
+  line_t cpu_copy[line_addr_t];
+  longint unsigned cpu_copy_grants;
 
   // directory and measurements
   dir_e directory[line_addr_t];
@@ -193,6 +196,15 @@ module ntw_tb_host
                  || (!device_line && chance(device_data_pct));
       end
     endcase
+    // the CPU's copy is the only current one, so its grant carries it, and only GRANT_S leaves
+    // the host its copy
+    if (device_line && cpu_copy.exists(entry.line_addr)) begin
+      message.op = entry.op == HREQ_RD_SHARED ? HRSP_GRANT_S : HRSP_GRANT_M;
+      message.has_data = 1'b1;
+      message.data = cpu_copy[entry.line_addr];
+      message.poison = 1'b0;
+      return message;
+    end
     if (with_data) begin
       message.has_data = 1'b1;
       if (device_line) begin
@@ -529,6 +541,10 @@ module ntw_tb_host
               line_addr_t line_addr;
               line_addr = waiting[pick].line_addr;
               if (message.has_data) tokens = tokens - 1.0;
+              if (is_device(line_addr) && cpu_copy.exists(line_addr)) begin
+                cpu_copy_grants++;
+                if (message.op != HRSP_GRANT_S) cpu_copy.delete(line_addr);
+              end
               rsp <= message;
               rsp_valid <= 1'b1;
               waiting.delete(pick);
@@ -579,6 +595,14 @@ module ntw_tb_host
       snp_rsp_ready <= chance(snp_rsp_ready_pct);
     end
   end
+
+  // a host CPU write of a device memory line that the device does not hold
+  function automatic void cpu_write(line_addr_t line_addr, line_t data);
+    check(is_device(line_addr) && state_of(line_addr) == DIR_I && !line_busy.exists(line_addr)
+          && !snooping_line.exists(line_addr),
+          $sformatf("host: CPU write of line %h, which is not a device memory line free of the device", line_addr));
+    cpu_copy[line_addr] = data;
+  endfunction
 
   function automatic int unsigned outstanding();
     return waiting.size() + ack_line.size() + snoop_out.size() + snoop_list.size()

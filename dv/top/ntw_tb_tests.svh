@@ -248,6 +248,7 @@
     wait_cycles(2);
     expect_errors_end("writeback of a line held only shared");
     selftest_maint_models();
+    selftest_recover_models();
     minimum_checks = 20;
   endtask
 
