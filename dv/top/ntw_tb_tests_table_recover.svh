@@ -325,6 +325,9 @@
     logic [AddrWidth-1:0] page;
     line_addr_t table_line;
     line_addr_t lines[RecoverDirtyCount];
+    int unsigned requests_before[RecoverDirtyCount];
+    int unsigned read_requests[RecoverDirtyCount];
+    longint unsigned read_at[RecoverDirtyCount];
     line_t table_before;
     logic [31:0] status;
     longint unsigned flips;
@@ -386,8 +389,16 @@
                     changed_pages(1024, table_before, device_store.read(table_line))));
     expect_counters(flips + 1, aborts, "command flip to the bias the page has");
 
-    // the host still records each line held in M unless it was released with WRITEBACK
-    flip_stage = "snoops of the lines granted M";
+    // a line not released with WRITEBACK is still held, so a READ hits it, and its snoop takes its
+    // data or finds device memory current
+    flip_stage = "READs and snoops of the lines granted M";
+    foreach (lines[i]) begin
+      requests_before[i] = host_requests({lines[i], 6'b0});
+      read_at[i] = cycle;
+      send(0, make_read({lines[i], 6'b0}));
+      drain();
+      read_requests[i] = host_requests({lines[i], 6'b0}) - requests_before[i];
+    end
     foreach (lines[i]) u_host.snoop(lines[i], SNP_INV, 0);
     foreach (lines[i]) begin
       wait_taken(lines[i]);
@@ -397,27 +408,28 @@
     foreach (lines[i]) begin
       bit released;
       bit data_seen;
+      string snoop_error;
       string seen;
       released = recover_wb_at.exists(lines[i]);
       data_seen = u_host.snoop_data_seen.exists(lines[i]) && u_host.snoop_data_seen[lines[i]];
-      seen = $sformatf("device memory write of the line done at %s, WRITEBACK %s, SNP_INV %s %s",
+      snoop_error = snoop_answer_error(model, lines[i], data_seen, data_seen ? u_host.snoop_data[lines[i]] : '0,
+                                       data_seen ? u_host.snoop_poison[lines[i]] : 1'b0);
+      seen = $sformatf("device memory write of the line done at %s, WRITEBACK %s, READ at %0d with %0d host requests, SNP_INV %s %s",
                        recover_write_done.exists(lines[i]) ? $sformatf("%0d", recover_write_done[lines[i]]) : "never",
                        released ? $sformatf("at %0d (has_data %0d, keep %0d)", recover_wb_at[lines[i]],
                                             recover_wb_data[lines[i]], recover_wb_keep[lines[i]]) : "never",
-                       snoop_text(lines[i]),
+                       read_at[i], read_requests[i], snoop_text(lines[i]),
                        !data_seen ? "without data" : u_host.snoop_data[lines[i]] === model.read(lines[i])
                                   ? $sformatf("with the line's data (word 0 %h)", u_host.snoop_data[lines[i]][63:0])
                                   : $sformatf("with other data (word 0 %h)", u_host.snoop_data[lines[i]][63:0]));
       if (released) begin
         check(!recover_wb_data[lines[i]] && !recover_wb_keep[lines[i]] && recover_write_done.exists(lines[i])
-              && recover_write_done[lines[i]] < recover_wb_at[lines[i]]
-              && snoop_answer_error(model, lines[i], data_seen, data_seen ? u_host.snoop_data[lines[i]] : '0,
-                                    data_seen ? u_host.snoop_poison[lines[i]] : 1'b0) == "",
-              $sformatf("case: %s; line %0d released with WRITEBACK: expected has_data 0 and keep 0 after the B response of its device memory write, and the line's data in device memory, seen %s",
+              && recover_write_done[lines[i]] < recover_wb_at[lines[i]] && snoop_error == "",
+              $sformatf("case: %s; line %0d released with WRITEBACK: expected has_data 0 and keep 0 after the B response of its device memory write, and the snoop answered with the line or with device memory current, seen %s",
                         what, RecoverDirtyLines[i], seen));
       end else begin
-        check(data_seen && u_host.snoop_data[lines[i]] === model.read(lines[i]),
-              $sformatf("case: %s; line %0d held in M under GRANT_M: expected its data in the SNP_INV answer, or a WRITEBACK (has_data 0, keep 0) after its device memory write, seen %s",
+        check(read_requests[i] == 0 && snoop_error == "",
+              $sformatf("case: %s; line %0d held under GRANT_M and not released with WRITEBACK: expected it still held, so a READ sends no host request and SNP_INV takes its data or finds device memory current, seen %s",
                         what, RecoverDirtyLines[i], seen));
       end
     end
