@@ -341,8 +341,12 @@ Make targets
    * - ``make synth-<top>``
      - One unit or build synthesized flat with its default parameters.
    * - ``make pnr``
-     - Every design of ``NTW_PNR_UNITS`` is taken through the flow to
-       detailed routing and checked.
+     - The bank and the bias tracker are split, and every run of
+       ``NTW_PNR_RUNS`` is taken through the flow to detailed routing and
+       checked.
+   * - ``make pnr-split-<split>``
+     - The bank (``bank``) or the bias tracker (``tracker``) elaborated at
+       ``CfgReduced`` and cut into its parts for layout.
    * - ``make pnr-<top>``
      - The same for one unit, at the size given by ``NTW_PNR_PARAMS_<top>``.
    * - ``make pnr-synth-<run>``
@@ -890,22 +894,52 @@ Layout unit by unit
 ===================
 
 Layout takes one unit at a time through the stock flow to detailed routing,
-with the configuration and constraint file of synthesis. ``make pnr`` runs
-every design of ``NTW_PNR_UNITS`` in ``syn/syn.mk``. A run is named like a
-unit run of synthesis (``make pnr-<build>@<unit>``) and takes the build's
-``Cfg``. A bare top name (``make pnr-ntw_combine``) takes the unit's default
-parameters. ``NTW_PNR_PARAMS_<run>`` adds or overrides parameters, which is
-how a unit past 40,000 cells is laid out at a reduced size of the same RTL. A
-reduced ``Cfg`` is a constant of ``syn/ntw_pnr_pkg.sv``, which the flow reads
-beside the RTL, and the run gives only its name (``Cfg
-ntw_pnr_pkg::CfgReduced``), because the flow passes its parameters through
-bash and an assignment pattern does not reach the elaborator. ``make
-pnr-synth-<run>`` runs the flow's synthesis alone in the run's variant and
-prints its cell count, so that a size can be chosen before a layout is
-started. Each run keeps its results under a flow variant of its own
-(``pnr_<build>_<unit>``), so it never cleans a synthesis run of the same unit.
-``NTW_PNR_RESUME=1`` keeps the steps a run has already finished, for a change
-that touches only later steps.
+with the configuration and constraint file of synthesis. ``make pnr`` first
+cuts the two split units into their parts and then runs every design of
+``NTW_PNR_RUNS`` in ``syn/syn.mk``. A run is named like a unit run of synthesis
+(``make pnr-<build>@<unit>``) and takes the build's ``Cfg``, names a part of a
+split unit (``make pnr-<split>@<part>``), or names a bare top (``make
+pnr-ntw_combine``) with the unit's default parameters. ``NTW_PNR_PARAMS_<run>``
+adds or overrides parameters, which is how a unit past 40,000 cells is laid
+out at a reduced size of the same RTL. A reduced ``Cfg`` is a constant of
+``syn/ntw_pnr_pkg.sv``, which the flow reads beside the RTL, and the run gives
+only its name (``Cfg ntw_pnr_pkg::CfgReduced``), because the flow passes its
+parameters through bash and an assignment pattern does not reach the
+elaborator. ``make pnr-synth-<run>`` runs the flow's synthesis alone in the
+run's variant and prints its cell count, so that a size can be chosen before a
+layout is started. Each run keeps its results under a flow variant of its own
+(``pnr_<build>_<unit>`` or ``pnr_<split>_<part>``), so it never cleans a
+synthesis run of the same unit. ``NTW_PNR_RESUME=1`` keeps the steps a run has
+already finished, for a change that touches only later steps. The flow runs
+on every core of the machine (``NTW_NUM_CORES``).
+
+The bank and the bias tracker stay past 40,000 cells at the reduced
+configuration, so they are laid out part by part. ``make pnr-split-bank`` and
+``make pnr-split-tracker`` elaborate the unit once at ``CfgReduced`` and cut it
+at its instances with ``syn/split.tcl``, as the bank is cut for synthesis, so
+each part keeps exactly the parameters its parent gives it. Each part is then
+synthesized from its cut netlist and laid out alone. The bank's tag pipe,
+combining unit and ALU are not laid out as bank parts, because they have runs
+of their own at larger sizes. The glue of a split unit (the wiring and the
+logic outside its instances) is not laid out, and neither is the top level of
+a build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Split (make target)
+     - Top
+     - Parts laid out
+   * - ``pnr-split-bank``
+     - ``ntw_bank``
+     - ``ntw_bank_issue``, ``ntw_bank_lookup``, ``ntw_bank_walker``,
+       ``ntw_fifo_snoop_defer``, ``ntw_mshr_chain``, ``ntw_bank_data``,
+       ``ntw_bank_reply``, ``ntw_fifo_snoop_rsp``, ``ntw_data_array``,
+       ``ntw_mshr``, ``ntw_evict_wb``
+   * - ``pnr-split-tracker``
+     - ``ntw_bias_tracker``
+     - ``ntw_bias_lookup``, ``ntw_bias_table``, ``ntw_bias_snoop_reads``,
+       ``ntw_bias_walker``
 
 A run passes when every check below holds. The checks read the flow's reports
 after the timing step of ``syn/timing.tcl`` has run on the routed database with
@@ -940,29 +974,44 @@ The check alone runs as ``make pnr-check-<run>``.
 Floorplan
 ---------
 
-The request ports and the device memory port have far more pins than cells
-would give edge at 40% utilization. The placer puts about ten pins on a micron
-of die edge at its default spacing, so these runs are given a lower core
-utilization (``NTW_PNR_FLOW_ARGS_<run>``), chosen so that the pins fit with a
-tenth to spare. The combining unit's hold is repaired to a 20 ps margin
-(``HOLD_SLACK_MARGIN``), because routing took the last picoseconds of its
-reset removal paths.
+The request ports, the device memory port and two bank parts have far more
+pins than their cells would give edge at 40% utilization. The placer puts
+about ten pins on a micron of die edge on one horizontal and one vertical
+layer at its default spacing. These runs place their pins on M4 and M6 and on
+M5 and M7, which doubles that, and those that still lack edge take a lower
+core utilization, chosen so that the pins fit with a tenth to spare
+(``NTW_PNR_FLOW_ARGS_<run>``). A die wider than the pins need costs the
+detailed router memory for the empty area. The combining unit's hold is
+repaired to a 20 ps margin (``HOLD_SLACK_MARGIN``), because routing took the
+last picoseconds of its reset removal paths.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Pins
+     - Pin layers
      - Core utilization
    * - ``ntw_small@ntw_req_port``
      - 3,919
+     - M4, M5
      - 10%
    * - ``ntw_large@ntw_devmem_port``
      - 6,983
-     - 3%
+     - M4 to M7
+     - 8%
    * - ``ntw_large@ntw_req_port``
      - 10,231
-     - 3%
+     - M4 to M7
+     - 8%
+   * - ``bank@ntw_bank_lookup``
+     - 5,615
+     - M4 to M7
+     - 30%
+   * - ``bank@ntw_bank_data``
+     - 6,961
+     - M4 to M7
+     - 40%
 
 Reduced sizes
 -------------
@@ -1002,209 +1051,159 @@ and take that build's ``CfgSmall``.
      - 64
      - 64
 
-The data array, MSHR (with its replay buffer), host agent and bias tracker
-run at ``CfgReduced``, and the router at ``CfgReducedQueue``, which is
-``CfgReduced`` with 2 queue entries per bank, the least its queue supports.
-The ALU and ``ntw_combine`` are laid out at full width. The line-wide paths
-stay 512 bits at every configuration, because ``DataWidth`` is a package
-constant. The cell counts below are from the flow's synthesis statistics
-before driver sizing, with macros counted as cells (``make
-pnr-synth-<unit>``, on 00baa7d, the router's on d598b45).
+The parts of the bank and the bias tracker and the host agent run at
+``CfgReduced``, and the router at ``CfgReducedQueue``, which is ``CfgReduced``
+with 2 queue entries per bank, the least its queue supports. The ALU is laid
+out at full width. The combining unit takes 4 inputs in place of 8
+(``NTW_PNR_PARAMS_ntw_combine``), which keeps its prefix network and every map
+kind, because at 8 inputs (94,829 cells) detailed routing outgrew 20 GB. The
+line-wide paths stay 512 bits at every configuration, because ``DataWidth`` is
+a package constant. The host agent and the bank's reply part depend only on
+the number of banks and of ports, so the reduced configuration cannot make
+them smaller. The cell counts below are from the flow's synthesis statistics
+before driver sizing, with macros counted as cells (``make pnr-synth-<run>``).
 
-.. list-table::
+.. list-table:: Cells at synthesis, on e105843 RTL unless a commit is given
    :header-rows: 1
 
-   * - Unit
+   * - Run
+     - Size
      - Cells
-     - Flops
-     - Macros
-     - Pins
-   * - ``ntw_data_array``
-     - 59,961
-     - 8,529
-     - 96 ``fakeram7_256x32``
-     - 1,159
-   * - ``ntw_mshr``
-     - 63,607
-     - 12,345
-     - 0
-     - 5,355
+   * - ``ntw_atomic_alu``
+     - full
+     - 21,039
+   * - ``ntw_combine``
+     - 4 inputs
+     - 41,223
+   * - ``ntw_small@ntw_tag_pipe``
+     - ``CfgSmall``
+     - 26,504
+   * - ``ntw_large@ntw_devmem_port``
+     - ``CfgLarge``
+     - 9,122
    * - ``ntw_host_agent``
-     - 61,233
-     - 10,011
-     - 16 ``fakeregfile_128x64``
-     - 5,427
-   * - ``ntw_bias_tracker``
-     - 82,620
-     - 8,987
-     - 8 ``fakeregfile_128x64``
-     - 1,617
-   * - ``ntw_bank_router`` at ``CfgReduced``
-     - 46,067
-     - 6,584
-     - 0
-     - 2,832
-   * - ``ntw_bank_router`` at ``CfgReducedQueue``
-     - 29,689
-     - 3,948
-     - 0
-     - 2,832
+     - ``CfgReduced``
+     - 61,233 (00baa7d)
+   * - ``ntw_bank_router``
+     - ``CfgReducedQueue``
+     - 29,689 (d9356c0)
+   * - ``bank@ntw_bank_issue``
+     - ``CfgReduced``
+     - 20,555
+   * - ``bank@ntw_bank_lookup``
+     - ``CfgReduced``
+     - 12,181
+   * - ``bank@ntw_bank_walker``
+     - ``CfgReduced``
+     - 5,027
+   * - ``bank@ntw_fifo_snoop_defer``
+     - ``CfgReduced``
+     - 1,102
+   * - ``bank@ntw_mshr_chain``
+     - ``CfgReduced``
+     - 63,849
+   * - ``bank@ntw_bank_data``
+     - ``CfgReduced``
+     - 31,857
+   * - ``bank@ntw_bank_reply``
+     - ``CfgReduced``
+     - 78,340
+   * - ``bank@ntw_fifo_snoop_rsp``
+     - ``CfgReduced``
+     - 4,545
+   * - ``bank@ntw_data_array``
+     - ``CfgReduced``
+     - 58,718
+   * - ``bank@ntw_mshr``
+     - ``CfgReduced``
+     - 63,653
+   * - ``bank@ntw_evict_wb``
+     - ``CfgReduced``
+     - 19,394
+
+The parts of the bias tracker have not been synthesized as layout runs, and
+several bank parts have changed since these counts were taken
+(``pnr_stale`` in ``dv/known_issues.txt``).
 
 Results
 -------
 
 Slack is from the timing step on the routed database with propagated clocks
-and extracted parasitics, with recovery and removal checks on. The two routed runs below were made at reduced
-sizes that are no longer the units' defaults, and they give those sizes in
-their make targets.
+and extracted parasitics, with recovery and removal checks on. The cells of a
+routed run include the buffers of placement and hold repair. Peak memory is
+the resident peak of detailed routing.
 
 .. list-table:: Layout at 3.125 ns
    :header-rows: 1
 
    * - Run (make target)
-     - Commit
-     - Size
+     - RTL
      - Cells
      - Area (um\ :sup:`2`)
      - Utilization
      - WC setup / hold (ps)
      - BC setup / hold (ps)
      - Result
-   * - ``make pnr-ntw_atomic_alu NTW_PNR_PARAMS_ntw_atomic_alu="Width 32
-       Inputs 2"``
-     - 97c7d4a
-     - 32-bit word, 2 inputs
-     - 4,799
-     - 612
+   * - ``make pnr-bank@ntw_fifo_snoop_defer``
+     - e105843
+     - 1,235
+     - 170
+     - 45%
+     - 1,614.6 / 5.2
+     - 1,915.1 / 2.7
+     - passes, 1.4 GB
+   * - ``make pnr-bank@ntw_fifo_snoop_rsp``
+     - e105843
+     - 5,428
+     - 792
+     - 44%
+     - 1,533.6 / 23.0
+     - 1,872.6 / 10.0
+     - passes, 2.4 GB
+   * - ``make pnr-bank@ntw_bank_data``
+     - e105843
+     - 40,371
+     - 5,293
+     - 47%
+     - 321.1 / 11.2
+     - 802.8 / 3.0
+     - passes, 13.8 GB, 60 minutes of detailed routing on six threads
+   * - ``make pnr-bank@ntw_bank_walker``
+     - e105843, changed since
+     - 5,806
+     - 733
+     - 45%
+     - 193.8 / 5.7
+     - 745.7 / 1.7
+     - passed, 2.5 GB, not run again on the present RTL
+   * - ``make pnr-bank@ntw_evict_wb``
+     - e105843, changed since
+     - 20,644
+     - 2,558
      - 43%
-     - 1,014.9 / 16.6
-     - 1,635.2 / 8.7
-     - passes, every net routed, no router DRC violation (3.4 GB peak)
-   * - ``make pnr-ntw_combine NTW_PNR_PARAMS_ntw_combine="Width 4 Inputs
-       4"``
-     - 7ab9859
-     - 4-bit word, 4 inputs
-     - 4,822
-     - 627
-     - 41%
-     - 425.0 / 26.1
-     - 847.3 / 14.0
-     - passes, every net routed, no router DRC violation (2.1 GB peak). On
-       97c7d4a, without its hold margin, it missed BC hold by 0.3 ps on a reset
-       removal path (``rst_n`` to ``level_valid[3]``).
-   * - ``make pnr-ntw_atomic_alu``
-     -
-     - full
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
-   * - ``make pnr-ntw_combine``
-     -
-     - full
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
+     - 489.8 / 8.6
+     - 890.2 / 4.5
+     - passed, 6.5 GB, not run again on the present RTL
    * - ``make pnr-ntw_small@ntw_ctrl``
-     -
-     - small build
-     -
-     -
-     -
-     -
-     -
-     - not routed: on d9356c0 detailed routing was killed by the machine's out-of-memory handler at 90% of its first pass (7.6 GB resident, 5,791 violations), with other builds beside it
-   * - ``make pnr-ntw_large@ntw_devmem_port``
-     -
-     - full
-     -
-     -
-     -
-     -
-     -
-     - not routed yet, detailed routing ran out of the former 6 GB address-space cap on 8537038
+     - e105843
+     - 22,106
+     - 3,109
+     - 43%
+     - 432.8 / 12.0
+     - 855.6 / 4.4
+     - passes, 8.4 GB, on the former two threads; unchanged since
    * - ``make pnr-ntw_small@ntw_req_port``
      - 97c7d4a
-     - full
      - 15,631
      - 1,944
      - 14%
      - 932.0 / 40.2
      - 1,095.1 / 17.3
-     - passes: every net routed, no router DRC violation (3,907, 513, 341, 12, 2, 2 and 0 violations after the seven iterations, 9.6 GB peak, 91 minutes of detailed routing on three threads beside other builds)
-   * - ``make pnr-ntw_large@ntw_req_port``
-     -
-     - full
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
-   * - ``make pnr-ntw_small@ntw_tag_pipe``
-     -
-     - small build
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
-   * - ``make pnr-ntw_data_array``
-     -
-     - ``CfgReduced``
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
-   * - ``make pnr-ntw_mshr``
-     -
-     - ``CfgReduced``
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
-   * - ``make pnr-ntw_bank_router``
-     -
-     - ``CfgReducedQueue``
-     -
-     -
-     -
-     -
-     -
-     - not routed: on d9356c0 detailed routing was killed by the machine's out-of-memory handler at 50% of its first pass (8.2 GB resident, 1,595 violations), with other builds beside it
-   * - ``make pnr-ntw_host_agent``
-     -
-     - ``CfgReduced``
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
-   * - ``make pnr-ntw_bias_tracker``
-     -
-     - ``CfgReduced``
-     -
-     -
-     -
-     -
-     -
-     - not routed yet
+     - passes, 9.6 GB; unchanged since
 
-Under the former cap, which limited address space to 6 GB, only the two
-reduced-size runs above finished detailed routing. The pnr entries of the
-known issues give the figures that the other runs reached before detailed
-routing.
+The runs above other than the last two were made with the flow settings of
+1444081. Every other run has no routed result, as ``pnr_not_run`` in
+``dv/known_issues.txt`` gives, with the point each reached.
 
 Gate-level test
 ===============

@@ -136,7 +136,7 @@ are committed with their generator (`dv/tests/cases/gen_fp32_add_vectors.py`).
 | `make model` | The Rumur models (outside CI) |
 | `make seeds` | `maint_traffic`, `hot_range_race`, `random` and `backpressure` with 20 seeds each on both builds (outside CI); `make seeds-coverage` runs them on the coverage builds and `make seeds-reset` runs `reset_traffic` on 20 seeds of both, plain and coverage |
 | `make synth` | Synthesis of each distinct unit of both builds, the bank split at its instances, each timed at its ports, and the whole blocks timed from the units' models (outside CI) |
-| `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit in a build's configuration, `make pnr-<unit>` at the unit's layout size) (outside CI) |
+| `make pnr` | Layout unit by unit (`make pnr-<build>@<unit>` for one unit in a build's configuration, `make pnr-<unit>` at the unit's layout size, `make pnr-<split>@<part>` for a part of the bank or the bias tracker after `make pnr-split-<split>`) (outside CI) |
 | `make netlist` | Gate-level tests of `ntw_top` at a reduced configuration (`make netlist-synth` first, outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test
@@ -177,8 +177,8 @@ the test named in its row, on both builds.
 | Reset in mid-traffic, 20 seeds (`make seeds-reset`, `make seeds-coverage SEED_TESTS=reset_traffic`) | every run passes | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) | plain 20 of 20 (bbf7523), coverage 20 of 20 (f5d01ff, not run again) |
 | Flip to device bias reaching a marked MSHR (`make test`, `top_*_flip_marked_mshr`, `_mark_read_after_fill`) | 8,356 cycles (large), 7,372 (small), plus four host answers | not recorded (the tests run in CI) | 1,062 and 804 cycles from GO |
 | Protocol models (`make model`) | pass | message model passes at 1,561,774 states, pipeline model at 2,241,276 states | |
-| Clock at synthesis, sized, before placement (`make syn-bank-glue-<build>`, `make syn-bank-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | worst unit is the bank from its parts, +21.2 ps WC setup and +1.4 ps BC hold (`make syn-bank-glue-ntw_large`, ac70bc1); its parts ntw_bank_walker (+21.1 ps, c685d4f) and ntw_mshr (+343.1 ps, 2f6b989) meet it (`make syn-part-ntw_large@<part>`), the glue not run with those parts; the bias tracker meets it on 74e4b76 (+282.3 ps, +5.2 ps BC hold, `make syn-unit-ntw_large@ntw_bias_tracker`); every other unit run meets it, the router not run | not known: the bank from its parts missed by 197.1 ps on 041d980 (`make syn-bank-ntw_small`); with registered macro write inputs its part ntw_tag_pipe meets it on 52eba85 and its parts ntw_mshr (+339.0 ps, 2f6b989) and ntw_bank_walker (+94.5 ps, c685d4f) (`make syn-part-ntw_small@<part>`), the glue not run; the bias tracker meets it on 74e4b76 (+269.1 ps, +5.2 ps BC hold, `make syn-unit-ntw_small@ntw_bias_tracker`); every other unit meets it |
-| Whole block timed (`make synth`) | 320 MHz at the slow corner | not run | not run |
+| Clock at synthesis, sized, before placement (`make syn-bank-<build>`, `make syn-bank-glue-<build>`, `make syn-unit-<build>@<unit>`) | 320 MHz at the slow corner | router +147.0 ps WC setup (8f8eb55, was -26.1 ps); bias tracker +282.3 ps, +5.2 ps BC hold (74e4b76); bank from its parts +111.8 ps, +0.3 ps BC hold (e105843 RTL); host agent, device memory ports, control block and request port meet it on e105843; the bank and host agent not run on the present RTL (`synth_full`) | router +497.9 ps (8f8eb55); bias tracker +269.1 ps (74e4b76); bank from its parts missed by 430.1 ps on e105843 (bias_bank_flip_abort to bank_router_pop) and met it by 79.4 ps with the bank changes before bbfd45c (`make syn-bank-glue-ntw_small`), not run on the merged RTL; every other unit meets it on e105843 |
+| Whole block timed (`make syn-block-<build>`) | 320 MHz at the slow corner | not run | +216.8 ps WC setup, +7.9 ps BC hold on e105843 unit runs, with the bank's model from its failing parts (`synth_full`) |
 | Gate-level reset from X in Icarus (`make netlist-reset`, netlist of 4b5d754) | every control output known after reset | passes, ports open 7 cycles after release | |
 | Gate-level reads and writes replayed on the netlist (`make netlist-test`, netlist of 4b5d754) | equal to the RTL run and the reference model | 12,411 of 12,411 cycles and 109 of 109 responses equal | |
 
@@ -190,48 +190,38 @@ MSHRs, 1 AXI4 manager).
 
 A layout passes when every net is routed, the router reports no DRC violation
 and no setup or hold slack is negative at WC and BC at 3.125 ns, with separate
-minimum and maximum delays on every port. `make pnr` lays out each unit of
-`NTW_PNR_UNITS` in `syn/syn.mk` from one flow configuration and one SDC. The
-control block and the tag pipe take the small build, where they are under
-40,000 cells. The router, data array, MSHR, host agent and bias tracker are
-past 40,000 cells in both builds and run at the reduced configuration
-`CfgReduced` of `syn/ntw_pnr_pkg.sv` (2 ports, 2 banks, 4 ways, 256 sets, 8
-MSHRs, 8 replay and combining-buffer entries, 4 write-back entries, one AXI4
-manager, 4 queue entries and 512 bias entries), the router with 2 queue
-entries (`CfgReducedQueue`). The ALU and `ntw_combine` are laid out at full
-width.
+minimum and maximum delays on every port. `make pnr` lays out every run of
+`NTW_PNR_RUNS` in `syn/syn.mk` from one flow configuration and one SDC, on
+every core of the machine. The control block and the tag pipe take the small
+build, where they are under 40,000 cells. The router and the host agent run at
+the reduced configuration `CfgReduced` of `syn/ntw_pnr_pkg.sv` (2 ports, 2
+banks, 4 ways, 256 sets, 8 MSHRs, 8 replay and combining-buffer entries, 4
+write-back entries, one AXI4 manager, 4 queue entries and 512 bias entries),
+the router with 2 queue entries (`CfgReducedQueue`). The ALU is laid out at
+full width and `ntw_combine` at 4 inputs. The bank and the bias tracker are
+laid out unit by unit: `make pnr-split-bank` and `make pnr-split-tracker` cut
+each at `CfgReduced` into its instances, and each part is a run of its own
+(`make pnr-bank@ntw_mshr`, `make pnr-tracker@ntw_bias_table`). The glue of the
+two split units and the top level are not laid out. `doc/implementation.rst`
+gives the runs, the floorplan settings and the cell counts.
 
 Every flow step runs under a cap on resident memory, a memory cgroup made by
-`syn/mem_cap.sh` (`NTW_FLOW_MEMORY`, 20 GB by default). Earlier runs had a
-6 GB cap on address space, which stopped detailed routing in every run but
-the two reduced-size ones below.
+`syn/mem_cap.sh` (`NTW_FLOW_MEMORY`, 20 GB by default).
 
-| Unit (make target, commit) | Size laid out | Cells | Area | Utilization | WC setup / hold | BC setup / hold | Result |
+| Run (make target) | RTL and flow | Cells | Area | Utilization | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|---|---|---|
-| Atomic ALU (`make pnr-ntw_atomic_alu`) | full | | | | | | not routed yet |
-| Atomic ALU (`make pnr-ntw_atomic_alu NTW_PNR_PARAMS_ntw_atomic_alu="Width 32 Inputs 2"`, 97c7d4a) | 32-bit word, 2 inputs | 4,799 | 612 um² | 43% | 1,014.9 / 16.6 ps | 1,635.2 / 8.7 ps | passes |
-| Combining unit (`make pnr-ntw_combine`) | full | | | | | | not routed yet |
-| Combining unit (`make pnr-ntw_combine NTW_PNR_PARAMS_ntw_combine="Width 4 Inputs 4"`, 7ab9859) | 4-bit word, 4 inputs | 4,822 | 627 um² | 41% | 425.0 / 26.1 ps | 847.3 / 14.0 ps | passes (without the margin, on 97c7d4a, BC hold missed by 0.3 ps on a reset removal path) |
-| Control block (`make pnr-ntw_small@ntw_ctrl`) | small build | | | | | | not routed: on d9356c0 detailed routing was killed at 90% of its first pass (7.6 GB, 5,791 violations) when the machine ran out of memory |
-| Device memory port (`make pnr-ntw_large@ntw_devmem_port`) | full | | | | | | not routed yet (on 8537038 detailed routing ran out of the former address-space cap) |
-| Small request port (`make pnr-ntw_small@ntw_req_port`, 97c7d4a) | full | 15,631 | 1,944 um² | 14% | 932.0 / 40.2 ps | 1,095.1 / 17.3 ps | passes, 9.6 GB peak in detailed routing |
-| Large request port (`make pnr-ntw_large@ntw_req_port`) | full | | | | | | not routed yet |
-| Tag pipe (`make pnr-ntw_small@ntw_tag_pipe`) | small build | | | | | | not routed yet |
-| Data array (`make pnr-ntw_data_array`) | `CfgReduced` | | | | | | not routed yet |
-| MSHR with its replay buffer (`make pnr-ntw_mshr`) | `CfgReduced` | | | | | | not routed yet |
-| Router (`make pnr-ntw_bank_router`) | `CfgReducedQueue` | | | | | | not routed: on d9356c0 detailed routing was killed at 50% of its first pass (8.2 GB, 1,595 violations) when the machine ran out of memory |
-| Host agent (`make pnr-ntw_host_agent`) | `CfgReduced` | | | | | | not routed yet |
-| Bias tracker (`make pnr-ntw_bias_tracker`) | `CfgReduced` | | | | | | not routed yet |
+| `make pnr-bank@ntw_fifo_snoop_defer` | e105843 RTL, 1444081 flow | 1,235 | 170 um² | 45% | 1,614.6 / 5.2 ps | 1,915.1 / 2.7 ps | passes, 1.4 GB peak |
+| `make pnr-bank@ntw_fifo_snoop_rsp` | e105843 RTL, 1444081 flow | 5,428 | 792 um² | 44% | 1,533.6 / 23.0 ps | 1,872.6 / 10.0 ps | passes, 2.4 GB peak |
+| `make pnr-bank@ntw_bank_data` | e105843 RTL, 1444081 flow | 40,371 | 5,293 um² | 47% | 321.1 / 11.2 ps | 802.8 / 3.0 ps | passes, 13.8 GB peak |
+| `make pnr-bank@ntw_bank_walker` | e105843 RTL (changed since) | 5,806 | 733 um² | 45% | 193.8 / 5.7 ps | 745.7 / 1.7 ps | passed, not run again on the present RTL |
+| `make pnr-bank@ntw_evict_wb` | e105843 RTL (changed since) | 20,644 | 2,558 um² | 43% | 489.8 / 8.6 ps | 890.2 / 4.5 ps | passed, not run again on the present RTL |
+| `make pnr-ntw_small@ntw_ctrl` | e105843 | 22,106 | 3,109 um² | 43% | 432.8 / 12.0 ps | 855.6 / 4.4 ps | passes, 8.4 GB peak (not run again, unchanged) |
+| `make pnr-ntw_small@ntw_req_port` | 97c7d4a | 15,631 | 1,944 um² | 14% | 932.0 / 40.2 ps | 1,095.1 / 17.3 ps | passes (not run again, unchanged) |
+| every other run | | | | | | | no routed result, listed in `pnr_not_run` of `dv/known_issues.txt` |
 
 Slack is after routing and extraction, with recovery and removal checks on,
-so it includes the release of each unit's reset at every asynchronous clear
-(the worst hold path of the request port and of the combining unit is such a
-removal check). The rows at 97c7d4a were laid out with the present constraints
-and RTL of their units. The request port's cell count grew from 12,896 under
-the former constraints, mostly by buffers for its port loads and hold repair.
+so it includes the release of each unit's reset at every asynchronous clear.
+The cells of a routed run include the buffers of placement and hold repair.
 Paths between units are timed by no run (`timing_between_units` in
-`dv/known_issues.txt`). On d9356c0 the router and the control block
-were stopped in the first pass of detailed routing when the machine ran out of memory
-beside other builds, at 8.2 GB and 7.6 GB resident, and were not run again. Open
-faults, unmet targets and checks not yet in place are listed in
-`dv/known_issues.txt`.
+`dv/known_issues.txt`). Open faults, unmet targets and checks not yet in place
+are listed in `dv/known_issues.txt`.
