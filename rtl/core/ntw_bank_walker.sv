@@ -66,6 +66,7 @@ module ntw_bank_walker
     input logic mshr_acquire_open_s2,
     input logic walk_room_s2,
     input logic evict_live_s2,
+    input logic evict_host_s2,
     input logic evict_free_s2,
     input logic victim_valid_s2,
     input logic victim_dirty_s2,
@@ -145,9 +146,11 @@ module ntw_bank_walker
   logic acquire_load;
 
   assign walk_line_ready = line_op_valid_q && !line_op_busy_q && !line_op_hold_q && !line_op_wait_q;
+  // An abort gates only the choice of an acquisition pass, after the slot arbitration, so
+  // that the abort input reaches the issue stage through two gates.
   assign acquire_ready = acquire_valid_q & ~acquire_busy_q & ~acquire_hold_q & ~acquire_report_q
-      & ~(issue_walk_room ? '0 : acquire_room_wait_q) & ~{Slots{bias_bank_flip_abort}};
-  assign walk_acquire_ready = (acquire_ready != '0);
+      & ~(issue_walk_room ? '0 : acquire_room_wait_q);
+  assign walk_acquire_ready = (acquire_ready != '0) && !bias_bank_flip_abort;
   assign walk_range_ready = range_valid_q && !range_busy_q && !range_hold_q
       && (32'(range_set_q) < Cfg.num_sets);
 
@@ -192,20 +195,24 @@ module ntw_bank_walker
   logic walk_room_retry_s2;
   logic walk_wait_s2;
   logic walk_next_set_s2;
+  logic walk_mark_case_s2;
+  logic walk_evict_hold_s2;
   logic [Ways-1:0] range_match_s2;
   logic [Ways-1:0] range_ready_s2;
   logic [Ways-1:0] way_devmem_s2;
+  logic [Ways-1:0][LineAddrWidth-1:0] way_line_s2;
 
   assign walk_s2 = walk_valid_s2;
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      logic [LineAddrWidth-1:0] way_line;
-      way_line = line_of(top_bank_id, set_s2, MaxLineTagWidth'(way_tag_s2[way]), BankBits, SetBits);
-      range_match_s2[way] = (way_state_s2[way] != LS_I) && (way_line >= range_q.start_line)
-          && (way_line < range_q.end_line)
+      way_line_s2[way] = line_of(top_bank_id, set_s2, MaxLineTagWidth'(way_tag_s2[way]), BankBits,
+                                 SetBits);
+      range_match_s2[way] = (way_state_s2[way] != LS_I)
+          && (way_line_s2[way] >= range_q.start_line) && (way_line_s2[way] < range_q.end_line)
           && (range_q.invalidate || (way_state_s2[way] inside {LS_M, LS_DD}));
-      way_devmem_s2[way] = in_devmem(way_line, ctrl_bank_devmem_base, ctrl_bank_devmem_limit);
+      way_devmem_s2[way] = in_devmem(way_line_s2[way], ctrl_bank_devmem_base,
+                                     ctrl_bank_devmem_limit);
     end
     range_ready_s2 = range_match_s2 & ~pending_ways_s2
         & ~(bias_bank_flip_frozen ? tag_walk_protect_ways_s2 : '0);
@@ -222,18 +229,29 @@ module ntw_bank_walker
 
   assign walk_tag_s2 = walk_range_s2 ? way_tag_s2[walk_way_s2] : tag_s2;
   assign walk_state_s2 = walk_range_s2 ? way_state_s2[walk_way_s2] : hit_state_s2;
-  assign walk_line_s2 = line_of(
-      top_bank_id, set_s2, MaxLineTagWidth'(walk_tag_s2), BankBits, SetBits
-  );
-  // A line operation flushes only lines of a page that is device bias in the table, so its dirty
-  // lines go to device memory without a writeback. The window compare is made per way ahead of
-  // the range walk's way select to keep it off the select path.
+  // a range pass takes its way's line as the range compare found it, so the line's hash is not
+  // made again after the way select
+  assign walk_line_s2 = walk_range_s2 ? way_line_s2[WayBits'(walk_way_s2)]
+      : line_of(top_bank_id, set_s2, MaxLineTagWidth'(tag_s2), BankBits, SetBits);
+  // A line operation flushes only device-bias lines, so its dirty lines go to device memory
+  // without a writeback. The window compare is made per way ahead of the range walk's way select
+  // to keep it off the select path.
   assign walk_class_s2 = (!walk_range_s2 || (walk_state_s2 == LS_DD)) ? LC_DEV_BIAS
       : (way_devmem_s2[WayBits'(walk_way_s2)] ? LC_HOST_BIAS : LC_HOST_MEM);
+
+  // A live eviction entry of the line holds every line pass that is neither aborted nor marks an
+  // mshr, and an invalidate only for a device-bias entry. The hold is applied after the decision, because evict_live_s2 follows a device memory
+  // write response in the same cycle and goes on to the mshr allocation.
+  assign walk_mark_case_s2 = (walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
+      && !acquire_allocated_q[acquire_slot_s2_q];
+  assign walk_evict_hold_s2 = walk_s2 && !walk_range_s2 && evict_live_s2
+      && ((walk_op_s2 != LOP_INVALIDATE) || !evict_host_s2)
+      && !((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) && !walk_mark_case_s2;
 
   always_comb begin
     logic dirty;
     logic present;
+    logic held_device;
     walk_done_s2 = 1'b0;
     walk_owned_s2 = 1'b0;
     walk_retry_s2 = 1'b0;
@@ -249,6 +267,7 @@ module ntw_bank_walker
     walk_alloc_upgrade_s2 = 1'b0;
     dirty = walk_state_s2 inside {LS_M, LS_DD};
     present = walk_range_s2 ? (range_ready_s2 != '0) : hit_s2;
+    held_device = hit_s2 && (hit_state_s2 inside {LS_DC, LS_DD});
 
     if (walk_s2 && walk_range_s2) begin
       if (range_ready_s2 == '0) begin
@@ -269,20 +288,24 @@ module ntw_bank_walker
       // flip walked after this operation, so every operation but an acquisition passes over it.
       // A conversion also passes over an mshr whose lookup answered device bias, because its
       // fill brings the line in DC or DD, and waiting for that fill is not in the flip time.
+      // An invalidate gives up only DC and DD lines, since the page's bias may not be known: it
+      // waits for device-bias mshrs and device memory writes, and leaves lines under a host grant,
+      // their mshrs and their writebacks to the host.
       if ((walk_op_s2 == LOP_ACQUIRE) && bias_bank_flip_abort) begin
         walk_done_s2 = 1'b1;
-      end else if ((walk_op_s2 == LOP_ACQUIRE) && mshr_live_s2 && mshr_acquire_open_s2
-                   && !acquire_allocated_q[acquire_slot_s2_q]) begin
+      end else if (walk_mark_case_s2) begin
         walk_mark_s2  = 1'b1;
         walk_retry_s2 = 1'b1;
-      end else if ((mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
-                    && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))
-                   || evict_live_s2) begin
+      end else if ((walk_op_s2 == LOP_INVALIDATE) ? (mshr_live_s2 && mshr_device_bias_s2)
+                   : (mshr_live_s2 && !((walk_op_s2 != LOP_ACQUIRE) && mshr_bias_wait_s2)
+                      && !((walk_op_s2 == LOP_TO_DEVICE) && mshr_device_bias_s2))) begin
         walk_retry_s2 = 1'b1;
       end else begin
         unique case (walk_op_s2)
           LOP_INVALIDATE, LOP_FLUSH: begin
-            if (present && dirty && !evict_free_s2) begin
+            if ((walk_op_s2 == LOP_INVALIDATE) && !held_device) begin
+              walk_done_s2 = 1'b1;
+            end else if (present && dirty && !evict_free_s2) begin
               walk_retry_s2 = 1'b1;
             end else if (present) begin
               walk_tag_write_s2 = 1'b1;
@@ -329,6 +352,20 @@ module ntw_bank_walker
           end
         endcase
       end
+    end
+
+    if (walk_evict_hold_s2) begin
+      walk_done_s2 = 1'b0;
+      walk_owned_s2 = 1'b0;
+      walk_retry_s2 = 1'b1;
+      walk_room_retry_s2 = 1'b0;
+      walk_wait_s2 = 1'b0;
+      walk_evict_s2 = 1'b0;
+      walk_flush_s2 = 1'b0;
+      walk_tag_write_s2 = 1'b0;
+      walk_tag_state_s2 = LS_I;
+      walk_alloc_s2 = 1'b0;
+      walk_alloc_upgrade_s2 = 1'b0;
     end
   end
 
