@@ -35,6 +35,8 @@ NTW_PNR_FLOW_ARGS_ntw_small@ntw_req_port ?= CORE_UTILIZATION=10
 NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=8 $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_bank@ntw_bank_lookup ?= CORE_UTILIZATION=30 $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_bank@ntw_bank_data ?= $(NTW_PNR_PIN_LAYERS)
+NTW_PNR_FLOW_ARGS_tracker@ntw_bias_table ?= $(NTW_PNR_PIN_LAYERS)
+NTW_PNR_FLOW_ARGS_tracker@ntw_bias_snoop_reads ?= $(NTW_PNR_PIN_LAYERS)
 
 # The combining unit's reset removal paths met hold by a few picoseconds after
 # repair and missed it by 0.3 ps at BC once routed, so its hold is repaired to
