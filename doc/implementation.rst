@@ -981,9 +981,11 @@ layer at its default spacing. These runs place their pins on M4 and M6 and on
 M5 and M7, which doubles that, and those that still lack edge take a lower
 core utilization, chosen so that the pins fit with a tenth to spare
 (``NTW_PNR_FLOW_ARGS_<run>``). A die wider than the pins need costs the
-detailed router memory for the empty area. The combining unit's hold is
-repaired to a 20 ps margin (``HOLD_SLACK_MARGIN``), because routing took the
-last picoseconds of its reset removal paths.
+detailed router memory for the empty area. Every run repairs hold to a
+40 ps margin after clock tree synthesis and after global routing
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because detailed routing changes
+the wires that the repair estimated: with no margin, the small tag pipe met
+hold after the repair and missed it by 25.6 ps at WC once routed.
 
 .. list-table::
    :header-rows: 1

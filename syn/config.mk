@@ -71,6 +71,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# layout only: hold is repaired to a 40 ps margin after clock tree synthesis
+# and after global routing, because detailed routing changes the wires that
+# the repair estimated. With no margin, runs that met hold after the repair
+# missed it once routed: the small tag pipe by 25.6 ps at WC (input wr_valid
+# to write_valid_q), the bias tracker's lookup part by 4.7 ps at BC and the
+# combining unit by 0.3 ps at BC.
+export HOLD_SLACK_MARGIN ?= 40
+
 # layout only: hold repair may add as many buffers as it needs
 export PRE_CTS_TCL = $(NTW_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(NTW_ROOT)/syn/pnr_hold.tcl

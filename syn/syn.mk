@@ -38,14 +38,6 @@ NTW_PNR_FLOW_ARGS_bank@ntw_bank_data ?= $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_tracker@ntw_bias_table ?= $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_tracker@ntw_bias_snoop_reads ?= $(NTW_PNR_PIN_LAYERS)
 
-# The combining unit's reset removal paths met hold by a few picoseconds after
-# repair and missed it by 0.3 ps at BC once routed, so its hold is repaired to
-# a 20 ps margin to leave room for the routed wires.
-NTW_PNR_FLOW_ARGS_ntw_combine ?= HOLD_SLACK_MARGIN=20
-# The small tag pipe met hold after the repair that follows global routing
-# and missed it by 25.6 ps at WC once routed (input wr_valid to
-# write_valid_q), so its hold is repaired to a 40 ps margin.
-NTW_PNR_FLOW_ARGS_ntw_small@ntw_tag_pipe ?= HOLD_SLACK_MARGIN=40
 
 # units laid out part by part
 #
