@@ -974,8 +974,9 @@ The check alone runs as ``make pnr-check-<run>``.
 Floorplan
 ---------
 
-The request ports, the device memory port and two bank parts have far more
-pins than their cells would give edge at 40% utilization. The placer puts
+The request ports, the device memory port, two bank parts and two bias
+tracker parts have far more pins than their cells would give edge at 40%
+utilization. The placer puts
 about ten pins on a micron of die edge on one horizontal and one vertical
 layer at its default spacing. These runs place their pins on M4 and M6 and on
 M5 and M7, which doubles that, and those that still lack edge take a lower
@@ -1012,6 +1013,14 @@ hold after the repair and missed it by 25.6 ps at WC once routed.
      - 30%
    * - ``bank@ntw_bank_data``
      - 6,961
+     - M4 to M7
+     - 40%
+   * - ``tracker@ntw_bias_table``
+     - 6,569
+     - M4 to M7
+     - 40%
+   * - ``tracker@ntw_bias_snoop_reads``
+     - 5,404
      - M4 to M7
      - 40%
 
