@@ -458,6 +458,15 @@ module ntw_bias_tracker
       && ((PendingCountWidth + 1)'(pending_free) > claim_room);
   assign record_valid = check_record || miss_record_taken;
 
+  // A bank miss whose table read failed on the page of a flip to device bias aborts the flip as a
+  // snoop check does. Its MSHR waits for the page's walk, which waits for the flip, and the
+  // flip's acquisition of the line waits for the MSHR.
+  logic miss_checked;
+  logic page_checked;
+
+  assign miss_checked = miss_record_valid && (miss_record_page == command_page);
+  assign page_checked = snoop_checked || miss_checked;
+
   // flip walkers
   ntw_bias_walker #(
       .Cfg(Cfg)
@@ -481,7 +490,7 @@ module ntw_bias_tracker
       .bias_ctrl_busy(bias_ctrl_busy),
       .bias_ctrl_done(bias_ctrl_done),
       .bias_ctrl_aborted(bias_ctrl_aborted),
-      .tracker_walker_snoop_checked(snoop_checked),
+      .tracker_walker_snoop_checked(page_checked),
       .host_walker_page_busy(host_bias_page_busy),
       .walker_command_flipping(command_flipping),
       .walker_command_page(command_page),
