@@ -476,13 +476,18 @@ agent's claims on the record (``host_bias_record_claim``) leave a place free,
 counting a snoop transfer in the same cycle unless a place is already held
 back. When none is free, ``place_wait_q`` holds one place back from the host
 agent (``bias_host_record_free``) until the page is recorded or its miss is
-answered, so the claims drain and the place frees for the miss.
+answered, so the claims drain and the place frees for the miss. An offer for
+the page of the command context (``miss_checked``) is taken as a snoop check
+of the page, which aborts a flip to device bias up to its commit. The miss's
+MSHR would otherwise wait for the page's walk, the walk for the command, and
+the command's acquisition of the line for the MSHR.
 
 A host-to-device command flip acquires the page's lines, freezes the page,
 commits and then converts the lines. An acquisition reports its line owned
 when its pass finds the line in E or M. Until the commit, an unowned report, a
-line loss reported by a bank (``bank_bias_lost``), a snoop check of the page
-or an open host-bias snoop of it aborts the flip. Once every acquisition has
+line loss reported by a bank (``bank_bias_lost``), a snoop check of the page,
+a failed fill of the page or an open host-bias snoop of it aborts the flip.
+Once every acquisition has
 reported, the walker enters ``CMD_FREEZE``, from which range walks skip the
 page's lines (``walker_command_frozen``). The commit is taken after five
 cycles in that state, one for the freeze to reach the banks and four for their
@@ -536,8 +541,9 @@ because its way was cleared at allocation or its line was lost, and an
 eviction entry waits only for the host or device memory.
 
 A page flipping to device bias keeps its host bias for bank lookups until the
-commit, and a snoop to the page before the commit aborts the flip, so no flip
-of the page is recorded while its acquisitions run. An acquisition therefore
+commit, and a snoop to the page or a failed fill of it before the commit
+aborts the flip, so no flip of the page is recorded while its acquisitions
+run. An acquisition therefore
 waits only for MSHRs whose lookups are answered, and it reports at once when
 the flip aborts. An acquisition that finds an MSHR with a fill pass still
 ahead (any state but ``MS_ACTIVE``) takes the line through it. The pass marks
@@ -778,7 +784,10 @@ memory line the bias lookup row comes first as well (2,977 cycles, small
 2,693). A snoop that takes a device-bias line has started the flip of its page
 to host bias, and the lookup also waits for that flip, which ends within the
 bound for a recorded flip, counted from the snoop's transfer (see the
-interface specification, Bias flips and the host).
+interface specification, Bias flips and the host). A lookup whose table read
+fails, for a page that is not owed host bias, takes longer than the bias
+lookup row, and the interface specification (Responses) gives what it adds to
+the bound and to the waits bounded by one MSHR lifetime.
 
 .. list-table:: MSHR lifetime in cycles, from allocation
    :header-rows: 1

@@ -1554,7 +1554,9 @@ The outcome of a failed read is as follows.
   are the check part of the snoop bound (2,225), the end of the walk at the
   head of the record with a command flip's hold (3,311, small 3,319), one
   table read to record the page (2,156), the recorded flip (112,868, small
-  113,128) and the table read after it (2,156).
+  113,128) and the table read after it (2,156). When the page is that of a
+  flip to device bias that has not committed, the failed read also aborts
+  that flip (see `Bias flips and the host`_).
 * A command flip to device bias ends at once with ``DONE`` and ``ABORTED``
   when its probe fails, with no line operation sent and nothing written. When
   its update read fails, it ends with ``DONE`` and ``ABORTED``, nothing is
@@ -1571,6 +1573,21 @@ The outcome of a failed read is as follows.
   repeats its update, until one of those lines has been written or its own
   update succeeds. A command flip stays busy meanwhile, and a snoop-started
   flip keeps its place in the record, and the flips recorded after it wait.
+
+The MSHR lifetime (see the architecture, MSHR file and chains) counts 2,160
+cycles for a bias lookup. The lookup of a bank miss whose table read fails, for
+a page that is not owed host bias, takes that row and the wait above, which is
+2,160 + 122,716 = 124,876 cycles on the large build and
+2,160 + 122,984 = 125,144 on the small. The lifetime of its MSHR therefore
+grows by 122,716 cycles (small 122,984), to 126,814 (small 126,370) before the
+additions that the lifetime names. A flip to device bias, and any other wait
+bounded by one MSHR lifetime, grows by as much when the MSHR it waits for is
+such a miss. A wait for the first MSHR of a bank to free grows only when every
+MSHR of the bank is such a miss. The flip to device bias then ends within
+8,356 + 122,716 = 131,072 cycles on the large build and
+7,372 + 122,984 = 130,356 on the small, plus four host answers. A miss to the
+flip's own page whose table read fails before the commit aborts the flip
+instead.
 
 A table line that returns ``user`` = 1 is poisoned and stays so, because the
 block never writes a line whose read returned ``user`` = 1 (the bits of the
@@ -1644,7 +1661,10 @@ The flip aborts when the device loses a line of the page before the commit, to
 a snoop, a range invalidate or an uncorrectable tag error. It also aborts on
 any snoop to the page in that time, held line or not, and on a snoop to the
 page checked after the ``GO`` write that is still unanswered when the flip
-starts.
+starts. A bank miss to the page whose table read fails in that time, while the
+page is not owed host bias, aborts the flip as well, because the miss waits
+for a flip of the page to host bias, which cannot start before the command has
+ended (see `Responses`_).
 Whether a snoop checked before the ``GO`` write and answered after it aborts
 the flip is free. An aborted flip sends no further acquisition, sets ``DONE``
 and ``ABORTED`` and counts in ``CNT_FLIP`` and ``CNT_FLIP_ABORT``. The page
@@ -1668,26 +1688,26 @@ these MSHRs, and no acquisition of the aborted flip counts toward a later one.
 From the cycle the tracker has seen every line of the page held in E or M,
 range operations skip the page's lines as victim choice does. The commit is a
 single cycle, taken once that hold has reached the banks and their loss-report
-delay of 4 cycles has passed with no loss reported. A loss
-or a snoop check in the cycle of the commit aborts the flip, because the abort
-wins. An uncorrectable tag error reported after the commit is a loss after it,
-which drops the line as for any tag error and does not abort the flip. From the
-commit every bias check of the page answers device bias, and a snoop checked
-after it is a snoop to a device-bias page. A line of the page in E then
-answers as DC and a line in M as DD (see `Snoops`_). A walk converts the
-page's lines from E to DC and from M to DD, and until it has finished no line
-of the page is chosen as a victim or handled by a range operation. The walk
-passes over a line's MSHR that is still waiting for its bias lookup or whose
-lookup has answered device bias, such as the MSHR of a miss to a line that an
-uncorrectable tag error dropped after the commit. The first has sent nothing
-and the line is not cached, whether it is a new miss or was re-armed by a
-parked request after its line was lost. Its lookup answers device bias, or,
-when a snoop checked after the commit has started a flip of the page to host
-bias, waits for that flip and then uses host bias. The second brings the line
-in DC, or in DD after a write, with its fill. No
-line of a device-bias page is ever written back to the host. The table word is
-then written in every bias cache copy and in device memory, and the flip
-completes with ``DONE``.
+delay of 4 cycles has passed with no loss reported. A loss, a snoop check or
+such a failed table read in the cycle of the commit aborts the flip, because
+the abort wins. An uncorrectable tag error reported after the commit is
+a loss after it, which drops the line as for any tag error and does not abort
+the flip. From the commit every bias check of the page answers device bias,
+and a snoop checked after it is a snoop to a device-bias page. A line of the
+page in E then answers as DC and a line in M as DD (see `Snoops`_). A walk
+converts the page's lines from E to DC and from M to DD, and until it has
+finished no line of the page is chosen as a victim or handled by a range
+operation. The walk passes over a line's MSHR that is still waiting for its
+bias lookup or whose lookup has answered device bias, such as the MSHR of a
+miss to a line that an uncorrectable tag error dropped after the commit. The
+first has sent nothing and the line is not cached, whether it is a new miss or
+was re-armed by a parked request after its line was lost. Its lookup answers
+device bias, or, when a snoop checked after the commit has started a flip of
+the page to host bias, waits for that flip and then uses host bias. The second
+brings the line in DC, or in DD after a write, with its fill. No line of a
+device-bias page is ever written back to the host. The table word is then
+written in every bias cache copy and in device memory, and the flip completes
+with ``DONE``.
 
 A flip from device to host bias marks the page as flipping from its start (the
 ``GO`` write, or the bias check of the snoop that starts it). Misses to the
@@ -1736,13 +1756,15 @@ the end of one command flip, and one walk ends within the time in the table
 below. A command flip keeps a flip of its page recorded after its start
 waiting for at most the conversion walk and table write rows of the flip to
 device bias table, 1,572 cycles on the large build and 1,576 on the small. A
-flip to host bias records no snoop to its page, and a snoop checked before the
-commit of a flip to device bias aborts it, so such a record is made only after
-the commit or while the table probe of a page that is already device bias is
-in progress, which is shorter. A recorded flip therefore ends within 64 walk
-times and that wait, counted from its snoop's transfer (112,868 cycles on the
-large build and 113,128 on the small). The walk time assumes, as the snoop
-bound does, that device memory returns every response within 64 cycles.
+flip to host bias records no snoop to its page, and the misses to its page
+wait for it without a table read. A snoop checked, or a bank miss's table read
+that fails, before the commit of a flip to device bias aborts the flip, so a
+record of either kind is made only after the commit or while the table probe
+of a page that is already device bias is in progress, which is shorter. A
+recorded flip therefore ends within 64 walk times and that wait, counted from
+its snoop's transfer (112,868 cycles on the large build and 113,128 on the
+small). The walk time assumes, as the snoop bound does, that device memory
+returns every response within 64 cycles.
 
 A walk's table write is a read and a write of the table line, and it starts
 only when no snoop table read is in flight. Once 48 snoop table reads have been
@@ -1814,12 +1836,13 @@ the same page when the command waited for one, provided the host keeps
 response within 64 cycles. The lines of a page are acquired together, so the
 time is that of the slowest line. A line waits for at most one MSHR lifetime
 (see the architecture, MSHR file and chains) before its own request, whichever
-MSHR it waits for. A reply kept for a port that holds ``port_rsp_ready`` low
-keeps no MSHR that an acquisition can take, so the wait does not depend on the
-ports. A snoop that takes a line of the page aborts the flip, so the time
-counts no such snoop, and an aborted flip ends within the same time once no
-further snoop takes a line of the page. A flip to host bias needs nothing from
-the host.
+MSHR it waits for, and `Responses`_ gives what a bank miss whose table read
+fails adds to that wait. A reply kept for a port that holds
+``port_rsp_ready`` low keeps no MSHR that an acquisition can take, so the
+wait does not depend on the ports. A snoop that takes a line of the page
+aborts the flip, so the time counts no such snoop, and an aborted flip ends
+within the same time once no further snoop takes a line of the page. A flip
+to host bias needs nothing from the host.
 
 .. list-table:: Flip to device bias, in cycles
    :header-rows: 1
@@ -2127,16 +2150,17 @@ the line's serial order.
    * - Flip against traffic
      - Misses to a page flipping to host bias wait for the end of the flip.
        Misses to a page flipping to device bias go to the host until the
-       commit and use device bias from it. Hits before the flip reaches their
-       line complete normally, and the order between a request and the flip is
-       otherwise free. After a device-to-host flip no line of the page is held
-       in a device-bias state and the data of every line that was DD is in
-       device memory. After a host-to-device flip that completed, the host
-       holds no line of the page. After one that aborted before its commit,
-       the page is host bias and its lines are held as the host granted them.
-       After one whose table probe failed, nothing has changed. After one
-       whose table update read failed, the page keeps its bias and its
-       converted lines stay DC or DD.
+       commit and use device bias from it. A miss whose table read fails
+       before the commit, for a page not owed host bias, aborts the flip. Hits
+       before the flip reaches their line complete normally, and the order
+       between a request and the flip is otherwise free. After a device-to-host
+       flip no line of the page is held in a device-bias state and the data of
+       every line that was DD is in device memory. After a host-to-device flip
+       that completed, the host holds no line of the page. After one that
+       aborted before its commit, the page is host bias and its lines are held
+       as the host granted them. After one whose table probe failed, nothing
+       has changed. After one whose table update read failed, the page keeps
+       its bias and its converted lines stay DC or DD.
    * - Snoop against a host-to-device flip
      - A snoop to the page checked before the commit, or checked after the
        ``GO`` write and still unanswered when the flip starts, aborts the flip
