@@ -1713,7 +1713,8 @@ the sums hold: the snoop bound's table-read row 544 + 4 x (136 + 136 + 128 + 3)
 the MSHR lifetime 4,098 and 3,386, the walk 1,739 and 1,743, the flip to device
 bias 8,356 and 7,372, the recorded flip 112,868 and 113,128, and the command
 flip to host bias 2 x 1,219 + 923 = 3,361 (small 3,365). Rows N2 and N3 showed
-two of those bases false in the RTL, and both were mended.
+two of those bases false in the RTL, and both were mended. Row N9 is a case of
+the later change that keeps pages owed host bias.
 
 .. list-table::
    :header-rows: 1
@@ -1790,19 +1791,38 @@ two of those bases false in the RTL, and both were mended.
        memory with the block), and the page answers device bias again: a
        cluster READ of the line returns the older device memory copy.
      - High
-     - Not fixed. Responses states that the block relies on device memory to
-       keep answering such a line with an error until software recovers it.
-       A mend needs a record of such pages in the block. A later change keeps
-       such pages owed host bias (interface specification, Responses).
-     - No test places a line whose error ends.
+     - Fixed. The table unit keeps the pages owed host bias of up to four
+       table lines (interface specification, Responses). A flip to host bias
+       whose update read or table write fails leaves its page owed, every
+       later read of the line takes the page's bit as host bias, and a good
+       write of the line ends it. A fifth failing line holds its flip
+       (``owed_lines_full``), and a reset ends every owed page
+       (``owed_reset``).
+     - ``top_small_table_recover_command_flip`` and
+       ``top_small_table_recover_snoop_flip`` fail on the source before the
+       fix (a READ of a line that a host CPU wrote returns device memory's
+       older copy with no host request) and pass, as do their
+       ``top_large_`` forms, which were added after the fix
+       (``table_recover_large_before``).
    * - N6
      - A device-bias page Q of a table line whose reads fail: a snoop check
        of Q reads the line, answers host bias and records no flip, and the
        host takes Q's line in M. When the error ends, Q answers device bias.
      - High
-     - Not fixed, as N5. A later change records such a page for a walk and
-       keeps it owed host bias (interface specification, Responses).
-     - Not applicable.
+     - Fixed. A snoop check or bank miss whose table read fails, for a page
+       that is not owed host bias, records the page for a walk as a
+       device-bias answer does, and the miss is looked up again after the
+       walk. The walk's ``LOP_INVALIDATE`` gives up only DC and DD lines, so
+       a line under a host grant, its MSHR and its WRITEBACK are left alone.
+       Lines that the host granted and that a flip to device bias whose
+       update read failed left in DC or DD are still given up without a
+       message (``table_update_device_lines``).
+     - ``top_small_table_recover_snoop_check`` fails on the source before the
+       fix and passes, as does ``top_large_table_recover_snoop_check``.
+       ``top_*_table_probe_host_lines`` covers lines under a host grant, and
+       its check for a line not released was changed after the fix
+       (``table_recover_large_before``). ``top_*_table_recover_miss_flip``
+       (row N9) places a failed bank miss.
    * - N7
      - The text said software learns of the failure from the ``AXI_READ``
        records, but a flip to host bias that fails at its update ends as a
@@ -1822,3 +1842,25 @@ two of those bases false in the RTL, and both were mended.
      - Fixed. The figures are current, the rows exist, and each rule is
        stated once where it belongs.
      - Not applicable.
+   * - N9
+     - Either build. Page P is host bias and its table word is not cached. A
+       port READ of line 0 of P misses, its table read returns SLVERR once,
+       and later reads of the line return OKAY. ``FLIP_CMD`` GO to device
+       bias for P is written while that read is outstanding. The failed read
+       records P for a walk, the command's probe reads OKAY, and its
+       acquisition of line 0 marks the miss's MSHR, which waits in its bias
+       lookup for P's walk. The walk waits for the command, so the flip, the
+       miss and the flips recorded after P never end.
+     - High
+     - Fixed. A bank miss whose table read fails on the page of a flip to
+       device bias aborts the flip up to its commit, as a snoop check of the
+       page does (``miss_checked`` in ``ntw_bias_tracker``). After the commit
+       the conversion walk passes over the miss's MSHR. The MSHR lifetime and
+       the flip to device bias now state what a failed lookup adds
+       (interface specification, Responses).
+     - ``top_*_table_recover_miss_flip`` and the tracker bench case
+       ``mem_bias_tracker_miss_flip``, added after the fix. Before the fix, a
+       directed case in a copy of the tracker bench, whose bank model withheld
+       the line's acquisition while the lookup was unanswered, left the lookup
+       unanswered 130,000 cycles after GO at seeds 7 and 11. No top-level run
+       was made on the source before the fix.
