@@ -90,11 +90,17 @@ parameter (`rtl/builds/ntw_large.sv`, `rtl/builds/ntw_small.sv`).
   page's tags in a walk. A device-to-host flip is started by command or by a
   snoop to a device-bias page, which is answered from the line's own state.
   Up to 64 snoop-started pages are recorded and walked in turn. A flip's
-  table read that returns an error is made once more; one that fails (user
-  = 1, or a second error) ends the flip without a table write, and a flip to
-  host bias then leaves its page owed host bias (four table lines of owed
-  pages) until a write of its line succeeds. A bias check whose table read
-  fails records its page for a walk that gives up only DC and DD lines.
+  table read that returns an error is made once more, and one that fails
+  (user = 1, or a second error) writes nothing. A flip to device bias then
+  ends aborted. A flip to host bias walks its page after a failed probe, and
+  a failed update read or table write leaves its page owed host bias until a
+  write of the line succeeds or the block is reset. Owed pages are kept for
+  four table lines, and a flip that needs a fifth walks again and repeats its
+  update until an entry frees or its update succeeds. A bias check whose
+  table read fails answers host bias for an owed page. For any other page a
+  snoop's check answers host bias and a bank miss waits, and both record the
+  page for a walk that gives up only DC and DD lines. Such a miss aborts a
+  flip of its page to device bias before the commit.
 * Device memory ports (`ntw_devmem_port`), four 512-bit AXI4 managers in the
   large build and one in the small build, each with 48 reads in flight.
 * Control (`ntw_ctrl`, `ntw_ctrl_log`, `ntw_ctrl_counters`) with APB4
