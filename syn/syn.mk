@@ -33,8 +33,11 @@ NTW_PNR_PIN_LAYERS = IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
 NTW_PNR_FLOW_ARGS_ntw_large@ntw_req_port ?= CORE_UTILIZATION=8 $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_ntw_small@ntw_req_port ?= CORE_UTILIZATION=10
 NTW_PNR_FLOW_ARGS_ntw_large@ntw_devmem_port ?= CORE_UTILIZATION=8 $(NTW_PNR_PIN_LAYERS)
-NTW_PNR_FLOW_ARGS_bank@ntw_bank_lookup ?= CORE_UTILIZATION=30 $(NTW_PNR_PIN_LAYERS)
+NTW_PNR_FLOW_ARGS_bank@ntw_bank_lookup ?= CORE_UTILIZATION=27 $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_bank@ntw_bank_data ?= $(NTW_PNR_PIN_LAYERS)
+# The small tag pipe's hold repair to 40 ps left its set address to a tag macro
+# 7.1 ps short at BC once routed, so its repair aims at 80 ps.
+NTW_PNR_FLOW_ARGS_ntw_small@ntw_tag_pipe ?= HOLD_SLACK_MARGIN=80
 NTW_PNR_FLOW_ARGS_tracker@ntw_bias_table ?= $(NTW_PNR_PIN_LAYERS)
 NTW_PNR_FLOW_ARGS_tracker@ntw_bias_snoop_reads ?= $(NTW_PNR_PIN_LAYERS)
 
