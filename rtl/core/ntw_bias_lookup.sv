@@ -108,7 +108,7 @@ module ntw_bias_lookup
         walker_command_flipping,
         walker_command_to_device,
         walker_command_page,
-        bank_lookup_req[member].page
+        bank_page_q[member]
       );
     end
   end
@@ -127,15 +127,21 @@ module ntw_bias_lookup
   lookup_t lookup_a;
   logic [EntryIdxWidth-1:0] entry_idx_a;
   logic pending_a;
+  logic [Requesters-1:0][PageAddrWidth-1:0] window_a;
+  logic [Requesters-1:0] command_a;
+  logic [PageAddrWidth-1:0] window_page_a;
 
-  // bank lookups enter while the miss queue has room for them and for the one ahead of them
+  // Bank lookups enter while the miss queue has room for them and for the one ahead of them.
+  // A bank's page is taken from its register, which equals the request's page whenever the
+  // request is checked, so the bank's own output delay does not add to the window offset and the
+  // compares below.
   assign bank_room = (miss_count < MissCountWidth'(MissDepth - 1));
 
   always_comb begin
     for (int unsigned member = 0; member < GroupBanks; member++) begin
       candidate[member].requester = RequesterWidth'(member);
       candidate[member].index = IndexWidth'(bank_lookup_req[member].index);
-      candidate[member].page = bank_lookup_req[member].page;
+      candidate[member].page = bank_page_q[member];
       request[member] = bank_lookup_req_valid[member] && bank_checked[member] && bank_room
           && !bank_flipping[member];
     end
@@ -143,6 +149,10 @@ module ntw_bias_lookup
     candidate[HostRequester].index = IndexWidth'(host_lookup_req_id);
     candidate[HostRequester].page = host_lookup_req_page;
     request[HostRequester] = host_lookup_req_valid;
+    for (int unsigned member = 0; member < Requesters; member++) begin
+      window_a[member] = window_page(candidate[member].page, ctrl_bias_devmem_page);
+      command_a[member] = (candidate[member].page == tracker_lookup_command_next_page);
+    end
   end
 
   // hits go on under misses, and nothing enters in the install cycle, so the answer of a
@@ -168,9 +178,10 @@ module ntw_bias_lookup
     end
     lookup_a = candidate[winner];
     host_a = (winner == RequesterWidth'(HostRequester));
-    entry_idx_a = word_of(lookup_a.page, ctrl_bias_devmem_page) [EntryIdxWidth-1:0];
-    pending_a = page_pending(walker_pending_valid, walker_pending_page, lookup_a.page) ||
-        (tracker_lookup_record_valid && (tracker_lookup_record_page == lookup_a.page));
+    window_page_a = window_a[winner];
+    entry_idx_a = window_page_a[PageBitWidth+:EntryIdxWidth];
+    pending_a = page_pending(walker_pending_valid, walker_pending_page, host_lookup_req_page) ||
+        (tracker_lookup_record_valid && (tracker_lookup_record_page == host_lookup_req_page));
     for (int unsigned member = 0; member < GroupBanks; member++) begin
       lookup_bank_req_ready[member] = accept_a && grant[member];
     end
@@ -222,7 +233,7 @@ module ntw_bias_lookup
       if (accept_a) begin
         entry_valid_b_q <= table_lookup_entry_valid[entry_idx_a];
         pending_b_q <= host_a && pending_a;
-        command_b_q <= (lookup_a.page == tracker_lookup_command_next_page);
+        command_b_q <= command_a[winner];
       end
     end
   end
@@ -230,8 +241,8 @@ module ntw_bias_lookup
   always_ff @(posedge clk) begin
     if (accept_a) begin
       lookup_b_q <= lookup_a;
-      tag_b_q <= word_of(lookup_a.page, ctrl_bias_devmem_page) [TableWordWidth-1:EntryIdxWidth];
-      bit_b_q <= bit_of(lookup_a.page, ctrl_bias_devmem_page);
+      tag_b_q <= window_page_a[PageAddrWidth-1:PageBitWidth+EntryIdxWidth];
+      bit_b_q <= window_page_a[PageBitWidth-1:0];
     end
   end
 
