@@ -16,6 +16,17 @@
   localparam int unsigned RecoverLimit = 40000;
   localparam int RecoverSlot = 1800;
   localparam int unsigned RecoverReadPort = 1;
+  localparam int unsigned RecoverMissPage = 1062;
+  localparam int unsigned RecoverMissLine = 17;
+  // a flip to device bias with the host's answers of this testbench
+  localparam int unsigned RecoverFlipLimit = FlipAnswerTime + FlipAnswers * (FailHostLatency + FailHostExtra);
+  // lookup of a bank miss whose table read failed, from the failed read's answer (interface
+  // specification, Responses)
+`ifdef NTW_SMALL
+  localparam int unsigned RecoverMissLookup = 122984;
+`else
+  localparam int unsigned RecoverMissLookup = 122716;
+`endif
 
   // writebacks, grants and device memory writes of the watched lines
   bit recover_watch_on;
@@ -436,6 +447,148 @@
     recover_end(20);
   endtask
 
+  // a READ of a host-bias page whose table read fails once, with a command flip of the page to
+  // device bias started while that read is outstanding
+  task automatic test_table_recover_miss_flip();
+    logic [AddrWidth-1:0] page;
+    logic [AddrWidth-1:0] addr;
+    line_addr_t table_line;
+    line_addr_t line_addr;
+    line_t table_before;
+    line_t expected;
+    line_t older;
+    line_t seen;
+    logic [31:0] status;
+    longint unsigned flips;
+    longint unsigned aborts;
+    longint unsigned seen_flips;
+    longint unsigned seen_aborts;
+    longint unsigned sent;
+    longint unsigned read_at;
+    longint unsigned failed_taken;
+    longint unsigned failed_answer;
+    longint unsigned go_cycle;
+    longint unsigned end_cycle;
+    longint unsigned done_cycle;
+    longint unsigned give_up;
+    bit answered;
+    string events;
+    string what;
+    recover_start();
+    page = window_page(RecoverMissPage);
+    addr = page_line(page, RecoverMissLine);
+    line_addr = addr >> LineOffsetWidth;
+    table_line = table_line_of(RecoverMissPage);
+    recover_table_place(table_line);
+    check(!table_bit(page), $sformatf("page %0d not host bias in the table", RecoverMissPage));
+    table_before = device_store.read(table_line);
+
+    // a host CPU holds the line newer than device memory
+    flip_stage = "host CPU write";
+    recover_cpu_write(line_addr);
+    expected = model.read(line_addr);
+    older = device_store.read(line_addr);
+
+    // the page registers first, so that GO is a single APB write
+    flip_stage = "READ whose table read fails, and GO while that read is outstanding";
+    flip_counters(flips, aborts);
+    apb_write(RegIrqStatus, 32'h4);
+    apb_write(RegIrqEnable, 32'h4);
+    apb_write(RegFlipPageLo, page[31:0] & 32'hFFFF_F000);
+    apb_write(RegFlipPageHi, 32'(page[47:32]));
+    failing_irq_at = '1;
+    g_mem[0].u_mem.failed_reads.delete();
+    g_mem[0].u_mem.fail_line_reads_for(table_line, 0, 1, random_line());
+    sent = cycle;
+    send(RecoverReadPort, make_read(addr), MODE_CAPTURE, RecoverSlot);
+    give_up = sent + AcceptToLookup + TableReadRow;
+    while (!failing_reads_at.exists(table_line) && cycle < give_up) @(posedge clk);
+    if (!failing_reads_at.exists(table_line)) begin
+      fail($sformatf("case not reached: READ of line %0d of page %0d sent at cycle %0d made no read of table line +0x80 by cycle %0d",
+                     RecoverMissLine, RecoverMissPage, sent, cycle));
+      finish(1'b1);
+    end
+    read_at = failing_reads_at[table_line][0];
+    apb_write(RegFlipCmd, {30'b0, 1'b1, 1'b1});
+    go_cycle = failing_go_at;
+
+    // the flip ends within its stated time, or the case has hung
+    flip_poll(RecoverFlipLimit, status);
+    end_cycle = cycle;
+    done_cycle = failing_irq_at;
+    failed_taken = g_mem[0].u_mem.failed_reads.size() != 0 ? g_mem[0].u_mem.failed_reads[0].taken : '1;
+    failed_answer = g_mem[0].u_mem.failed_reads.size() != 0 ? g_mem[0].u_mem.failed_reads[0].answered : '1;
+    events = $sformatf("READ of line %0d of host-bias page %0d accepted at %s, table line +0x80 read at %s with failed reads (taken/answered) %s, FLIP_CMD GO to device bias at %s, FLIP_DONE interrupt at %s, FLIP_STATUS %b read at %0d",
+                       RecoverMissLine, RecoverMissPage,
+                       failing_slot_accepted.exists(RecoverSlot) ? $sformatf("%0d", failing_slot_accepted[RecoverSlot])
+                                                                 : "never",
+                       reads_text(table_line), failed_text(table_line), cycle_text(go_cycle), cycle_text(done_cycle),
+                       status[3:0], end_cycle);
+    $display("%s", events);
+    if (status[0]) begin
+      fail($sformatf("case: %s; expected the flip to end and the READ to be answered, seen the flip busy %0d cycles after GO against its stated %0d, and the READ %s",
+                     events, end_cycle - go_cycle, RecoverFlipLimit,
+                     failing_slot_replied.exists(RecoverSlot) ? $sformatf("answered at %0d", failing_slot_replied[RecoverSlot])
+                                                              : "unanswered"));
+      finish(1'b1);
+    end
+
+    // the table read was the READ's lookup, GO came while it was outstanding, and the flip's
+    // probe read the line only after the failed answer, so that answer came before any commit
+    if (go_cycle == '1 || g_mem[0].u_mem.failed_reads.size() != 1 || failed_taken != read_at
+        || failed_answer == '1 || !(read_at < go_cycle && go_cycle < failed_answer)
+        || reads_between(table_line, go_cycle, failed_answer) != 0
+        || reads_between(table_line, failed_answer + 1, done_cycle) == 0
+        || g_mem[0].u_mem.line_failing(table_line)) begin
+      fail($sformatf("case not reached: %s; expected one failed read, the READ's own, GO while it was outstanding and the flip's probe read after its answer",
+                     events));
+      finish(1'b1);
+    end
+
+    // DONE with ABORTED, since the failed lookup of the flip's page came before its commit
+    check(status[3:0] == 4'b1010,
+          $sformatf("case: %s; expected FLIP_STATUS DONE and ABORTED, seen %b", events, status[3:0]));
+    check(done_cycle != '1 && done_cycle - go_cycle <= RecoverFlipLimit,
+          $sformatf("case: %s; flip ended %s after GO, stated %0d", events,
+                    done_cycle == '1 ? "no FLIP_DONE interrupt" : $sformatf("%0d cycles", done_cycle - go_cycle),
+                    RecoverFlipLimit));
+
+    // the READ takes the host's copy of the line once the recorded walk has ended
+    flip_stage = "READ behind the recorded walk";
+    give_up = failed_answer + RecoverMissLookup + FailMshrLifetime;
+    while (!capture_status.exists(RecoverSlot) && cycle < give_up) @(posedge clk);
+    drain();
+    answered = capture_status.exists(RecoverSlot);
+    seen = answered ? capture_data[RecoverSlot] : '0;
+    what = $sformatf("READ answered at %s with host requests %s",
+                     failing_slot_replied.exists(RecoverSlot) ? $sformatf("%0d", failing_slot_replied[RecoverSlot])
+                                                              : "never",
+                     host_ops_text(addr));
+    $display("%s", what);
+    what = {events, ", ", what};
+    check(answered && capture_status[RecoverSlot] == ST_OK && seen === expected && host_requests(addr) == 1
+          && host_ops(addr, HREQ_RD_SHARED) == 1,
+          $sformatf("case: %s; expected one RD_SHARED and the host's copy (word 0 %h), seen %s", what,
+                    expected[63:0],
+                    !answered ? "no reply" : capture_status[RecoverSlot] != ST_OK ? capture_status[RecoverSlot].name()
+                                           : line_text(seen, expected, older)));
+    wait_quiet();
+
+    // an aborted flip writes nothing, and the walk leaves the page host bias
+    flip_counters(seen_flips, seen_aborts);
+    $display("CNT_FLIP %0d to %0d, CNT_FLIP_ABORT %0d to %0d, table line +0x80 written at %s",
+             flips, seen_flips, aborts, seen_aborts,
+             failing_writes_at.exists(table_line) ? cycle_list(failing_writes_at[table_line]) : "no cycle");
+    check(seen_aborts == aborts + 1,
+          $sformatf("case: %s; CNT_FLIP_ABORT %0d, expected %0d", what, seen_aborts, aborts + 1));
+    check(device_store.read(table_line) === table_before && !table_bit(page),
+          $sformatf("case: %s; table line +0x80 changed in %s", what,
+                    changed_pages(1024, table_before, device_store.read(table_line))));
+    apb_write(RegIrqEnable, 32'h0);
+    apb_write(RegIrqStatus, 32'h4);
+    recover_end(10);
+  endtask
+
   // the memory's error that ends and the host CPU's copy, with the block held in reset
   task automatic selftest_recover_models();
     line_addr_t table_line;
@@ -525,6 +678,15 @@
     if (test_name == "table_probe_host_lines") begin
       test_matched = 1'b1;
       test_table_probe_host_lines();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "table_recover_miss_flip") begin
+      test_matched = 1'b1;
+      test_table_recover_miss_flip();
       test_done = 1'b1;
     end
   end

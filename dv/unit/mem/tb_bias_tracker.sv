@@ -212,7 +212,8 @@ module tb_bias_tracker;
     ABORT_ACQUIRE_LOST,
     ABORT_HOST_BUSY,
     ABORT_BANK_LOSS,
-    ABORT_HOST_CHECK
+    ABORT_HOST_CHECK,
+    ABORT_MISS_CHECK
   } abort_kind_e;
 
   typedef struct {
@@ -281,6 +282,19 @@ module tb_bias_tracker;
   bit abort_answer;
   int unsigned op_ready_pct;
 
+  // a bank miss whose table read fails once; its bank holds the acquisition of its line while
+  // the lookup is unanswered, as the line's MSHR does
+  bit miss_fail_armed;
+  logic [PageAddrWidth-1:0] miss_fail_page;
+  longint miss_fail_taken;
+  longint miss_fail_answered;
+  bit miss_fail_before_probe;
+  bit miss_recorded[logic [PageAddrWidth-1:0]];
+  bit miss_line_held;
+  logic [LineAddrWidth-1:0] miss_line;
+  int unsigned miss_requester;
+  int unsigned miss_slot;
+
   // lookup requesters: banks 0..Banks-1 and the host as Banks
   typedef struct {
     bit presented;
@@ -298,6 +312,11 @@ module tb_bias_tracker;
 
   presented_t presented[Banks + 1];
   lookup_slot_t slots[Banks + 1][Lookups];
+
+  function automatic bit acquire_held(input logic [LineAddrWidth-1:0] line_addr);
+    return miss_line_held && line_addr == miss_line
+        && (presented[miss_requester].presented || slots[miss_requester][miss_slot].busy);
+  endfunction
   bit answer_device[Banks + 1][Lookups];
   int unsigned lookup_pct;
   int unsigned lookups_answered;
@@ -336,6 +355,7 @@ module tb_bias_tracker;
     read_fault_e fault;
     bit walker_read;
     bit final_error;
+    bit miss_fail;
   } mem_pending_t;
 
   read_fault_e update_fault;
@@ -383,6 +403,7 @@ module tb_bias_tracker;
     retry_open = 0;
     reads_before_repeat = 0;
     pair_open = 0;
+    miss_recorded.delete();
   endtask
 
   function automatic logic [PageAddrWidth-1:0] random_page(input bit host);
@@ -453,7 +474,8 @@ module tb_bias_tracker;
       acquire_due = -1;
       foreach (bank_acquire[bank][index]) begin
         if (acquire_due < 0
-            && (bank_acquire[bank][index].due <= cycle_count || abort_answer)) begin
+            && (bank_acquire[bank][index].due <= cycle_count || abort_answer)
+            && (!acquire_held(bank_acquire[bank][index].op.line_addr) || abort_answer)) begin
           acquire_due = index;
         end
       end
@@ -534,7 +556,9 @@ module tb_bias_tracker;
         logic [LineAddrWidth-1:0] line_addr;
         read_fault_e fault;
         bit read_pending_final;
+        bit read_miss_fail;
         line_addr = read_pending[pick].line_addr;
+        read_miss_fail = read_pending[pick].miss_fail;
         fault = read_pending[pick].fault;
         read_pending_final = read_pending[pick].final_error || !read_pending[pick].walker_read;
         mem_bias_rd.index = read_pending[pick].index;
@@ -556,6 +580,19 @@ module tb_bias_tracker;
         if (mem_bias_rd.index == '0 && mem_bias_rd.error && !read_pending_final) begin
           retry_open = 1;
           retry_line = line_addr;
+        end
+
+        // the failed lookup records its page for a walk, and aborts a flip of the page to
+        // device bias that has not committed
+        if (read_miss_fail) begin
+          miss_fail_answered = cycle_count;
+          miss_fail_before_probe = !command_flip.probed;
+          if (!owed_page.exists(miss_fail_page)) begin
+            miss_recorded[miss_fail_page] = 1;
+          end
+          if (in_command(miss_fail_page) && flip_abortable()) begin
+            abort_command(ABORT_MISS_CHECK);
+          end
         end
       end
     end
@@ -680,10 +717,12 @@ module tb_bias_tracker;
         check(int'(bank_of(bias_bank_op[bank].line_addr, BankBits)) == int'(bank),
               "line operation sent to the wrong bank");
         // a check whose table read failed starts a flip of its page to host bias
-        if (!in_command(page) && !in_snoop_flip(page) && line_failing(table_line(page))
+        if (!in_command(page) && !in_snoop_flip(page)
+            && (line_failing(table_line(page)) || miss_recorded.exists(page))
             && !owed_page.exists(page)) begin
           snoop_flips[page] = '{active: 1'b1, page: page, to_device: 1'b0, start: cycle_count,
                                 abort_kind: ABORT_NONE, default: '0};
+          miss_recorded.delete(page);
         end
         check(in_command(page) || in_snoop_flip(page), $sformatf(
               "line operation for page %h, not flipping", page));
@@ -727,9 +766,11 @@ module tb_bias_tracker;
       read_fault_e fault;
       bit handled;
       bit final_error;
+      bit miss_fail;
       fault = error_line.exists(bias_mem_rd.line_addr) ? FAULT_ERROR : FAULT_NONE;
       handled = 0;
       final_error = 0;
+      miss_fail = 0;
       // a read after an error repeats it
       if (bias_mem_rd.index != '0 && retry_open) begin
         reads_before_repeat++;
@@ -816,6 +857,14 @@ module tb_bias_tracker;
           end
         end
       end
+      // the armed bank miss's read, the first table unit read of its line that no walker makes
+      if (!handled && miss_fail_armed && bias_mem_rd.index == '0
+          && bias_mem_rd.line_addr == table_line(miss_fail_page)) begin
+        fault = FAULT_ERROR;
+        miss_fail = 1;
+        miss_fail_armed = 0;
+        miss_fail_taken = cycle_count;
+      end
       read_pending.push_back('{
           line_addr: bias_mem_rd.line_addr,
           index: bias_mem_rd.index,
@@ -824,7 +873,8 @@ module tb_bias_tracker;
               : longint'($urandom_range(read_latency_max, read_latency_min))),
           fault: fault,
           walker_read: handled,
-          final_error: final_error
+          final_error: final_error,
+          miss_fail: miss_fail
       });
       table_reads++;
       line_reads[bias_mem_rd.line_addr] = line_reads.exists(bias_mem_rd.line_addr)
@@ -1727,6 +1777,87 @@ module tb_bias_tracker;
     repeat (20) tick();
   endtask
 
+  // A bank miss of a host-bias page whose table read fails once, with a flip of the page to
+  // device bias started while that read is outstanding. The failed lookup records the page for a
+  // walk behind the flip, and the bank holds the flip's acquisition of the miss's line until the
+  // lookup answers, so the flip must abort at the failed answer: it ends with DONE and ABORTED,
+  // sends no line operation and writes nothing, and the walk then answers the lookup host bias.
+  task automatic miss_during_flip();
+    localparam int unsigned MissLine = 17;
+    logic [PageAddrWidth-1:0] page;
+    logic [LineAddrWidth-1:0] table_addr;
+    logic [DataWidth-1:0] line_before;
+    int unsigned aborts_before;
+    int unsigned updates_before;
+    longint started;
+
+    lookup_pct = 0;
+    repeat (100) tick();
+    page = page_with_bias(1'b0, 512 * 50);
+    table_addr = table_line(page);
+    line_before = table_mem[table_addr];
+    miss_line = {page, 6'(MissLine)};
+    miss_requester = int'(bank_of(miss_line, BankBits));
+    miss_slot = 0;
+    check(!ref_bias(page) && !owed_page.exists(page) && !line_failing(table_addr)
+          && !presented[miss_requester].presented && !slots[miss_requester][miss_slot].busy,
+          $sformatf("page %h not a host-bias page of a good line with a free lookup slot", page));
+    aborts_before = aborts_seen;
+    updates_before = table_updates;
+
+    // the bank's lookup, whose table read fails
+    miss_fail_page = page;
+    miss_fail_taken = -1;
+    miss_fail_answered = -1;
+    miss_fail_armed = 1;
+    miss_line_held = 1;
+    presented[miss_requester] = '{presented: 1'b1, page: page, index: SnoopIdWidth'(miss_slot)};
+    for (int unsigned waited = 0; waited < 2000 && miss_fail_armed; waited++) begin
+      tick();
+    end
+    check(!miss_fail_armed, $sformatf("lookup of page %h by bank %0d made no table read", page,
+                                      miss_requester));
+
+    // GO while that read is outstanding
+    start_command(page, 1'b1);
+    started = cycle_count;
+    wait_command(20000);
+    $display("miss of page %h: table read at %0d, answered with an error at %0d; flip to device bias from %0d, %0d line operations, %s %0d",
+             page, miss_fail_taken, miss_fail_answered, started, command_flip.ops,
+             command_flip.active ? string'("still busy at") : string'("ended by"), cycle_count);
+    check(miss_fail_answered > started && miss_fail_before_probe, $sformatf(
+          "case not reached: failed read answered at %0d, flip started at %0d, probe read before it %0b",
+          miss_fail_answered, started, !miss_fail_before_probe));
+    check(aborts_seen == aborts_before + 1 && command_flip.abort_kind == ABORT_MISS_CHECK, $sformatf(
+          "flip to device with a failed lookup of its page not aborted by it: %0d aborts, cause %s",
+          aborts_seen - aborts_before, command_flip.abort_kind.name()));
+    check(command_flip.ops == 0, $sformatf(
+          "%0d line operations of a flip aborted before its probe answered", command_flip.ops));
+
+    // the recorded walk, then the lookup answers host bias
+    for (int unsigned waited = 0; waited < 20000
+         && (presented[miss_requester].presented || slots[miss_requester][miss_slot].busy);
+         waited++) begin
+      tick();
+    end
+    $display("lookup of page %h %s at %0d", page,
+             slots[miss_requester][miss_slot].busy ? string'("unanswered") : string'("answered"), cycle_count);
+    check(!slots[miss_requester][miss_slot].busy, $sformatf(
+          "lookup of page %h never answered after its failed read", page));
+    check(!answer_device[miss_requester][miss_slot], $sformatf(
+          "lookup of host-bias page %h answered device bias", page));
+    check(snoop_flips.exists(page) && snoop_flips[page].invalidated == '1, $sformatf(
+          "failed lookup of page %h not followed by a walk of the page", page));
+    wait_snoop_flips(20000);
+    check(table_updates == updates_before + 1 && table_mem[table_addr] == line_before, $sformatf(
+          "%0d table writes, expected the walk's write of the unchanged line", table_updates - updates_before));
+    repeat (5) tick();
+    check(int'(bias_host_record_free) == RecordPlaces, $sformatf(
+          "%0d places of the record free after the walk", bias_host_record_free));
+    miss_line_held = 0;
+    repeat (20) tick();
+  endtask
+
   initial begin
     logic [PageAddrWidth-1:0] flip_page;
     logic [PageAddrWidth-1:0] snoop_page;
@@ -1774,6 +1905,8 @@ module tb_bias_tracker;
     reads_before_repeat = 0;
     pair_open = 0;
     pairs_seen = 0;
+    miss_fail_armed = 0;
+    miss_line_held = 0;
     op_ready_pct = 70;
     mem_ready_pct = 80;
     lookup_pct = 30;
@@ -1811,6 +1944,10 @@ module tb_bias_tracker;
     end
     if ($test$plusargs("update_pair")) begin
       update_pair();
+      finish_test();
+    end
+    if ($test$plusargs("miss_during_flip")) begin
+      miss_during_flip();
       finish_test();
     end
 
