@@ -1859,8 +1859,8 @@ the later change that keeps pages owed host bias.
        the flip to device bias now state what a failed lookup adds
        (interface specification, Responses).
      - ``top_*_table_recover_miss_flip`` and the tracker bench case
-       ``mem_bias_tracker_miss_flip``, added after the fix. Before the fix, a
-       directed case in a copy of the tracker bench, whose bank model withheld
-       the line's acquisition while the lookup was unanswered, left the lookup
-       unanswered 130,000 cycles after GO at seeds 7 and 11. No top-level run
-       was made on the source before the fix.
+       ``mem_bias_tracker_miss_during_flip``. Before the fix the small test
+       saw the flip busy 7,533 cycles after GO (stated 7,532) with the READ
+       unanswered, the large test 8,517 (stated 8,516), and the bench left
+       the lookup unanswered at cycle 40,110. After it the small build ends
+       the flip with ``DONE`` and ``ABORTED`` 75 cycles after GO.
